@@ -1,0 +1,819 @@
+===============================================
+Hawea-DCLS Interface Specification
+===============================================
+
+1. Description
+==============
+
+Hawea-DCLS wraps two external 64-bit cores as one delayed-lockstep channel.
+Core 0 (the main core) is served directly. Core 1 (the shadow core) sees
+every input of core 0 delayed by the skew S, which is 0 to 3 core cycles.
+Every output of both cores is compared by two independent comparators
+before any effect leaves the block, and a fence gate stops the outputs
+within S + 3 cycles of the first mismatching output.
+
+Execution is cut into epochs. External writes wait in a commit buffer and
+are released only when the epoch closes with a clean checkpoint. Writes to
+the 128 KiB tightly coupled memory (TCM) take effect at once, and the old
+data is logged for undo. On a mismatch the block fences the outputs,
+discards the open epoch, undoes the logged TCM writes, restores the last
+checkpoint into both cores and restarts them on the same cycle. A counter
+separates transient faults from permanent ones and ends in fail-stop.
+
+In split mode the two cores run independently, each on its own system port
+and its own half of the TCM, without compare.
+
+The block is instantiated once per real-time cluster. The top module is
+``hwd_dcls``.
+
+2. Clocks and Resets
+====================
+
+The block has two clock domains, listed in the table below.
+
+.. list-table:: Clock domains
+   :header-rows: 1
+
+   * - Clock
+     - Frequency
+     - Reset
+     - Logic
+   * - ``i_clk``
+     - 425 MHz
+     - ``i_rst_n``
+     - everything except the watchdog and clock-monitor counters
+   * - ``i_ref_clk``
+     - 50 MHz, independent of ``i_clk``
+     - ``i_ref_rst_n``
+     - watchdog and clock-monitor counters
+
+Both resets are synchronous and active low. The SoC delivers each one
+already synchronized to its own clock and holds it for at least 16 cycles
+of that clock.
+
+2.1 Core-domain reset
+---------------------
+
+A core-domain reset returns every core-domain register to its reset value,
+holds both cores in reset (``o_cN_rst_n`` low), closes both fence copies,
+empties the commit buffer, the undo log and both checkpoint buffers, and
+disarms the watchdog. TCM contents are kept but are not trusted: the first
+access to a word that was never written after power-up may return an
+uncorrectable error. While ``i_rst_n`` is low every ready and valid that
+the block drives is low, so no port accepts or presents a transfer.
+
+The SoC must isolate and flush, or reset, the interconnect side of both
+system ports before it releases ``i_rst_n``. A response that arrives at a
+system port after the reset for a request made before it would otherwise
+be taken as the answer to a new request with the same ID.
+
+2.2 Reference-domain reset
+--------------------------
+
+A reference-domain reset alone restarts the watchdog and clock-monitor
+counters. It raises fault source 19 (REF_RST) in the core domain. While it
+lasts, APB accesses to the reference-domain registers (0x180 to 0x1BC) end
+with PSLVERR. When it ends, the reference domain reloads its configuration
+from the core-domain registers, which are the master copy.
+
+2.3 Start-up
+------------
+
+After ``i_rst_n`` rises the sequencer holds both cores in reset for 16
+cycles with halt requested, releases them together (core 1 S cycles after
+core 0), waits until both report halted, restores the active checkpoint
+(empty after reset, so both cores start from their reset state), runs the
+comparator self-test, opens the fence and resumes both cores.
+
+3. Ports
+========
+
+All ports are synchronous to ``i_clk`` except ``i_ref_clk`` and
+``i_ref_rst_n``. Widths are those of ``hwd_pkg``.
+
+3.1 Core ports
+--------------
+
+Each core N (0 or 1) connects to the ports in the table below. The AXI4
+port is a subordinate with 64-bit data, 40-bit address and 4-bit IDs. A
+core may have up to 8 reads and 8 writes outstanding and bursts of up to
+16 beats. Write data is not interleaved.
+
+.. list-table:: Ports of core N
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_cN_aw*``, ``i_cN_w*``, ``i_cN_bready``, ``i_cN_ar*``, ``i_cN_rready``
+     - in
+     - AXI4
+     - core's AXI4 requests (AW: id, addr, len, size, burst, lock, cache, prot, qos)
+   * - ``o_cN_awready``, ``o_cN_wready``, ``o_cN_b*``, ``o_cN_arready``, ``o_cN_r*``
+     - out
+     - AXI4
+     - block's AXI4 responses
+   * - ``i_cN_tcm_req``, ``i_cN_tcm_we``
+     - in
+     - 1
+     - TCM request and write enable
+   * - ``i_cN_tcm_addr``
+     - in
+     - 14
+     - TCM word address (byte address bits 16 to 3)
+   * - ``i_cN_tcm_wdata``, ``i_cN_tcm_wstrb``
+     - in
+     - 64, 8
+     - TCM write data and byte strobes
+   * - ``o_cN_tcm_ready``
+     - out
+     - 1
+     - request accepted in this cycle
+   * - ``o_cN_tcm_rdata``, ``o_cN_tcm_err``
+     - out
+     - 64, 1
+     - read data and uncorrectable-error flag, the cycle after an accepted read
+   * - ``i_cN_irq_in``
+     - in
+     - 64
+     - level-sensitive interrupts from the SoC for core N
+   * - ``o_cN_irq``
+     - out
+     - 64
+     - interrupts to core N
+   * - ``o_cN_halt_req``
+     - out
+     - 1
+     - halt request (level)
+   * - ``i_cN_halted``
+     - in
+     - 1
+     - core is halted at an instruction boundary
+   * - ``o_cN_resume``
+     - out
+     - 1
+     - one-cycle pulse, leave the halted state
+   * - ``o_cN_rst_n``
+     - out
+     - 1
+     - core reset, active low
+   * - ``o_cN_save_req``
+     - out
+     - 1
+     - request the state on the save stream (level, while halted)
+   * - ``i_cN_save_valid``, ``i_cN_save_data``, ``i_cN_save_last``, ``o_cN_save_ready``
+     - in, in, in, out
+     - 1, 64, 1, 1
+     - save stream of up to 256 words
+   * - ``o_cN_rest_valid``, ``o_cN_rest_data``, ``o_cN_rest_last``, ``i_cN_rest_ready``
+     - out, out, out, in
+     - 1, 64, 1, 1
+     - restore stream of up to 256 words
+
+In lock mode core 0's ports are served directly. Every value presented to
+core 0 on cycle t is presented to core 1 on cycle t + S, including the
+readies, the reset, halt, resume, save ready and the restore stream. The
+interrupts ``i_c0_irq_in`` drive both cores. TCM read data reaches each
+core from its own SECDED decoder. Core 1 never reaches the TCM or the
+system. In split mode each core is served on its own, with no skew, and
+``i_c1_irq_in`` drives core 1.
+
+3.2 System ports
+----------------
+
+System ports 0 and 1 are AXI4 managers with the widths of the core ports
+(``o_sN_*`` outputs, ``i_sN_*`` inputs). In lock mode only port 0 is used
+and port 1 drives no valid. In split mode port N carries core N.
+
+The block keeps at most 8 reads and 8 writes outstanding per port and
+issues the IDs of the cores unchanged. A valid that the block presents is
+never withdrawn before its handshake, including when the fence closes.
+
+3.3 Configuration, alarms and status
+------------------------------------
+
+The remaining ports are listed in the table below.
+
+.. list-table:: Configuration and safety ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``, ``i_paddr``, ``i_pwdata``, ``i_pstrb``, ``i_pprot``
+     - in
+     - 1, 1, 1, 12, 32, 4, 3
+     - APB4 requester signals
+   * - ``o_prdata``, ``o_pready``, ``o_pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 completer signals
+   * - ``i_alarm_t``, ``i_alarm_f``
+     - in
+     - 32, 32
+     - external alarm pairs; pair k is (``i_alarm_t[k]``, ``i_alarm_f[k]``)
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt to the SoC (level)
+   * - ``o_nmi``
+     - out
+     - 1
+     - non-maskable interrupt to the SoC (level)
+   * - ``o_failsafe``
+     - out
+     - 2
+     - fail-safe pin pair
+
+An alarm pair is healthy while its two rails differ. A pair with equal
+rails (00 or 11) for two consecutive core cycles is an alarm. The pairs are
+synchronized to ``i_clk`` inside the block.
+
+While the fence is open the fail-safe pins toggle every core cycle in
+antiphase (``o_failsafe[1] = ~o_failsafe[0]``). A pin that stops toggling
+means failed. Each pin is driven by its own fence copy. Pins stop while a
+fence copy is closed by a mismatch or a recovery, and for good on
+fail-stop. They keep toggling through a comparator self-test.
+
+4. Core Integration Contract
+============================
+
+The block relies on the following core behaviour. A core that does not
+follow it is not supported.
+
+1. A core halts at an instruction boundary after its accepted bus
+   transactions complete. A load or store still waiting for its address
+   handshake does not block the halt. That instruction has not executed,
+   its request stays presented on the bus, and it proceeds after resume.
+2. Stores that have executed but have not been accepted on the bus,
+   including partly gathered bursts, are part of the saved state. After a
+   restore the core issues them again.
+3. A halted core sends its complete state on the save stream while
+   ``o_cN_save_req`` is high, and loads the restore stream after reset.
+4. A core that leaves reset with halt requested stays halted before its
+   first instruction.
+5. Given the same inputs on the same cycles, a core produces the same
+   outputs, including AXI payloads while their valid is low.
+6. A core may present W beats before their AW. The block accepts a W beat
+   only after the AW of its burst, which AXI4 allows because the block's
+   AWREADY never waits for WVALID.
+
+5. Lock-Mode Operation
+======================
+
+5.1 Compare and fence
+---------------------
+
+Core 0's full output vector, together with the readies and valids that the
+block gave it, is delayed by S cycles and compared with core 1's live
+vector by both comparator copies. Each copy registers its inputs, reduces
+the pairs (a, not b) through a two-rail checker tree with one pipeline
+register, and registers a two-rail alarm. A vector compared at cycle t
+raises its alarm at t + 3.
+
+A transfer that core 0 made on cycle t is forwarded to the commit buffer,
+the system port or the checkpoint engine on cycle t + S + 3, together with
+its verdict. It is admitted only while both fence copies are open and both
+alarm registers hold a code word, so the mismatching transfer itself never
+leaves. Either alarm closes both fence copies on the next cycle, and only
+the sequencer reopens them.
+
+Readies to core 0 are issued on credit, so the compare pipeline never
+stalls. TCM reads go to the TCM controller at once. TCM writes take effect
+at once and are refused (ready low) while a fence copy is closed.
+
+5.2 Comparator self-test
+------------------------
+
+At every epoch close, and otherwise every SELFTEST_PERIOD cycles (4,096 by
+default), the sequencer quiesces the core ports. It stops giving readies to
+core 0, stops presenting new R, B and restore beats, and waits until every
+beat already presented has been taken and its verdict has come back clean.
+It then masks the comparator alarms towards the fault unit and runs the
+test on both copies. Phase 1 applies four equal pattern pairs that give
+every checker cell all four code-word inputs, and any non-code alarm fails.
+Phase 2 applies complementary patterns, and a code alarm (stuck at equal)
+fails. The closure of both fence copies is checked with a test valid at
+each gating stage (stuck open fails). A failure raises fault source 2.
+
+Core outputs are not compared during the window. The ports are quiesced,
+so no transfer can fall in it, and an output flip that starts and ends
+inside the window has no effect.
+
+5.3 Epochs
+----------
+
+An epoch closes on the first of the following causes:
+
+* commit-buffer high water (CBUF_HW),
+* undo-log high water (UNDO_HW),
+* the epoch timer (EPOCH_TIMER, 20,000 running cycles by default),
+* a software request (CTRL.CLOSE_REQ),
+* a pending non-idempotent access.
+
+The close halts both cores, waits until both report halted, runs the
+comparator self-test, opens a capture in the inactive checkpoint buffer,
+and requests the save stream. When the last word has compared clean the
+close commits in one cycle. Commit makes the new checkpoint active, marks
+the epoch's held writes released, clears the undo log and switches the
+logged-word filter. The cores are resumed at once. Released writes drain
+to the system while the next epoch runs.
+
+5.4 Commit buffer
+-----------------
+
+Compared write bursts are held in the commit buffer (64 bursts, 512 beats).
+The B response to the core is given once the last beat is stored. When an
+epoch commits, its bursts are sent on system port 0 in arrival order with
+their own IDs, up to 8 outstanding. A buffered burst is freed when its
+system B arrives. An error response on a released write raises fault
+source 15. The core already had OKAY.
+
+A burst or beat that would cross the high-water marks starts an epoch
+close, and new write addresses are held until space frees. The marks must
+leave room for every write the cores can have accepted (8 bursts of 16
+beats), so BURSTS must not exceed 56 and BEATS must not exceed 384.
+
+5.5 Non-idempotent regions
+--------------------------
+
+REGION_BASE, REGION_LIMIT and REGION_EN mark up to eight address ranges
+non-idempotent (inclusive, 4 KiB grain). An access there is held at its
+address handshake while the epoch closes, and then runs compared and
+unbuffered as the first operation of the new epoch. A write is collected
+whole and sent only after its last beat has compared clean. Its response
+is kept for the life of that epoch, so that an access repeated after a
+rollback is answered without being sent again. A repeated access that
+differs raises fault source 14. Other device accesses are ordinary reads
+and buffered writes.
+
+5.6 TCM
+-------
+
+The TCM holds 16,384 words of 64 bits. Check bits cover the data and the
+word address, so a word read from the wrong row is flagged. A single-bit
+error is corrected and raises source 5 (from a scrub or a read-modify-write)
+and an uncorrectable word read by a core sets ``o_cN_tcm_err`` and raises
+source 21. In lock mode byte address bit 16 selects the half. A write
+whose strobes are partial merges with the old word. The scrubber corrects
+and writes back single-bit errors in idle cycles when CTRL.SCRUB_EN is set.
+
+5.7 Recovery
+------------
+
+On a mismatch, or a fault source whose reaction is recover, the block
+closes the fence, holds both cores in reset, discards the open epoch's
+writes (released writes keep draining), drains system reads with a
+1,024-cycle timeout (source 13 on timeout), replays the undo log newest
+first, releases both resets together with halt requested, restores the
+active checkpoint, runs the self-test, reopens the fence and resumes both
+cores. Interrupts to the cores are held low from the restart until the
+next epoch close.
+
+Each recovery adds one to the fault count. The count clears after
+FAULT_POLICY.CLEAR_EPOCHS clean epoch closes (100 by default). A recovery
+that would make the count reach FAULT_POLICY.FAIL_COUNT (4 by default)
+ends in fail-stop instead. A mismatch during recovery restarts it and
+counts again. An uncorrectable word in the checkpoint or the undo log
+found during recovery is fail-stop.
+
+In split mode, and during a mode change until the new lock checkpoint
+commits, a recover reaction is taken as fail-stop.
+
+5.8 Fail-stop
+-------------
+
+Fail-stop keeps the fence closed, holds both cores in reset, stops both
+fail-safe pins and drives ``o_nmi`` high until the next core-domain reset.
+Nothing new is admitted or released on either system port. A burst already
+started on a system port completes with zero strobes.
+
+6. Split Mode and Mode Changes
+==============================
+
+CTRL.SPLIT_REQ selects the mode. Leaving lock mode halts both cores, closes
+the epoch without resuming, waits for the released writes to drain, and
+resumes both cores in split mode. In split mode core N uses system port N
+and TCM half N at the same core addresses, with its own interrupt lines,
+no skew and no compare. TCM SECDED, scrubbing, the fence (fail-stop blocks
+both ports), the fault unit and the watchdog stay active.
+
+Entering lock mode waits until both cores are halted with no outstanding
+transaction, captures the state of core CTRL.LOCK_SRC into a checkpoint
+buffer and commits it at once, then resets both cores and restores that
+state into both. When core 1 is the source its TCM half is mapped to the
+low addresses in lock mode, until the next exit to split mode.
+
+7. Faults
+=========
+
+7.1 Sources
+-----------
+
+The fault unit takes 64 sources as two-rail pairs, listed in the table
+below with their default reactions (FCU_REACT reset values).
+
+.. list-table:: Fault sources
+   :header-rows: 1
+
+   * - Number
+     - Name
+     - Raised when
+     - Default
+   * - 0, 1
+     - CMP0, CMP1
+     - comparator copy 0 or 1 alarm outside the self-test window
+     - recover
+   * - 2
+     - SELFTEST
+     - comparator or fence self-test failed
+     - fail-stop
+   * - 3
+     - FENCE
+     - the fence copies disagree
+     - fail-stop
+   * - 4
+     - RSQ
+     - the sequencer copies disagree
+     - fail-stop
+   * - 5
+     - TCM_CE
+     - TCM single-bit error corrected (scrub or merge)
+     - log
+   * - 6
+     - TCM_UE
+     - TCM uncorrectable word in a merge or scrub
+     - recover
+   * - 7
+     - UNDO_UE
+     - uncorrectable undo-log entry
+     - fail-stop
+   * - 8
+     - CKPT_CE
+     - checkpoint word corrected
+     - log
+   * - 9
+     - CKPT_UE
+     - uncorrectable checkpoint word
+     - fail-stop
+   * - 10
+     - CBUF_CE
+     - commit-buffer word corrected
+     - log
+   * - 11
+     - CBUF_UE
+     - uncorrectable commit-buffer word
+     - fail-stop
+   * - 12
+     - PORT_CHK
+     - check bits failed at the system port
+     - fail-stop
+   * - 13
+     - DRAIN
+     - recovery drain timed out
+     - fail-stop
+   * - 14
+     - REPLAY
+     - a repeated non-idempotent access differs
+     - fail-stop
+   * - 15
+     - SYS_WERR
+     - error response on a released write
+     - interrupt
+   * - 16
+     - REG
+     - register double storage mismatch
+     - fail-stop
+   * - 17
+     - WDT
+     - watchdog window violated
+     - NMI
+   * - 18
+     - CLKMON
+     - core clock outside its window
+     - fail-stop
+   * - 19
+     - REF_RST
+     - reference domain in reset alone
+     - interrupt
+   * - 20
+     - REF_STOP
+     - reference clock stopped
+     - fail-stop
+   * - 21
+     - TCM_RD
+     - a core's TCM decoder found an uncorrectable word
+     - recover
+   * - 22 to 31
+     - (none)
+     - never raised
+     - log
+   * - 32 to 63
+     - EXT0 to EXT31
+     - external alarm pair 0 to 31 non-code
+     - interrupt
+
+7.2 Reactions
+-------------
+
+Every source sets its status bit in FCU_STATUS. The reactions are as
+follows:
+
+* log: only the status bit,
+* interrupt: ``o_irq`` is high while a status bit with this reaction is set,
+* NMI: ``o_nmi`` is high while a status bit with this reaction is set,
+* recover: a recovery starts (section 5.7),
+* fail-stop: section 5.8.
+
+Each source has an injection bit in FCU_INJECT that forces its pair
+non-complementary at the fault unit's input. The reaction and injection
+fields lock with LOCK.FCU until reset.
+
+Until recovery is built, a recover reaction is taken as fail-stop.
+
+7.3 Watchdog and clock monitor
+------------------------------
+
+The watchdog and the clock monitor count in the reference domain with
+duplicated counters. When WDT_CTRL.ENABLE is set, a kick (0x0000C0DE
+written to WDT_KICK) earlier than WDT_WINDOW_MIN reference cycles after the
+previous kick or the enable, no kick within WDT_WINDOW_MAX cycles, or any
+other value written to WDT_KICK raises source 17. The clock monitor counts
+core cycles in every window of CLKMON_WINDOW reference cycles and raises
+source 18 when the count is outside [CLKMON_LOW, CLKMON_HIGH]. A reference
+clock that stops for 64 core cycles raises source 20.
+
+8. Register Map
+===============
+
+Registers are 32 bits wide at byte addresses on the APB4 port. PREADY is
+high in the access phase, so every access takes two cycles. The access
+types are:
+
+* RW: read and write,
+* RO: read only,
+* W1C: write one to clear,
+* W1S: write one to start, reads as zero,
+* WO1: write once, each bit can only be set until reset.
+
+Fields marked S are safety fields. They are stored twice, the second copy
+inverted, and compared every cycle. A mismatch raises source 16. Fields
+marked L lock with LOCK.CFG and fields marked F with LOCK.FCU.
+
+An access ends with PSLVERR and changes nothing when it writes a locked
+field, writes an RO register, addresses an unmapped location, writes with
+PSTRB other than 4'b1111, or addresses 0x180 to 0x1BC while the reference
+domain is in reset. Reserved bits read as zero.
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Fields
+     - Access
+     - Reset
+   * - 0x000
+     - ID
+     - 31:0
+     - RO
+     - 0x48574443
+   * - 0x004
+     - VERSION
+     - 31:0
+     - RO
+     - 0x00010000
+   * - 0x008
+     - CTRL
+     - 0 CLOSE_REQ (W1S), 1 SCRUB_EN (RW, S, L), 2 SPLIT_REQ (RW), 3 LOCK_SRC (RW), 4 SELFTEST_REQ (W1S)
+     - mixed
+     - 0x00000002
+   * - 0x00C
+     - STATUS
+     - 0 MODE, 1 FAILSTOP, 2 FENCE_OPEN, 3 ACTIVE_CKPT, 7:4 SEQ_STATE, 10:8 FAULT_COUNT, 24:16 CKPT_WORDS
+     - RO
+     - 0
+   * - 0x010
+     - SKEW
+     - 1:0 SKEW, taken at the next synchronized restart
+     - RW, S, L
+     - 0
+   * - 0x014
+     - EPOCH_TIMER
+     - 31:0 cycles
+     - RW, S, L
+     - 20000
+   * - 0x018
+     - FAULT_POLICY
+     - 2:0 FAIL_COUNT, 15:8 CLEAR_EPOCHS
+     - RW, S, L
+     - 0x00006404
+   * - 0x01C
+     - CBUF_HW
+     - 6:0 BURSTS, 25:16 BEATS
+     - RW, S, L
+     - 0x01800038
+   * - 0x020
+     - UNDO_HW
+     - 9:0 ENTRIES
+     - RW, S, L
+     - 480
+   * - 0x024
+     - SELFTEST_PERIOD
+     - 15:0 cycles
+     - RW, S, L
+     - 4096
+   * - 0x028
+     - LOCK
+     - 0 CFG, 1 FCU
+     - WO1
+     - 0
+   * - 0x040 + 4n
+     - REGION_BASE n (n = 0 to 7)
+     - 27:0 address bits 39:12
+     - RW, S, L
+     - 0
+   * - 0x060 + 4n
+     - REGION_LIMIT n
+     - 27:0 address bits 39:12, inclusive
+     - RW, S, L
+     - 0
+   * - 0x080
+     - REGION_EN
+     - 7:0
+     - RW, S, L
+     - 0
+   * - 0x100 + 4n
+     - FCU_REACT n (n = 0 to 7)
+     - field k (bits 4k+2 to 4k) is the reaction of source 8n+k: 0 log, 1 interrupt, 2 NMI, 3 recover, 4 to 7 fail-stop
+     - RW, S, F
+     - section 7.1
+   * - 0x120
+     - FCU_INJECT_LO
+     - 31:0 sources 0 to 31
+     - RW, S, F
+     - 0
+   * - 0x124
+     - FCU_INJECT_HI
+     - 31:0 sources 32 to 63
+     - RW, S, F
+     - 0
+   * - 0x128
+     - FCU_STATUS_LO
+     - 31:0
+     - W1C
+     - 0
+   * - 0x12C
+     - FCU_STATUS_HI
+     - 31:0
+     - W1C
+     - 0
+   * - 0x130
+     - FCU_FIRST
+     - 5:0 SOURCE, 31 VALID (clears when every status bit is clear)
+     - RO
+     - 0
+   * - 0x140
+     - EPOCH_COUNT
+     - 31:0 committed epochs
+     - RO
+     - 0
+   * - 0x144
+     - STALL_CYCLES
+     - 31:0 cycles core 0 was held by the epoch machinery
+     - RO
+     - 0
+   * - 0x148 + 4c
+     - CLOSE_COUNT c (0 timer, 1 commit buffer, 2 undo log, 3 software, 4 non-idempotent)
+     - 31:0
+     - RO
+     - 0
+   * - 0x15C
+     - SELFTEST_COUNT
+     - 31:0
+     - RO
+     - 0
+   * - 0x160
+     - RECOVERY_COUNT
+     - 31:0
+     - RO
+     - 0
+   * - 0x180
+     - WDT_CTRL
+     - 0 ENABLE
+     - RW, S, L
+     - 0
+   * - 0x184
+     - WDT_WINDOW_MIN
+     - 23:0 reference cycles
+     - RW, S, L
+     - 0
+   * - 0x188
+     - WDT_WINDOW_MAX
+     - 23:0 reference cycles
+     - RW, S, L
+     - 0x00FFFFFF
+   * - 0x18C
+     - WDT_KICK
+     - 31:0 key 0x0000C0DE
+     - WO
+     - none
+   * - 0x190
+     - CLKMON_CTRL
+     - 0 ENABLE
+     - RW, S, L
+     - 0
+   * - 0x194
+     - CLKMON_WINDOW
+     - 15:0 reference cycles
+     - RW, S, L
+     - 500
+   * - 0x198
+     - CLKMON_LOW
+     - 23:0 core cycles
+     - RW, S, L
+     - 4000
+   * - 0x19C
+     - CLKMON_HIGH
+     - 23:0 core cycles
+     - RW, S, L
+     - 4500
+   * - 0x1A0
+     - CLKMON_COUNT
+     - 23:0 core cycles in the last window
+     - RO
+     - 0
+
+9. Ordering and Collisions
+==========================
+
+Where requests meet on one address or resource the outcome is fixed, or
+the order is free, as listed in the table below.
+
+.. list-table:: Collision rules
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - TCM write then read or partial write of the same word in the next cycle
+     - the read or merge sees the new data
+   * - TCM scrub and a core write to the same word
+     - a core write accepted from one cycle before the scrub read until the write-back cancels the write-back
+   * - TCM accesses to one bank in one cycle, or during a write's second slot
+     - one is served and the other sees ready low
+   * - core read overlapping a held or released, unacknowledged write
+     - held bytes are merged over the system data byte by byte, the newest write winning; this covers every burst whose last beat was stored before the read's verdict, under any ID
+   * - core read and a write whose last beat arrives after the read's verdict
+     - the read returns the system data or the held data; AXI4 leaves the order free
+   * - B responses of one ID
+     - in the order the writes were issued, including an unbuffered write that is older than a buffered one
+   * - R beats of one ID
+     - in the order the reads were issued; other IDs may interleave
+   * - released bursts that overlap under different IDs
+     - a younger burst waits for the older burst's B before it is sent
+   * - non-idempotent access while the commit buffer is full
+     - the access stays held at its address handshake, the close releases the buffer, and the access runs after the close
+   * - epoch close and a presented system valid
+     - the valid stays until its handshake; the close does not withdraw it
+   * - mismatch on a beat of a non-idempotent write
+     - nothing of that write reaches the system
+
+10. Targets
+===========
+
+The specification's targets are listed in the table below. Each measured
+figure is reported by the make target named in the README.
+
+.. list-table:: Targets
+   :header-rows: 1
+
+   * - Item
+     - Target
+   * - Fence after the first mismatching output
+     - within S + 3 core cycles, for every injected fault
+   * - Recovery with a full undo log and a 2 KiB checkpoint
+     - within 1,500 cycles plus AXI drain
+   * - Epoch stall at the default timer on the stall workload
+     - at most 3% of cycles
+   * - Single stuck-at faults in comparators, fence gates and alarm trees
+     - at least 99% detected within one self-test period
+   * - AXI throughput
+     - one beat per cycle per channel (W ingress, R return, release)
+   * - TCM
+     - one access per cycle; a read returns data the next cycle
+   * - Clocks
+     - 425 MHz core and 50 MHz reference, ASAP7 slow corner
+
+The stall workload is fixed as follows. Each core program issues at most
+one operation per cycle and blocks on loads. Of its operations, 30% are
+loads, 15% stores, 1% device accesses (two reads to one write, to device
+registers not marked non-idempotent) and 54% register operations. Of the
+loads and stores, 7/8 go to the TCM (15/16 of those within a 2 KiB hot
+set) and 1/8 to system memory, where sequential stores are gathered into
+16-beat bursts. The memory returns the first beat 40 cycles after the
+address and the device 20 cycles after. Stall counts every cycle in which
+a core is held by the epoch machinery (closes for any cause, high-water
+holds, self-test quiesce). The cost of non-idempotent accesses, one close
+each, is reported beside the target.
