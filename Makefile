@@ -1,0 +1,146 @@
+# ============================================================================
+# Makefile  Lint, tests, elaboration, synthesis and layout
+# ============================================================================
+
+TOP       ?= hwd_dcls
+RTL_F     ?= rtl/hwd_dcls.f
+MACROS_F  ?= rtl/macros.f
+SDC       ?= syn/hwd_dcls.sdc
+BUILD     ?= build
+JOBS      ?= $(shell nproc)
+PYTHON    ?= python3
+TOOLS_DIR := tools
+
+# Seconds a single test may run
+TEST_TIMEOUT ?= 600
+# Names of tests to run, all when empty
+TESTS        ?=
+RUNNER_ARGS  ?=
+
+include $(TOOLS_DIR)/tools.mk
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+MACROS_LIST   := $(wildcard $(MACROS_F))
+MACRO_SOURCES := $(wildcard rtl/macros/*.v rtl/macros/*.sv)
+MACRO_NAMES   := $(basename $(notdir $(MACRO_SOURCES)))
+CLOCK_GATES   := $(basename $(notdir $(wildcard rtl/hwd_*clock_gate*.sv rtl/hwd_*clk_gate*.sv rtl/hwd_icg*.sv)))
+ELAB_BLACKBOXES = $(MACRO_NAMES) $(CLOCK_GATES)
+
+TB_TOP      := $(if $(wildcard dv/tb/hwd_tb_top.sv),hwd_tb_top,$(TOP))
+TB_SOURCES  := $(wildcard dv/tb/*.cpp dv/tb/*.sv dv/model/*.cpp)
+TB_INCLUDES := dv/tb dv/model
+TB_DIR      := $(BUILD)/tb
+TB_BIN      := $(TB_DIR)/V$(TB_TOP)
+
+SYNTH_DIR := $(BUILD)/synth
+PNR_DIR   := $(BUILD)/pnr
+
+.PHONY: all lint test elab model mutants synth pnr coverage clean check-tools tb run-tests
+
+all: lint test elab
+
+check-tools:
+	@missing=0; for tool in $(REQUIRED_TOOLS); do \
+	  if command -v $$tool > /dev/null; then echo "found   $$tool"; \
+	  else echo "MISSING $$tool"; missing=1; fi; done; exit $$missing
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) \
+	$(wildcard rtl/lint/*.vlt) -f $(RTL_F) $(addprefix -f ,$(MACROS_LIST))
+SLANG_LINT = slang --top $(TOP) -Weverything -Werror -q \
+	$(addprefix -f ,$(wildcard rtl/lint/slang.f)) \
+	-f $(RTL_F) $(addprefix -f ,$(MACROS_LIST))
+
+# Both linters run, and either one fails the target.
+lint:
+	@status=0; \
+	echo "$(VERILATOR_LINT)"; $(VERILATOR_LINT) || status=1; \
+	echo "$(SLANG_LINT)"; $(SLANG_LINT) || status=1; \
+	if [ $$status -eq 0 ]; then echo "lint: clean"; else echo "lint: FAILED"; fi; exit $$status
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+elab:
+	$(ELAB_CHECK)
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+# A harness that fails to build is reported, and the runner then fails every
+# top test as not run, so the closing count is always printed.
+tb:
+	@mkdir -p $(TB_DIR)
+	@rm -f $(TB_BIN)
+	@if [ -z "$(filter %.cpp,$(TB_SOURCES))" ]; then \
+	  echo "tb: no harness sources in dv/tb, top tests cannot run"; \
+	elif $(TB_BUILD) > $(TB_DIR)/build.log 2>&1; then \
+	  echo "tb: built $(TB_BIN)"; \
+	else \
+	  tail -n 40 $(TB_DIR)/build.log; echo "tb: build failed, see $(TB_DIR)/build.log"; \
+	fi
+
+RUN_TESTS = $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	--out $(BUILD)/tests --top-bin $(TB_BIN) \
+	--top-run '$(TB_RUN)' --unit-build '$(UNIT_BUILD)' --unit-run '$(UNIT_RUN)' \
+	--rtl $(RTL_F) $(addprefix --rtl ,$(MACROS_LIST)) $(RUNNER_ARGS) $(TESTS)
+
+test: tb
+	$(RUN_TESTS)
+
+# Tests alone, on a harness that is already built
+run-tests:
+	$(RUN_TESTS)
+
+# ----------------------------------------------------------------------------
+# Protocol models, mutants, coverage
+# ----------------------------------------------------------------------------
+model:
+	$(MAKE) -C dv/murphi
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(BUILD)/mutants
+
+coverage:
+	@echo "coverage: not enabled yet"
+	@exit 1
+
+# ----------------------------------------------------------------------------
+# Synthesis and layout
+# ----------------------------------------------------------------------------
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW    := $(addprefix $(ASAP7_LIB_DIR)/, \
+	asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACRO_LIBS    := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(filter fakeram% fakeregfile%,$(MACRO_NAMES))))
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
+	@rm -f $(SYNTH_DIR)/summary.txt
+	SYNTH_TOP=$(TOP) SYNTH_FILE_LIST=$(RTL_F) SYNTH_SDC=$(SDC) \
+	SYNTH_LIBS="$(ASAP7_SLOW) $(MACRO_LIBS)" SYNTH_OUT=$(SYNTH_DIR) SYNTH_THREADS=$(JOBS) \
+	  $(SYNTH_RUN) || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
+	@test -s $(SYNTH_DIR)/summary.txt || { echo "synth: no report"; exit 1; }
+	@cat $(SYNTH_DIR)/summary.txt
+
+# The router runs the stock flow on the synthesized netlist.
+pnr: synth
+	@test -n "$(PNR_EXE)" || { echo "pnr: the router is not on PATH"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(JOBS) \
+	  WORK_HOME=$(abspath $(PNR_DIR))
+
+clean:
+	rm -rf $(BUILD)/tb $(BUILD)/tests $(BUILD)/synth $(BUILD)/pnr $(BUILD)/mutants

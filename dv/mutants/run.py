@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py  Apply each mutant to an RTL copy and run its test
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+COLUMNS = ["id", "file", "line", "old", "new", "test", "unit", "kind", "waiver"]
+
+# Runner status of the named test, as a mutant result. A timeout or a build
+# error does not show that the test catches the fault, so neither is a kill.
+RESULTS = {"fail": "killed", "pass": "survived", "timeout": "timeout", "norun": "build-error"}
+
+
+def read_table(path):
+    rows = []
+    for line in Path(path).read_text().splitlines():
+        if not line or line.startswith("#") or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        fields += ["-"] * (len(COLUMNS) - len(fields))
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def read_words(path):
+    words = []
+    for line in Path(path).read_text().splitlines():
+        words += line.split("#", 1)[0].split()
+    return words
+
+
+def test_kind(name):
+    for path in sorted(glob.glob("dv/tests/cases/*.list")):
+        for line in Path(path).read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if len(words) >= 2 and words[0] == name:
+                return words[1]
+    return None
+
+
+# ----------------------------------------------------------------------------
+# One mutant
+# ----------------------------------------------------------------------------
+def prepare(row, work):
+    """A copy of the tree with the mutant applied; other folders are linked."""
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for entry in Path(".").iterdir():
+        if entry.name in ("rtl", "build", ".git"):
+            continue
+        (work / entry.name).symlink_to(entry.resolve())
+    shutil.copytree("rtl", work / "rtl")
+
+    target = work / row["file"]
+    if not target.exists():
+        return f"{row['file']} is gone"
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return f"line {row['line']} of {row['file']} no longer reads as in the table"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return None
+
+
+def run_mutant(row, options):
+    work = Path(options.out).resolve() / row["id"]
+    problem = prepare(row, work)
+    if problem:
+        return row, "stale", problem
+    kind = test_kind(row["test"])
+    if kind is None:
+        return row, "no-test", f"test {row['test']} is in no list"
+
+    make = ["make", "-C", str(work), "--no-print-directory", "BUILD=build",
+            f"JOBS={options.build_jobs}", f"TEST_TIMEOUT={options.timeout}"]
+    # The copy is built as a project of its own, not as part of this make.
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    log = open(work / "mutant.log", "w")
+    if kind == "top":
+        subprocess.run(make + ["tb"], stdout=log, stderr=subprocess.STDOUT,
+                       stdin=subprocess.DEVNULL, env=environment)
+    results = work / "results.tsv"
+    subprocess.run(make + ["run-tests", f"TESTS={row['test']}",
+                           f"RUNNER_ARGS=--results {results}"],
+                   stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                   env=environment)
+    log.close()
+    if not results.exists():
+        return row, "build-error", f"no result, see {work}/mutant.log"
+    status = results.read_text().split("\t")[1]
+    return row, RESULTS[status], f"see {work}/mutant.log"
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", help="mutants to run, the enabled ones when none")
+    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--enabled", default="dv/mutants/enabled_units.txt")
+    parser.add_argument("--out", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=600)
+    options = parser.parse_args()
+
+    enabled = set(read_words(options.enabled))
+    if not enabled and not options.ids:
+        print(f"No units are enabled in {options.enabled}, so no mutants run.")
+        return 0
+    if not Path(options.table).exists():
+        print(f"ERROR  {options.table} does not exist")
+        return 1
+
+    rows = read_table(options.table)
+    if options.ids:
+        chosen = [row for row in rows if row["id"] in options.ids]
+    else:
+        chosen = [row for row in rows if row["unit"] in enabled]
+    print(f"{len(chosen)} mutants of units {' '.join(sorted(enabled)) or '-'}")
+    if not chosen:
+        print("ERROR  no mutant in the table belongs to an enabled unit")
+        return 1
+
+    workers = max(1, min(options.jobs, len(chosen)))
+    options.build_jobs = max(1, options.jobs // workers)
+    out = Path(options.out)
+    out.mkdir(parents=True, exist_ok=True)
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
+        for row, result, detail in pool.map(lambda row: run_mutant(row, options), chosen):
+            waived = row["waiver"] not in ("", "-")
+            print(f"{row['id']:5} {result:12} {row['unit']:16} {row['test']:36} "
+                  f"{'waived: ' + row['waiver'] if waived else detail}", flush=True)
+            outcomes.append((row, result, waived))
+
+    with open(out / "results.tsv", "w") as table:
+        table.write("id\tunit\tkind\ttest\tresult\twaiver\n")
+        for row, result, waived in outcomes:
+            table.write(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{row['test']}\t"
+                        f"{result}\t{row['waiver']}\n")
+
+    counts = {}
+    for _, result, _ in outcomes:
+        counts[result] = counts.get(result, 0) + 1
+    bad = [row for row, result, waived in outcomes
+           if result != "killed" and not (result == "survived" and waived)]
+    print(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
+    print(f"mutants: {len(bad)} not killed and not waived (table in {out / 'results.tsv'})")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

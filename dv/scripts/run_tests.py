@@ -1,0 +1,248 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py  Parallel test runner with known-issue handling
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+import zlib
+from pathlib import Path
+
+
+class Test:
+    def __init__(self, name, kind, args, origin):
+        self.name = name
+        self.kind = kind
+        self.args = args
+        self.origin = origin
+        self.status = None
+        self.detail = ""
+        self.seconds = 0.0
+
+
+# ----------------------------------------------------------------------------
+# Inputs
+# ----------------------------------------------------------------------------
+def read_lists(pattern):
+    tests = {}
+    errors = []
+    for path in sorted(glob.glob(pattern)):
+        for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            origin = f"{path}:{number}"
+            if len(words) < 2 or words[1] not in ("unit", "top"):
+                errors.append(f"{origin}: expected NAME unit|top ARGS")
+            elif words[0] in tests:
+                errors.append(f"{origin}: {words[0]} is also at {tests[words[0]].origin}")
+            else:
+                tests[words[0]] = Test(words[0], words[1], words[2:], origin)
+    return tests, errors
+
+
+def read_known_issues(path):
+    """Names in the list-table under the "Failing tests" heading."""
+    if not os.path.exists(path):
+        return set()
+    lines = Path(path).read_text().splitlines()
+    underline = re.compile(r"^([=\-~^\"'`#*+])\1{2,}\s*$")
+    names = set()
+    inside = False
+    for index, line in enumerate(lines):
+        following = lines[index + 1] if index + 1 < len(lines) else ""
+        if line.strip() and underline.match(following) and not underline.match(line):
+            inside = "failing tests" in line.lower()
+            continue
+        if inside:
+            match = re.match(r"^\s*\*\s+-\s+``([^`]+)``", line)
+            if match:
+                names.add(match.group(1))
+    return names
+
+
+def test_seed(name):
+    return zlib.crc32(name.encode()) % 100000 + 1
+
+
+# ----------------------------------------------------------------------------
+# Running
+# ----------------------------------------------------------------------------
+def run_command(command, log_path, timeout):
+    """Returns (exit code or None on timeout, output text, seconds)."""
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
+        except OSError as error:
+            log.write(f"{error}\n")
+            return -1, str(error), time.monotonic() - start
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    return code, Path(log_path).read_text(errors="replace"), time.monotonic() - start
+
+
+def judge(code, output):
+    if code is None:
+        return "timeout", "wall-clock timeout"
+    lines = [line.strip() for line in output.splitlines()]
+    if code != 0:
+        return "fail", f"exit code {code}"
+    if any(line.startswith("FAIL") or line.startswith("%Error") for line in lines):
+        return "fail", "FAIL or %Error line"
+    if "PASS" not in lines:
+        return "fail", "no PASS line"
+    return "pass", ""
+
+
+def unit_sources(test_dir, rtl_lists):
+    # A unit's own files.f adds to the design lists, it does not replace them.
+    unit = Path(test_dir).name
+    sources = []
+    for path in rtl_lists:
+        sources += ["-f", path]
+    own_list = Path(test_dir) / "files.f"
+    if own_list.exists():
+        sources += ["-f", str(own_list)]
+    sources.append(str(Path(test_dir) / f"tb_{unit}.sv"))
+    return unit, sources
+
+
+def expand(template, **fields):
+    words = []
+    for word in shlex.split(template):
+        if word in ("{args}", "{sources}"):
+            words += fields[word[1:-1]]
+        else:
+            words.append(word.format(**{key: value for key, value in fields.items()
+                                        if isinstance(value, str)}))
+    return words
+
+
+def build_units(units, options, out_dir):
+    """Checks that each unit testbench compiles, returns {unit: error or None}."""
+    results = {}
+
+    def build(unit):
+        test_dir, sources = units[unit]
+        command = expand(options.unit_build, sources=sources, top=f"tb_{unit}", args=[])
+        code, _, _ = run_command(command, out_dir / f"build.unit.{unit}.log", options.timeout)
+        if code == 0:
+            return None
+        return f"testbench {test_dir} did not build, see {out_dir}/build.unit.{unit}.log"
+
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        for unit, error in zip(units, pool.map(build, units)):
+            results[unit] = error
+    return results
+
+
+def run_test(test, options, out_dir, unit_errors):
+    log_path = out_dir / f"{test.name}.log"
+    seed = str(test_seed(test.name))
+    if test.kind == "top":
+        if not os.path.exists(options.top_bin):
+            test.status, test.detail = "norun", f"{options.top_bin} was not built"
+            return test
+        command = expand(options.top_run, args=test.args, seed=seed)
+    else:
+        if not test.args:
+            test.status, test.detail = "norun", "no testbench folder given"
+            return test
+        unit, sources = unit_sources(test.args[0], options.rtl)
+        if unit_errors.get(unit):
+            test.status, test.detail = "norun", unit_errors[unit]
+            return test
+        cache = out_dir / "cache" / unit
+        cache.mkdir(parents=True, exist_ok=True)
+        command = expand(options.unit_run, sources=sources, top=f"tb_{unit}",
+                         cache=str(cache), seed=seed, args=test.args[1:])
+    code, output, test.seconds = run_command(command, log_path, options.timeout)
+    test.status, test.detail = judge(code, output)
+    return test
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("names", nargs="*", help="tests to run, all when none")
+    parser.add_argument("--lists", default="dv/tests/cases/*.list")
+    parser.add_argument("--known-issues", default="doc/known_issues.rst")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=float, default=600.0)
+    parser.add_argument("--out", default="build/tests")
+    parser.add_argument("--top-bin", required=True)
+    parser.add_argument("--top-run", required=True)
+    parser.add_argument("--unit-build", required=True)
+    parser.add_argument("--unit-run", required=True)
+    parser.add_argument("--rtl", action="append", default=[])
+    parser.add_argument("--results", help="write one line a test: name, status, seconds")
+    options = parser.parse_args()
+
+    out_dir = Path(options.out)
+    out_dir.mkdir(parents=True, exist_ok=True)
+    tests, errors = read_lists(options.lists)
+    for name in options.names:
+        if name not in tests:
+            errors.append(f"{name} is in no list")
+    selected = [tests[name] for name in (options.names or sorted(tests)) if name in tests]
+    for error in errors:
+        print(f"ERROR  {error}")
+    if not selected:
+        print(f"ERROR  no tests found in {options.lists}")
+
+    known = read_known_issues(options.known_issues)
+    units = {}
+    for test in selected:
+        if test.kind == "unit" and test.args:
+            unit, sources = unit_sources(test.args[0], options.rtl)
+            units[unit] = (test.args[0], sources)
+    unit_errors = build_units(units, options, out_dir)
+
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        futures = [pool.submit(run_test, test, options, out_dir, unit_errors)
+                   for test in selected]
+        for future in concurrent.futures.as_completed(futures):
+            test = future.result()
+            label = {"pass": "PASS", "fail": "FAIL", "timeout": "FAIL", "norun": "NORUN"}
+            note = f"  ({test.detail})" if test.detail else ""
+            listed = "  [known issue]" if test.name in known else ""
+            print(f"{label[test.status]:6} {test.name:40} {test.seconds:7.1f} s{note}{listed}",
+                  flush=True)
+
+    if options.results:
+        with open(options.results, "w") as results:
+            for test in selected:
+                results.write(f"{test.name}\t{test.status}\t{test.seconds:.1f}\n")
+
+    passed = [test for test in selected if test.status == "pass"]
+    known_failed = [test for test in selected
+                    if test.status in ("fail", "timeout") and test.name in known]
+    failed = [test for test in selected if test.status != "pass" and test not in known_failed]
+    for test in passed:
+        if test.name in known:
+            print(f"NOTE   {test.name} passes but is listed in {options.known_issues}")
+    print(f"{len(known_failed)} known failures (listed in {options.known_issues})")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed or errors or not selected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,11 @@
+// ============================================================================
+// hwd_dcls.vlt  Verilator lint waivers for the shipped build
+// ============================================================================
+`verilator_config
+
+// ----------------------------------------------------------------------------
+// Macro models
+// ----------------------------------------------------------------------------
+// Simulation models of the hard macros are not shipped RTL, so their style is
+// not held to the design's lint rules.
+lint_off -file "*rtl/macros/*"

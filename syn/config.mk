@@ -1,0 +1,41 @@
+# ============================================================================
+# config.mk  Layout flow settings for the subsystem on ASAP7
+# ============================================================================
+
+SYN_DIR    := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+MACRO_DIR  := $(SYN_DIR)../rtl/macros
+MACROS     := $(sort $(basename $(notdir $(wildcard $(MACRO_DIR)/*.v $(MACRO_DIR)/*.sv))))
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export DESIGN_NAME     = hwd_dcls
+export DESIGN_NICKNAME = hwd_dcls
+export PLATFORM        = asap7
+export SDC_FILE        = $(SYN_DIR)hwd_dcls.sdc
+
+# The netlist comes from synthesis, given as SYNTH_NETLIST_FILES.
+export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+export TNS_END_PERCENT  = 100
