@@ -1,0 +1,354 @@
+7. Recovery and Resynchronization Sequencer
+===========================================
+
+The sequencer (``hwd_rsq``) runs the start after block reset, the epoch
+close, the periodic comparator self-test and the recovery. It contains two
+identical copies of the sequencer (``u_seq0`` and ``u_seq1``, module
+``hwd_rsq_seq``) that take the same inputs and compute every control output
+and counter. Both copies are compared bit for bit in every cycle. The
+difference of each 32-bit chunk is registered, and the chunk flags are
+folded into a second register, so ``o_src_rsq`` turns non-code two cycles
+after the copies first differ. Its default reaction is fail-stop. The
+synchronized restart follows A Fault-Tolerant Duplex Microcontroller
+Architecture, section 3, and the fault counter follows section 5 of the
+same paper.
+
+Each control output is combined from the two copies in the direction that
+holds the cores. An output that lets the cores or the epoch go ahead is the
+AND of both copies, and an output that holds or rolls back is the OR. A
+copy that fails alone therefore leaves the block held until the compare
+stops it. In particular the core resets are released only when both copies
+release them, so a copy whose ``o_core_rst_n`` is stuck at 0 keeps both
+cores in reset and ends in fail-stop through ``o_src_rsq``.
+
+7.1 States
+----------
+
+Each copy is a single state machine. The state is reported on ``o_state``
+(STATUS.SEQ_STATE) with the codes in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - State
+     - Activity
+   * - 0
+     - RESET
+     - After block reset. Cores in reset with halt requested.
+   * - 1
+     - FLUSH
+     - Recovery. Cores in reset, open epoch discarded, reads drained, undo
+       log replayed.
+   * - 2
+     - HALT
+     - Halt requested. Waits until both cores report halted.
+   * - 3
+     - RESTORE
+     - Active checkpoint streamed to both cores.
+   * - 4
+     - QUIESCE
+     - Core ports quiesced. Waits until the channel reports quiet.
+   * - 5
+     - TEST
+     - Comparator self-test running.
+   * - 6
+     - REOPEN
+     - Fence reopened after a passing test.
+   * - 7
+     - CAPTURE
+     - Save stream captured into the inactive checkpoint buffer.
+   * - 8
+     - COMMIT
+     - The epoch commits.
+   * - 9
+     - RESUME
+     - Both cores resumed.
+   * - 10
+     - RUN
+     - Cores running. Close triggers and the self-test period are watched.
+   * - 11
+     - TEST_FAIL
+     - Self-test failed. Everything stays held for the fault unit to act on.
+   * - 12
+     - FAILSTOP
+     - Cores in reset with halt requested until block reset.
+
+7.2 Sequences
+-------------
+
+Every sequence is a path through the states of section 7.1. The next table
+gives the path of each sequence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Sequence
+     - States
+   * - Start
+     - RESET, HALT, RESTORE, QUIESCE, TEST, REOPEN, RESUME, RUN
+   * - Epoch close
+     - RUN, HALT, QUIESCE, TEST, REOPEN, CAPTURE, COMMIT, RESUME, RUN
+   * - Periodic self-test
+     - RUN, QUIESCE, TEST, REOPEN, RUN
+   * - Recovery
+     - FLUSH, HALT, RESTORE, QUIESCE, TEST, REOPEN, RESUME, RUN
+
+At the start the cores are held in reset for 17 cycles after ``i_rst_n``
+rises. ``o_skew`` takes ``i_skew_cfg`` 9 cycles into the hold, when core 1
+is also in reset under the old skew. The resets are then released together
+with halt requested, and the channel releases core 1 S cycles after core 0.
+The restore of the empty checkpoint buffer ends at once, so both cores
+start from their reset state.
+
+An epoch close starts in RUN on the first of the triggers listed below, in
+this order of priority, which is also the cause that is counted:
+
+1. a pending non-idempotent access (``i_ni_pending``),
+2. commit-buffer high water (``i_cbuf_hw``), taken only once the release
+   of the previous epoch is idle (``i_release_idle``),
+3. undo-log high water (``i_undo_hw``),
+4. a software request (``i_sw_close``), remembered until the next close
+   starts,
+5. the epoch timer, reloaded from ``i_epoch_timer`` at every resume and
+   counted in running cycles (RUN and the periodic self-test).
+
+The high-water flags are ignored for 4 cycles after a resume, because they
+fall only a few cycles after the commit that clears them. A close that
+starts with the high-water flag still set by writes that were already
+released would free nothing, which is why the buffer trigger waits for
+``i_release_idle``.
+
+The close requests the halt and keeps it until the resume. Quiesce starts
+only once the cores report halted, because a core completes its accepted
+transactions before it halts. Quiesce is held through the capture, so
+the channel must give ``save_ready`` from ``i_save_enable`` while quiesced.
+``o_commit`` is asserted in the cycle after ``i_cap_done``, and ``o_resume``
+in the cycle after ``o_commit``. If ``i_ni_pending`` is high in the commit
+cycle, ``o_ni_allow`` is pulsed once in RUN as soon as ``i_release_idle``
+is high, and the non-idempotent trigger is then ignored for 2 cycles while
+the channel drops its pending flag.
+
+The periodic self-test starts in RUN when ``i_selftest_period`` running
+cycles have passed since the last self-test of any sequence and no close
+is due. The cores are not halted. Quiesce is released at the end of REOPEN.
+
+The recovery starts on ``i_recover_req`` in any state but FAILSTOP. Both
+cores are put in reset and halted, ``o_discard`` and ``o_replay`` are
+pulsed, and ``o_drain`` is held until ``i_drained`` is seen or the drain
+has lasted 1,024 cycles. A timeout sets ``o_src_drain`` non-code until the
+next recovery and lets the sequence go on, so the reaction of source 13
+decides. The resets are released once the drain has ended, the replay is
+done and the cores have been in reset for at least 16 cycles. The
+interrupts to the cores are held off (``o_irq_holdoff``) from the start of
+the recovery to the next commit, so that a repeated non-idempotent access
+is answered from the replay slot. A recovery that starts during a capture
+or a restore pulses ``o_abort``. A recovery that starts while an earlier
+replay is still running waits for that replay instead of starting another.
+
+``i_failstop``, or a recovery that would make the fault count reach its
+limit, moves both copies to FAILSTOP, where the cores stay in reset with
+halt requested and nothing is resumed or reopened until block reset. The
+second case also sets ``o_failstop_req`` non-code.
+
+If the self-test fails, the sequence stops in TEST_FAIL with the cores
+halted and quiesced (or only quiesced for a periodic test), and the fault
+unit reacts to source 2.
+
+Split mode is not built yet. ``o_split`` and ``o_half_swap`` are held at 0,
+and ``i_split_req``, ``i_split_src`` and ``i_idle`` are read by assertions
+only.
+
+7.3 Handshakes
+--------------
+
+The following table gives the form in which each input is expected.
+Configuration inputs are static while they are in use, and each is taken
+at the point given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Input
+     - Form
+     - Use
+   * - ``i_epoch_timer``
+     - static
+     - loaded at every resume
+   * - ``i_selftest_period``
+     - static
+     - loaded at every self-test start
+   * - ``i_skew_cfg``
+     - static
+     - taken 9 cycles into a reset hold (start or recovery)
+   * - ``i_fault_limit``, ``i_clear_epochs``
+     - static
+     - read at every recovery and every commit
+   * - ``i_sw_close``
+     - pulse
+     - remembered until the next close starts
+   * - ``i_cbuf_hw``, ``i_undo_hw``
+     - level
+     - read in RUN
+   * - ``i_ni_pending``
+     - level
+     - high while the access is held; must fall within 2 cycles of
+       ``o_ni_allow``
+   * - ``i_halted``
+     - level
+     - read in HALT from the 17th cycle on, so that a stale value from
+       before the request has passed the skew line and the compare stages
+   * - ``i_quiet``
+     - level
+     - read in QUIESCE from the third cycle on
+   * - ``i_rest_done``
+     - pulse
+     - read in RESTORE, including the cycle of ``o_rest_start``
+   * - ``i_test_done``, ``i_test_pass``
+     - pulse
+     - read in TEST; the verdict is valid with the done pulse
+   * - ``i_cap_done``
+     - pulse
+     - read in CAPTURE
+   * - ``i_replay_done``
+     - pulse
+     - read in FLUSH, or on the recovery cycle when a replay is running
+   * - ``i_drained``
+     - level
+     - read in FLUSH from the ninth reset cycle on
+   * - ``i_release_idle``
+     - level
+     - read in RUN
+   * - ``i_recover_req``
+     - pulse
+     - each pulse is one recovery
+   * - ``i_failstop``
+     - level
+     - the first cycle high moves to FAILSTOP for good
+
+The next table gives the form of each output and how the two copies are
+combined into it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 15 15 35
+
+   * - Output
+     - Form
+     - Copies
+     - Asserted
+   * - ``o_core_rst_n``
+     - level
+     - AND
+     - outside RESET, FLUSH and FAILSTOP
+   * - ``o_halt_req``
+     - level
+     - OR
+     - from the start of a close, start or recovery to the resume
+   * - ``o_quiesce``
+     - level
+     - OR
+     - from QUIESCE to the resume, or to the end of REOPEN for a periodic
+       test
+   * - ``o_resume``, ``o_commit``, ``o_cap_start``, ``o_rest_start``,
+       ``o_test_start``, ``o_ni_allow``
+     - pulse
+     - AND
+     - one cycle
+   * - ``o_save_req``
+     - level
+     - AND
+     - in CAPTURE, from ``o_cap_start`` to the cycle of ``i_cap_done``
+   * - ``o_test_active``
+     - level
+     - AND
+     - in TEST and REOPEN, one cycle past the reopen so that the registered
+       fence is open before it falls
+   * - ``o_reopen[k]``
+     - pulse
+     - copy k
+     - first cycle of REOPEN
+   * - ``o_abort``, ``o_discard``, ``o_replay``
+     - pulse
+     - OR
+     - first cycle of a recovery (``o_abort`` also of a fail-stop)
+   * - ``o_drain``, ``o_irq_holdoff``
+     - level
+     - OR
+     - as in section 7.2
+   * - ``o_src_drain``, ``o_failstop_req``
+     - two-rail
+     - OR
+     - non-code as in section 7.2
+   * - ``o_skew`` and the counters
+     - level
+     - copy 0
+     - compared with copy 1
+
+7.4 Timing
+----------
+
+Every output of a copy comes from a register, and the combined outputs
+add one gate. The longest path is the 32-bit epoch timer decrement, whose
+enable is registered and whose expiry is latched so that no saturation
+sits on the carry chain. The copy compare takes two register stages. The
+fixed delays that verification needs are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Delay
+     - Cycles
+   * - Core reset hold, start and recovery
+     - at least 16
+   * - ``i_halted`` ignored after entering HALT
+     - 16
+   * - ``i_quiet`` ignored after entering QUIESCE
+     - 2
+   * - ``i_drained`` ignored after entering FLUSH
+     - 8
+   * - Drain timeout
+     - 1,024
+   * - REOPEN
+     - 2
+   * - ``i_cap_done`` to ``o_commit``, ``o_commit`` to ``o_resume``
+     - 1
+   * - High-water triggers ignored after a resume
+     - 4
+   * - First copy difference to non-code ``o_src_rsq``
+     - 2
+
+7.5 Counters
+------------
+
+The counters in the next table are kept in both copies and wrap at
+2^32. They are reset only by block reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Output
+     - Counts
+   * - ``o_epoch_count``
+     - commits
+   * - ``o_close_count[c]``
+     - closes started, by the cause of section 7.2
+   * - ``o_stall_cycles``
+     - cycles in which core 0 is held by the epoch machinery: every close
+       and periodic self-test state outside RUN, and RUN cycles with a
+       high-water flag set or an allowed non-idempotent access waiting for
+       the release
+   * - ``o_selftest_count``
+     - self-tests started, in every sequence
+   * - ``o_fault_count``
+     - recoveries since the count last cleared
+
+The fault count adds one at every recovery and clears once
+``i_clear_epochs`` commits have followed the last recovery. A recovery
+that would make it reach ``i_fault_limit`` goes to FAILSTOP, and the count
+then shows the limit.

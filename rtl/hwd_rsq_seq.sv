@@ -1,0 +1,790 @@
+// ============================================================================
+// hwd_rsq_seq.sv  One copy of the epoch and recovery sequencer
+// ============================================================================
+
+module hwd_rsq_seq
+  import hwd_pkg::*;
+#(
+    parameter int TIMER_W  = 32,
+    parameter int PERIOD_W = 16,
+    parameter int FAULT_W  = 3,
+    parameter int CLEAR_W  = 8,
+    parameter int STAT_W   = 32,
+    parameter int STATE_W  = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Configuration
+    input logic [ TIMER_W-1:0] i_epoch_timer,
+    input logic [PERIOD_W-1:0] i_selftest_period,
+    input logic [ FAULT_W-1:0] i_fault_limit,
+    input logic [ CLEAR_W-1:0] i_clear_epochs,
+    input logic [  SKEW_W-1:0] i_skew_cfg,
+
+    // Close triggers
+    input logic i_sw_close,
+    input logic i_cbuf_hw,
+    input logic i_undo_hw,
+    input logic i_ni_pending,
+
+    // Unit status
+    input logic i_halted,
+    input logic i_quiet,
+    input logic i_cap_done,
+    input logic i_rest_done,
+    input logic i_replay_done,
+    input logic i_drained,
+    input logic i_release_idle,
+    input logic i_test_done,
+    input logic i_test_pass,
+
+    // Fault unit
+    input logic i_recover_req,
+    input logic i_failstop,
+
+    // Core controls
+    output logic              o_halt_req,
+    output logic              o_resume,
+    output logic              o_core_rst_n,
+    output logic              o_save_req,
+    output logic              o_quiesce,
+    output logic              o_irq_holdoff,
+    output logic              o_ni_allow,
+    output logic [SKEW_W-1:0] o_skew,
+
+    // Self-test and fence
+    output logic o_test_start,
+    output logic o_test_active,
+    output logic o_reopen,
+
+    // Checkpoint, commit buffer and TCM
+    output logic o_cap_start,
+    output logic o_commit,
+    output logic o_abort,
+    output logic o_rest_start,
+    output logic o_discard,
+    output logic o_drain,
+    output logic o_replay,
+
+    // Faults
+    output logic o_drain_timeout,
+    output logic o_failstop_req,
+
+    // Status
+    output logic [        FAULT_W-1:0]             o_fault_count,
+    output logic [         STAT_W-1:0]             o_epoch_count,
+    output logic [         STAT_W-1:0]             o_stall_cycles,
+    output logic [NUM_CLOSE_CAUSE-1:0][STAT_W-1:0] o_close_count,
+    output logic [         STAT_W-1:0]             o_selftest_count,
+    output logic [        STATE_W-1:0]             o_state
+);
+
+  // --------------------------------------------------------------------------
+  // States and timing
+  // --------------------------------------------------------------------------
+  typedef enum logic [STATE_W-1:0] {
+    ST_RESET     = 4'd0,
+    ST_FLUSH     = 4'd1,
+    ST_HALT      = 4'd2,
+    ST_RESTORE   = 4'd3,
+    ST_QUIESCE   = 4'd4,
+    ST_TEST      = 4'd5,
+    ST_REOPEN    = 4'd6,
+    ST_CAPTURE   = 4'd7,
+    ST_COMMIT    = 4'd8,
+    ST_RESUME    = 4'd9,
+    ST_RUN       = 4'd10,
+    ST_TEST_FAIL = 4'd11,
+    ST_FAILSTOP  = 4'd12
+  } state_e;
+
+  typedef enum logic [1:0] {
+    SEQ_START    = 2'd0,
+    SEQ_CLOSE    = 2'd1,
+    SEQ_SELFTEST = 2'd2,
+    SEQ_RECOVER  = 2'd3
+  } seq_e;
+
+  localparam int unsigned RESET_CYCLES = 16;
+  localparam int unsigned SKEW_SAMPLE = 8;
+  localparam int RESET_CNT_W = 5;
+
+  // A halted, quiet or drained status that the sequencer reads so soon after
+  // its own request can still describe the cycles before it, because it
+  // passes the skew line and the compare stages. Each wait therefore ignores
+  // its status for a fixed number of cycles first.
+  localparam int unsigned HALT_SETTLE = 2 * (MAX_SKEW + CMP_LAT) + 4;
+  localparam int unsigned QUIET_SETTLE = 2;
+  localparam int unsigned FLUSH_SETTLE = MAX_SKEW + CMP_LAT + 2;
+  localparam int WAIT_CNT_W = 5;
+
+  // The fence copies register the reopen, so the self-test window is held
+  // open one cycle past it to keep the fail-safe pins toggling.
+  localparam int unsigned REOPEN_CYCLES = 2;
+
+  localparam int unsigned DRAIN_TIMEOUT = 1024;
+  localparam int DRAIN_CNT_W = 11;
+
+  // The channel drops its pending flag the cycle after the allow, so the
+  // non-idempotent trigger is masked for that long.
+  localparam int unsigned NI_MASK_CYCLES = 2;
+  localparam int NI_MASK_W = 2;
+
+  // The high-water flags fall only a few cycles after the commit that empties
+  // the undo log and releases the buffer, so they are ignored that long after
+  // a resume. A buffer close also waits for the previous release to drain,
+  // because a close cannot free what is already released.
+  localparam int unsigned HW_MASK_CYCLES = 4;
+  localparam int HW_MASK_W = 3;
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  state_e state_r, state_nxt;
+  seq_e kind_r, kind_nxt;
+  logic [RESET_CNT_W-1:0] reset_cnt_r, reset_cnt_nxt;
+  logic [WAIT_CNT_W-1:0] wait_cnt_r, wait_cnt_nxt;
+  logic [DRAIN_CNT_W-1:0] drain_cnt_r, drain_cnt_nxt;
+  logic [TIMER_W-1:0] timer_r, timer_nxt;
+  logic timer_due_r, timer_due_nxt;
+  logic running_r, running_nxt;
+  logic [PERIOD_W-1:0] period_r, period_nxt;
+  logic [FAULT_W-1:0] fault_count_r, fault_count_nxt;
+  logic [CLEAR_W-1:0] clean_count_r, clean_count_nxt;
+  logic [SKEW_W-1:0] skew_r, skew_nxt;
+  logic [NI_MASK_W-1:0] ni_mask_r, ni_mask_nxt;
+  logic [HW_MASK_W-1:0] hw_mask_r, hw_mask_nxt;
+  close_cause_e close_cause_r, close_cause_nxt;
+
+  logic drain_ok_r, drain_ok_nxt;
+  logic replay_ok_r, replay_ok_nxt;
+  logic replay_busy_r, replay_busy_nxt;
+  logic rest_busy_r, rest_busy_nxt;
+  logic cap_open_r, cap_open_nxt;
+  logic sw_pending_r, sw_pending_nxt;
+  logic ni_arm_r, ni_arm_nxt;
+  logic holdoff_r, holdoff_nxt;
+  logic fence_open_r, fence_open_nxt;
+  logic timeout_r, timeout_nxt;
+  logic failstop_req_r, failstop_req_nxt;
+  logic close_start_r, close_start_nxt;
+  logic stall_r, stall_nxt;
+
+  // Registered control outputs
+  logic halt_req_r, halt_req_nxt;
+  logic resume_r, resume_nxt;
+  logic core_rst_n_r, core_rst_n_nxt;
+  logic save_req_r, save_req_nxt;
+  logic quiesce_r, quiesce_nxt;
+  logic ni_allow_r, ni_allow_nxt;
+  logic test_start_r, test_start_nxt;
+  logic test_active_r, test_active_nxt;
+  logic reopen_r, reopen_nxt;
+  logic cap_start_r, cap_start_nxt;
+  logic commit_r, commit_nxt;
+  logic abort_r, abort_nxt;
+  logic rest_start_r, rest_start_nxt;
+  logic discard_r, discard_nxt;
+  logic drain_r, drain_nxt;
+  logic replay_r, replay_nxt;
+
+  // --------------------------------------------------------------------------
+  // Triggers
+  // --------------------------------------------------------------------------
+  logic         timer_due;
+  logic         period_due;
+  logic         ni_due;
+  logic         cbuf_due;
+  logic         undo_due;
+  logic         close_due;
+  close_cause_e cause;
+
+  assign timer_due = timer_due_r || (timer_r[TIMER_W-1:1] == '0);
+  assign period_due = (period_r[PERIOD_W-1:1] == '0);
+  assign ni_due = i_ni_pending && !ni_arm_r && (ni_mask_r == '0);
+  assign cbuf_due = i_cbuf_hw && i_release_idle && (hw_mask_r == '0);
+  assign undo_due = i_undo_hw && (hw_mask_r == '0);
+  assign close_due = ni_due || cbuf_due || undo_due || sw_pending_r || timer_due;
+
+  // One cause per close, so the per-cause counts add up to the closes
+  always_comb begin
+    if (ni_due) begin
+      cause = CLOSE_NI;
+    end else if (cbuf_due) begin
+      cause = CLOSE_CBUF;
+    end else if (undo_due) begin
+      cause = CLOSE_UNDO;
+    end else if (sw_pending_r) begin
+      cause = CLOSE_SW;
+    end else begin
+      cause = CLOSE_TIMER;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Fault count limit
+  // --------------------------------------------------------------------------
+  // One bit wider than the count so that a limit of 7 never wraps
+  logic [FAULT_W:0] fault_inc;
+  logic             limit_hit;
+  logic [CLEAR_W:0] clean_inc;
+  logic             clean_hit;
+
+  assign fault_inc = {1'b0, fault_count_r} + 1'b1;
+  assign limit_hit = (fault_inc >= {1'b0, i_fault_limit});
+  assign clean_inc = {1'b0, clean_count_r} + 1'b1;
+  assign clean_hit = (clean_inc >= {1'b0, i_clear_epochs});
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  logic enter_flush;
+  logic enter_failstop;
+  logic limit_stop;
+
+  always_comb begin
+    state_nxt = state_r;
+    kind_nxt = kind_r;
+    close_cause_nxt = close_cause_r;
+    close_start_nxt = 1'b0;
+    failstop_req_nxt = failstop_req_r;
+    enter_flush = 1'b0;
+    enter_failstop = 1'b0;
+    limit_stop = 1'b0;
+
+    test_start_nxt = 1'b0;
+    reopen_nxt = 1'b0;
+    cap_start_nxt = 1'b0;
+    commit_nxt = 1'b0;
+    abort_nxt = 1'b0;
+    rest_start_nxt = 1'b0;
+    discard_nxt = 1'b0;
+    replay_nxt = 1'b0;
+    resume_nxt = 1'b0;
+
+    case (state_r)
+      // Cores held in reset after block reset
+      ST_RESET: begin
+        if (reset_cnt_r >= RESET_CNT_W'(RESET_CYCLES)) begin
+          state_nxt = ST_HALT;
+        end
+      end
+
+      // Discard, drain and replay with the cores in reset
+      ST_FLUSH: begin
+        if (drain_ok_r && replay_ok_r && (reset_cnt_r >= RESET_CNT_W'(RESET_CYCLES))) begin
+          state_nxt = ST_HALT;
+        end
+      end
+
+      ST_HALT: begin
+        if (i_halted && (wait_cnt_r >= WAIT_CNT_W'(HALT_SETTLE))) begin
+          if (kind_r == SEQ_CLOSE) begin
+            state_nxt = ST_QUIESCE;
+          end else begin
+            state_nxt = ST_RESTORE;
+            rest_start_nxt = 1'b1;
+          end
+        end
+      end
+
+      ST_RESTORE: begin
+        if (i_rest_done) begin
+          state_nxt = ST_QUIESCE;
+        end
+      end
+
+      ST_QUIESCE: begin
+        if (i_quiet && (wait_cnt_r >= WAIT_CNT_W'(QUIET_SETTLE))) begin
+          state_nxt = ST_TEST;
+          test_start_nxt = 1'b1;
+        end
+      end
+
+      // A failed test leaves everything held for the fault unit to act on
+      ST_TEST: begin
+        if (i_test_done) begin
+          if (i_test_pass) begin
+            state_nxt  = ST_REOPEN;
+            reopen_nxt = 1'b1;
+          end else begin
+            state_nxt = ST_TEST_FAIL;
+          end
+        end
+      end
+
+      ST_REOPEN: begin
+        if (wait_cnt_r >= WAIT_CNT_W'(REOPEN_CYCLES - 1)) begin
+          unique case (kind_r)
+            SEQ_CLOSE: begin
+              state_nxt = ST_CAPTURE;
+              cap_start_nxt = 1'b1;
+            end
+            SEQ_SELFTEST: begin
+              state_nxt = ST_RUN;
+            end
+            SEQ_START, SEQ_RECOVER: begin
+              state_nxt  = ST_RESUME;
+              resume_nxt = 1'b1;
+            end
+          endcase
+        end
+      end
+
+      ST_CAPTURE: begin
+        if (i_cap_done) begin
+          state_nxt  = ST_COMMIT;
+          commit_nxt = 1'b1;
+        end
+      end
+
+      ST_COMMIT: begin
+        state_nxt  = ST_RESUME;
+        resume_nxt = 1'b1;
+      end
+
+      ST_RESUME: begin
+        state_nxt = ST_RUN;
+      end
+
+      ST_RUN: begin
+        if (close_due) begin
+          state_nxt = ST_HALT;
+          kind_nxt = SEQ_CLOSE;
+          close_start_nxt = 1'b1;
+          close_cause_nxt = cause;
+        end else if (period_due) begin
+          state_nxt = ST_QUIESCE;
+          kind_nxt  = SEQ_SELFTEST;
+        end
+      end
+
+      ST_TEST_FAIL: begin
+      end
+
+      ST_FAILSTOP: begin
+      end
+
+      default: begin
+        state_nxt = ST_FAILSTOP;
+      end
+    endcase
+
+    // Fail-stop and recovery override every step
+    if (state_r != ST_FAILSTOP) begin
+      if (i_failstop) begin
+        enter_failstop = 1'b1;
+      end else if (i_recover_req && limit_hit) begin
+        enter_failstop = 1'b1;
+        limit_stop = 1'b1;
+        failstop_req_nxt = 1'b1;
+      end else if (i_recover_req) begin
+        enter_flush = 1'b1;
+      end
+    end
+
+    if (enter_failstop || enter_flush) begin
+      state_nxt = enter_failstop ? ST_FAILSTOP : ST_FLUSH;
+      kind_nxt = SEQ_RECOVER;
+      close_start_nxt = 1'b0;
+      test_start_nxt = 1'b0;
+      reopen_nxt = 1'b0;
+      cap_start_nxt = 1'b0;
+      commit_nxt = 1'b0;
+      rest_start_nxt = 1'b0;
+      resume_nxt = 1'b0;
+      abort_nxt = cap_open_r || rest_busy_r;
+      discard_nxt = enter_flush;
+      replay_nxt = enter_flush && !replay_busy_r;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Counters and flags
+  // --------------------------------------------------------------------------
+  logic state_change;
+
+  assign state_change = (state_nxt != state_r);
+
+  always_comb begin
+    // Cycles in the current state
+    if (state_change) begin
+      wait_cnt_nxt = '0;
+    end else if (wait_cnt_r != '1) begin
+      wait_cnt_nxt = wait_cnt_r + 1'b1;
+    end else begin
+      wait_cnt_nxt = wait_cnt_r;
+    end
+
+    // Cycles with the cores in reset
+    if (enter_flush) begin
+      reset_cnt_nxt = '0;
+    end else if (((state_r == ST_RESET) || (state_r == ST_FLUSH)) &&
+                 (reset_cnt_r < RESET_CNT_W'(RESET_CYCLES))) begin
+      reset_cnt_nxt = reset_cnt_r + 1'b1;
+    end else begin
+      reset_cnt_nxt = reset_cnt_r;
+    end
+
+    // Skew taken once both cores are in reset
+    skew_nxt = skew_r;
+    if (((state_r == ST_RESET) || (state_r == ST_FLUSH)) &&
+        (reset_cnt_r == RESET_CNT_W'(SKEW_SAMPLE))) begin
+      skew_nxt = i_skew_cfg;
+    end
+
+    // Drain with timeout
+    drain_cnt_nxt = drain_cnt_r;
+    drain_ok_nxt  = drain_ok_r;
+    timeout_nxt   = timeout_r;
+    if (enter_flush) begin
+      drain_cnt_nxt = '0;
+      drain_ok_nxt  = 1'b0;
+      timeout_nxt   = 1'b0;
+    end else if ((state_r == ST_FLUSH) && !drain_ok_r) begin
+      drain_cnt_nxt = drain_cnt_r + 1'b1;
+      if (i_drained && (reset_cnt_r >= RESET_CNT_W'(FLUSH_SETTLE))) begin
+        drain_ok_nxt = 1'b1;
+      end else if (drain_cnt_r >= DRAIN_CNT_W'(DRAIN_TIMEOUT - 1)) begin
+        drain_ok_nxt = 1'b1;
+        timeout_nxt  = 1'b1;
+      end
+    end
+
+    // Undo replay, where a replay still running at entry is waited for
+    replay_busy_nxt = (replay_busy_r && !i_replay_done) || replay_nxt;
+    if (enter_flush) begin
+      replay_ok_nxt = replay_busy_r && i_replay_done;
+    end else if (state_r == ST_FLUSH) begin
+      replay_ok_nxt = replay_ok_r || i_replay_done;
+    end else begin
+      replay_ok_nxt = replay_ok_r;
+    end
+
+    rest_busy_nxt = (rest_busy_r && !i_rest_done && !abort_nxt) || rest_start_nxt;
+    cap_open_nxt  = (cap_open_r && !commit_nxt && !abort_nxt) || cap_start_nxt;
+
+    // Epoch timer, reloaded as the cores resume. The expiry is latched so
+    // that the count needs no saturation, which keeps the enable off the
+    // carry chain.
+    if (resume_nxt) begin
+      timer_nxt = i_epoch_timer;
+      timer_due_nxt = 1'b0;
+    end else begin
+      timer_nxt = running_r ? timer_r - 1'b1 : timer_r;
+      timer_due_nxt = timer_due;
+    end
+
+    // Self-test period, reloaded by every self-test
+    if (test_start_nxt) begin
+      period_nxt = i_selftest_period;
+    end else if ((state_r == ST_RUN) && (period_r != '0)) begin
+      period_nxt = period_r - 1'b1;
+    end else begin
+      period_nxt = period_r;
+    end
+
+    // Software request waits for the next close
+    sw_pending_nxt = (sw_pending_r && !close_start_nxt) || i_sw_close;
+
+    // High-water triggers masked after a resume
+    if (resume_nxt) begin
+      hw_mask_nxt = HW_MASK_W'(HW_MASK_CYCLES);
+    end else begin
+      hw_mask_nxt = (hw_mask_r != '0) ? hw_mask_r - 1'b1 : hw_mask_r;
+    end
+
+    // Held non-idempotent access, allowed once the old epoch has drained
+    ni_allow_nxt = 1'b0;
+    ni_arm_nxt   = ni_arm_r;
+    ni_mask_nxt  = (ni_mask_r != '0) ? ni_mask_r - 1'b1 : ni_mask_r;
+    if (enter_flush || enter_failstop) begin
+      ni_arm_nxt = 1'b0;
+    end else if (commit_nxt) begin
+      ni_arm_nxt = i_ni_pending;
+    end else if ((state_r == ST_RUN) && (state_nxt == ST_RUN) && ni_arm_r && i_release_idle) begin
+      ni_allow_nxt = 1'b1;
+      ni_arm_nxt   = 1'b0;
+      ni_mask_nxt  = NI_MASK_W'(NI_MASK_CYCLES);
+    end
+
+    // Interrupts held off from a recovery to the next commit
+    if (enter_flush) begin
+      holdoff_nxt = 1'b1;
+    end else if (commit_nxt) begin
+      holdoff_nxt = 1'b0;
+    end else begin
+      holdoff_nxt = holdoff_r;
+    end
+
+    // Fence state as this copy expects it
+    if (reopen_nxt) begin
+      fence_open_nxt = 1'b1;
+    end else if (test_start_nxt || enter_flush || enter_failstop) begin
+      fence_open_nxt = 1'b0;
+    end else begin
+      fence_open_nxt = fence_open_r;
+    end
+
+    // Transient and permanent fault count
+    fault_count_nxt = fault_count_r;
+    clean_count_nxt = clean_count_r;
+    if (enter_flush || limit_stop) begin
+      fault_count_nxt = fault_inc[FAULT_W-1:0];
+      clean_count_nxt = '0;
+    end else if (commit_nxt && (fault_count_r != '0)) begin
+      if (clean_hit) begin
+        fault_count_nxt = '0;
+        clean_count_nxt = '0;
+      end else begin
+        clean_count_nxt = clean_inc[CLEAR_W-1:0];
+      end
+    end
+
+    // Cycles that core 0 is held by the epoch machinery
+    stall_nxt = (((kind_r == SEQ_CLOSE) || (kind_r == SEQ_SELFTEST)) &&
+                 (state_r != ST_RUN) && (state_r != ST_TEST_FAIL) &&
+                 (state_r != ST_FAILSTOP)) ||
+        ((state_r == ST_RUN) && (i_cbuf_hw || i_undo_hw || ni_arm_r));
+  end
+
+  // --------------------------------------------------------------------------
+  // Level outputs from the next state
+  // --------------------------------------------------------------------------
+  always_comb begin
+    core_rst_n_nxt = !((state_nxt == ST_RESET) || (state_nxt == ST_FLUSH) ||
+                       (state_nxt == ST_FAILSTOP));
+
+    halt_req_nxt = (state_nxt == ST_FAILSTOP) ||
+        ((state_nxt != ST_RUN) && (state_nxt != ST_RESUME) && (kind_nxt != SEQ_SELFTEST));
+
+    quiesce_nxt = (state_nxt == ST_QUIESCE) || (state_nxt == ST_TEST) ||
+        (state_nxt == ST_REOPEN) || (state_nxt == ST_CAPTURE) || (state_nxt == ST_COMMIT) ||
+        (state_nxt == ST_TEST_FAIL) || (state_nxt == ST_FAILSTOP);
+
+    test_active_nxt = (state_nxt == ST_TEST) || (state_nxt == ST_REOPEN);
+
+    // Cores out of halt, including a periodic self-test
+    running_nxt = (state_nxt == ST_RUN) ||
+        ((kind_nxt == SEQ_SELFTEST) &&
+         ((state_nxt == ST_QUIESCE) || (state_nxt == ST_TEST) || (state_nxt == ST_REOPEN)));
+    save_req_nxt = (state_nxt == ST_CAPTURE);
+    drain_nxt = (state_nxt == ST_FLUSH) && !drain_ok_nxt;
+  end
+
+  // --------------------------------------------------------------------------
+  // State registers
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r        <= ST_RESET;
+      kind_r         <= SEQ_START;
+      reset_cnt_r    <= '0;
+      wait_cnt_r     <= '0;
+      drain_cnt_r    <= '0;
+      timer_r        <= '0;
+      timer_due_r    <= 1'b0;
+      running_r      <= 1'b0;
+      period_r       <= '0;
+      fault_count_r  <= '0;
+      clean_count_r  <= '0;
+      skew_r         <= '0;
+      ni_mask_r      <= '0;
+      hw_mask_r      <= '0;
+      close_cause_r  <= CLOSE_TIMER;
+      drain_ok_r     <= 1'b0;
+      replay_ok_r    <= 1'b0;
+      replay_busy_r  <= 1'b0;
+      rest_busy_r    <= 1'b0;
+      cap_open_r     <= 1'b0;
+      sw_pending_r   <= 1'b0;
+      ni_arm_r       <= 1'b0;
+      holdoff_r      <= 1'b0;
+      fence_open_r   <= 1'b0;
+      timeout_r      <= 1'b0;
+      failstop_req_r <= 1'b0;
+      close_start_r  <= 1'b0;
+      stall_r        <= 1'b0;
+    end else begin
+      state_r        <= state_nxt;
+      kind_r         <= kind_nxt;
+      reset_cnt_r    <= reset_cnt_nxt;
+      wait_cnt_r     <= wait_cnt_nxt;
+      drain_cnt_r    <= drain_cnt_nxt;
+      timer_r        <= timer_nxt;
+      timer_due_r    <= timer_due_nxt;
+      running_r      <= running_nxt;
+      period_r       <= period_nxt;
+      fault_count_r  <= fault_count_nxt;
+      clean_count_r  <= clean_count_nxt;
+      skew_r         <= skew_nxt;
+      ni_mask_r      <= ni_mask_nxt;
+      hw_mask_r      <= hw_mask_nxt;
+      close_cause_r  <= close_cause_nxt;
+      drain_ok_r     <= drain_ok_nxt;
+      replay_ok_r    <= replay_ok_nxt;
+      replay_busy_r  <= replay_busy_nxt;
+      rest_busy_r    <= rest_busy_nxt;
+      cap_open_r     <= cap_open_nxt;
+      sw_pending_r   <= sw_pending_nxt;
+      ni_arm_r       <= ni_arm_nxt;
+      holdoff_r      <= holdoff_nxt;
+      fence_open_r   <= fence_open_nxt;
+      timeout_r      <= timeout_nxt;
+      failstop_req_r <= failstop_req_nxt;
+      close_start_r  <= close_start_nxt;
+      stall_r        <= stall_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      halt_req_r    <= 1'b1;
+      resume_r      <= 1'b0;
+      core_rst_n_r  <= 1'b0;
+      save_req_r    <= 1'b0;
+      quiesce_r     <= 1'b0;
+      ni_allow_r    <= 1'b0;
+      test_start_r  <= 1'b0;
+      test_active_r <= 1'b0;
+      reopen_r      <= 1'b0;
+      cap_start_r   <= 1'b0;
+      commit_r      <= 1'b0;
+      abort_r       <= 1'b0;
+      rest_start_r  <= 1'b0;
+      discard_r     <= 1'b0;
+      drain_r       <= 1'b0;
+      replay_r      <= 1'b0;
+    end else begin
+      halt_req_r    <= halt_req_nxt;
+      resume_r      <= resume_nxt;
+      core_rst_n_r  <= core_rst_n_nxt;
+      save_req_r    <= save_req_nxt;
+      quiesce_r     <= quiesce_nxt;
+      ni_allow_r    <= ni_allow_nxt;
+      test_start_r  <= test_start_nxt;
+      test_active_r <= test_active_nxt;
+      reopen_r      <= reopen_nxt;
+      cap_start_r   <= cap_start_nxt;
+      commit_r      <= commit_nxt;
+      abort_r       <= abort_nxt;
+      rest_start_r  <= rest_start_nxt;
+      discard_r     <= discard_nxt;
+      drain_r       <= drain_nxt;
+      replay_r      <= replay_nxt;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Statistics
+  // --------------------------------------------------------------------------
+  hwd_rsq_seq_stats #(
+      .STAT_W(STAT_W)
+  ) u_stats (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_commit        (commit_r),
+      .i_close_start   (close_start_r),
+      .i_close_cause   (close_cause_r),
+      .i_stall         (stall_r),
+      .i_test_start    (test_start_r),
+      .o_epoch_count   (o_epoch_count),
+      .o_stall_cycles  (o_stall_cycles),
+      .o_close_count   (o_close_count),
+      .o_selftest_count(o_selftest_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign o_halt_req      = halt_req_r;
+  assign o_resume        = resume_r;
+  assign o_core_rst_n    = core_rst_n_r;
+  assign o_save_req      = save_req_r;
+  assign o_quiesce       = quiesce_r;
+  assign o_irq_holdoff   = holdoff_r;
+  assign o_ni_allow      = ni_allow_r;
+  assign o_skew          = skew_r;
+  assign o_test_start    = test_start_r;
+  assign o_test_active   = test_active_r;
+  assign o_reopen        = reopen_r;
+  assign o_cap_start     = cap_start_r;
+  assign o_commit        = commit_r;
+  assign o_abort         = abort_r;
+  assign o_rest_start    = rest_start_r;
+  assign o_discard       = discard_r;
+  assign o_drain         = drain_r;
+  assign o_replay        = replay_r;
+  assign o_drain_timeout = timeout_r;
+  assign o_failstop_req  = failstop_req_r;
+  assign o_fault_count   = fault_count_r;
+  assign o_state         = state_r;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_commit_after_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> $past(i_cap_done));
+
+  a_commit_not_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> !o_abort);
+
+  a_resume_fence_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resume |-> fence_open_r);
+
+  a_resume_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resume |=> !o_resume);
+
+  a_commit_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !o_commit);
+
+  a_reset_with_halt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_core_rst_n |-> o_halt_req);
+
+  logic [RESET_CNT_W-1:0] hold_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_core_rst_n) begin
+      hold_cycles_r <= '0;
+    end else if (hold_cycles_r != '1) begin
+      hold_cycles_r <= hold_cycles_r + 1'b1;
+    end
+  end
+
+  // verilog_format: off
+  a_reset_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $rose(o_core_rst_n) |-> $past(hold_cycles_r) >= RESET_CNT_W'(RESET_CYCLES));
+
+  a_skew_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$stable(o_skew) |-> !o_core_rst_n && $past(!o_core_rst_n, MAX_SKEW + 1));
+  // verilog_format: on
+
+  a_test_quiesced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_test_start |-> o_quiesce);
+
+  a_save_halted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_save_req |-> o_halt_req);
+
+  a_drain_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drain |-> !o_core_rst_n);
+
+  a_failstop_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_FAILSTOP |=> state_r == ST_FAILSTOP && !o_core_rst_n && !o_resume && !o_reopen);
+
+  // verilog_format: off
+  a_fault_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$stable(o_fault_count) && o_fault_count >= i_fault_limit |-> o_failstop_req);
+  // verilog_format: on
+
+  a_ni_allow_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ni_allow |-> !o_halt_req && !o_quiesce);
+`endif
+
+endmodule
