@@ -1,0 +1,197 @@
+1. Channel Port Unit
+====================
+
+The channel port unit (``hwd_chan``) is the block's face toward both cores.
+In lock mode it serves core 0 directly and replays every input of core 0 to
+core 1 through a skew delay line of S stages (S = 0 to 3, ``i_skew``). It
+delays core 0's output vector by the same S stages for the comparators,
+forwards each transfer that core 0 made once its compare verdict is known,
+and issues readies to core 0 only against credits held for the consumers.
+In split mode it connects each core to its own system port and TCM port,
+without skew and without compare.
+
+The unit contains the modules listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Function
+   * - ``hwd_chan``
+     - Mode selection, core input vectors, skew lines, output staging,
+       interrupts and sequencer controls
+   * - ``hwd_chan_port``
+     - Core 0 readies, credit counters, W after AW, non-idempotent hold,
+       B, R and restore presentation, TCM gating, quiet detection
+   * - ``hwd_chan_stage``
+     - Forward pipeline from the compare stage to the consumers, check bits
+       and admission
+   * - ``hwd_chan_skew``
+     - Delay line of ``MAX_SKEW`` registers with a tap multiplexer
+   * - ``hwd_chan_credit``
+     - Credit counter of one consumer
+   * - ``hwd_chan_present``
+     - One-entry presentation register for a beat to core 0
+   * - ``hwd_chan_tcm``
+     - Read address register and SECDED decoder of one core
+   * - ``hwd_chan_outstanding``
+     - Outstanding AXI read and write count of one core
+   * - ``hwd_region``
+     - Non-idempotent region decode of one address
+
+1.1 Lock-mode timing
+--------------------
+
+Every value that the unit presents to core 0 on cycle t is packed into one
+``core_in_t`` vector (AXI responses and readies, TCM ready and code word,
+interrupts, halt request, resume, reset, save request, save ready and the
+restore stream) and reaches core 1 on cycle t + S. Each core decodes its TCM
+read data with its own decoder, so a fault in one decoder shows as a
+mismatch. Core 1's requests never reach the TCM or the system.
+
+Core 0's outputs, together with the readies and valids that the unit gave
+core 0 (``core_given_t``), pass through a second skew line and leave as
+``o_cmp_a`` beside core 1's live vector ``o_cmp_b``. The events of one
+transfer that core 0 makes on cycle t are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Event
+   * - t
+     - Core 0 handshake (valid and ready both high)
+   * - t + S
+     - Core 1 makes the same handshake. ``o_cmp_a`` and ``o_cmp_b`` carry
+       the transfer.
+   * - t + S + 1
+     - Core 0's copy and core 1's copy are registered
+   * - t + S + 2
+     - Check bits and parity from core 1's copy are registered
+   * - t + S + 3
+     - The transfer leaves on ``o_fwd_aw``, ``o_fwd_w``, ``o_fwd_ar`` or
+       ``o_save`` if ``i_admit[0]`` and ``i_admit[1]`` are both high, and
+       is dropped otherwise
+
+Forwarded payloads are core 0's copy. Write data and save words carry the
+eight Hsiao check bits of core 1's data (``hwd_secded_enc`` with the address
+input tied to 0), and AW and AR carry an even parity bit over core 1's
+``axi_ax_t``. The ``ni`` flag marks the one non-idempotent access that a
+grant let through.
+
+In block reset every stage of both skew lines loads its input instead of
+zero. When reset ends, the lines therefore hold the reset-state outputs of
+the cores, and the comparators see no difference while core 1 is still in
+reset.
+
+1.2 Readies and credits
+-----------------------
+
+The unit keeps one credit counter for each consumer, which starts at the
+value given in ``hwd_pkg`` (8 for AW, 16 for W, 8 for AR). A handshake with
+core 0 takes a credit. A one-cycle pulse on ``i_aw_credit``, ``i_w_credit``
+or ``i_ar_credit`` returns one, and so does a transfer that is dropped at
+t + S + 3 because it was not admitted. The credit flag that gates each
+ready is registered. The readies given to core 0 in lock mode are listed in
+the following table, where "enabled" means that ``i_rst_n`` and the core 0
+reset are high and ``i_quiesce`` is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Ready
+     - Condition
+   * - AWREADY
+     - enabled, AW credit, ``i_aw_hold`` low, fewer than 15 write bursts
+       whose W beats are incomplete, and no non-idempotent hold
+   * - WREADY
+     - enabled, W credit, and at least one burst whose AW was accepted and
+       whose last beat was not
+   * - ARREADY
+     - enabled, AR credit, and no non-idempotent hold
+   * - TCM ready
+     - enabled, ``i_tcm_ready[0]``, and for a write ``i_fence_open``
+   * - save ready
+     - ``i_rst_n``, the core 0 reset and ``i_save_enable``
+
+A core may present W beats before their AW. A beat is accepted only from
+the cycle after the AW of its burst, which AXI4 allows because AWREADY
+never waits for WVALID. The save ready does not depend on ``i_quiesce``,
+because the sequencer keeps the ports quiesced through the capture, and the
+capture window never overlaps a self-test.
+
+1.3 Presented beats and quiesce
+-------------------------------
+
+B responses, R beats and restore words reach core 0 through one-entry
+presentation registers. A register takes a new beat (``o_b_ready``,
+``o_r_ready``, ``o_rest_ready``) while it is empty or while core 0 takes
+the beat it holds, so one beat per cycle can pass. A presented beat stays,
+with a stable payload, until core 0 takes it. No new beat is taken while
+``i_quiesce`` is high, and B and R are taken in lock mode only. While core 0
+is held in reset the registers are emptied, so that a restarted core never
+sees a beat of the discarded epoch.
+
+``o_quiet`` is high while ``i_quiesce`` is high, no B, R or restore beat is
+presented, and at least S + 4 cycles have passed since the last core 0
+handshake of any kind. The verdict of that handshake is then out of the
+alarm register before the self-test takes over the comparator inputs.
+
+1.4 TCM
+-------
+
+``o_tcm_req[0]`` carries core 0's request in both modes, with ``req``
+forced low while the ready is not enabled as in section 1.2. The read
+address of each core is registered when its own read is accepted. The code
+word of ``i_tcm_code`` is taken as ``{check, data}`` (check bits in 71:64)
+and decoded with that address, because the check bits also cover the word
+address. An uncorrectable word sets the error flag toward that core in the
+same cycle and turns ``o_src_tcm_rd`` non-code (0, 0) in the next cycle. A
+corrected word is passed on without a flag.
+
+1.5 Non-idempotent accesses
+---------------------------
+
+Core 0's presented AW and AR addresses are decoded against the eight
+inclusive ranges ``i_region_base`` to ``i_region_limit`` (4 KiB grain),
+each enabled by its bit of ``i_region_en``. An access that hits is held at
+its address handshake, and ``o_ni_pending`` is high while it is held in
+lock mode. A pulse on ``i_ni_allow`` grants exactly one held access, and
+``o_ni_pending`` falls in the next cycle. When an AR and an AW are both
+held, the AR takes the grant and the AW stays pending for the next epoch
+close. A grant that is not yet used is cleared while core 0 is in reset.
+
+1.6 Status
+----------
+
+``o_halted`` is core 0's halted bit at t + S + 3, gated by admission while
+``i_fence_open`` is high. While the fence is closed (start-up and recovery)
+the bit is passed ungated, because the sequencer waits for halted before it
+reopens the fence. In split mode it is the AND of both cores' halted bits.
+``o_idle`` is high when core 0 has no AR without its last R beat and no AW
+without its B, counted from the handshakes at the core. In split mode core
+1 must be idle as well. The counts restart from zero while the core is in
+reset.
+
+1.7 Split mode
+--------------
+
+With ``i_split`` high each core's AXI requests pass to ``o_split_req[N]``
+and the responses from ``i_split_rsp[N]`` pass back unchanged.
+``o_tcm_req[1]`` carries core 1's request under the same rules as core 0,
+and each core gets its own interrupt lines, halt, resume and reset with no
+skew. The save and restore streams stay with core 0. ``o_cmp_b`` repeats
+``o_cmp_a`` so that the comparators stay quiet, and nothing is forwarded on
+``o_fwd_aw``, ``o_fwd_w`` or ``o_fwd_ar``. The mode must change only while
+both cores are halted and idle.
+
+1.8 Reset
+---------
+
+All control state is reset synchronously by ``i_rst_n``. While it is low
+every ready and valid toward the cores is zero, including in the first
+reset cycle, and both cores are held in reset. The interrupts toward both
+cores are zero while ``i_irq_holdoff`` is high.

@@ -1,0 +1,440 @@
+// ============================================================================
+// hwd_chan.sv  Channel port unit
+// ============================================================================
+
+module hwd_chan
+  import hwd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Cores
+    input  core_out_t               i_core_out       [NUM_CORES],
+    input  logic      [NUM_IRQ-1:0] i_soc_irq        [NUM_CORES],
+    output axi_rsp_t                o_core_rsp       [NUM_CORES],
+    output tcm_rsp_t                o_core_tcm       [NUM_CORES],
+    output logic      [NUM_IRQ-1:0] o_core_irq       [NUM_CORES],
+    output logic                    o_core_halt_req  [NUM_CORES],
+    output logic                    o_core_resume    [NUM_CORES],
+    output logic                    o_core_rst_n     [NUM_CORES],
+    output logic                    o_core_save_req  [NUM_CORES],
+    output logic                    o_core_save_ready[NUM_CORES],
+    output stream_t                 o_core_rest      [NUM_CORES],
+
+    // Mode and sequencer controls
+    input  logic              i_split,
+    input  logic [SKEW_W-1:0] i_skew,
+    input  logic              i_halt_req,
+    input  logic              i_resume,
+    input  logic              i_core_rst_n,
+    input  logic              i_save_req,
+    input  logic              i_irq_holdoff,
+    input  logic              i_quiesce,
+    output logic              o_quiet,
+
+    // Comparators and fence
+    output logic [CMP_W-1:0] o_cmp_a,
+    output logic [CMP_W-1:0] o_cmp_b,
+    input  logic             i_admit     [NUM_CORES],
+    input  logic             i_fence_open,
+
+    // Commit buffer
+    output logic    o_fwd_aw_valid,
+    output fwd_ax_t o_fwd_aw,
+    output logic    o_fwd_w_valid,
+    output fwd_w_t  o_fwd_w,
+    output logic    o_fwd_ar_valid,
+    output fwd_ax_t o_fwd_ar,
+    input  logic    i_aw_credit,
+    input  logic    i_w_credit,
+    input  logic    i_ar_credit,
+    input  logic    i_aw_hold,
+    input  logic    i_b_valid,
+    input  axi_b_t  i_b,
+    output logic    o_b_ready,
+    input  logic    i_r_valid,
+    input  axi_r_t  i_r,
+    output logic    o_r_ready,
+
+    // Non-idempotent regions
+    input  logic [AXI_ADDR_W-1:REGION_GRAIN] i_region_base [NUM_REGIONS],
+    input  logic [AXI_ADDR_W-1:REGION_GRAIN] i_region_limit[NUM_REGIONS],
+    input  logic [          NUM_REGIONS-1:0] i_region_en,
+    output logic                             o_ni_pending,
+    input  logic                             i_ni_allow,
+
+    // TCM
+    output tcm_req_t  o_tcm_req  [NUM_CORES],
+    input  logic      i_tcm_ready[NUM_CORES],
+    input  tcm_code_t i_tcm_code [NUM_CORES],
+
+    // Checkpoint engine
+    output logic      o_save_valid,
+    output fwd_save_t o_save,
+    input  logic      i_save_enable,
+    input  stream_t   i_rest,
+    output logic      o_rest_ready,
+
+    // Status
+    output logic o_halted,
+    output logic o_idle,
+
+    // Split mode system ports
+    output axi_req_t o_split_req[NUM_CORES],
+    input  axi_rsp_t i_split_rsp[NUM_CORES],
+
+    // Fault source
+    output tr_t o_src_tcm_rd
+);
+
+  localparam int NI_W = 2;
+
+  // ==========================================================================
+  // Mode
+  // ==========================================================================
+  // Split mode runs without skew, so core 0's staged vector is its live one.
+  logic              lock;
+  logic [SKEW_W-1:0] skew;
+  logic              core0_rst_n;
+
+  assign lock        = !i_split;
+  assign skew        = i_split ? '0 : i_skew;
+  assign core0_rst_n = i_rst_n & i_core_rst_n;
+
+  // ==========================================================================
+  // Core 0 port
+  // ==========================================================================
+  axi_rsp_t port_rsp;
+  logic     port_aw_ni;
+  logic     port_ar_ni;
+  logic     port_tcm_ready;
+  logic     port_save_ready;
+  stream_t  port_rest;
+  logic     aw_drop;
+  logic     w_drop;
+  logic     ar_drop;
+
+  hwd_chan_port u_port (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_core_rst_n  (core0_rst_n),
+      .i_lock        (lock),
+      .i_skew        (skew),
+      .i_aw_valid    (i_core_out[0].axi.aw_valid),
+      .i_aw_page     (i_core_out[0].axi.aw.addr[AXI_ADDR_W-1:REGION_GRAIN]),
+      .i_w_valid     (i_core_out[0].axi.w_valid),
+      .i_w_last      (i_core_out[0].axi.w.last),
+      .i_b_ready     (i_core_out[0].axi.b_ready),
+      .i_ar_valid    (i_core_out[0].axi.ar_valid),
+      .i_ar_page     (i_core_out[0].axi.ar.addr[AXI_ADDR_W-1:REGION_GRAIN]),
+      .i_r_ready     (i_core_out[0].axi.r_ready),
+      .i_tcm         (i_core_out[0].tcm),
+      .i_save_valid  (i_core_out[0].save.valid),
+      .i_rest_ready  (i_core_out[0].rest_ready),
+      .o_rsp         (port_rsp),
+      .o_aw_ni       (port_aw_ni),
+      .o_ar_ni       (port_ar_ni),
+      .i_quiesce     (i_quiesce),
+      .o_quiet       (o_quiet),
+      .i_aw_credit   (i_aw_credit),
+      .i_w_credit    (i_w_credit),
+      .i_ar_credit   (i_ar_credit),
+      .i_aw_drop     (aw_drop),
+      .i_w_drop      (w_drop),
+      .i_ar_drop     (ar_drop),
+      .i_aw_hold     (i_aw_hold),
+      .i_b_valid     (i_b_valid),
+      .i_b           (i_b),
+      .o_b_ready     (o_b_ready),
+      .i_r_valid     (i_r_valid),
+      .i_r           (i_r),
+      .o_r_ready     (o_r_ready),
+      .i_region_base (i_region_base),
+      .i_region_limit(i_region_limit),
+      .i_region_en   (i_region_en),
+      .o_ni_pending  (o_ni_pending),
+      .i_ni_allow    (i_ni_allow),
+      .i_fence_open  (i_fence_open),
+      .o_tcm_req     (o_tcm_req[0]),
+      .i_tcm_ready   (i_tcm_ready[0]),
+      .o_tcm_ready   (port_tcm_ready),
+      .i_save_enable (i_save_enable),
+      .o_save_ready  (port_save_ready),
+      .i_rest        (i_rest),
+      .o_rest_ready  (o_rest_ready),
+      .o_rest        (port_rest)
+  );
+
+  // ==========================================================================
+  // Core inputs
+  // ==========================================================================
+  core_in_t core0_in;
+  core_in_t core1_delayed;
+  core_in_t core1_in;
+  logic     core1_tcm_allow;
+
+  // Every ready and valid toward the cores is low in block reset, including
+  // the first reset cycle, before the presentation registers have cleared.
+  always_comb begin
+    core0_in            = '0;
+    core0_in.axi        = i_split ? i_split_rsp[0] : port_rsp;
+    core0_in.tcm_ready  = port_tcm_ready;
+    core0_in.tcm_code   = i_tcm_code[0];
+    core0_in.irq        = i_irq_holdoff ? '0 : i_soc_irq[0];
+    core0_in.halt_req   = i_halt_req;
+    core0_in.resume     = i_resume;
+    core0_in.rst_n      = core0_rst_n;
+    core0_in.save_req   = i_save_req;
+    core0_in.save_ready = port_save_ready;
+    core0_in.rest       = port_rest;
+    if (!i_rst_n) begin
+      core0_in = '0;
+    end
+  end
+
+  // Lock mode skew line to core 1
+  hwd_chan_skew #(
+      .WIDTH(CORE_IN_W)
+  ) u_in_skew (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_skew (skew),
+      .i_data (core0_in),
+      .o_data (core1_delayed)
+  );
+
+  // In split mode core 1 has its own system port and TCM port, while the save
+  // and restore streams stay with core 0.
+  assign core1_tcm_allow = i_rst_n & i_core_rst_n & !i_quiesce &
+      !(i_core_out[1].tcm.we & !i_fence_open);
+
+  always_comb begin
+    core1_in = core1_delayed;
+    if (i_split) begin
+      core1_in           = '0;
+      core1_in.axi       = i_split_rsp[1];
+      core1_in.tcm_ready = i_tcm_ready[1] & core1_tcm_allow;
+      core1_in.tcm_code  = i_tcm_code[1];
+      core1_in.irq       = i_irq_holdoff ? '0 : i_soc_irq[1];
+      core1_in.halt_req  = i_halt_req;
+      core1_in.resume    = i_resume;
+      core1_in.rst_n     = core0_rst_n;
+    end
+    if (!i_rst_n) begin
+      core1_in = '0;
+    end
+  end
+
+  always_comb begin
+    o_tcm_req[1] = '0;
+    if (i_split) begin
+      o_tcm_req[1]     = i_core_out[1].tcm;
+      o_tcm_req[1].req = i_core_out[1].tcm.req & core1_tcm_allow;
+    end
+  end
+
+  // ==========================================================================
+  // TCM read decode
+  // ==========================================================================
+  core_in_t                  core_in   [NUM_CORES];
+  logic     [TCM_DATA_W-1:0] tcm_rdata [NUM_CORES];
+  logic                      tcm_err   [NUM_CORES];
+  logic                      tcm_err_r;
+
+  assign core_in[0] = core0_in;
+  assign core_in[1] = core1_in;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_tcm
+    hwd_chan_tcm u_tcm (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_accept(i_core_out[c].tcm.req & core_in[c].tcm_ready & !i_core_out[c].tcm.we),
+        .i_addr  (i_core_out[c].tcm.addr),
+        .i_code  (core_in[c].tcm_code),
+        .o_rdata (tcm_rdata[c]),
+        .o_err   (tcm_err[c])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tcm_err_r <= 1'b0;
+    end else begin
+      tcm_err_r <= tcm_err[0] | tcm_err[1];
+    end
+  end
+
+  assign o_src_tcm_rd = '{t: ~tcm_err_r, f: 1'b0};
+
+  // ==========================================================================
+  // Core outputs
+  // ==========================================================================
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    assign o_core_rsp[c] = core_in[c].axi;
+    assign o_core_tcm[c] = '{ready: core_in[c].tcm_ready, rdata: tcm_rdata[c], err: tcm_err[c]};
+    assign o_core_irq[c] = core_in[c].irq;
+    assign o_core_halt_req[c] = core_in[c].halt_req;
+    assign o_core_resume[c] = core_in[c].resume;
+    assign o_core_rst_n[c] = core_in[c].rst_n;
+    assign o_core_save_req[c] = core_in[c].save_req;
+    assign o_core_save_ready[c] = core_in[c].save_ready;
+    assign o_core_rest[c] = core_in[c].rest;
+    assign o_split_req[c] = i_split ? i_core_out[c].axi : '0;
+  end
+
+  // ==========================================================================
+  // Output staging
+  // ==========================================================================
+  core_given_t given[NUM_CORES];
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_given
+    assign given[c] = '{
+            aw_ready: core_in[c].axi.aw_ready,
+            w_ready: core_in[c].axi.w_ready,
+            b_valid: core_in[c].axi.b_valid,
+            ar_ready: core_in[c].axi.ar_ready,
+            r_valid: core_in[c].axi.r_valid,
+            tcm_ready: core_in[c].tcm_ready,
+            save_ready: core_in[c].save_ready,
+            rest_valid: core_in[c].rest.valid
+        };
+  end
+
+  hwd_chan_skew #(
+      .WIDTH(CMP_W)
+  ) u_out_skew (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_skew (skew),
+      .i_data ({i_core_out[0], given[0]}),
+      .o_data (o_cmp_a)
+  );
+
+  // Split mode presents equal vectors, so the comparators stay quiet
+  assign o_cmp_b = i_split ? o_cmp_a : {i_core_out[1], given[1]};
+
+  // ==========================================================================
+  // Forward pipeline
+  // ==========================================================================
+  // Only the forwarded channels are read back from the staged vectors. The
+  // rest goes to the comparators alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  core_out_t              staged_out;
+  core_given_t            staged_given;
+  core_out_t              copy_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [NI_W-1:0] staged_ni;
+  logic                   halted;
+
+  assign {staged_out, staged_given} = o_cmp_a;
+  assign copy_out = o_cmp_b[CMP_W-1:CORE_GIVEN_W];
+
+  hwd_chan_skew #(
+      .WIDTH(NI_W)
+  ) u_ni_skew (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_skew (skew),
+      .i_data ({port_aw_ni, port_ar_ni}),
+      .o_data (staged_ni)
+  );
+
+  assign halted = i_split ? i_core_out[0].halted & i_core_out[1].halted : staged_out.halted;
+
+  hwd_chan_stage u_stage (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_aw_fire   (lock & staged_out.axi.aw_valid & staged_given.aw_ready),
+      .i_aw        (staged_out.axi.aw),
+      .i_aw_copy   (copy_out.axi.aw),
+      .i_aw_ni     (staged_ni[1]),
+      .i_w_fire    (lock & staged_out.axi.w_valid & staged_given.w_ready),
+      .i_w         (staged_out.axi.w),
+      .i_w_copy    (copy_out.axi.w.data),
+      .i_ar_fire   (lock & staged_out.axi.ar_valid & staged_given.ar_ready),
+      .i_ar        (staged_out.axi.ar),
+      .i_ar_copy   (copy_out.axi.ar),
+      .i_ar_ni     (staged_ni[0]),
+      .i_save_fire (staged_out.save.valid & staged_given.save_ready),
+      .i_save_data (staged_out.save.data),
+      .i_save_last (staged_out.save.last),
+      .i_save_copy (copy_out.save.data),
+      .i_halted    (halted),
+      .i_admit     (i_admit),
+      .i_fence_open(i_fence_open),
+      .o_aw_valid  (o_fwd_aw_valid),
+      .o_aw        (o_fwd_aw),
+      .o_w_valid   (o_fwd_w_valid),
+      .o_w         (o_fwd_w),
+      .o_ar_valid  (o_fwd_ar_valid),
+      .o_ar        (o_fwd_ar),
+      .o_save_valid(o_save_valid),
+      .o_save      (o_save),
+      .o_aw_drop   (aw_drop),
+      .o_w_drop    (w_drop),
+      .o_ar_drop   (ar_drop),
+      .o_halted    (o_halted)
+  );
+
+  // ==========================================================================
+  // Outstanding transactions
+  // ==========================================================================
+  // In split mode each core has its own transactions, and both must be idle
+  // before a mode change. Core 1's count is held at zero in lock mode, where
+  // it only mirrors core 0 and a fault injected into core 1 would upset it.
+  logic idle        [NUM_CORES];
+  logic count_enable[NUM_CORES];
+
+  assign count_enable[0] = core_in[0].rst_n;
+  assign count_enable[1] = core_in[1].rst_n & i_split;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_outstanding
+    hwd_chan_outstanding u_outstanding (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_count_en(count_enable[c]),
+        .i_ar_handshake(i_core_out[c].axi.ar_valid & core_in[c].axi.ar_ready),
+        .i_r_last_handshake(core_in[c].axi.r_valid & core_in[c].axi.r.last &
+                            i_core_out[c].axi.r_ready),
+        .i_aw_handshake(i_core_out[c].axi.aw_valid & core_in[c].axi.aw_ready),
+        .i_b_handshake(core_in[c].axi.b_valid & i_core_out[c].axi.b_ready),
+        .o_idle(idle[c])
+    );
+  end
+
+  assign o_idle = idle[0] & (lock | idle[1]);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_core1_off_tcm_in_lock :
+  assert property (lock |-> !o_tcm_req[1].req);
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_split_idle
+    a_split_port_idle_in_lock :
+    assert property (
+        lock |-> !(o_split_req[c].aw_valid || o_split_req[c].w_valid || o_split_req[c].ar_valid));
+  end
+
+  a_split_no_compare :
+  assert property (i_split |-> o_cmp_a === o_cmp_b);
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_reset_ready
+    a_ready_low_in_reset :
+    assert property (
+        !i_rst_n |-> !(o_core_rsp[c].aw_ready || o_core_rsp[c].w_ready ||
+                       o_core_rsp[c].ar_ready || o_core_tcm[c].ready));
+  end
+
+  a_skew_held_in_run :
+  assert property (disable iff (!i_rst_n) lock && o_core_rst_n[1] |=> $stable(i_skew));
+
+  a_cores_in_reset_with_block :
+  assert property (!i_rst_n |-> !o_core_rst_n[0] && !o_core_rst_n[1]);
+`endif
+
+endmodule

@@ -1,0 +1,391 @@
+// ============================================================================
+// hwd_chan_port.sv  Core 0 readies, credits and presented beats
+// ============================================================================
+
+module hwd_chan_port
+  import hwd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_core_rst_n,
+    input logic i_lock,
+    input logic [SKEW_W-1:0] i_skew,
+
+    // Core 0 requests
+    input logic                                 i_aw_valid,
+    input logic     [AXI_ADDR_W-1:REGION_GRAIN] i_aw_page,
+    input logic                                 i_w_valid,
+    input logic                                 i_w_last,
+    input logic                                 i_b_ready,
+    input logic                                 i_ar_valid,
+    input logic     [AXI_ADDR_W-1:REGION_GRAIN] i_ar_page,
+    input logic                                 i_r_ready,
+    input tcm_req_t                             i_tcm,
+    input logic                                 i_save_valid,
+    input logic                                 i_rest_ready,
+
+    // Lock-mode responses to core 0
+    output axi_rsp_t o_rsp,
+    output logic     o_aw_ni,
+    output logic     o_ar_ni,
+
+    // Quiesce
+    input  logic i_quiesce,
+    output logic o_quiet,
+
+    // Credits
+    input logic i_aw_credit,
+    input logic i_w_credit,
+    input logic i_ar_credit,
+    input logic i_aw_drop,
+    input logic i_w_drop,
+    input logic i_ar_drop,
+    input logic i_aw_hold,
+
+    // B and R from the commit buffer
+    input  logic   i_b_valid,
+    input  axi_b_t i_b,
+    output logic   o_b_ready,
+    input  logic   i_r_valid,
+    input  axi_r_t i_r,
+    output logic   o_r_ready,
+
+    // Non-idempotent regions
+    input  logic [AXI_ADDR_W-1:REGION_GRAIN] i_region_base [NUM_REGIONS],
+    input  logic [AXI_ADDR_W-1:REGION_GRAIN] i_region_limit[NUM_REGIONS],
+    input  logic [          NUM_REGIONS-1:0] i_region_en,
+    output logic                             o_ni_pending,
+    input  logic                             i_ni_allow,
+
+    // TCM
+    input  logic     i_fence_open,
+    output tcm_req_t o_tcm_req,
+    input  logic     i_tcm_ready,
+    output logic     o_tcm_ready,
+
+    // Save and restore
+    input  logic    i_save_enable,
+    output logic    o_save_ready,
+    input  stream_t i_rest,
+    output logic    o_rest_ready,
+    output stream_t o_rest
+);
+
+  localparam int BURST_CNT_W = 4;
+  localparam logic [BURST_CNT_W-1:0] BURST_CNT_MAX = '1;
+  localparam int QUIET_W = 3;
+  localparam logic [QUIET_W-1:0] QUIET_MAX = '1;
+  localparam logic [QUIET_W-1:0] QUIET_LAT = QUIET_W'(CMP_LAT);
+  localparam int B_W = $bits(axi_b_t);
+  localparam int R_W = $bits(axi_r_t);
+  localparam int REST_W = $bits(stream_t) - 1;
+
+  // ==========================================================================
+  // Port enables
+  // ==========================================================================
+  // No ready is given while the block or core 0 is in reset. Readies that
+  // feed the commit buffer are given in lock mode only.
+  logic allow;
+  logic lock_allow;
+
+  assign allow      = i_rst_n & i_core_rst_n & !i_quiesce;
+  assign lock_allow = allow & i_lock;
+
+  // ==========================================================================
+  // Non-idempotent hold
+  // ==========================================================================
+  logic aw_ni_hit;
+  logic ar_ni_hit;
+  logic aw_ni_go;
+  logic ar_ni_go;
+  logic ni_grant_r;
+  logic ni_grant_nxt;
+
+  hwd_region u_aw_region (
+      .i_page (i_aw_page),
+      .i_base (i_region_base),
+      .i_limit(i_region_limit),
+      .i_en   (i_region_en),
+      .o_hit  (aw_ni_hit)
+  );
+
+  hwd_region u_ar_region (
+      .i_page (i_ar_page),
+      .i_base (i_region_base),
+      .i_limit(i_region_limit),
+      .i_en   (i_region_en),
+      .o_hit  (ar_ni_hit)
+  );
+
+  // One grant admits one held access. A read takes the grant first, and a
+  // write held beside it stays pending for the next close.
+  assign ar_ni_go = !ar_ni_hit | ni_grant_r;
+  assign aw_ni_go = !aw_ni_hit | (ni_grant_r & !(i_ar_valid & ar_ni_hit));
+
+  assign o_ni_pending = i_lock & !ni_grant_r &
+      ((i_aw_valid & aw_ni_hit) | (i_ar_valid & ar_ni_hit));
+
+  // ==========================================================================
+  // Credits
+  // ==========================================================================
+  logic aw_avail;
+  logic w_avail;
+  logic ar_avail;
+  logic aw_ready;
+  logic w_ready;
+  logic ar_ready;
+  logic aw_handshake;
+  logic w_handshake;
+  logic ar_handshake;
+
+  hwd_chan_credit #(
+      .CREDITS(CBUF_AW_CREDITS)
+  ) u_aw_credit (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_take  (aw_handshake),
+      .i_return(i_aw_credit),
+      .i_drop  (i_aw_drop),
+      .o_avail (aw_avail)
+  );
+
+  hwd_chan_credit #(
+      .CREDITS(CBUF_W_CREDITS)
+  ) u_w_credit (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_take  (w_handshake),
+      .i_return(i_w_credit),
+      .i_drop  (i_w_drop),
+      .o_avail (w_avail)
+  );
+
+  hwd_chan_credit #(
+      .CREDITS(CBUF_AR_CREDITS)
+  ) u_ar_credit (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_take  (ar_handshake),
+      .i_return(i_ar_credit),
+      .i_drop  (i_ar_drop),
+      .o_avail (ar_avail)
+  );
+
+  // ==========================================================================
+  // Address and write data readies
+  // ==========================================================================
+  // A W beat is taken only for a burst whose AW is already accepted. AW never
+  // waits for W, so a core that presents W first still makes progress.
+  logic [BURST_CNT_W-1:0] bursts_r;
+  logic [BURST_CNT_W-1:0] bursts_nxt;
+
+  assign aw_ready = lock_allow & aw_avail & !i_aw_hold & aw_ni_go & (bursts_r != BURST_CNT_MAX);
+  assign w_ready = lock_allow & w_avail & (bursts_r != '0);
+  assign ar_ready = lock_allow & ar_avail & ar_ni_go;
+
+  assign aw_handshake = i_aw_valid & aw_ready;
+  assign w_handshake = i_w_valid & w_ready;
+  assign ar_handshake = i_ar_valid & ar_ready;
+
+  assign o_aw_ni = aw_handshake & aw_ni_hit;
+  assign o_ar_ni = ar_handshake & ar_ni_hit;
+
+  always_comb begin
+    bursts_nxt   = bursts_r + BURST_CNT_W'(aw_handshake) - BURST_CNT_W'(w_handshake & i_w_last);
+    ni_grant_nxt = (ni_grant_r & !o_aw_ni & !o_ar_ni) | i_ni_allow;
+    if (!i_core_rst_n) begin
+      bursts_nxt   = '0;
+      ni_grant_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bursts_r   <= '0;
+      ni_grant_r <= 1'b0;
+    end else begin
+      bursts_r   <= bursts_nxt;
+      ni_grant_r <= ni_grant_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // B and R presentation
+  // ==========================================================================
+  logic           b_valid;
+  logic [B_W-1:0] b_data;
+  logic           b_taken;
+  logic           r_valid;
+  logic [R_W-1:0] r_data;
+  logic           r_taken;
+
+  hwd_chan_present #(
+      .WIDTH(B_W)
+  ) u_b_present (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_allow     (lock_allow),
+      .i_flush     (!i_core_rst_n),
+      .i_valid     (i_b_valid),
+      .i_data      (i_b),
+      .o_ready     (o_b_ready),
+      .i_core_ready(i_b_ready),
+      .o_valid     (b_valid),
+      .o_data      (b_data),
+      .o_taken     (b_taken)
+  );
+
+  hwd_chan_present #(
+      .WIDTH(R_W)
+  ) u_r_present (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_allow     (lock_allow),
+      .i_flush     (!i_core_rst_n),
+      .i_valid     (i_r_valid),
+      .i_data      (i_r),
+      .o_ready     (o_r_ready),
+      .i_core_ready(i_r_ready),
+      .o_valid     (r_valid),
+      .o_data      (r_data),
+      .o_taken     (r_taken)
+  );
+
+  always_comb begin
+    o_rsp          = '0;
+    o_rsp.aw_ready = aw_ready;
+    o_rsp.w_ready  = w_ready;
+    o_rsp.b_valid  = b_valid;
+    o_rsp.b        = axi_b_t'(b_data);
+    o_rsp.ar_ready = ar_ready;
+    o_rsp.r_valid  = r_valid;
+    o_rsp.r        = axi_r_t'(r_data);
+  end
+
+  // ==========================================================================
+  // TCM
+  // ==========================================================================
+  // Writes are refused while a fence copy is closed, so the undo log keeps
+  // every word that a rollback has to restore.
+  logic tcm_allow;
+  logic tcm_handshake;
+
+  assign tcm_allow = allow & !(i_tcm.we & !i_fence_open);
+
+  always_comb begin
+    o_tcm_req     = i_tcm;
+    o_tcm_req.req = i_tcm.req & tcm_allow;
+  end
+
+  assign o_tcm_ready   = i_tcm_ready & tcm_allow;
+  assign tcm_handshake = o_tcm_req.req & o_tcm_ready;
+
+  // ==========================================================================
+  // Save and restore
+  // ==========================================================================
+  logic              save_handshake;
+  logic              rest_valid;
+  logic [REST_W-1:0] rest_data;
+  logic              rest_taken;
+
+  // Save readies follow the capture window alone, because the sequencer keeps
+  // the ports quiesced through the capture. The window never overlaps a
+  // self-test.
+  assign o_save_ready   = i_rst_n & i_core_rst_n & i_save_enable;
+  assign save_handshake = i_save_valid & o_save_ready;
+
+  hwd_chan_present #(
+      .WIDTH(REST_W)
+  ) u_rest_present (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_allow     (allow),
+      .i_flush     (!i_core_rst_n),
+      .i_valid     (i_rest.valid),
+      .i_data      ({i_rest.data, i_rest.last}),
+      .o_ready     (o_rest_ready),
+      .i_core_ready(i_rest_ready),
+      .o_valid     (rest_valid),
+      .o_data      (rest_data),
+      .o_taken     (rest_taken)
+  );
+
+  assign o_rest = '{valid: rest_valid, data: rest_data[REST_W-1:1], last: rest_data[0]};
+
+  // ==========================================================================
+  // Quiet detect
+  // ==========================================================================
+  // The count restarts on every core 0 handshake. Quiet needs S + CMP_LAT
+  // full cycles after the last one, so its verdict is out before the
+  // self-test takes over the comparator inputs.
+  logic               any_handshake;
+  logic [QUIET_W-1:0] since_r;
+  logic [QUIET_W-1:0] since_nxt;
+  logic [QUIET_W-1:0] quiet_after;
+
+  assign any_handshake = aw_handshake | w_handshake | ar_handshake | b_taken | r_taken |
+      tcm_handshake | save_handshake | rest_taken;
+
+  always_comb begin
+    since_nxt = since_r;
+    if (since_r != QUIET_MAX) begin
+      since_nxt = since_r + 1'b1;
+    end
+    if (any_handshake) begin
+      since_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_r <= QUIET_MAX;
+    end else begin
+      since_r <= since_nxt;
+    end
+  end
+
+  assign quiet_after = QUIET_W'(i_skew) + QUIET_LAT;
+  assign o_quiet = i_quiesce & !b_valid & !r_valid & !rest_valid & (since_r >= quiet_after);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  logic any_ready;
+  logic shown;
+  logic port_handshake;
+
+  assign any_ready = aw_ready | w_ready | ar_ready | o_tcm_req.req | o_tcm_ready | o_b_ready |
+      o_r_ready | o_rest_ready;
+  assign shown = b_valid | r_valid | rest_valid;
+  assign port_handshake = any_handshake & !save_handshake;
+
+  a_ready_low_in_reset :
+  assert property (!i_rst_n |-> !any_ready && !o_save_ready);
+
+  a_quiesce_no_ready :
+  assert property (disable iff (!i_rst_n) i_quiesce |-> !any_ready);
+
+  a_w_after_aw :
+  assert property (disable iff (!i_rst_n) w_handshake |-> bursts_r != '0);
+
+  a_aw_not_on_hold :
+  assert property (disable iff (!i_rst_n) aw_ready |-> !i_aw_hold);
+
+  a_ni_granted :
+  assert property (disable iff (!i_rst_n) o_aw_ni || o_ar_ni |-> ni_grant_r);
+
+  a_ni_one_per_grant :
+  assert property (disable iff (!i_rst_n) !(o_aw_ni && o_ar_ni));
+
+  a_tcm_write_fenced :
+  assert property (disable iff (!i_rst_n) o_tcm_req.req && o_tcm_req.we |-> i_fence_open);
+
+  a_quiet_nothing_shown :
+  assert property (disable iff (!i_rst_n) o_quiet |-> !shown && !port_handshake);
+`endif
+
+endmodule

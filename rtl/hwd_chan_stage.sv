@@ -1,0 +1,278 @@
+// ============================================================================
+// hwd_chan_stage.sv  Forward pipeline from compare stage to consumers
+// ============================================================================
+
+module hwd_chan_stage
+  import hwd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Staged core 0 transfers and core 1's copies, both at t+S
+    input logic                     i_aw_fire,
+    input axi_ax_t                  i_aw,
+    input axi_ax_t                  i_aw_copy,
+    input logic                     i_aw_ni,
+    input logic                     i_w_fire,
+    input axi_w_t                   i_w,
+    input logic    [AXI_DATA_W-1:0] i_w_copy,
+    input logic                     i_ar_fire,
+    input axi_ax_t                  i_ar,
+    input axi_ax_t                  i_ar_copy,
+    input logic                     i_ar_ni,
+    input logic                     i_save_fire,
+    input logic    [          63:0] i_save_data,
+    input logic                     i_save_last,
+    input logic    [          63:0] i_save_copy,
+    input logic                     i_halted,
+
+    // Verdict
+    input logic i_admit[NUM_CORES],
+    input logic i_fence_open,
+
+    // Forwarded transfers at t+S+CMP_LAT
+    output logic      o_aw_valid,
+    output fwd_ax_t   o_aw,
+    output logic      o_w_valid,
+    output fwd_w_t    o_w,
+    output logic      o_ar_valid,
+    output fwd_ax_t   o_ar,
+    output logic      o_save_valid,
+    output fwd_save_t o_save,
+    output logic      o_aw_drop,
+    output logic      o_w_drop,
+    output logic      o_ar_drop,
+    output logic      o_halted
+);
+
+  // The three stages below match the comparator's input, tree and alarm
+  // registers one for one.
+  if (CMP_LAT != 3) begin : g_latency_mismatch
+    $error("hwd_chan_stage: CMP_LAT must be 3");
+  end
+
+  // ==========================================================================
+  // Compare input stage
+  // ==========================================================================
+  // Core 1's copies are registered here, in step with the comparator input
+  // registers, and the check bits are formed from them in the next stage.
+  logic                     s1_aw_valid_r;
+  axi_ax_t                  s1_aw_r;
+  axi_ax_t                  s1_aw_copy_r;
+  logic                     s1_aw_ni_r;
+  logic                     s1_w_valid_r;
+  axi_w_t                   s1_w_r;
+  logic    [AXI_DATA_W-1:0] s1_w_copy_r;
+  logic                     s1_ar_valid_r;
+  axi_ax_t                  s1_ar_r;
+  axi_ax_t                  s1_ar_copy_r;
+  logic                     s1_ar_ni_r;
+  logic                     s1_save_valid_r;
+  logic    [          63:0] s1_save_data_r;
+  logic                     s1_save_last_r;
+  logic    [          63:0] s1_save_copy_r;
+  logic                     s1_halted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_aw_valid_r   <= 1'b0;
+      s1_w_valid_r    <= 1'b0;
+      s1_ar_valid_r   <= 1'b0;
+      s1_save_valid_r <= 1'b0;
+      s1_halted_r     <= 1'b0;
+    end else begin
+      s1_aw_valid_r   <= i_aw_fire;
+      s1_w_valid_r    <= i_w_fire;
+      s1_ar_valid_r   <= i_ar_fire;
+      s1_save_valid_r <= i_save_fire;
+      s1_halted_r     <= i_halted;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_aw_fire) begin
+      s1_aw_r      <= i_aw;
+      s1_aw_copy_r <= i_aw_copy;
+      s1_aw_ni_r   <= i_aw_ni;
+    end
+    if (i_w_fire) begin
+      s1_w_r      <= i_w;
+      s1_w_copy_r <= i_w_copy;
+    end
+    if (i_ar_fire) begin
+      s1_ar_r      <= i_ar;
+      s1_ar_copy_r <= i_ar_copy;
+      s1_ar_ni_r   <= i_ar_ni;
+    end
+    if (i_save_fire) begin
+      s1_save_data_r <= i_save_data;
+      s1_save_last_r <= i_save_last;
+      s1_save_copy_r <= i_save_copy;
+    end
+  end
+
+  // ==========================================================================
+  // Check bit stage
+  // ==========================================================================
+  logic [ECC_CHECK_W-1:0] w_check;
+  logic [ECC_CHECK_W-1:0] save_check;
+
+  hwd_secded_enc #(
+      .ADDR_W(1)
+  ) u_w_enc (
+      .i_data (s1_w_copy_r),
+      .i_addr (1'b0),
+      .o_check(w_check)
+  );
+
+  hwd_secded_enc #(
+      .ADDR_W(1)
+  ) u_save_enc (
+      .i_data (s1_save_copy_r),
+      .i_addr (1'b0),
+      .o_check(save_check)
+  );
+
+  logic      s2_aw_valid_r;
+  fwd_ax_t   s2_aw_r;
+  logic      s2_w_valid_r;
+  fwd_w_t    s2_w_r;
+  logic      s2_ar_valid_r;
+  fwd_ax_t   s2_ar_r;
+  logic      s2_save_valid_r;
+  fwd_save_t s2_save_r;
+  logic      s2_halted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_aw_valid_r   <= 1'b0;
+      s2_w_valid_r    <= 1'b0;
+      s2_ar_valid_r   <= 1'b0;
+      s2_save_valid_r <= 1'b0;
+      s2_halted_r     <= 1'b0;
+    end else begin
+      s2_aw_valid_r   <= s1_aw_valid_r;
+      s2_w_valid_r    <= s1_w_valid_r;
+      s2_ar_valid_r   <= s1_ar_valid_r;
+      s2_save_valid_r <= s1_save_valid_r;
+      s2_halted_r     <= s1_halted_r;
+    end
+  end
+
+  // Even parity and check bits from core 1's copy
+  always_ff @(posedge i_clk) begin
+    if (s1_aw_valid_r) begin
+      s2_aw_r <= '{ax: s1_aw_r, par: ^s1_aw_copy_r, ni: s1_aw_ni_r};
+    end
+    if (s1_w_valid_r) begin
+      s2_w_r <= '{w: s1_w_r, check: w_check};
+    end
+    if (s1_ar_valid_r) begin
+      s2_ar_r <= '{ax: s1_ar_r, par: ^s1_ar_copy_r, ni: s1_ar_ni_r};
+    end
+    if (s1_save_valid_r) begin
+      s2_save_r <= '{data: s1_save_data_r, check: save_check, last: s1_save_last_r};
+    end
+  end
+
+  // ==========================================================================
+  // Verdict stage
+  // ==========================================================================
+  logic      s3_aw_valid_r;
+  fwd_ax_t   s3_aw_r;
+  logic      s3_w_valid_r;
+  fwd_w_t    s3_w_r;
+  logic      s3_ar_valid_r;
+  fwd_ax_t   s3_ar_r;
+  logic      s3_save_valid_r;
+  fwd_save_t s3_save_r;
+  logic      s3_halted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_aw_valid_r   <= 1'b0;
+      s3_w_valid_r    <= 1'b0;
+      s3_ar_valid_r   <= 1'b0;
+      s3_save_valid_r <= 1'b0;
+      s3_halted_r     <= 1'b0;
+    end else begin
+      s3_aw_valid_r   <= s2_aw_valid_r;
+      s3_w_valid_r    <= s2_w_valid_r;
+      s3_ar_valid_r   <= s2_ar_valid_r;
+      s3_save_valid_r <= s2_save_valid_r;
+      s3_halted_r     <= s2_halted_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_aw_valid_r) begin
+      s3_aw_r <= s2_aw_r;
+    end
+    if (s2_w_valid_r) begin
+      s3_w_r <= s2_w_r;
+    end
+    if (s2_ar_valid_r) begin
+      s3_ar_r <= s2_ar_r;
+    end
+    if (s2_save_valid_r) begin
+      s3_save_r <= s2_save_r;
+    end
+  end
+
+  // ==========================================================================
+  // Admission
+  // ==========================================================================
+  // A transfer that is not admitted is dropped here, and its credit goes back
+  // to the channel's own counter.
+  logic admitted;
+
+  assign admitted     = i_admit[0] & i_admit[1];
+
+  assign o_aw_valid   = s3_aw_valid_r & admitted;
+  assign o_aw         = s3_aw_r;
+  assign o_w_valid    = s3_w_valid_r & admitted;
+  assign o_w          = s3_w_r;
+  assign o_ar_valid   = s3_ar_valid_r & admitted;
+  assign o_ar         = s3_ar_r;
+  assign o_save_valid = s3_save_valid_r & admitted;
+  assign o_save       = s3_save_r;
+
+  // Start-up and recovery wait for halted while the fence is still closed, so
+  // the halted bit is gated by admission only while the fence is open.
+  assign o_halted     = s3_halted_r & (admitted | !i_fence_open);
+
+  assign o_aw_drop    = s3_aw_valid_r & !admitted;
+  assign o_w_drop     = s3_w_valid_r & !admitted;
+  assign o_ar_drop    = s3_ar_valid_r & !admitted;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_fwd_admitted :
+  assert property (disable iff (!i_rst_n) o_aw_valid || o_w_valid || o_ar_valid || o_save_valid |->
+                   i_admit[0] && i_admit[1]);
+
+  a_aw_latency :
+  assert property (disable iff (!i_rst_n) o_aw_valid |-> $past(i_aw_fire, CMP_LAT));
+
+  a_w_latency :
+  assert property (disable iff (!i_rst_n) o_w_valid |-> $past(i_w_fire, CMP_LAT));
+
+  a_ar_latency :
+  assert property (disable iff (!i_rst_n) o_ar_valid |-> $past(i_ar_fire, CMP_LAT));
+
+  a_save_latency :
+  assert property (disable iff (!i_rst_n) o_save_valid |-> $past(i_save_fire, CMP_LAT));
+
+  a_aw_payload :
+  assert property (disable iff (!i_rst_n) o_aw_valid |-> o_aw.ax == $past(i_aw, CMP_LAT));
+
+  a_w_payload :
+  assert property (disable iff (!i_rst_n) o_w_valid |-> o_w.w == $past(i_w, CMP_LAT));
+`endif
+
+endmodule
