@@ -1,0 +1,964 @@
+// ============================================================================
+// hwd_dcls.sv  Dual-core lockstep and rollback subsystem top
+// ============================================================================
+
+module hwd_dcls
+  import hwd_pkg::*;
+(
+    // Clocks and resets
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_ref_clk,
+    input  logic                    i_ref_rst_n,
+    // Core 0 AXI4 subordinate
+    input  logic                    i_c0_awvalid,
+    output logic                    o_c0_awready,
+    input  logic [AXI_ID_W-1:0]     i_c0_awid,
+    input  logic [AXI_ADDR_W-1:0]   i_c0_awaddr,
+    input  logic [AXI_LEN_W-1:0]    i_c0_awlen,
+    input  logic [2:0]              i_c0_awsize,
+    input  logic [1:0]              i_c0_awburst,
+    input  logic                    i_c0_awlock,
+    input  logic [3:0]              i_c0_awcache,
+    input  logic [2:0]              i_c0_awprot,
+    input  logic [3:0]              i_c0_awqos,
+    input  logic                    i_c0_wvalid,
+    output logic                    o_c0_wready,
+    input  logic [AXI_DATA_W-1:0]   i_c0_wdata,
+    input  logic [AXI_STRB_W-1:0]   i_c0_wstrb,
+    input  logic                    i_c0_wlast,
+    output logic                    o_c0_bvalid,
+    input  logic                    i_c0_bready,
+    output logic [AXI_ID_W-1:0]     o_c0_bid,
+    output logic [1:0]              o_c0_bresp,
+    input  logic                    i_c0_arvalid,
+    output logic                    o_c0_arready,
+    input  logic [AXI_ID_W-1:0]     i_c0_arid,
+    input  logic [AXI_ADDR_W-1:0]   i_c0_araddr,
+    input  logic [AXI_LEN_W-1:0]    i_c0_arlen,
+    input  logic [2:0]              i_c0_arsize,
+    input  logic [1:0]              i_c0_arburst,
+    input  logic                    i_c0_arlock,
+    input  logic [3:0]              i_c0_arcache,
+    input  logic [2:0]              i_c0_arprot,
+    input  logic [3:0]              i_c0_arqos,
+    output logic                    o_c0_rvalid,
+    input  logic                    i_c0_rready,
+    output logic [AXI_ID_W-1:0]     o_c0_rid,
+    output logic [AXI_DATA_W-1:0]   o_c0_rdata,
+    output logic [1:0]              o_c0_rresp,
+    output logic                    o_c0_rlast,
+    // Core 0 TCM port
+    input  logic                    i_c0_tcm_req,
+    input  logic                    i_c0_tcm_we,
+    input  logic [TCM_ADDR_W-1:0]   i_c0_tcm_addr,
+    input  logic [TCM_DATA_W-1:0]   i_c0_tcm_wdata,
+    input  logic [TCM_STRB_W-1:0]   i_c0_tcm_wstrb,
+    output logic                    o_c0_tcm_ready,
+    output logic [TCM_DATA_W-1:0]   o_c0_tcm_rdata,
+    output logic                    o_c0_tcm_err,
+    // Core 0 interrupts and control
+    input  logic [NUM_IRQ-1:0]      i_c0_irq_in,
+    output logic [NUM_IRQ-1:0]      o_c0_irq,
+    output logic                    o_c0_halt_req,
+    input  logic                    i_c0_halted,
+    output logic                    o_c0_resume,
+    output logic                    o_c0_rst_n,
+    // Core 0 state save and restore
+    output logic                    o_c0_save_req,
+    input  logic                    i_c0_save_valid,
+    output logic                    o_c0_save_ready,
+    input  logic [63:0]             i_c0_save_data,
+    input  logic                    i_c0_save_last,
+    output logic                    o_c0_rest_valid,
+    input  logic                    i_c0_rest_ready,
+    output logic [63:0]             o_c0_rest_data,
+    output logic                    o_c0_rest_last,
+    // Core 1 AXI4 subordinate
+    input  logic                    i_c1_awvalid,
+    output logic                    o_c1_awready,
+    input  logic [AXI_ID_W-1:0]     i_c1_awid,
+    input  logic [AXI_ADDR_W-1:0]   i_c1_awaddr,
+    input  logic [AXI_LEN_W-1:0]    i_c1_awlen,
+    input  logic [2:0]              i_c1_awsize,
+    input  logic [1:0]              i_c1_awburst,
+    input  logic                    i_c1_awlock,
+    input  logic [3:0]              i_c1_awcache,
+    input  logic [2:0]              i_c1_awprot,
+    input  logic [3:0]              i_c1_awqos,
+    input  logic                    i_c1_wvalid,
+    output logic                    o_c1_wready,
+    input  logic [AXI_DATA_W-1:0]   i_c1_wdata,
+    input  logic [AXI_STRB_W-1:0]   i_c1_wstrb,
+    input  logic                    i_c1_wlast,
+    output logic                    o_c1_bvalid,
+    input  logic                    i_c1_bready,
+    output logic [AXI_ID_W-1:0]     o_c1_bid,
+    output logic [1:0]              o_c1_bresp,
+    input  logic                    i_c1_arvalid,
+    output logic                    o_c1_arready,
+    input  logic [AXI_ID_W-1:0]     i_c1_arid,
+    input  logic [AXI_ADDR_W-1:0]   i_c1_araddr,
+    input  logic [AXI_LEN_W-1:0]    i_c1_arlen,
+    input  logic [2:0]              i_c1_arsize,
+    input  logic [1:0]              i_c1_arburst,
+    input  logic                    i_c1_arlock,
+    input  logic [3:0]              i_c1_arcache,
+    input  logic [2:0]              i_c1_arprot,
+    input  logic [3:0]              i_c1_arqos,
+    output logic                    o_c1_rvalid,
+    input  logic                    i_c1_rready,
+    output logic [AXI_ID_W-1:0]     o_c1_rid,
+    output logic [AXI_DATA_W-1:0]   o_c1_rdata,
+    output logic [1:0]              o_c1_rresp,
+    output logic                    o_c1_rlast,
+    // Core 1 TCM port
+    input  logic                    i_c1_tcm_req,
+    input  logic                    i_c1_tcm_we,
+    input  logic [TCM_ADDR_W-1:0]   i_c1_tcm_addr,
+    input  logic [TCM_DATA_W-1:0]   i_c1_tcm_wdata,
+    input  logic [TCM_STRB_W-1:0]   i_c1_tcm_wstrb,
+    output logic                    o_c1_tcm_ready,
+    output logic [TCM_DATA_W-1:0]   o_c1_tcm_rdata,
+    output logic                    o_c1_tcm_err,
+    // Core 1 interrupts and control
+    input  logic [NUM_IRQ-1:0]      i_c1_irq_in,
+    output logic [NUM_IRQ-1:0]      o_c1_irq,
+    output logic                    o_c1_halt_req,
+    input  logic                    i_c1_halted,
+    output logic                    o_c1_resume,
+    output logic                    o_c1_rst_n,
+    // Core 1 state save and restore
+    output logic                    o_c1_save_req,
+    input  logic                    i_c1_save_valid,
+    output logic                    o_c1_save_ready,
+    input  logic [63:0]             i_c1_save_data,
+    input  logic                    i_c1_save_last,
+    output logic                    o_c1_rest_valid,
+    input  logic                    i_c1_rest_ready,
+    output logic [63:0]             o_c1_rest_data,
+    output logic                    o_c1_rest_last,
+    // System AXI4 manager 0
+    output logic                    o_s0_awvalid,
+    input  logic                    i_s0_awready,
+    output logic [AXI_ID_W-1:0]     o_s0_awid,
+    output logic [AXI_ADDR_W-1:0]   o_s0_awaddr,
+    output logic [AXI_LEN_W-1:0]    o_s0_awlen,
+    output logic [2:0]              o_s0_awsize,
+    output logic [1:0]              o_s0_awburst,
+    output logic                    o_s0_awlock,
+    output logic [3:0]              o_s0_awcache,
+    output logic [2:0]              o_s0_awprot,
+    output logic [3:0]              o_s0_awqos,
+    output logic                    o_s0_wvalid,
+    input  logic                    i_s0_wready,
+    output logic [AXI_DATA_W-1:0]   o_s0_wdata,
+    output logic [AXI_STRB_W-1:0]   o_s0_wstrb,
+    output logic                    o_s0_wlast,
+    input  logic                    i_s0_bvalid,
+    output logic                    o_s0_bready,
+    input  logic [AXI_ID_W-1:0]     i_s0_bid,
+    input  logic [1:0]              i_s0_bresp,
+    output logic                    o_s0_arvalid,
+    input  logic                    i_s0_arready,
+    output logic [AXI_ID_W-1:0]     o_s0_arid,
+    output logic [AXI_ADDR_W-1:0]   o_s0_araddr,
+    output logic [AXI_LEN_W-1:0]    o_s0_arlen,
+    output logic [2:0]              o_s0_arsize,
+    output logic [1:0]              o_s0_arburst,
+    output logic                    o_s0_arlock,
+    output logic [3:0]              o_s0_arcache,
+    output logic [2:0]              o_s0_arprot,
+    output logic [3:0]              o_s0_arqos,
+    input  logic                    i_s0_rvalid,
+    output logic                    o_s0_rready,
+    input  logic [AXI_ID_W-1:0]     i_s0_rid,
+    input  logic [AXI_DATA_W-1:0]   i_s0_rdata,
+    input  logic [1:0]              i_s0_rresp,
+    input  logic                    i_s0_rlast,
+    // System AXI4 manager 1
+    output logic                    o_s1_awvalid,
+    input  logic                    i_s1_awready,
+    output logic [AXI_ID_W-1:0]     o_s1_awid,
+    output logic [AXI_ADDR_W-1:0]   o_s1_awaddr,
+    output logic [AXI_LEN_W-1:0]    o_s1_awlen,
+    output logic [2:0]              o_s1_awsize,
+    output logic [1:0]              o_s1_awburst,
+    output logic                    o_s1_awlock,
+    output logic [3:0]              o_s1_awcache,
+    output logic [2:0]              o_s1_awprot,
+    output logic [3:0]              o_s1_awqos,
+    output logic                    o_s1_wvalid,
+    input  logic                    i_s1_wready,
+    output logic [AXI_DATA_W-1:0]   o_s1_wdata,
+    output logic [AXI_STRB_W-1:0]   o_s1_wstrb,
+    output logic                    o_s1_wlast,
+    input  logic                    i_s1_bvalid,
+    output logic                    o_s1_bready,
+    input  logic [AXI_ID_W-1:0]     i_s1_bid,
+    input  logic [1:0]              i_s1_bresp,
+    output logic                    o_s1_arvalid,
+    input  logic                    i_s1_arready,
+    output logic [AXI_ID_W-1:0]     o_s1_arid,
+    output logic [AXI_ADDR_W-1:0]   o_s1_araddr,
+    output logic [AXI_LEN_W-1:0]    o_s1_arlen,
+    output logic [2:0]              o_s1_arsize,
+    output logic [1:0]              o_s1_arburst,
+    output logic                    o_s1_arlock,
+    output logic [3:0]              o_s1_arcache,
+    output logic [2:0]              o_s1_arprot,
+    output logic [3:0]              o_s1_arqos,
+    input  logic                    i_s1_rvalid,
+    output logic                    o_s1_rready,
+    input  logic [AXI_ID_W-1:0]     i_s1_rid,
+    input  logic [AXI_DATA_W-1:0]   i_s1_rdata,
+    input  logic [1:0]              i_s1_rresp,
+    input  logic                    i_s1_rlast,
+    // APB4 configuration port
+    input  logic                    i_psel,
+    input  logic                    i_penable,
+    input  logic                    i_pwrite,
+    input  logic [APB_ADDR_W-1:0]   i_paddr,
+    input  logic [APB_DATA_W-1:0]   i_pwdata,
+    input  logic [3:0]              i_pstrb,
+    input  logic [2:0]              i_pprot,
+    output logic [APB_DATA_W-1:0]   o_prdata,
+    output logic                    o_pready,
+    output logic                    o_pslverr,
+    // Alarms, interrupts and fail-safe pins
+    input  logic [NUM_EXT_ALARM-1:0] i_alarm_t,
+    input  logic [NUM_EXT_ALARM-1:0] i_alarm_f,
+    output logic                    o_irq,
+    output logic                    o_nmi,
+    output logic [1:0]              o_failsafe
+);
+
+  // ==========================================================================
+  // Core-side bundles
+  // ==========================================================================
+
+  core_out_t                core_out        [NUM_CORES];
+  axi_rsp_t                 core_rsp        [NUM_CORES];
+  tcm_rsp_t                 core_tcm        [NUM_CORES];
+  logic      [NUM_IRQ-1:0]  soc_irq         [NUM_CORES];
+  logic      [NUM_IRQ-1:0]  core_irq        [NUM_CORES];
+  logic                     core_halt_req   [NUM_CORES];
+  logic                     core_resume     [NUM_CORES];
+  logic                     core_rst_n      [NUM_CORES];
+  logic                     core_save_req   [NUM_CORES];
+  logic                     core_save_ready [NUM_CORES];
+  stream_t                  core_rest       [NUM_CORES];
+
+  axi_req_t                 sys_req         [NUM_CORES];
+  axi_rsp_t                 sys_rsp         [NUM_CORES];
+  axi_req_t                 split_req       [NUM_CORES];
+  axi_rsp_t                 split_rsp       [NUM_CORES];
+  axi_req_t                 cbuf_sys_req;
+  axi_rsp_t                 cbuf_sys_rsp;
+
+  // ==========================================================================
+  // Lockstep path
+  // ==========================================================================
+
+  logic      [CMP_W-1:0]    cmp_a;
+  logic      [CMP_W-1:0]    cmp_b;
+  tr_t                      cmp_alarm       [2];
+  logic                     cmp_test_busy;
+  logic                     cmp_test_done;
+  logic                     cmp_test_pass;
+  logic                     cmp_gate_test;
+  logic                     fence_open      [2];
+  logic                     fence_admit     [2];
+  logic                     fence_gate_probe[2];
+  logic                     fence_open_all;
+  logic                     chan_quiet;
+  logic                     chan_halted;
+  logic                     chan_idle;
+  logic                     chan_b_ready;
+  logic                     chan_r_ready;
+  logic                     chan_rest_ready;
+  logic                     ni_pending;
+
+  logic                     fwd_aw_valid;
+  fwd_ax_t                  fwd_aw;
+  logic                     fwd_w_valid;
+  fwd_w_t                   fwd_w;
+  logic                     fwd_ar_valid;
+  fwd_ax_t                  fwd_ar;
+  logic                     save_valid;
+  fwd_save_t                save_word;
+
+  // ==========================================================================
+  // Commit buffer, TCM and checkpoint
+  // ==========================================================================
+
+  logic                     cbuf_aw_credit;
+  logic                     cbuf_w_credit;
+  logic                     cbuf_ar_credit;
+  logic                     cbuf_aw_hold;
+  logic                     cbuf_b_valid;
+  axi_b_t                   cbuf_b;
+  logic                     cbuf_r_valid;
+  axi_r_t                   cbuf_r;
+  logic                     cbuf_drained;
+  logic                     cbuf_hw_close;
+  logic                     cbuf_release_idle;
+  logic                     cbuf_empty;
+  logic                     cbuf_ni_busy;
+
+  tcm_req_t                 tcm_req         [NUM_CORES];
+  logic                     tcm_ready       [NUM_CORES];
+  tcm_code_t                tcm_code        [NUM_CORES];
+  logic                     tcm_wr_block;
+  logic                     tcm_replay_done;
+  logic                     tcm_undo_hw;
+  logic      [9:0]          tcm_undo_count;
+
+  logic                     ckpt_cap_open;
+  logic                     ckpt_cap_done;
+  stream_t                  ckpt_rest;
+  logic                     ckpt_rest_done;
+  logic                     ckpt_active;
+  logic [STATE_CNT_W-1:0]   ckpt_words;
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  logic                     seq_halt_req;
+  logic                     seq_resume;
+  logic                     seq_core_rst_n;
+  logic                     seq_save_req;
+  logic                     seq_quiesce;
+  logic                     seq_irq_holdoff;
+  logic                     seq_ni_allow;
+  logic                     seq_test_start;
+  logic                     seq_test_active;
+  logic                     seq_reopen      [2];
+  logic                     seq_cap_start;
+  logic                     seq_commit;
+  logic                     seq_abort;
+  logic                     seq_rest_start;
+  logic                     seq_discard;
+  logic                     seq_drain;
+  logic                     seq_replay;
+  tr_t                      seq_failstop_req;
+  logic      [SKEW_W-1:0]   skew;
+  logic                     split;
+  logic                     half_swap;
+  logic      [2:0]          fault_count;
+  logic      [31:0]         epoch_count;
+  logic      [31:0]         stall_cycles;
+  logic      [31:0]         close_count     [NUM_CLOSE_CAUSE];
+  logic      [31:0]         selftest_count;
+  logic      [3:0]          seq_state;
+
+  // ==========================================================================
+  // Faults and configuration
+  // ==========================================================================
+
+  tr_t                      src             [NUM_SRC];
+  tr_t                      src_cmp_alarm   [2];
+  tr_t                      src_selftest;
+  tr_t                      src_fence;
+  tr_t                      src_rsq;
+  tr_t                      src_tcm_ce;
+  tr_t                      src_tcm_ue;
+  tr_t                      src_undo_ue;
+  tr_t                      src_ckpt_ce;
+  tr_t                      src_ckpt_ue;
+  tr_t                      src_cbuf_ce;
+  tr_t                      src_cbuf_ue;
+  tr_t                      src_port_chk;
+  tr_t                      src_drain;
+  tr_t                      src_replay;
+  tr_t                      src_sys_werr;
+  tr_t                      src_reg;
+  tr_t                      src_wdt;
+  tr_t                      src_clkmon;
+  tr_t                      src_ref_rst;
+  tr_t                      src_ref_stop;
+  tr_t                      src_tcm_rd;
+  logic [NUM_EXT_ALARM-1:0] alarm_t_sync;
+  logic [NUM_EXT_ALARM-1:0] alarm_f_sync;
+
+  react_e                   react           [NUM_SRC];
+  logic      [NUM_SRC-1:0]  inject;
+  logic      [NUM_SRC-1:0]  status_clear;
+  logic      [NUM_SRC-1:0]  fcu_status;
+  logic                     fcu_first_valid;
+  logic      [SRC_W-1:0]    fcu_first_src;
+  logic                     fcu_recover_req;
+  logic                     failstop        [2];
+  logic                     failstop_any;
+
+  logic      [SKEW_W-1:0]   skew_cfg;
+  logic      [31:0]         epoch_timer;
+  logic      [15:0]         selftest_period;
+  logic      [2:0]          fault_limit;
+  logic      [7:0]          clear_epochs;
+  logic      [6:0]          hw_bursts;
+  logic      [9:0]          hw_beats;
+  logic      [9:0]          undo_hw_mark;
+  logic                     scrub_en;
+  logic                     sw_close;
+  logic                     selftest_req;
+  logic                     split_req_cfg;
+  logic                     lock_src_cfg;
+  logic [AXI_ADDR_W-1:REGION_GRAIN] region_base [NUM_REGIONS];
+  logic [AXI_ADDR_W-1:REGION_GRAIN] region_limit[NUM_REGIONS];
+  logic      [NUM_REGIONS-1:0] region_en;
+
+  // ==========================================================================
+  // Port packing
+  // ==========================================================================
+
+  // Core 0 outputs
+  assign core_out[0].axi.aw.id = i_c0_awid;
+  assign core_out[0].axi.aw.addr = i_c0_awaddr;
+  assign core_out[0].axi.aw.len = i_c0_awlen;
+  assign core_out[0].axi.aw.size = i_c0_awsize;
+  assign core_out[0].axi.aw.burst = i_c0_awburst;
+  assign core_out[0].axi.aw.lock = i_c0_awlock;
+  assign core_out[0].axi.aw.cache = i_c0_awcache;
+  assign core_out[0].axi.aw.prot = i_c0_awprot;
+  assign core_out[0].axi.aw.qos = i_c0_awqos;
+  assign core_out[0].axi.aw_valid = i_c0_awvalid;
+  assign core_out[0].axi.w.data = i_c0_wdata;
+  assign core_out[0].axi.w.strb = i_c0_wstrb;
+  assign core_out[0].axi.w.last = i_c0_wlast;
+  assign core_out[0].axi.w_valid = i_c0_wvalid;
+  assign core_out[0].axi.b_ready = i_c0_bready;
+  assign core_out[0].axi.ar.id = i_c0_arid;
+  assign core_out[0].axi.ar.addr = i_c0_araddr;
+  assign core_out[0].axi.ar.len = i_c0_arlen;
+  assign core_out[0].axi.ar.size = i_c0_arsize;
+  assign core_out[0].axi.ar.burst = i_c0_arburst;
+  assign core_out[0].axi.ar.lock = i_c0_arlock;
+  assign core_out[0].axi.ar.cache = i_c0_arcache;
+  assign core_out[0].axi.ar.prot = i_c0_arprot;
+  assign core_out[0].axi.ar.qos = i_c0_arqos;
+  assign core_out[0].axi.ar_valid = i_c0_arvalid;
+  assign core_out[0].axi.r_ready = i_c0_rready;
+  assign core_out[0].tcm.req = i_c0_tcm_req;
+  assign core_out[0].tcm.we = i_c0_tcm_we;
+  assign core_out[0].tcm.addr = i_c0_tcm_addr;
+  assign core_out[0].tcm.wdata = i_c0_tcm_wdata;
+  assign core_out[0].tcm.wstrb = i_c0_tcm_wstrb;
+  assign core_out[0].halted = i_c0_halted;
+  assign core_out[0].save.valid = i_c0_save_valid;
+  assign core_out[0].save.data = i_c0_save_data;
+  assign core_out[0].save.last = i_c0_save_last;
+  assign core_out[0].rest_ready = i_c0_rest_ready;
+  assign soc_irq[0] = i_c0_irq_in;
+
+  // Core 0 inputs
+  assign o_c0_awready = core_rsp[0].aw_ready;
+  assign o_c0_wready = core_rsp[0].w_ready;
+  assign o_c0_bvalid = core_rsp[0].b_valid;
+  assign o_c0_bid = core_rsp[0].b.id;
+  assign o_c0_bresp = core_rsp[0].b.resp;
+  assign o_c0_arready = core_rsp[0].ar_ready;
+  assign o_c0_rvalid = core_rsp[0].r_valid;
+  assign o_c0_rid = core_rsp[0].r.id;
+  assign o_c0_rdata = core_rsp[0].r.data;
+  assign o_c0_rresp = core_rsp[0].r.resp;
+  assign o_c0_rlast = core_rsp[0].r.last;
+  assign o_c0_tcm_ready = core_tcm[0].ready;
+  assign o_c0_tcm_rdata = core_tcm[0].rdata;
+  assign o_c0_tcm_err = core_tcm[0].err;
+  assign o_c0_irq = core_irq[0];
+  assign o_c0_halt_req = core_halt_req[0];
+  assign o_c0_resume = core_resume[0];
+  assign o_c0_rst_n = core_rst_n[0];
+  assign o_c0_save_req = core_save_req[0];
+  assign o_c0_save_ready = core_save_ready[0];
+  assign o_c0_rest_valid = core_rest[0].valid;
+  assign o_c0_rest_data = core_rest[0].data;
+  assign o_c0_rest_last = core_rest[0].last;
+
+  // Core 1 outputs
+  assign core_out[1].axi.aw.id = i_c1_awid;
+  assign core_out[1].axi.aw.addr = i_c1_awaddr;
+  assign core_out[1].axi.aw.len = i_c1_awlen;
+  assign core_out[1].axi.aw.size = i_c1_awsize;
+  assign core_out[1].axi.aw.burst = i_c1_awburst;
+  assign core_out[1].axi.aw.lock = i_c1_awlock;
+  assign core_out[1].axi.aw.cache = i_c1_awcache;
+  assign core_out[1].axi.aw.prot = i_c1_awprot;
+  assign core_out[1].axi.aw.qos = i_c1_awqos;
+  assign core_out[1].axi.aw_valid = i_c1_awvalid;
+  assign core_out[1].axi.w.data = i_c1_wdata;
+  assign core_out[1].axi.w.strb = i_c1_wstrb;
+  assign core_out[1].axi.w.last = i_c1_wlast;
+  assign core_out[1].axi.w_valid = i_c1_wvalid;
+  assign core_out[1].axi.b_ready = i_c1_bready;
+  assign core_out[1].axi.ar.id = i_c1_arid;
+  assign core_out[1].axi.ar.addr = i_c1_araddr;
+  assign core_out[1].axi.ar.len = i_c1_arlen;
+  assign core_out[1].axi.ar.size = i_c1_arsize;
+  assign core_out[1].axi.ar.burst = i_c1_arburst;
+  assign core_out[1].axi.ar.lock = i_c1_arlock;
+  assign core_out[1].axi.ar.cache = i_c1_arcache;
+  assign core_out[1].axi.ar.prot = i_c1_arprot;
+  assign core_out[1].axi.ar.qos = i_c1_arqos;
+  assign core_out[1].axi.ar_valid = i_c1_arvalid;
+  assign core_out[1].axi.r_ready = i_c1_rready;
+  assign core_out[1].tcm.req = i_c1_tcm_req;
+  assign core_out[1].tcm.we = i_c1_tcm_we;
+  assign core_out[1].tcm.addr = i_c1_tcm_addr;
+  assign core_out[1].tcm.wdata = i_c1_tcm_wdata;
+  assign core_out[1].tcm.wstrb = i_c1_tcm_wstrb;
+  assign core_out[1].halted = i_c1_halted;
+  assign core_out[1].save.valid = i_c1_save_valid;
+  assign core_out[1].save.data = i_c1_save_data;
+  assign core_out[1].save.last = i_c1_save_last;
+  assign core_out[1].rest_ready = i_c1_rest_ready;
+  assign soc_irq[1] = i_c1_irq_in;
+
+  // Core 1 inputs
+  assign o_c1_awready = core_rsp[1].aw_ready;
+  assign o_c1_wready = core_rsp[1].w_ready;
+  assign o_c1_bvalid = core_rsp[1].b_valid;
+  assign o_c1_bid = core_rsp[1].b.id;
+  assign o_c1_bresp = core_rsp[1].b.resp;
+  assign o_c1_arready = core_rsp[1].ar_ready;
+  assign o_c1_rvalid = core_rsp[1].r_valid;
+  assign o_c1_rid = core_rsp[1].r.id;
+  assign o_c1_rdata = core_rsp[1].r.data;
+  assign o_c1_rresp = core_rsp[1].r.resp;
+  assign o_c1_rlast = core_rsp[1].r.last;
+  assign o_c1_tcm_ready = core_tcm[1].ready;
+  assign o_c1_tcm_rdata = core_tcm[1].rdata;
+  assign o_c1_tcm_err = core_tcm[1].err;
+  assign o_c1_irq = core_irq[1];
+  assign o_c1_halt_req = core_halt_req[1];
+  assign o_c1_resume = core_resume[1];
+  assign o_c1_rst_n = core_rst_n[1];
+  assign o_c1_save_req = core_save_req[1];
+  assign o_c1_save_ready = core_save_ready[1];
+  assign o_c1_rest_valid = core_rest[1].valid;
+  assign o_c1_rest_data = core_rest[1].data;
+  assign o_c1_rest_last = core_rest[1].last;
+
+  // System port 0
+  assign o_s0_awid = sys_req[0].aw.id;
+  assign o_s0_awaddr = sys_req[0].aw.addr;
+  assign o_s0_awlen = sys_req[0].aw.len;
+  assign o_s0_awsize = sys_req[0].aw.size;
+  assign o_s0_awburst = sys_req[0].aw.burst;
+  assign o_s0_awlock = sys_req[0].aw.lock;
+  assign o_s0_awcache = sys_req[0].aw.cache;
+  assign o_s0_awprot = sys_req[0].aw.prot;
+  assign o_s0_awqos = sys_req[0].aw.qos;
+  assign o_s0_awvalid = sys_req[0].aw_valid;
+  assign sys_rsp[0].aw_ready = i_s0_awready;
+  assign o_s0_arid = sys_req[0].ar.id;
+  assign o_s0_araddr = sys_req[0].ar.addr;
+  assign o_s0_arlen = sys_req[0].ar.len;
+  assign o_s0_arsize = sys_req[0].ar.size;
+  assign o_s0_arburst = sys_req[0].ar.burst;
+  assign o_s0_arlock = sys_req[0].ar.lock;
+  assign o_s0_arcache = sys_req[0].ar.cache;
+  assign o_s0_arprot = sys_req[0].ar.prot;
+  assign o_s0_arqos = sys_req[0].ar.qos;
+  assign o_s0_arvalid = sys_req[0].ar_valid;
+  assign sys_rsp[0].ar_ready = i_s0_arready;
+  assign o_s0_wvalid = sys_req[0].w_valid;
+  assign o_s0_wdata = sys_req[0].w.data;
+  assign o_s0_wstrb = sys_req[0].w.strb;
+  assign o_s0_wlast = sys_req[0].w.last;
+  assign o_s0_bready = sys_req[0].b_ready;
+  assign o_s0_rready = sys_req[0].r_ready;
+  assign sys_rsp[0].w_ready = i_s0_wready;
+  assign sys_rsp[0].b_valid = i_s0_bvalid;
+  assign sys_rsp[0].b.id = i_s0_bid;
+  assign sys_rsp[0].b.resp = i_s0_bresp;
+  assign sys_rsp[0].r_valid = i_s0_rvalid;
+  assign sys_rsp[0].r.id = i_s0_rid;
+  assign sys_rsp[0].r.data = i_s0_rdata;
+  assign sys_rsp[0].r.resp = i_s0_rresp;
+  assign sys_rsp[0].r.last = i_s0_rlast;
+
+  // System port 1
+  assign o_s1_awid = sys_req[1].aw.id;
+  assign o_s1_awaddr = sys_req[1].aw.addr;
+  assign o_s1_awlen = sys_req[1].aw.len;
+  assign o_s1_awsize = sys_req[1].aw.size;
+  assign o_s1_awburst = sys_req[1].aw.burst;
+  assign o_s1_awlock = sys_req[1].aw.lock;
+  assign o_s1_awcache = sys_req[1].aw.cache;
+  assign o_s1_awprot = sys_req[1].aw.prot;
+  assign o_s1_awqos = sys_req[1].aw.qos;
+  assign o_s1_awvalid = sys_req[1].aw_valid;
+  assign sys_rsp[1].aw_ready = i_s1_awready;
+  assign o_s1_arid = sys_req[1].ar.id;
+  assign o_s1_araddr = sys_req[1].ar.addr;
+  assign o_s1_arlen = sys_req[1].ar.len;
+  assign o_s1_arsize = sys_req[1].ar.size;
+  assign o_s1_arburst = sys_req[1].ar.burst;
+  assign o_s1_arlock = sys_req[1].ar.lock;
+  assign o_s1_arcache = sys_req[1].ar.cache;
+  assign o_s1_arprot = sys_req[1].ar.prot;
+  assign o_s1_arqos = sys_req[1].ar.qos;
+  assign o_s1_arvalid = sys_req[1].ar_valid;
+  assign sys_rsp[1].ar_ready = i_s1_arready;
+  assign o_s1_wvalid = sys_req[1].w_valid;
+  assign o_s1_wdata = sys_req[1].w.data;
+  assign o_s1_wstrb = sys_req[1].w.strb;
+  assign o_s1_wlast = sys_req[1].w.last;
+  assign o_s1_bready = sys_req[1].b_ready;
+  assign o_s1_rready = sys_req[1].r_ready;
+  assign sys_rsp[1].w_ready = i_s1_wready;
+  assign sys_rsp[1].b_valid = i_s1_bvalid;
+  assign sys_rsp[1].b.id = i_s1_bid;
+  assign sys_rsp[1].b.resp = i_s1_bresp;
+  assign sys_rsp[1].r_valid = i_s1_rvalid;
+  assign sys_rsp[1].r.id = i_s1_rid;
+  assign sys_rsp[1].r.data = i_s1_rdata;
+  assign sys_rsp[1].r.resp = i_s1_rresp;
+  assign sys_rsp[1].r.last = i_s1_rlast;
+
+  // ==========================================================================
+  // Channel port unit
+  // ==========================================================================
+
+  hwd_chan u_chan (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_core_out       (core_out),
+      .i_soc_irq        (soc_irq),
+      .o_core_rsp       (core_rsp),
+      .o_core_tcm       (core_tcm),
+      .o_core_irq       (core_irq),
+      .o_core_halt_req  (core_halt_req),
+      .o_core_resume    (core_resume),
+      .o_core_rst_n     (core_rst_n),
+      .o_core_save_req  (core_save_req),
+      .o_core_save_ready(core_save_ready),
+      .o_core_rest      (core_rest),
+      .i_split          (split),
+      .i_skew           (skew),
+      .i_halt_req       (seq_halt_req),
+      .i_resume         (seq_resume),
+      .i_core_rst_n     (seq_core_rst_n),
+      .i_save_req       (seq_save_req),
+      .i_irq_holdoff    (seq_irq_holdoff),
+      .i_quiesce        (seq_quiesce),
+      .o_quiet          (chan_quiet),
+      .o_cmp_a          (cmp_a),
+      .o_cmp_b          (cmp_b),
+      .i_admit          (fence_admit),
+      .i_fence_open     (fence_open_all),
+      .o_fwd_aw_valid   (fwd_aw_valid),
+      .o_fwd_aw         (fwd_aw),
+      .o_fwd_w_valid    (fwd_w_valid),
+      .o_fwd_w          (fwd_w),
+      .o_fwd_ar_valid   (fwd_ar_valid),
+      .o_fwd_ar         (fwd_ar),
+      .i_aw_credit      (cbuf_aw_credit),
+      .i_w_credit       (cbuf_w_credit),
+      .i_ar_credit      (cbuf_ar_credit),
+      .i_aw_hold        (cbuf_aw_hold),
+      .i_b_valid        (cbuf_b_valid),
+      .i_b              (cbuf_b),
+      .o_b_ready        (chan_b_ready),
+      .i_r_valid        (cbuf_r_valid),
+      .i_r              (cbuf_r),
+      .o_r_ready        (chan_r_ready),
+      .i_region_base    (region_base),
+      .i_region_limit   (region_limit),
+      .i_region_en      (region_en),
+      .o_ni_pending     (ni_pending),
+      .i_ni_allow       (seq_ni_allow),
+      .o_tcm_req        (tcm_req),
+      .i_tcm_ready      (tcm_ready),
+      .i_tcm_code       (tcm_code),
+      .o_save_valid     (save_valid),
+      .o_save           (save_word),
+      .i_save_enable    (ckpt_cap_open),
+      .i_rest           (ckpt_rest),
+      .o_rest_ready     (chan_rest_ready),
+      .o_halted         (chan_halted),
+      .o_idle           (chan_idle),
+      .o_split_req      (split_req),
+      .i_split_rsp      (split_rsp),
+      .o_src_tcm_rd     (src_tcm_rd)
+  );
+
+  // ==========================================================================
+  // Duplicated comparator and fence gate
+  // ==========================================================================
+
+  hwd_cmp u_cmp (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_a          (cmp_a),
+      .i_b          (cmp_b),
+      .i_test_start (seq_test_start),
+      .o_test_busy  (cmp_test_busy),
+      .o_test_done  (cmp_test_done),
+      .o_test_pass  (cmp_test_pass),
+      .o_alarm      (cmp_alarm),
+      .o_src_alarm  (src_cmp_alarm),
+      .o_src_test   (src_selftest),
+      .o_gate_test  (cmp_gate_test),
+      .i_gate_probe (fence_gate_probe)
+  );
+
+  hwd_fence u_fence (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alarm      (cmp_alarm),
+      .i_reopen     (seq_reopen),
+      .i_failstop   (failstop),
+      .i_test_active(seq_test_active),
+      .i_gate_test  (cmp_gate_test),
+      .o_open       (fence_open),
+      .o_admit      (fence_admit),
+      .o_gate_probe (fence_gate_probe),
+      .o_failsafe   (o_failsafe),
+      .o_src_fence  (src_fence)
+  );
+
+  assign fence_open_all = fence_open[0] & fence_open[1];
+
+  // ==========================================================================
+  // Epoch commit buffer
+  // ==========================================================================
+
+  hwd_cbuf u_cbuf (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_aw_valid    (fwd_aw_valid),
+      .i_aw          (fwd_aw),
+      .i_w_valid     (fwd_w_valid),
+      .i_w           (fwd_w),
+      .i_ar_valid    (fwd_ar_valid),
+      .i_ar          (fwd_ar),
+      .o_aw_credit   (cbuf_aw_credit),
+      .o_w_credit    (cbuf_w_credit),
+      .o_ar_credit   (cbuf_ar_credit),
+      .o_aw_hold     (cbuf_aw_hold),
+      .o_b_valid     (cbuf_b_valid),
+      .o_b           (cbuf_b),
+      .i_b_ready     (chan_b_ready),
+      .o_r_valid     (cbuf_r_valid),
+      .o_r           (cbuf_r),
+      .i_r_ready     (chan_r_ready),
+      .i_commit      (seq_commit),
+      .i_discard     (seq_discard),
+      .i_drain       (seq_drain),
+      .o_drained     (cbuf_drained),
+      .o_hw_close    (cbuf_hw_close),
+      .o_release_idle(cbuf_release_idle),
+      .o_empty       (cbuf_empty),
+      .o_ni_busy     (cbuf_ni_busy),
+      .i_hw_bursts   (hw_bursts),
+      .i_hw_beats    (hw_beats),
+      .o_sys         (cbuf_sys_req),
+      .i_sys         (cbuf_sys_rsp),
+      .i_admit       (fence_admit),
+      .i_failstop    (failstop_any),
+      .o_src_ce      (src_cbuf_ce),
+      .o_src_ue      (src_cbuf_ue),
+      .o_src_port    (src_port_chk),
+      .o_src_werr    (src_sys_werr),
+      .o_src_replay  (src_replay)
+  );
+
+  // ==========================================================================
+  // TCM controller and checkpoint engine
+  // ==========================================================================
+
+  hwd_tcm u_tcm (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (tcm_req),
+      .o_ready      (tcm_ready),
+      .o_code       (tcm_code),
+      .i_split      (split),
+      .i_half_swap  (half_swap),
+      .i_wr_block   (tcm_wr_block),
+      .i_commit     (seq_commit),
+      .i_replay     (seq_replay),
+      .o_replay_done(tcm_replay_done),
+      .i_undo_hw    (undo_hw_mark),
+      .o_undo_hw    (tcm_undo_hw),
+      .o_undo_count (tcm_undo_count),
+      .i_scrub_en   (scrub_en),
+      .o_src_ce     (src_tcm_ce),
+      .o_src_ue     (src_tcm_ue),
+      .o_src_undo   (src_undo_ue)
+  );
+
+  assign tcm_wr_block = ~fence_open_all | failstop_any;
+
+  hwd_ckpt u_ckpt (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cap_start   (seq_cap_start),
+      .i_save_valid  (save_valid),
+      .i_save        (save_word),
+      .o_cap_open    (ckpt_cap_open),
+      .o_cap_done    (ckpt_cap_done),
+      .i_commit      (seq_commit),
+      .i_abort       (seq_abort),
+      .i_rest_start  (seq_rest_start),
+      .o_rest        (ckpt_rest),
+      .i_rest_ready  (chan_rest_ready),
+      .o_rest_done   (ckpt_rest_done),
+      .o_active      (ckpt_active),
+      .o_active_words(ckpt_words),
+      .o_src_ce      (src_ckpt_ce),
+      .o_src_ue      (src_ckpt_ue)
+  );
+
+  // ==========================================================================
+  // Recovery and resynchronization sequencer
+  // ==========================================================================
+
+  hwd_rsq u_rsq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_epoch_timer    (epoch_timer),
+      .i_selftest_period(selftest_period),
+      .i_fault_limit    (fault_limit),
+      .i_clear_epochs   (clear_epochs),
+      .i_skew_cfg       (skew_cfg),
+      .i_sw_close       (sw_close),
+      .i_cbuf_hw        (cbuf_hw_close),
+      .i_undo_hw        (tcm_undo_hw),
+      .i_ni_pending     (ni_pending),
+      .i_halted         (chan_halted),
+      .i_quiet          (chan_quiet),
+      .i_idle           (chan_idle),
+      .i_cap_done       (ckpt_cap_done),
+      .i_rest_done      (ckpt_rest_done),
+      .i_replay_done    (tcm_replay_done),
+      .i_drained        (cbuf_drained),
+      .i_release_idle   (cbuf_release_idle),
+      .i_test_done      (cmp_test_done),
+      .i_test_pass      (cmp_test_pass),
+      .i_recover_req    (fcu_recover_req),
+      .i_failstop       (failstop_any),
+      .i_split_req      (split_req_cfg),
+      .i_split_src      (lock_src_cfg),
+      .o_halt_req       (seq_halt_req),
+      .o_resume         (seq_resume),
+      .o_core_rst_n     (seq_core_rst_n),
+      .o_save_req       (seq_save_req),
+      .o_quiesce        (seq_quiesce),
+      .o_irq_holdoff    (seq_irq_holdoff),
+      .o_ni_allow       (seq_ni_allow),
+      .o_skew           (skew),
+      .o_test_start     (seq_test_start),
+      .o_test_active    (seq_test_active),
+      .o_reopen         (seq_reopen),
+      .o_cap_start      (seq_cap_start),
+      .o_commit         (seq_commit),
+      .o_abort          (seq_abort),
+      .o_rest_start     (seq_rest_start),
+      .o_discard        (seq_discard),
+      .o_drain          (seq_drain),
+      .o_replay         (seq_replay),
+      .o_split          (split),
+      .o_half_swap      (half_swap),
+      .o_src_rsq        (src_rsq),
+      .o_src_drain      (src_drain),
+      .o_failstop_req   (seq_failstop_req),
+      .o_fault_count    (fault_count),
+      .o_epoch_count    (epoch_count),
+      .o_stall_cycles   (stall_cycles),
+      .o_close_count    (close_count),
+      .o_selftest_count (selftest_count),
+      .o_state          (seq_state)
+  );
+
+  // ==========================================================================
+  // System port routing
+  // ==========================================================================
+
+  // Split-mode routing of port 0 and port 1 is not built yet; in lock mode
+  // port 0 belongs to the commit buffer and port 1 stays idle.
+  assign sys_req[0] = cbuf_sys_req;
+  assign cbuf_sys_rsp = sys_rsp[0];
+  assign sys_req[1] = '0;
+  assign split_rsp[0] = '0;
+  assign split_rsp[1] = '0;
+
+  // ==========================================================================
+  // Fault sources
+  // ==========================================================================
+
+  hwd_sync #(
+      .WIDTH (2 * NUM_EXT_ALARM),
+      .STAGES(2)
+  ) u_alarm_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    ({i_alarm_t, i_alarm_f}),
+      .o_q    ({alarm_t_sync, alarm_f_sync})
+  );
+
+  always_comb begin
+    for (int source = 0; source < NUM_SRC; source++) begin
+      src[source] = TR_OK;
+    end
+    src[SRC_CMP0]     = src_cmp_alarm[0];
+    src[SRC_CMP1]     = src_cmp_alarm[1];
+    src[SRC_SELFTEST] = src_selftest;
+    src[SRC_FENCE]    = src_fence;
+    src[SRC_RSQ]      = src_rsq;
+    src[SRC_TCM_CE]   = src_tcm_ce;
+    src[SRC_TCM_UE]   = src_tcm_ue;
+    src[SRC_UNDO_UE]  = src_undo_ue;
+    src[SRC_CKPT_CE]  = src_ckpt_ce;
+    src[SRC_CKPT_UE]  = src_ckpt_ue;
+    src[SRC_CBUF_CE]  = src_cbuf_ce;
+    src[SRC_CBUF_UE]  = src_cbuf_ue;
+    src[SRC_PORT_CHK] = src_port_chk;
+    src[SRC_DRAIN]    = src_drain;
+    src[SRC_REPLAY]   = src_replay;
+    src[SRC_SYS_WERR] = src_sys_werr;
+    src[SRC_REG]      = src_reg;
+    src[SRC_WDT]      = src_wdt;
+    src[SRC_CLKMON]   = src_clkmon;
+    src[SRC_REF_RST]  = src_ref_rst;
+    src[SRC_REF_STOP] = src_ref_stop;
+    src[SRC_TCM_RD]   = src_tcm_rd;
+    for (int alarm = 0; alarm < NUM_EXT_ALARM; alarm++) begin
+      src[SRC_EXT0+alarm] = '{t: alarm_t_sync[alarm], f: alarm_f_sync[alarm]};
+    end
+  end
+
+  // ==========================================================================
+  // Fault collection and control unit
+  // ==========================================================================
+
+  hwd_fcu u_fcu (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_src         (src),
+      .i_react       (react),
+      .i_inject      (inject),
+      .i_status_clear(status_clear),
+      .i_failstop_req(seq_failstop_req),
+      .o_status      (fcu_status),
+      .o_first_valid (fcu_first_valid),
+      .o_first_src   (fcu_first_src),
+      .o_irq         (o_irq),
+      .o_nmi         (o_nmi),
+      .o_recover_req (fcu_recover_req),
+      .o_failstop    (failstop)
+  );
+
+  assign failstop_any = failstop[0] | failstop[1];
+
+  // ==========================================================================
+  // Register block, watchdog and clock monitor
+  // ==========================================================================
+
+  // REGS_PLACEHOLDER
+
+endmodule
