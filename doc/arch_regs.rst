@@ -1,0 +1,524 @@
+1. Register Block, Watchdog and Clock Monitor
+=============================================
+
+The register block (``hwd_regs``) is an APB4 subordinate on the core clock.
+It holds every configuration field of the subsystem and presents the status
+of the other units. The watchdog (``hwd_wdt``) and the clock monitor
+(``hwd_clkmon``) run on the 50 MHz reference clock. Their settings are kept
+in the register block, which is the master copy, and are carried into the
+reference domain by handshake synchronizers. Their alarms return to the core
+domain as two-rail pairs and feed the fault unit as sources 17 (WDT), 18
+(CLKMON), 19 (REF_RST) and 20 (REF_STOP). The register block itself is
+source 16 (REG).
+
+The function is split over the modules listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Function
+   * - ``hwd_regs``
+     - APB4 decode, double-stored configuration, locks, pulses and status
+       read-back
+   * - ``hwd_regs_pkg``
+     - Register addresses, field widths and reset values
+   * - ``hwd_wdt``
+     - Windowed watchdog with duplicated window counters
+   * - ``hwd_clkmon``
+     - Core clock frequency check with duplicated window counters, reference
+       clock stop and reference reset detection
+   * - ``hwd_refsync_data``
+     - Four-phase handshake synchronizer that resends a data word
+       continuously
+   * - ``hwd_refsync_event``
+     - Four-phase handshake synchronizer for event pulses
+   * - ``hwd_refsync_alarm``
+     - Two-rail alarm receiver with a two-cycle persistence filter
+   * - ``hwd_sync``
+     - Multi-flop synchronizer wrapper
+
+1.1 Register access
+-------------------
+
+Every access takes exactly two cycles. The register block decodes the
+address and checks the access in the setup phase and registers the result,
+so ``o_pready`` is high in the access phase and ``o_prdata`` and
+``o_pslverr`` are valid there. Read data is the state at the setup phase. A
+write takes effect at the clock edge that ends the access phase, and a
+configuration output changes at that edge. Address bits 1:0 are ignored and
+``i_pprot`` does not restrict any access. While ``i_rst_n`` is low
+``o_pready`` stays low, so no transfer completes. An access phase that a
+core-domain reset cut off, and whose setup phase the block therefore did not
+see, ends with PSLVERR one cycle after it is first seen.
+
+An access ends with PSLVERR in the cases given in the following table. A
+refused write changes nothing and produces no pulse.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Result
+   * - Write with ``i_pstrb`` other than ``4'hF``
+     - PSLVERR
+   * - Write to an RO register
+     - PSLVERR
+   * - Write to an unmapped address
+     - PSLVERR
+   * - Write to a register guarded by a set lock bit
+     - PSLVERR
+   * - Write to CTRL that changes SCRUB_EN while LOCK.CFG is set
+     - PSLVERR
+   * - Any access to 0x180 to 0x1BC while the core domain sees the reference
+       domain in reset
+     - PSLVERR
+   * - Read of an unmapped address or of WDT_KICK
+     - Reads 0, no error
+
+CTRL holds a locked field beside open ones, so a write to CTRL under
+LOCK.CFG is accepted when it leaves SCRUB_EN unchanged. CLOSE_REQ and
+SELFTEST_REQ are write-one-to-set bits that read as 0. A one written to
+either gives a one-cycle pulse on ``o_sw_close`` or ``o_selftest_req`` in
+the cycle after the access phase. A write to FCU_STATUS_LO or FCU_STATUS_HI
+gives the written word as a one-cycle pulse on ``o_status_clear`` in that
+cycle as well. Reads of these two registers return ``i_fcu_status``.
+
+A write of 0x0000C0DE to WDT_KICK gives a one-cycle pulse on ``o_wdt_kick``,
+and any other value a pulse on ``o_wdt_bad_kick``. WDT_KICK is not guarded
+by a lock.
+
+The reaction fields of FCU_REACT read back as written. Codes 5 to 7 leave on
+``o_react`` as ``REACT_FAILSTOP``.
+
+1.2 Double storage and locks
+----------------------------
+
+Every field marked S in the register map is stored twice, the second copy
+inverted, and the copies are compared on every cycle. The second copy is
+written from the next state of the first on every clock, so a disturbed
+flop is overwritten on the following edge. The second copy carries a keep
+attribute, because synthesis would otherwise merge it into the first, the
+two being equal from reset on. While the copies differ,
+``o_src_reg`` is non-code (0, 0) from the next cycle on. Otherwise it is
+``TR_OK``. The outputs are taken from the first copy.
+
+The stored fields and their guards are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 20 25
+
+   * - Fields
+     - Stored twice
+     - Guarded by
+   * - CTRL.SCRUB_EN, SKEW, EPOCH_TIMER, FAULT_POLICY, CBUF_HW, UNDO_HW,
+       SELFTEST_PERIOD, REGION_BASE, REGION_LIMIT, REGION_EN
+     - yes
+     - LOCK.CFG
+   * - WDT_CTRL, WDT_WINDOW_MIN, WDT_WINDOW_MAX, CLKMON_CTRL, CLKMON_WINDOW,
+       CLKMON_LOW, CLKMON_HIGH
+     - yes
+     - LOCK.CFG
+   * - FCU_REACT, FCU_INJECT_LO, FCU_INJECT_HI
+     - yes
+     - LOCK.FCU
+   * - CTRL.SPLIT_REQ, CTRL.LOCK_SRC, LOCK
+     - no
+     - none
+
+LOCK.CFG and LOCK.FCU can only be set. A zero written to a set bit is
+accepted and ignored, and only a core-domain reset clears them.
+
+1.3 Crossings into the reference domain
+---------------------------------------
+
+The watchdog and the clock monitor each take their settings through one
+``hwd_refsync_data``. It captures the settings from the register block,
+raises a request and holds the captured word until the request is
+acknowledged. It then starts the next transfer at once. The reference
+domain therefore follows every change within a few reference cycles, and
+after its own reset it reloads the settings without any software action.
+The destination marks its copy valid only after a complete transfer, and it
+drops the copy while the core domain is in reset. A core-domain reset alone
+therefore disarms the watchdog and stops the clock monitor within three
+reference cycles, and after that reset the defaults (both disabled) are
+loaded.
+
+Kicks cross through ``hwd_refsync_event``. A kick takes effect in the
+reference domain within five reference cycles of the access phase of its
+write. A kick written while the previous one is still crossing (about
+six reference cycles) is merged with it. A request that is already high
+when the reference domain leaves reset belongs to a kick from before that
+reset, and it is acknowledged but not delivered, to avoid a repeated kick
+that would be taken as early.
+
+Alarms cross as static two-rail pairs (t = not error, f = 0). Each rail has
+its own ``hwd_sync``, and ``hwd_refsync_alarm`` passes a non-code value on
+only after it has been seen in two consecutive core cycles.
+
+1.4 Watchdog
+------------
+
+The watchdog is armed while WDT_CTRL.ENABLE is set and the reference domain
+holds a valid copy of the settings. On arming, and when a kick takes
+effect, its count restarts at 0. The count then advances by one every
+reference cycle. The alarm is raised in the following cases:
+
+* a kick takes effect while the count is below WDT_WINDOW_MIN (early kick),
+* the count reaches WDT_WINDOW_MAX (missing kick),
+* a bad kick value is written.
+
+The alarm stays raised until the watchdog is disarmed by clearing
+WDT_CTRL.ENABLE, by a core-domain reset or by a reference-domain reset.
+Both counter copies compute the same state. Copy 1 stores it inverted, and
+the registers of both carry a keep attribute so that synthesis does not merge
+them. Any difference between the copies raises the alarm, and the copies
+stay apart until the watchdog is disarmed.
+
+1.5 Clock monitor
+-----------------
+
+A 24-bit counter on the core clock is kept in Gray code and sampled in the
+reference domain through ``hwd_sync``. While CLKMON_CTRL.ENABLE is set, the
+monitor takes the difference of the samples across each window of
+CLKMON_WINDOW reference cycles (a value of 0 acts as 1). That difference is
+the number of core cycles in the window, to within one cycle. When it is
+below CLKMON_LOW or above CLKMON_HIGH, the alarm is raised, and it stays
+raised until the end of the next window whose count is in range. At the
+nominal 425 MHz and 50 MHz the default window of 500 reference cycles
+counts 4,250 core cycles, inside the default limits of 4,000 and 4,500.
+
+CLKMON_COUNT shows the count of the last complete window. It is carried back
+to the core domain by a second ``hwd_refsync_data`` and lags the window end
+by up to about six reference cycles. It reads 0 until the first window
+after block reset completes. Clearing ENABLE clears the alarm and holds the
+last count. Both counter copies are compared as in the watchdog, and a
+difference also lasts until the monitor is disarmed.
+
+1.6 Reference clock and reset checks
+------------------------------------
+
+The reference domain toggles a flop on every reference clock and holds a
+second flop high while it is out of reset. Both are synchronized into the
+core domain in ``hwd_clkmon``.
+
+If no toggle is seen for 64 core cycles while the reference domain is out
+of reset, ``o_src_ref_stop`` is non-code until the next toggle is seen. A
+reference reset also stops the toggle, but it is not counted as a stopped
+clock.
+
+``o_src_ref_rst`` is non-code while the core domain sees the reference
+domain in reset, once it has seen that domain out of reset after its own
+reset. The order in which the two resets are released at start-up therefore
+raises no fault. ``o_ref_in_reset`` is high whenever the core domain has
+not seen the reference domain out of reset. This includes the first three
+core cycles after a core-domain reset, because the synchronizer restarts
+from its reset value, so an access to 0x180 to 0x1BC in those cycles ends
+with PSLVERR.
+
+1.7 Ports
+---------
+
+The ports of ``hwd_regs`` are given in the following table. All are on
+``i_clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - Core clock, synchronous active-low reset
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - ``APB_ADDR_W``
+     - Byte address
+   * - ``i_pwdata``
+     - in
+     - ``APB_DATA_W``
+     - Write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - Write strobes, only ``4'hF`` is accepted
+   * - ``i_pprot``
+     - in
+     - 3
+     - Protection type, ignored
+   * - ``o_prdata``
+     - out
+     - ``APB_DATA_W``
+     - Read data
+   * - ``o_pready``, ``o_pslverr``
+     - out
+     - 1
+     - Ready in the access phase, error response
+   * - ``o_skew``
+     - out
+     - ``SKEW_W``
+     - SKEW
+   * - ``o_epoch_timer``
+     - out
+     - 32
+     - EPOCH_TIMER
+   * - ``o_fault_limit``, ``o_clear_epochs``
+     - out
+     - 3, 8
+     - FAULT_POLICY.FAIL_COUNT and CLEAR_EPOCHS
+   * - ``o_hw_bursts``, ``o_hw_beats``
+     - out
+     - 7, 10
+     - CBUF_HW.BURSTS and BEATS
+   * - ``o_undo_hw``
+     - out
+     - 10
+     - UNDO_HW.ENTRIES
+   * - ``o_selftest_period``
+     - out
+     - 16
+     - SELFTEST_PERIOD
+   * - ``o_scrub_en``, ``o_split_req``, ``o_lock_src``
+     - out
+     - 1
+     - CTRL.SCRUB_EN, SPLIT_REQ and LOCK_SRC
+   * - ``o_sw_close``, ``o_selftest_req``
+     - out
+     - 1
+     - Pulses from CTRL.CLOSE_REQ and SELFTEST_REQ
+   * - ``o_region_base[NUM_REGIONS]``, ``o_region_limit[NUM_REGIONS]``
+     - out
+     - 28 each
+     - Address bits 39:12 of each region
+   * - ``o_region_en``
+     - out
+     - ``NUM_REGIONS``
+     - REGION_EN
+   * - ``o_react[NUM_SRC]``
+     - out
+     - ``react_e``
+     - Reaction per source, codes 5 to 7 as fail-stop
+   * - ``o_inject``
+     - out
+     - ``NUM_SRC``
+     - FCU_INJECT_HI and LO
+   * - ``o_status_clear``
+     - out
+     - ``NUM_SRC``
+     - Write-one-to-clear pulses of FCU_STATUS
+   * - ``o_wdt_enable``, ``o_wdt_min``, ``o_wdt_max``
+     - out
+     - 1, 24, 24
+     - Watchdog settings
+   * - ``o_wdt_kick``, ``o_wdt_bad_kick``
+     - out
+     - 1
+     - Kick pulses
+   * - ``o_clkmon_enable``, ``o_clkmon_window``, ``o_clkmon_low``,
+       ``o_clkmon_high``
+     - out
+     - 1, 16, 24, 24
+     - Clock monitor settings
+   * - ``i_mode``, ``i_failstop``, ``i_fence_open``, ``i_active_ckpt``
+     - in
+     - 1
+     - STATUS bits 0 to 3
+   * - ``i_seq_state``, ``i_fault_count``, ``i_ckpt_words``
+     - in
+     - 4, 3, ``STATE_CNT_W``
+     - STATUS fields
+   * - ``i_fcu_status``
+     - in
+     - ``NUM_SRC``
+     - FCU_STATUS_HI and LO
+   * - ``i_first_valid``, ``i_first_src``
+     - in
+     - 1, ``SRC_W``
+     - FCU_FIRST
+   * - ``i_epoch_count``, ``i_stall_cycles``, ``i_selftest_count``,
+       ``i_recovery_count``
+     - in
+     - 32
+     - Counters
+   * - ``i_close_count[NUM_CLOSE_CAUSE]``
+     - in
+     - 32 each
+     - CLOSE_COUNT per cause
+   * - ``i_clkmon_count``
+     - in
+     - 24
+     - CLKMON_COUNT, from ``hwd_clkmon``
+   * - ``i_ref_in_reset``
+     - in
+     - 1
+     - Reference domain seen in reset, from ``hwd_clkmon``
+   * - ``o_src_reg``
+     - out
+     - ``tr_t``
+     - Fault source 16, copies differ
+
+The ports of ``hwd_wdt`` are given in the following table. The settings and
+kicks come straight from the register block, and ``o_src_wdt`` is on
+``i_clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - Core clock and reset
+   * - ``i_ref_clk``, ``i_ref_rst_n``
+     - in
+     - 1
+     - Reference clock and reset
+   * - ``i_enable``
+     - in
+     - 1
+     - WDT_CTRL.ENABLE
+   * - ``i_window_min``, ``i_window_max``
+     - in
+     - 24
+     - Window limits in reference cycles
+   * - ``i_kick``, ``i_bad_kick``
+     - in
+     - 1
+     - Kick pulses
+   * - ``o_src_wdt``
+     - out
+     - ``tr_t``
+     - Fault source 17
+
+The ports of ``hwd_clkmon`` are given in the following table. All outputs
+are on ``i_clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - Core clock and reset, the clock being measured
+   * - ``i_ref_clk``, ``i_ref_rst_n``
+     - in
+     - 1
+     - Reference clock and reset
+   * - ``i_enable``
+     - in
+     - 1
+     - CLKMON_CTRL.ENABLE
+   * - ``i_window``
+     - in
+     - 16
+     - Window in reference cycles
+   * - ``i_low``, ``i_high``
+     - in
+     - 24
+     - Limits in core cycles per window
+   * - ``o_count``
+     - out
+     - 24
+     - Count of the last window, to ``i_clkmon_count``
+   * - ``o_ref_in_reset``
+     - out
+     - 1
+     - To ``i_ref_in_reset``
+   * - ``o_src_clkmon``
+     - out
+     - ``tr_t``
+     - Fault source 18
+   * - ``o_src_ref_rst``
+     - out
+     - ``tr_t``
+     - Fault source 19
+   * - ``o_src_ref_stop``
+     - out
+     - ``tr_t``
+     - Fault source 20
+
+1.8 Verification
+----------------
+
+The testbench ``tb_regs`` drives ``hwd_regs``, ``hwd_wdt`` and
+``hwd_clkmon`` together. It reads every address, field mask and reset value
+from the register header at run time, and the access class of each register
+and the watchdog and monitor rules from the register map, so no expected
+value comes from the RTL. The tests and their results under Verilator 5.052
+(``--binary --timing --assert``) and the simulator are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Checks
+     - Result
+   * - ``unit.regs.reset``
+     - Reset value of every register, configuration outputs at reset, an
+       access in the first cycle after reset
+     - pass
+   * - ``unit.regs.access``
+     - RW masks, outputs, reaction codes 5 to 7, W1S and W1C pulses, kick
+       pulses, RO writes, partial strobes, unmapped addresses, status field
+       positions
+     - pass
+   * - ``unit.regs.lock``
+     - LOCK.CFG and LOCK.FCU refuse writes, locks stay set, CTRL open
+       fields, locks cleared by reset
+     - pass
+   * - ``unit.regs.dstore``
+     - Copy mismatch forced from the testbench, whole word and single bit,
+       raises ``o_src_reg`` and clears after release
+     - pass
+   * - ``unit.regs.wdt``
+     - Good kicks, early kick, missing kick, bad kick value, disabled,
+       counter copies forced apart
+     - pass
+   * - ``unit.regs.clkmon``
+     - Core clock at 8.50, 10.0, 8.70 and 7.14 cycles per reference cycle,
+       alarm and CLKMON_COUNT, window counter copies forced apart, disabled
+     - pass
+   * - ``unit.regs.refrst``
+     - Reference reset alone with a kick in flight, PSLVERR during it,
+       REF_RST, settings reloaded, late and early kick alarms with the
+       configured window afterwards
+     - pass
+   * - ``unit.regs.corerst``
+     - Core reset in the access phase of a write, core reset alone for
+       longer than the window, watchdog disarmed, first access after reset,
+       arming again
+     - pass
+   * - ``unit.regs.refstop``
+     - Reference clock stopped, REF_STOP after at least 64 core cycles,
+       cleared on restart, not raised by a reference reset
+     - pass
+
+Eighteen one-line faults were placed by hand in the RTL (limits, lock guard,
+error rules, copy compare, stop limit, settle logic of the event
+synchronizer, validity of the reloaded settings, a status field position and
+the response during and after a core reset), and each was caught by the test
+aimed at it. Removing a keep attribute is not visible in simulation, and it
+was checked by synthesis instead, which merges the two register copies
+without it.

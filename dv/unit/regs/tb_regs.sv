@@ -1,0 +1,1201 @@
+// ============================================================================
+// tb_regs.sv  Register block, watchdog and clock monitor testbench
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module tb_regs;
+
+  import hwd_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Clocks and resets
+  // --------------------------------------------------------------------------
+  // A core half period of 1,176 ps gives 8.5 core cycles per reference cycle.
+  localparam int NOMINAL_HALF_PS = 1176;
+  localparam int REF_HALF_PS = 10000;
+
+  int unsigned core_half_ps = NOMINAL_HALF_PS;
+  bit          ref_running = 1'b1;
+  logic        clk = 1'b0;
+  logic        ref_clk = 1'b0;
+  logic        rst_n = 1'b0;
+  logic        ref_rst_n = 1'b0;
+
+  initial begin
+    forever begin
+      #(core_half_ps);
+      clk = ~clk;
+    end
+  end
+
+  initial begin
+    forever begin
+      #(REF_HALF_PS);
+      if (ref_running) begin
+        ref_clk = ~ref_clk;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Design under test
+  // --------------------------------------------------------------------------
+  logic                     psel = 1'b0;
+  logic                     penable = 1'b0;
+  logic                     pwrite = 1'b0;
+  logic   [           11:0] paddr = '0;
+  logic   [           31:0] pwdata = '0;
+  logic   [            3:0] pstrb = '0;
+  logic   [           31:0] prdata;
+  logic                     pready;
+  logic                     pslverr;
+
+  logic   [            1:0] skew;
+  logic   [           31:0] epoch_timer;
+  logic   [            2:0] fault_limit;
+  logic   [            7:0] clear_epochs;
+  logic   [            6:0] hw_bursts;
+  logic   [            9:0] hw_beats;
+  logic   [            9:0] undo_hw;
+  logic   [           15:0] selftest_period;
+  logic                     scrub_en;
+  logic                     split_req;
+  logic                     lock_src;
+  logic                     sw_close;
+  logic                     selftest_req;
+  logic   [           27:0] region_base         [    NUM_REGIONS];
+  logic   [           27:0] region_limit        [    NUM_REGIONS];
+  logic   [NUM_REGIONS-1:0] region_en;
+  react_e                   react               [        NUM_SRC];
+  logic   [    NUM_SRC-1:0] inject;
+  logic   [    NUM_SRC-1:0] status_clear;
+  logic                     wdt_enable;
+  logic   [           23:0] wdt_min;
+  logic   [           23:0] wdt_max;
+  logic                     wdt_kick;
+  logic                     wdt_bad_kick;
+  logic                     clkmon_enable;
+  logic   [           15:0] clkmon_window;
+  logic   [           23:0] clkmon_low;
+  logic   [           23:0] clkmon_high;
+  tr_t                      src_reg;
+  tr_t                      src_wdt;
+  tr_t                      src_clkmon;
+  tr_t                      src_ref_rst;
+  tr_t                      src_ref_stop;
+  logic   [           23:0] clkmon_count;
+  logic                     ref_in_reset;
+
+  logic                     mode = 1'b0;
+  logic                     failstop = 1'b0;
+  logic                     fence_open = 1'b0;
+  logic                     active_ckpt = 1'b0;
+  logic   [            3:0] seq_state = '0;
+  logic   [            2:0] fault_count = '0;
+  logic   [            8:0] ckpt_words = '0;
+  logic   [    NUM_SRC-1:0] fcu_status = '0;
+  logic                     first_valid = 1'b0;
+  logic   [            5:0] first_src = '0;
+  logic   [           31:0] epoch_count = '0;
+  logic   [           31:0] stall_cycles = '0;
+  logic   [           31:0] close_count         [NUM_CLOSE_CAUSE];
+  logic   [           31:0] selftest_count = '0;
+  logic   [           31:0] recovery_count = '0;
+
+  initial begin
+    foreach (close_count[cause]) close_count[cause] = '0;
+  end
+
+  hwd_regs u_regs (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_psel           (psel),
+      .i_penable        (penable),
+      .i_pwrite         (pwrite),
+      .i_paddr          (paddr),
+      .i_pwdata         (pwdata),
+      .i_pstrb          (pstrb),
+      .i_pprot          (3'b000),
+      .o_prdata         (prdata),
+      .o_pready         (pready),
+      .o_pslverr        (pslverr),
+      .o_skew           (skew),
+      .o_epoch_timer    (epoch_timer),
+      .o_fault_limit    (fault_limit),
+      .o_clear_epochs   (clear_epochs),
+      .o_hw_bursts      (hw_bursts),
+      .o_hw_beats       (hw_beats),
+      .o_undo_hw        (undo_hw),
+      .o_selftest_period(selftest_period),
+      .o_scrub_en       (scrub_en),
+      .o_split_req      (split_req),
+      .o_lock_src       (lock_src),
+      .o_sw_close       (sw_close),
+      .o_selftest_req   (selftest_req),
+      .o_region_base    (region_base),
+      .o_region_limit   (region_limit),
+      .o_region_en      (region_en),
+      .o_react          (react),
+      .o_inject         (inject),
+      .o_status_clear   (status_clear),
+      .o_wdt_enable     (wdt_enable),
+      .o_wdt_min        (wdt_min),
+      .o_wdt_max        (wdt_max),
+      .o_wdt_kick       (wdt_kick),
+      .o_wdt_bad_kick   (wdt_bad_kick),
+      .o_clkmon_enable  (clkmon_enable),
+      .o_clkmon_window  (clkmon_window),
+      .o_clkmon_low     (clkmon_low),
+      .o_clkmon_high    (clkmon_high),
+      .i_mode           (mode),
+      .i_failstop       (failstop),
+      .i_fence_open     (fence_open),
+      .i_active_ckpt    (active_ckpt),
+      .i_seq_state      (seq_state),
+      .i_fault_count    (fault_count),
+      .i_ckpt_words     (ckpt_words),
+      .i_fcu_status     (fcu_status),
+      .i_first_valid    (first_valid),
+      .i_first_src      (first_src),
+      .i_epoch_count    (epoch_count),
+      .i_stall_cycles   (stall_cycles),
+      .i_close_count    (close_count),
+      .i_selftest_count (selftest_count),
+      .i_recovery_count (recovery_count),
+      .i_clkmon_count   (clkmon_count),
+      .i_ref_in_reset   (ref_in_reset),
+      .o_src_reg        (src_reg)
+  );
+
+  hwd_wdt u_wdt (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_ref_clk   (ref_clk),
+      .i_ref_rst_n (ref_rst_n),
+      .i_enable    (wdt_enable),
+      .i_window_min(wdt_min),
+      .i_window_max(wdt_max),
+      .i_kick      (wdt_kick),
+      .i_bad_kick  (wdt_bad_kick),
+      .o_src_wdt   (src_wdt)
+  );
+
+  hwd_clkmon u_clkmon (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_ref_clk     (ref_clk),
+      .i_ref_rst_n   (ref_rst_n),
+      .i_enable      (clkmon_enable),
+      .i_window      (clkmon_window),
+      .i_low         (clkmon_low),
+      .i_high        (clkmon_high),
+      .o_count       (clkmon_count),
+      .o_ref_in_reset(ref_in_reset),
+      .o_src_clkmon  (src_clkmon),
+      .o_src_ref_rst (src_ref_rst),
+      .o_src_ref_stop(src_ref_stop)
+  );
+
+  // --------------------------------------------------------------------------
+  // Checking
+  // --------------------------------------------------------------------------
+  int errors = 0;
+
+  task automatic fail(string message);
+    $display("FAIL %s", message);
+    errors++;
+    $fatal(1, "tb_regs: %s", message);
+  endtask
+
+  task automatic expect_equal(string what, longint unsigned seen, longint unsigned wanted);
+    if (seen !== wanted) begin
+      fail($sformatf("%s: read 0x%0h, expected 0x%0h", what, seen, wanted));
+    end
+  endtask
+
+  function automatic bit noncode(tr_t pair);
+    return pair.t == pair.f;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Register header
+  // --------------------------------------------------------------------------
+  // Every address, mask and reset value is read from the software header.
+  // A function-like macro such as OFFSET(n) is stored as its base, with its
+  // stride under the same name followed by "#STRIDE".
+  longint unsigned header[string];
+
+  function automatic bit is_digit(byte character);
+    return character >= "0" && character <= "9";
+  endfunction
+
+  function automatic int hex_value(byte character);
+    if (is_digit(character)) return character - "0";
+    if (character >= "a" && character <= "f") return character - "a" + 10;
+    if (character >= "A" && character <= "F") return character - "A" + 10;
+    return -1;
+  endfunction
+
+  function automatic void scan_numbers(string text, ref longint unsigned numbers[$]);
+    int position = 0;
+    while (position < text.len()) begin
+      if (text[position] == "0" && position + 1 < text.len() &&
+          (text[position+1] == "x" || text[position+1] == "X")) begin
+        longint unsigned value = 0;
+        position += 2;
+        while (position < text.len() && hex_value(
+            text[position]
+        ) >= 0) begin
+          value = value * 16 + longint'(hex_value(text[position]));
+          position++;
+        end
+        numbers.push_back(value);
+      end else if (is_digit(text[position])) begin
+        longint unsigned value = 0;
+        while (position < text.len() && is_digit(
+            text[position]
+        )) begin
+          value = value * 10 + longint'(text[position] - "0");
+          position++;
+        end
+        numbers.push_back(value);
+      end else begin
+        position++;
+      end
+    end
+  endfunction
+
+  task automatic read_header(string path);
+    int    file;
+    string line;
+    string name;
+    string rest;
+    int    split;
+    longint unsigned numbers[$];
+
+    file = $fopen(path, "r");
+    if (file == 0) fail($sformatf("cannot open register header %s", path));
+    while (!$feof(
+        file
+    )) begin
+      if ($fgets(line, file) == 0) break;
+      if (line.len() < 9 || line.substr(0, 7) != "#define ") continue;
+      split = 8;
+      while (split < line.len() && line[split] != " " && line[split] != "(") split++;
+      name = line.substr(8, split - 1);
+      if (split < line.len() && line[split] == "(") begin
+        while (split < line.len() && line[split] != ")") split++;
+        split++;
+      end
+      rest = line.substr(split, line.len() - 1);
+      numbers.delete();
+      scan_numbers(rest, numbers);
+      if (numbers.size() == 1) begin
+        header[name] = numbers[0];
+      end else if (numbers.size() == 2) begin
+        header[name] = numbers[0];
+        header[{name, "#STRIDE"}] = numbers[1];
+      end
+    end
+    $fclose(file);
+    if (header.num() < 100) fail($sformatf("only %0d values in %s", header.num(), path));
+  endtask
+
+  function automatic longint unsigned value_of(string name);
+    if (!header.exists(name)) begin
+      $display("FAIL header has no %s", name);
+      $fatal(1, "tb_regs: header has no %s", name);
+    end
+    return header[name];
+  endfunction
+
+  function automatic logic [11:0] offset_of(string register_name, int index = -1);
+    if (index < 0) return 12'(value_of({"HWD_", register_name, "_OFFSET"}));
+    return 12'(value_of(
+        {"HWD_", register_name, "_OFFSET"}
+    ) + longint'(index) * value_of(
+        {"HWD_", register_name, "_OFFSET#STRIDE"}
+    ));
+  endfunction
+
+  function automatic logic [31:0] reset_of(string register_name, int index = -1);
+    if (register_name == "FCU_REACT")
+      return 32'(value_of($sformatf("HWD_FCU_REACT%0d_RESET", index)));
+    return 32'(value_of({"HWD_", register_name, "_RESET"}));
+  endfunction
+
+  // Union of the register's field masks, or every bit when it has none
+  function automatic logic [31:0] mask_of(string register_name);
+    logic  [31:0] mask = '0;
+    string        prefix = {"HWD_", register_name, "_"};
+    bit           found = 1'b0;
+    if (register_name == "FCU_REACT") begin
+      for (int slot = 0; slot < 8; slot++) begin
+        mask |= 32'(value_of("HWD_FCU_REACT_SRC_MASK") <<
+                    (value_of("HWD_FCU_REACT_SRC_SHIFT") +
+                     longint'(slot) * value_of("HWD_FCU_REACT_SRC_SHIFT#STRIDE")));
+      end
+      return mask;
+    end
+    foreach (header[name]) begin
+      if (name.len() > prefix.len() + 5 && name.substr(
+              0, prefix.len() - 1
+          ) == prefix && name.substr(
+              name.len() - 5, name.len() - 1
+          ) == "_MASK") begin
+        mask |= 32'(header[name]);
+        found = 1'b1;
+      end
+    end
+    return found ? mask : '1;
+  endfunction
+
+  function automatic logic [31:0] field(string register_name, string name, longint unsigned value);
+    return 32'((value << value_of({"HWD_", register_name, "_", name, "_SHIFT"})) &
+               value_of({"HWD_", register_name, "_", name, "_MASK"}));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Register list
+  // --------------------------------------------------------------------------
+  // Access classes as given in the register map. CFG and FCU mark the lock
+  // that guards the register.
+  typedef enum {
+    RO,
+    RW_CFG,
+    RW_FCU,
+    W1C,
+    WO1,
+    MIXED
+  } access_e;
+
+  typedef struct {
+    string           name;
+    int              index;
+    access_e access;
+  } register_t;
+
+  register_t registers[$];
+
+  function automatic void add(string name, access_e access, int count = 0);
+    if (count == 0) begin
+      registers.push_back('{name: name, index: -1, access : access});
+    end else begin
+      for (int index = 0; index < count; index++) begin
+        registers.push_back('{name: name, index: index, access : access});
+      end
+    end
+  endfunction
+
+  function automatic void build_register_list();
+    add("ID", RO);
+    add("VERSION", RO);
+    add("CTRL", MIXED);
+    add("STATUS", RO);
+    add("SKEW", RW_CFG);
+    add("EPOCH_TIMER", RW_CFG);
+    add("FAULT_POLICY", RW_CFG);
+    add("CBUF_HW", RW_CFG);
+    add("UNDO_HW", RW_CFG);
+    add("SELFTEST_PERIOD", RW_CFG);
+    add("LOCK", WO1);
+    add("REGION_BASE", RW_CFG, 8);
+    add("REGION_LIMIT", RW_CFG, 8);
+    add("REGION_EN", RW_CFG);
+    add("FCU_REACT", RW_FCU, 8);
+    add("FCU_INJECT_LO", RW_FCU);
+    add("FCU_INJECT_HI", RW_FCU);
+    add("FCU_STATUS_LO", W1C);
+    add("FCU_STATUS_HI", W1C);
+    add("FCU_FIRST", RO);
+    add("EPOCH_COUNT", RO);
+    add("STALL_CYCLES", RO);
+    add("CLOSE_COUNT", RO, 5);
+    add("SELFTEST_COUNT", RO);
+    add("RECOVERY_COUNT", RO);
+    add("WDT_CTRL", RW_CFG);
+    add("WDT_WINDOW_MIN", RW_CFG);
+    add("WDT_WINDOW_MAX", RW_CFG);
+    add("CLKMON_CTRL", RW_CFG);
+    add("CLKMON_WINDOW", RW_CFG);
+    add("CLKMON_LOW", RW_CFG);
+    add("CLKMON_HIGH", RW_CFG);
+    add("CLKMON_COUNT", RO);
+  endfunction
+
+  function automatic string label(register_t item);
+    if (item.index < 0) return item.name;
+    return $sformatf("%s%0d", item.name, item.index);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // APB driver
+  // --------------------------------------------------------------------------
+  task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] data,
+                     input logic [3:0] strobe, output logic [31:0] read_data, output logic error);
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= address;
+    pwdata  <= data;
+    pstrb   <= write ? strobe : 4'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    if (pready !== 1'b1) fail($sformatf("PREADY low in the access phase at 0x%03h", address));
+    read_data = prdata;
+    error     = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic write_reg(logic [11:0] address, logic [31:0] data, bit want_error = 1'b0,
+                           logic [3:0] strobe = 4'hF);
+    logic [31:0] unused;
+    logic        error;
+    apb(1'b1, address, data, strobe, unused, error);
+    if (error !== want_error) begin
+      fail($sformatf(
+           "write 0x%08h to 0x%03h: PSLVERR %b, expected %b", data, address, error, want_error));
+    end
+  endtask
+
+  task automatic read_reg(logic [11:0] address, output logic [31:0] data,
+                          input bit want_error = 1'b0);
+    logic error;
+    apb(1'b0, address, '0, 4'h0, data, error);
+    if (error !== want_error) begin
+      fail($sformatf("read of 0x%03h: PSLVERR %b, expected %b", address, error, want_error));
+    end
+  endtask
+
+  task automatic check_reg(string what, logic [11:0] address, logic [31:0] wanted);
+    logic [31:0] data;
+    read_reg(address, data);
+    expect_equal(what, data, wanted);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset control
+  // --------------------------------------------------------------------------
+  // Resets change on the falling edge, away from the edge where the design
+  // and its assertions sample them.
+  task automatic core_reset(int cycles = 8);
+    @(negedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic both_resets();
+    rst_n     <= 1'b0;
+    ref_rst_n <= 1'b0;
+    repeat (3) @(posedge ref_clk);
+    @(negedge ref_clk);
+    ref_rst_n <= 1'b1;
+    @(negedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_ref_up();
+    int cycles = 0;
+    while (ref_in_reset !== 1'b0) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > 1000) fail("reference domain never seen out of reset");
+    end
+  endtask
+
+  task automatic ref_cycles(int count);
+    repeat (count) @(posedge ref_clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+  task automatic test_reset();
+    logic [31:0] data;
+    // First access in the cycle after the core reset ends
+    check_reg("ID right after reset", offset_of("ID"), reset_of("ID"));
+    wait_ref_up();
+    foreach (registers[entry]) begin
+      register_t item = registers[entry];
+      read_reg(offset_of(item.name, item.index), data);
+      expect_equal({"reset value of ", label(item)}, data, reset_of(item.name, item.index));
+    end
+
+    // Outputs carry the reset configuration
+    expect_equal("o_skew", skew, value_of("HWD_SKEW_RESET"));
+    expect_equal("o_epoch_timer", epoch_timer, value_of("HWD_EPOCH_TIMER_RESET"));
+    expect_equal("o_fault_limit", fault_limit, value_of("HWD_FAULT_POLICY_RESET") & value_of(
+                 "HWD_FAULT_POLICY_FAIL_COUNT_MASK"));
+    expect_equal("o_clear_epochs", clear_epochs, (value_of("HWD_FAULT_POLICY_RESET") & value_of(
+                 "HWD_FAULT_POLICY_CLEAR_EPOCHS_MASK")) >> value_of(
+                 "HWD_FAULT_POLICY_CLEAR_EPOCHS_SHIFT"));
+    expect_equal("o_hw_bursts", hw_bursts, value_of("HWD_CBUF_HW_RESET") & value_of(
+                 "HWD_CBUF_HW_BURSTS_MASK"));
+    expect_equal("o_hw_beats", hw_beats, (value_of("HWD_CBUF_HW_RESET") & value_of(
+                 "HWD_CBUF_HW_BEATS_MASK")) >> value_of("HWD_CBUF_HW_BEATS_SHIFT"));
+    expect_equal("o_undo_hw", undo_hw, value_of("HWD_UNDO_HW_RESET"));
+    expect_equal("o_selftest_period", selftest_period, value_of("HWD_SELFTEST_PERIOD_RESET"));
+    expect_equal("o_scrub_en", scrub_en, (value_of("HWD_CTRL_RESET") & value_of(
+                 "HWD_CTRL_SCRUB_EN_MASK")) != 0);
+    expect_equal("o_wdt_max", wdt_max, value_of("HWD_WDT_WINDOW_MAX_RESET"));
+    expect_equal("o_clkmon_window", clkmon_window, value_of("HWD_CLKMON_WINDOW_RESET"));
+    expect_equal("o_clkmon_low", clkmon_low, value_of("HWD_CLKMON_LOW_RESET"));
+    expect_equal("o_clkmon_high", clkmon_high, value_of("HWD_CLKMON_HIGH_RESET"));
+    for (int source = 0; source < NUM_SRC; source++) begin
+      longint unsigned word = value_of($sformatf("HWD_FCU_REACT%0d_RESET", source / 8));
+      longint unsigned shift = value_of(
+          "HWD_FCU_REACT_SRC_SHIFT"
+      ) + longint'(source % 8) * value_of(
+          "HWD_FCU_REACT_SRC_SHIFT#STRIDE"
+      );
+      expect_equal($sformatf("o_react[%0d]", source), react[source], (word >> shift) & value_of(
+                   "HWD_FCU_REACT_SRC_MASK"));
+    end
+    if (src_reg != TR_OK) fail("o_src_reg is not TR_OK after reset");
+  endtask
+
+  task automatic test_access();
+    logic [31:0] data;
+    logic [31:0] patterns[3] = '{32'hFFFF_FFFF, 32'hA5A5_5A5A, 32'h0000_0000};
+    logic [11:0] unmapped[4] = '{12'h02C, 12'h0A0, 12'h1B0, 12'hFFC};
+    wait_ref_up();
+
+    // RW registers take every field bit and nothing else
+    foreach (registers[entry]) begin
+      register_t item = registers[entry];
+      logic [11:0] address = offset_of(item.name, item.index);
+      if (item.access != RW_CFG && item.access != RW_FCU) continue;
+      foreach (patterns[choice]) begin
+        write_reg(address, patterns[choice]);
+        read_reg(address, data);
+        expect_equal({"read back of ", label(item)}, data, patterns[choice] & mask_of(item.name));
+      end
+    end
+
+    // Outputs follow the fields
+    write_reg(offset_of("SKEW"), field("SKEW", "SKEW", 3));
+    write_reg(offset_of("REGION_BASE", 5), 32'h0ABC_DEF1);
+    write_reg(offset_of("REGION_LIMIT", 2), 32'h0123_4567);
+    write_reg(offset_of("REGION_EN"), 32'h0000_0024);
+    write_reg(offset_of("FCU_INJECT_HI"), 32'h8000_0001);
+    write_reg(offset_of("WDT_WINDOW_MIN"), 32'h0012_3456);
+    write_reg(offset_of("CLKMON_WINDOW"), 32'h0000_BEEF);
+    @(posedge clk);
+    expect_equal("o_skew", skew, 3);
+    expect_equal("o_region_base[5]", region_base[5], 28'hABC_DEF1);
+    expect_equal("o_region_limit[2]", region_limit[2], 28'h123_4567);
+    expect_equal("o_region_en", region_en, 8'h24);
+    expect_equal("o_inject", inject, 64'h8000_0001_0000_0000);
+    expect_equal("o_wdt_min", wdt_min, 24'h12_3456);
+    expect_equal("o_clkmon_window", clkmon_window, 16'hBEEF);
+
+    // Reaction codes 5 to 7 read back as written and act as fail-stop
+    data = '0;
+    for (int slot = 0; slot < 8; slot++) begin
+      data |= 32'(slot << (value_of("HWD_FCU_REACT_SRC_SHIFT") +
+                           longint'(slot) * value_of("HWD_FCU_REACT_SRC_SHIFT#STRIDE")));
+    end
+    write_reg(offset_of("FCU_REACT", 3), data);
+    check_reg("FCU_REACT3", offset_of("FCU_REACT", 3), data);
+    @(posedge clk);
+    for (int slot = 0; slot < 8; slot++) begin
+      expect_equal($sformatf("o_react[%0d]", 24 + slot), react[24+slot], slot > value_of(
+                   "HWD_REACT_FAILSTOP") ? value_of("HWD_REACT_FAILSTOP") : slot);
+    end
+
+    // CTRL: W1S bits pulse once and read 0, the others read back
+    fork
+      write_reg(offset_of("CTRL"), field("CTRL", "CLOSE_REQ", 1) | field("CTRL", "SPLIT_REQ", 1));
+      begin
+        int pulses = 0;
+        repeat (6) begin
+          @(posedge clk);
+          pulses += int'(sw_close);
+        end
+        expect_equal("o_sw_close pulses", pulses, 1);
+      end
+    join
+    check_reg("CTRL after CLOSE_REQ", offset_of("CTRL"), field("CTRL", "SPLIT_REQ", 1));
+    expect_equal("o_split_req", split_req, 1);
+    expect_equal("o_scrub_en cleared", scrub_en, 0);
+    fork
+      write_reg(offset_of("CTRL"), field("CTRL", "SELFTEST_REQ", 1) | field("CTRL", "LOCK_SRC", 1
+                ) | field("CTRL", "SCRUB_EN", 1));
+      begin
+        int pulses = 0;
+        repeat (6) begin
+          @(posedge clk);
+          pulses += int'(selftest_req);
+        end
+        expect_equal("o_selftest_req pulses", pulses, 1);
+      end
+    join
+    check_reg("CTRL after SELFTEST_REQ", offset_of("CTRL"), field("CTRL", "LOCK_SRC", 1) | field(
+              "CTRL", "SCRUB_EN", 1));
+    expect_equal("o_lock_src", lock_src, 1);
+
+    // W1C: the written ones leave as a single pulse, reads show the status
+    fcu_status = 64'h0123_4567_89AB_CDEF;
+    check_reg("FCU_STATUS_LO", offset_of("FCU_STATUS_LO"), 32'h89AB_CDEF);
+    check_reg("FCU_STATUS_HI", offset_of("FCU_STATUS_HI"), 32'h0123_4567);
+    fork
+      write_reg(offset_of("FCU_STATUS_HI"), 32'h8000_0010);
+      begin
+        int pulses = 0;
+        repeat (6) begin
+          @(posedge clk);
+          if (status_clear != 0) begin
+            pulses++;
+            expect_equal("o_status_clear", status_clear, 64'h8000_0010_0000_0000);
+          end
+        end
+        expect_equal("o_status_clear pulses", pulses, 1);
+      end
+    join
+
+    // Watchdog kick register
+    fork
+      write_reg(offset_of("WDT_KICK"), 32'(value_of("HWD_WDT_KICK_KEY")));
+      begin
+        int kicks = 0;
+        int bad = 0;
+        repeat (6) begin
+          @(posedge clk);
+          kicks += int'(wdt_kick);
+          bad += int'(wdt_bad_kick);
+        end
+        expect_equal("o_wdt_kick pulses", kicks, 1);
+        expect_equal("o_wdt_bad_kick pulses", bad, 0);
+      end
+    join
+    fork
+      write_reg(offset_of("WDT_KICK"), 32'h0000_C0DF);
+      begin
+        int kicks = 0;
+        int bad = 0;
+        repeat (6) begin
+          @(posedge clk);
+          kicks += int'(wdt_kick);
+          bad += int'(wdt_bad_kick);
+        end
+        expect_equal("o_wdt_kick pulses on a bad value", kicks, 0);
+        expect_equal("o_wdt_bad_kick pulses", bad, 1);
+      end
+    join
+
+    // RO registers refuse writes and keep their value
+    foreach (registers[entry]) begin
+      register_t item = registers[entry];
+      logic [11:0] address = offset_of(item.name, item.index);
+      logic [31:0] previous;
+      if (item.access != RO) continue;
+      read_reg(address, previous);
+      write_reg(address, ~previous, 1'b1);
+      check_reg({"after write to RO ", label(item)}, address, previous);
+    end
+
+    // Partial strobes are refused and change nothing
+    write_reg(offset_of("EPOCH_TIMER"), 32'h0000_1234);
+    write_reg(offset_of("EPOCH_TIMER"), 32'h0000_5678, 1'b1, 4'h3);
+    write_reg(offset_of("EPOCH_TIMER"), 32'h0000_5678, 1'b1, 4'h0);
+    check_reg("EPOCH_TIMER after partial strobe", offset_of("EPOCH_TIMER"), 32'h0000_1234);
+
+    // Unmapped addresses refuse writes and read as zero
+    foreach (unmapped[choice]) begin
+      write_reg(unmapped[choice], 32'hFFFF_FFFF, 1'b1);
+      check_reg("unmapped read", unmapped[choice], 0);
+    end
+
+    // Status fields sit where the header puts them
+    for (int trial = 0; trial < 8; trial++) begin
+      logic [31:0] wanted;
+      mode = 1'($urandom);
+      failstop = 1'($urandom);
+      fence_open = 1'($urandom);
+      active_ckpt = 1'($urandom);
+      seq_state = 4'($urandom);
+      fault_count = 3'($urandom);
+      ckpt_words = 9'($urandom);
+      wanted = field("STATUS", "MODE", mode) | field("STATUS", "FAILSTOP", failstop) |
+          field("STATUS", "FENCE_OPEN", fence_open) | field("STATUS", "ACTIVE_CKPT", active_ckpt) |
+          field("STATUS", "SEQ_STATE", seq_state) | field("STATUS", "FAULT_COUNT", fault_count) |
+          field("STATUS", "CKPT_WORDS", ckpt_words);
+      check_reg("STATUS", offset_of("STATUS"), wanted);
+
+      first_valid = 1'($urandom);
+      first_src   = 6'($urandom);
+      check_reg("FCU_FIRST", offset_of("FCU_FIRST"), field("FCU_FIRST", "VALID", first_valid
+                ) | field("FCU_FIRST", "SOURCE", first_src));
+
+      epoch_count    = $urandom;
+      stall_cycles   = $urandom;
+      selftest_count = $urandom;
+      recovery_count = $urandom;
+      foreach (close_count[cause]) close_count[cause] = $urandom;
+      check_reg("EPOCH_COUNT", offset_of("EPOCH_COUNT"), epoch_count);
+      check_reg("STALL_CYCLES", offset_of("STALL_CYCLES"), stall_cycles);
+      check_reg("SELFTEST_COUNT", offset_of("SELFTEST_COUNT"), selftest_count);
+      check_reg("RECOVERY_COUNT", offset_of("RECOVERY_COUNT"), recovery_count);
+      for (int cause = 0; cause < NUM_CLOSE_CAUSE; cause++) begin
+        check_reg($sformatf("CLOSE_COUNT%0d", cause), offset_of("CLOSE_COUNT", cause),
+                  close_count[cause]);
+      end
+    end
+  endtask
+
+  task automatic test_lock();
+    logic [31:0] data;
+    logic [31:0] previous;
+    wait_ref_up();
+
+    // LOCK.CFG freezes the configuration fields only
+    write_reg(offset_of("LOCK"), field("LOCK", "CFG", 1));
+    check_reg("LOCK", offset_of("LOCK"), field("LOCK", "CFG", 1));
+    write_reg(offset_of("LOCK"), 32'h0000_0000);
+    check_reg("LOCK after writing 0", offset_of("LOCK"), field("LOCK", "CFG", 1));
+    foreach (registers[entry]) begin
+      register_t item = registers[entry];
+      logic [11:0] address = offset_of(item.name, item.index);
+      if (item.access == RW_CFG) begin
+        read_reg(address, previous);
+        write_reg(address, ~previous, 1'b1);
+        check_reg({"locked ", label(item)}, address, previous);
+      end else if (item.access == RW_FCU) begin
+        write_reg(address, 32'h1111_1111);
+        check_reg({"open ", label(item)}, address, 32'h1111_1111 & mask_of(item.name));
+      end
+    end
+
+    // CTRL refuses a change of SCRUB_EN but takes its open fields
+    read_reg(offset_of("CTRL"), previous);
+    write_reg(offset_of("CTRL"), previous ^ field("CTRL", "SCRUB_EN", 1), 1'b1);
+    check_reg("CTRL after a refused write", offset_of("CTRL"), previous);
+    write_reg(offset_of("CTRL"), previous | field("CTRL", "SPLIT_REQ", 1));
+    check_reg("CTRL open field", offset_of("CTRL"), previous | field("CTRL", "SPLIT_REQ", 1));
+
+    // LOCK.FCU then freezes reactions and injection
+    write_reg(offset_of("LOCK"), field("LOCK", "FCU", 1));
+    check_reg("LOCK both", offset_of("LOCK"), field("LOCK", "CFG", 1) | field("LOCK", "FCU", 1));
+    foreach (registers[entry]) begin
+      register_t item = registers[entry];
+      logic [11:0] address = offset_of(item.name, item.index);
+      if (item.access != RW_FCU) continue;
+      read_reg(address, previous);
+      write_reg(address, ~previous, 1'b1);
+      check_reg({"locked ", label(item)}, address, previous);
+    end
+
+    // W1C and kick stay open under both locks
+    write_reg(offset_of("FCU_STATUS_LO"), 32'h0000_0001);
+    write_reg(offset_of("WDT_KICK"), 32'(value_of("HWD_WDT_KICK_KEY")));
+
+    // Only a block reset clears the locks
+    core_reset();
+    check_reg("LOCK after reset", offset_of("LOCK"), reset_of("LOCK"));
+    write_reg(offset_of("SKEW"), 32'h0000_0001);
+    write_reg(offset_of("FCU_INJECT_LO"), 32'h0000_0001);
+    read_reg(offset_of("SKEW"), data);
+    expect_equal("SKEW after reset", data, 1);
+  endtask
+
+  task automatic test_dstore();
+    wait_ref_up();
+    write_reg(offset_of("EPOCH_TIMER"), 32'h0000_0400);
+    repeat (4) @(posedge clk);
+    if (src_reg != TR_OK) fail("o_src_reg raised with agreeing copies");
+
+    // Forces are applied away from the clock edge, to avoid a race with the
+    // flops that sample the copies.
+    // Make the second copy equal to the first, so every bit disagrees
+    @(negedge clk);
+    force u_regs.cfg_inv_r = u_regs.cfg_r;
+    repeat (3) @(posedge clk);
+    repeat (20) begin
+      @(posedge clk);
+      if (!noncode(src_reg)) fail("o_src_reg is code while the copies differ");
+    end
+    check_reg("EPOCH_TIMER with a disturbed copy", offset_of("EPOCH_TIMER"), 32'h0000_0400);
+    @(negedge clk);
+    release u_regs.cfg_inv_r;
+
+    // The second copy is rewritten on the next clock
+    repeat (3) @(posedge clk);
+    repeat (20) begin
+      @(posedge clk);
+      if (src_reg != TR_OK) fail("o_src_reg stays raised after the copies agree again");
+    end
+
+    // A single flipped bit is enough
+    @(negedge clk);
+    force u_regs.cfg_inv_r = ~u_regs.cfg_r ^ 1'b1;
+    repeat (3) @(posedge clk);
+    if (!noncode(src_reg)) fail("o_src_reg misses a single-bit difference");
+    @(negedge clk);
+    release u_regs.cfg_inv_r;
+    repeat (4) @(posedge clk);
+    if (src_reg != TR_OK) fail("o_src_reg stays raised after a single-bit difference");
+  endtask
+
+  // Watchdog windows in reference cycles. The margin covers the kick's
+  // crossing into the reference domain and the alarm's way back.
+  localparam int WDT_MIN = 100;
+  localparam int WDT_MAX = 400;
+  localparam int MARGIN = 12;
+
+  task automatic wdt_setup();
+    write_reg(offset_of("WDT_WINDOW_MIN"), WDT_MIN);
+    write_reg(offset_of("WDT_WINDOW_MAX"), WDT_MAX);
+    write_reg(offset_of("WDT_CTRL"), field("WDT_CTRL", "ENABLE", 1));
+  endtask
+
+  task automatic wdt_kick_reg();
+    write_reg(offset_of("WDT_KICK"), 32'(value_of("HWD_WDT_KICK_KEY")));
+  endtask
+
+  task automatic expect_wdt_quiet(int cycles, string when);
+    repeat (cycles) begin
+      @(posedge ref_clk);
+      if (src_wdt != TR_OK) fail({"watchdog alarm ", when});
+    end
+  endtask
+
+  task automatic expect_wdt_alarm(int limit, string what);
+    int waited = 0;
+    while (!noncode(
+        src_wdt
+    )) begin
+      @(posedge ref_clk);
+      waited++;
+      if (waited > limit) fail({"no watchdog alarm for ", what});
+    end
+  endtask
+
+  task automatic wdt_rearm();
+    write_reg(offset_of("WDT_CTRL"), 32'h0);
+    ref_cycles(MARGIN);
+    if (src_wdt != TR_OK) fail("watchdog alarm stays after disable");
+    write_reg(offset_of("WDT_CTRL"), field("WDT_CTRL", "ENABLE", 1));
+  endtask
+
+  task automatic test_wdt();
+    wait_ref_up();
+    wdt_setup();
+
+    // Kicks inside the window
+    repeat (4) begin
+      expect_wdt_quiet((WDT_MIN + WDT_MAX) / 2, "with good kicks");
+      wdt_kick_reg();
+    end
+    expect_wdt_quiet(MARGIN, "after good kicks");
+
+    // Early kick
+    ref_cycles(WDT_MIN - 3 * MARGIN);
+    wdt_kick_reg();
+    expect_wdt_alarm(2 * MARGIN, "an early kick");
+
+    // Late kick
+    wdt_rearm();
+    expect_wdt_quiet(WDT_MAX - MARGIN, "previous the window closes");
+    expect_wdt_alarm(3 * MARGIN, "a missing kick");
+
+    // Kick with a bad value
+    wdt_rearm();
+    ref_cycles(WDT_MIN + MARGIN);
+    wdt_kick_reg();
+    expect_wdt_quiet(MARGIN, "after a good kick");
+    write_reg(offset_of("WDT_KICK"), 32'h0000_DEC0);
+    expect_wdt_alarm(2 * MARGIN, "a bad kick value");
+
+    // Disabled, nothing happens
+    write_reg(offset_of("WDT_CTRL"), 32'h0);
+    ref_cycles(MARGIN);
+    expect_wdt_quiet(WDT_MAX + 2 * MARGIN, "while disabled");
+
+    // A counter copy held at one value disagrees with the other
+    wdt_setup();
+    ref_cycles(MARGIN);
+    @(negedge ref_clk);
+    force u_wdt.g_copy[1].count_r = '1;
+    expect_wdt_alarm(MARGIN, "counter copies that differ");
+    @(negedge ref_clk);
+    release u_wdt.g_copy[1].count_r;
+  endtask
+
+  // Core cycles per window follow from the two clock periods.
+  function automatic int expected_count(int window, int half_ps);
+    return (window * 2 * REF_HALF_PS) / (2 * half_ps);
+  endfunction
+
+  task automatic clkmon_check(int half_ps, bit want_alarm);
+    int          window = int'(value_of("HWD_CLKMON_WINDOW_RESET"));
+    int          wanted = expected_count(window, half_ps);
+    logic [31:0] data;
+    core_half_ps = half_ps;
+
+    // Two windows to settle, then a third is checked
+    ref_cycles(2 * window + MARGIN);
+    if (noncode(src_clkmon) != want_alarm) begin
+      fail($sformatf(
+           "clock monitor alarm %b at %0d core cycles a window", noncode(src_clkmon), wanted));
+    end
+    read_reg(offset_of("CLKMON_COUNT"), data);
+    if (int'(data) < wanted - 3 || int'(data) > wanted + 3) begin
+      fail($sformatf("CLKMON_COUNT %0d, expected %0d", data, wanted));
+    end
+    repeat (window) begin
+      @(posedge ref_clk);
+      if (noncode(src_clkmon) != want_alarm) fail("clock monitor alarm changed within a window");
+    end
+  endtask
+
+  task automatic test_clkmon();
+    int low = int'(value_of("HWD_CLKMON_LOW_RESET"));
+    int high = int'(value_of("HWD_CLKMON_HIGH_RESET"));
+    int window = int'(value_of("HWD_CLKMON_WINDOW_RESET"));
+    wait_ref_up();
+    if (expected_count(
+            window, NOMINAL_HALF_PS
+        ) < low || expected_count(
+            window, NOMINAL_HALF_PS
+        ) > high) begin
+      fail("nominal clock ratio lies outside the default limits");
+    end
+    write_reg(offset_of("CLKMON_CTRL"), field("CLKMON_CTRL", "ENABLE", 1));
+    clkmon_check(NOMINAL_HALF_PS, 1'b0);
+    clkmon_check(1000, 1'b1);
+    clkmon_check(1150, 1'b0);
+    clkmon_check(1400, 1'b1);
+    clkmon_check(NOMINAL_HALF_PS, 1'b0);
+
+    // A window counter copy held at one value disagrees with the other
+    @(negedge ref_clk);
+    force u_clkmon.g_copy[1].window_count_r = '1;
+    ref_cycles(4);
+    if (!noncode(src_clkmon)) fail("no clock monitor alarm for counter copies that differ");
+    @(negedge ref_clk);
+    release u_clkmon.g_copy[1].window_count_r;
+
+    // The copies come back into step when the monitor is armed again
+    ref_cycles(4);
+    if (!noncode(src_clkmon)) fail("clock monitor copies back in step without a new start");
+    write_reg(offset_of("CLKMON_CTRL"), 32'h0);
+    ref_cycles(4);
+    write_reg(offset_of("CLKMON_CTRL"), field("CLKMON_CTRL", "ENABLE", 1));
+    clkmon_check(NOMINAL_HALF_PS, 1'b0);
+
+    // Disabled, a wrong clock raises nothing
+    write_reg(offset_of("CLKMON_CTRL"), 32'h0);
+    core_half_ps = 1000;
+    ref_cycles(3 * window);
+    if (noncode(src_clkmon)) fail("clock monitor alarm while disabled");
+    core_half_ps = NOMINAL_HALF_PS;
+  endtask
+
+  task automatic test_refrst();
+    logic [31:0] data;
+    int          quiet;
+    wait_ref_up();
+    write_reg(offset_of("CLKMON_CTRL"), field("CLKMON_CTRL", "ENABLE", 1));
+    wdt_setup();
+    ref_cycles(WDT_MIN + MARGIN);
+    wdt_kick_reg();
+    ref_cycles(WDT_MIN);
+    if (src_ref_rst != TR_OK) fail("REF_RST raised previous any reference reset");
+
+    // Reference reset alone, while a kick is on its way
+    fork
+      wdt_kick_reg();
+      begin
+        @(negedge ref_clk);
+        ref_rst_n <= 1'b0;
+      end
+    join
+    ref_cycles(4);
+    if (!noncode(src_ref_rst)) fail("REF_RST not raised during a reference reset");
+    read_reg(offset_of("WDT_CTRL"), data, 1'b1);
+    read_reg(offset_of("CLKMON_COUNT"), data, 1'b1);
+    write_reg(offset_of("WDT_KICK"), 32'(value_of("HWD_WDT_KICK_KEY")), 1'b1);
+    write_reg(offset_of("CLKMON_LOW"), 32'h0, 1'b1);
+    check_reg("SKEW during a reference reset", offset_of("SKEW"), reset_of("SKEW"));
+    ref_cycles(20);
+    @(negedge ref_clk);
+    ref_rst_n <= 1'b1;
+
+    // Access in the first cycle that the core domain sees the domain back
+    wait_ref_up();
+    check_reg("WDT_WINDOW_MIN after reference reset", offset_of("WDT_WINDOW_MIN"), WDT_MIN);
+    check_reg("WDT_WINDOW_MAX after reference reset", offset_of("WDT_WINDOW_MAX"), WDT_MAX);
+    check_reg("CLKMON_LOW after reference reset", offset_of("CLKMON_LOW"), reset_of("CLKMON_LOW"));
+    repeat (4) @(posedge clk);
+    if (src_ref_rst != TR_OK) fail("REF_RST stays raised after the reference reset");
+
+    // The reloaded window still applies: no kick gives the late alarm
+    quiet = 0;
+    while (!noncode(
+        src_wdt
+    )) begin
+      @(posedge ref_clk);
+      quiet++;
+      if (quiet > WDT_MAX + 3 * MARGIN) fail("no watchdog alarm after the reference reset");
+    end
+    if (quiet < WDT_MAX - MARGIN) begin
+      fail($sformatf(
+           "watchdog alarm %0d reference cycles after the reset, window is %0d", quiet, WDT_MAX));
+    end
+
+    // Early kick also still caught
+    wdt_rearm();
+    ref_cycles(WDT_MIN / 2);
+    wdt_kick_reg();
+    expect_wdt_alarm(2 * MARGIN, "an early kick after the reference reset");
+
+    // Clock monitor runs again with the master settings
+    if (noncode(src_clkmon)) fail("clock monitor alarm after the reference reset");
+    ref_cycles(2 * int'(value_of("HWD_CLKMON_WINDOW_RESET")) + MARGIN);
+    if (noncode(src_clkmon)) fail("clock monitor alarm after the reference reset");
+    read_reg(offset_of("CLKMON_COUNT"), data);
+    if (data == 0) fail("CLKMON_COUNT not updated after the reference reset");
+  endtask
+
+  task automatic test_corerst();
+    int cycles;
+    wait_ref_up();
+
+    // Core reset in the access phase of a write: no response while the
+    // reset lasts, then the cut-off access ends with PSLVERR
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= offset_of("SKEW");
+    pwdata  <= field("SKEW", "SKEW", 3);
+    pstrb   <= 4'hF;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(negedge clk);
+    rst_n <= 1'b0;
+    repeat (4) begin
+      @(posedge clk);
+      if (pready !== 1'b0) fail("PREADY high during a core reset");
+    end
+    @(negedge clk);
+    rst_n <= 1'b1;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (pready !== 1'b1 && cycles < 4);
+    if (pready !== 1'b1 || pslverr !== 1'b1) begin
+      fail("access cut off by a core reset not ended with PSLVERR");
+    end
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    check_reg("SKEW after a write cut off by reset", offset_of("SKEW"), reset_of("SKEW"));
+    wait_ref_up();
+    wdt_setup();
+    ref_cycles(WDT_MIN + MARGIN);
+    wdt_kick_reg();
+
+    // Core reset alone for longer than the window disarms the watchdog
+    @(negedge clk);
+    rst_n <= 1'b0;
+    ref_cycles(WDT_MAX + 2 * MARGIN);
+    @(negedge clk);
+    rst_n <= 1'b1;
+    // The core domain has not yet seen the reference domain, so the first
+    // access to the reference window fails while the others work.
+    begin
+      logic [31:0] data;
+      read_reg(offset_of("WDT_CTRL"), data, 1'b1);
+    end
+    check_reg("SKEW after core reset", offset_of("SKEW"), reset_of("SKEW"));
+    check_reg("WDT_CTRL after core reset", offset_of("WDT_CTRL"), reset_of("WDT_CTRL"));
+    expect_wdt_quiet(WDT_MAX + 2 * MARGIN, "after a core reset");
+    if (src_ref_rst != TR_OK) fail("REF_RST raised by a core reset");
+
+    // And it arms again from the restored registers
+    wdt_setup();
+    expect_wdt_quiet(WDT_MAX - MARGIN, "previous the window closes");
+    expect_wdt_alarm(3 * MARGIN, "a missing kick after a core reset");
+  endtask
+
+  task automatic test_refstop();
+    int cycles;
+    wait_ref_up();
+    repeat (200) begin
+      @(posedge clk);
+      if (src_ref_stop != TR_OK) fail("REF_STOP raised with a running reference clock");
+    end
+
+    // Stop the reference clock just after a rising edge
+    @(posedge ref_clk);
+    ref_running = 1'b0;
+    cycles = 0;
+    while (!noncode(
+        src_ref_stop
+    )) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > 100) fail("REF_STOP not raised with a stopped reference clock");
+    end
+    if (cycles < 64) fail($sformatf("REF_STOP after only %0d core cycles", cycles));
+    if (src_ref_rst != TR_OK) fail("REF_RST raised by a stopped clock");
+
+    // Clock back, source clears
+    ref_running = 1'b1;
+    ref_cycles(4);
+    repeat (4) @(posedge clk);
+    if (src_ref_stop != TR_OK) fail("REF_STOP stays raised after the clock restarts");
+
+    // A reference reset alone is not taken as a stopped clock
+    @(negedge ref_clk);
+    ref_rst_n <= 1'b0;
+    ref_cycles(30);
+    if (src_ref_stop != TR_OK) fail("REF_STOP raised by a reference reset");
+    @(negedge ref_clk);
+    ref_rst_n <= 1'b1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+  initial begin
+    string test_name;
+    string header_path;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reset";
+    if (!$value$plusargs("header=%s", header_path)) header_path = "include/hwd_dcls_regs.h";
+    read_header(header_path);
+    build_register_list();
+    both_resets();
+
+    case (test_name)
+      "reset":   test_reset();
+      "access":  test_access();
+      "lock":    test_lock();
+      "dstore":  test_dstore();
+      "wdt":     test_wdt();
+      "clkmon":  test_clkmon();
+      "refrst":  test_refrst();
+      "corerst": test_corerst();
+      "refstop": test_refstop();
+      default:   fail({"unknown test ", test_name});
+    endcase
+
+    repeat (10) @(posedge clk);
+    if (errors == 0) begin
+      $display("PASS");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(100ms);
+    fail("timeout");
+  end
+
+endmodule

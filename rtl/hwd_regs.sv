@@ -1,0 +1,625 @@
+// ============================================================================
+// hwd_regs.sv  APB4 register block
+// ============================================================================
+
+module hwd_regs
+  import hwd_pkg::*;
+  import hwd_regs_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4 subordinate
+    input  logic                    i_psel,
+    input  logic                    i_penable,
+    input  logic                    i_pwrite,
+    input  logic [  APB_ADDR_W-1:0] i_paddr,
+    input  logic [  APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_DATA_W/8-1:0] i_pstrb,
+    // PPROT is accepted but does not restrict any access.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [             2:0] i_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [  APB_DATA_W-1:0] o_prdata,
+    output logic                    o_pready,
+    output logic                    o_pslverr,
+
+    // Configuration
+    output logic   [           SKEW_W-1:0] o_skew,
+    output logic   [    EPOCH_TIMER_W-1:0] o_epoch_timer,
+    output logic   [    FAULT_LIMIT_W-1:0] o_fault_limit,
+    output logic   [   CLEAR_EPOCHS_W-1:0] o_clear_epochs,
+    output logic   [      HW_BURSTS_W-1:0] o_hw_bursts,
+    output logic   [       HW_BEATS_W-1:0] o_hw_beats,
+    output logic   [        UNDO_HW_W-1:0] o_undo_hw,
+    output logic   [SELFTEST_PERIOD_W-1:0] o_selftest_period,
+    output logic                           o_scrub_en,
+    output logic                           o_split_req,
+    output logic                           o_lock_src,
+    output logic                           o_sw_close,
+    output logic                           o_selftest_req,
+    output logic   [         REGION_W-1:0] o_region_base    [NUM_REGIONS],
+    output logic   [         REGION_W-1:0] o_region_limit   [NUM_REGIONS],
+    output logic   [      NUM_REGIONS-1:0] o_region_en,
+    output react_e                         o_react          [    NUM_SRC],
+    output logic   [          NUM_SRC-1:0] o_inject,
+    output logic   [          NUM_SRC-1:0] o_status_clear,
+
+    // Watchdog and clock monitor configuration
+    output logic                       o_wdt_enable,
+    output logic [    WDT_COUNT_W-1:0] o_wdt_min,
+    output logic [    WDT_COUNT_W-1:0] o_wdt_max,
+    output logic                       o_wdt_kick,
+    output logic                       o_wdt_bad_kick,
+    output logic                       o_clkmon_enable,
+    output logic [CLKMON_WINDOW_W-1:0] o_clkmon_window,
+    output logic [ CLKMON_COUNT_W-1:0] o_clkmon_low,
+    output logic [ CLKMON_COUNT_W-1:0] o_clkmon_high,
+
+    // Status
+    input logic                      i_mode,
+    input logic                      i_failstop,
+    input logic                      i_fence_open,
+    input logic                      i_active_ckpt,
+    input logic [   SEQ_STATE_W-1:0] i_seq_state,
+    input logic [ FAULT_LIMIT_W-1:0] i_fault_count,
+    input logic [   STATE_CNT_W-1:0] i_ckpt_words,
+    input logic [       NUM_SRC-1:0] i_fcu_status,
+    input logic                      i_first_valid,
+    input logic [         SRC_W-1:0] i_first_src,
+    input logic [     COUNTER_W-1:0] i_epoch_count,
+    input logic [     COUNTER_W-1:0] i_stall_cycles,
+    input logic [     COUNTER_W-1:0] i_close_count   [NUM_CLOSE_CAUSE],
+    input logic [     COUNTER_W-1:0] i_selftest_count,
+    input logic [     COUNTER_W-1:0] i_recovery_count,
+    input logic [CLKMON_COUNT_W-1:0] i_clkmon_count,
+    input logic                      i_ref_in_reset,
+
+    // Double-storage mismatch
+    output tr_t o_src_reg
+);
+
+  localparam int WORD_W = APB_ADDR_W - 2;
+  localparam logic [APB_DATA_W/8-1:0] STRB_FULL = '1;
+
+  typedef logic [APB_DATA_W-1:0] data_t;
+
+  typedef enum logic [1:0] {
+    GUARD_NONE,
+    GUARD_CFG,
+    GUARD_FCU
+  } guard_e;
+
+  typedef logic [WORD_W-4:0] block_t;
+
+  function automatic block_t block_of(reg_addr_t addr);
+    return block_t'(addr >> 5);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  safe_cfg_t       cfg_r;
+  // Synthesis would otherwise merge the inverted copy into the first one,
+  // because the two are equal from reset on.
+  (* keep *)
+  safe_cfg_t       cfg_inv_r;
+  safe_cfg_t       cfg_nxt;
+  logic            split_req_r;
+  logic            split_req_nxt;
+  logic            lock_src_r;
+  logic            lock_src_nxt;
+  logic            lock_cfg_r;
+  logic            lock_cfg_nxt;
+  logic            lock_fcu_r;
+  logic            lock_fcu_nxt;
+
+  // --------------------------------------------------------------------------
+  // Address decode and read data
+  // --------------------------------------------------------------------------
+  reg_addr_t       aligned;
+  block_t          block;
+  logic      [2:0] index;
+  logic            mapped;
+  logic            read_only;
+  guard_e          guard;
+  data_t           read_value;
+
+  assign aligned = {i_paddr[APB_ADDR_W-1:2], 2'b00};
+  assign block   = i_paddr[APB_ADDR_W-1:5];
+  assign index   = i_paddr[4:2];
+
+  always_comb begin
+    mapped     = 1'b1;
+    read_only  = 1'b0;
+    guard      = GUARD_NONE;
+    read_value = '0;
+
+    // Arrays of eight registers
+    if (block == block_of(ADDR_REGION_BASE)) begin
+      guard                    = GUARD_CFG;
+      read_value[REGION_W-1:0] = cfg_r.region_base[index];
+    end else if (block == block_of(ADDR_REGION_LIMIT)) begin
+      guard                    = GUARD_CFG;
+      read_value[REGION_W-1:0] = cfg_r.region_limit[index];
+    end else if (block == block_of(ADDR_FCU_REACT)) begin
+      guard = GUARD_FCU;
+      for (int slot = 0; slot < REACT_PER_REG; slot++) begin
+        read_value[slot*REACT_SLOT_W+:REACT_W] = cfg_r.react[{index, 3'(slot)}];
+      end
+    end else begin
+      case (aligned)
+        ADDR_ID: begin
+          read_only  = 1'b1;
+          read_value = ID_VALUE;
+        end
+        ADDR_VERSION: begin
+          read_only  = 1'b1;
+          read_value = VERSION_VALUE;
+        end
+        ADDR_CTRL: begin
+          read_value[CTRL_SCRUB_EN]  = cfg_r.scrub_en;
+          read_value[CTRL_SPLIT_REQ] = split_req_r;
+          read_value[CTRL_LOCK_SRC]  = lock_src_r;
+        end
+        ADDR_STATUS: begin
+          read_only         = 1'b1;
+          read_value[0]     = i_mode;
+          read_value[1]     = i_failstop;
+          read_value[2]     = i_fence_open;
+          read_value[3]     = i_active_ckpt;
+          read_value[7:4]   = i_seq_state;
+          read_value[10:8]  = i_fault_count;
+          read_value[24:16] = i_ckpt_words;
+        end
+        ADDR_SKEW: begin
+          guard                  = GUARD_CFG;
+          read_value[SKEW_W-1:0] = cfg_r.skew;
+        end
+        ADDR_EPOCH_TIMER: begin
+          guard      = GUARD_CFG;
+          read_value = cfg_r.epoch_timer;
+        end
+        ADDR_FAULT_POLICY: begin
+          guard            = GUARD_CFG;
+          read_value[2:0]  = cfg_r.fault_limit;
+          read_value[15:8] = cfg_r.clear_epochs;
+        end
+        ADDR_CBUF_HW: begin
+          guard             = GUARD_CFG;
+          read_value[6:0]   = cfg_r.hw_bursts;
+          read_value[25:16] = cfg_r.hw_beats;
+        end
+        ADDR_UNDO_HW: begin
+          guard           = GUARD_CFG;
+          read_value[9:0] = cfg_r.undo_hw;
+        end
+        ADDR_SELFTEST_PERIOD: begin
+          guard            = GUARD_CFG;
+          read_value[15:0] = cfg_r.selftest_period;
+        end
+        ADDR_LOCK: begin
+          read_value[LOCK_CFG] = lock_cfg_r;
+          read_value[LOCK_FCU] = lock_fcu_r;
+        end
+        ADDR_REGION_EN: begin
+          guard                       = GUARD_CFG;
+          read_value[NUM_REGIONS-1:0] = cfg_r.region_en;
+        end
+        ADDR_FCU_INJECT_LO: begin
+          guard      = GUARD_FCU;
+          read_value = cfg_r.inject[31:0];
+        end
+        ADDR_FCU_INJECT_HI: begin
+          guard      = GUARD_FCU;
+          read_value = cfg_r.inject[63:32];
+        end
+        ADDR_FCU_STATUS_LO: begin
+          read_value = i_fcu_status[31:0];
+        end
+        ADDR_FCU_STATUS_HI: begin
+          read_value = i_fcu_status[63:32];
+        end
+        ADDR_FCU_FIRST: begin
+          read_only             = 1'b1;
+          read_value[SRC_W-1:0] = i_first_src;
+          read_value[31]        = i_first_valid;
+        end
+        ADDR_EPOCH_COUNT: begin
+          read_only  = 1'b1;
+          read_value = i_epoch_count;
+        end
+        ADDR_STALL_CYCLES: begin
+          read_only  = 1'b1;
+          read_value = i_stall_cycles;
+        end
+        ADDR_CLOSE_COUNT: begin
+          read_only  = 1'b1;
+          read_value = i_close_count[0];
+        end
+        ADDR_CLOSE_COUNT + 4: begin
+          read_only  = 1'b1;
+          read_value = i_close_count[1];
+        end
+        ADDR_CLOSE_COUNT + 8: begin
+          read_only  = 1'b1;
+          read_value = i_close_count[2];
+        end
+        ADDR_CLOSE_COUNT + 12: begin
+          read_only  = 1'b1;
+          read_value = i_close_count[3];
+        end
+        ADDR_CLOSE_COUNT + 16: begin
+          read_only  = 1'b1;
+          read_value = i_close_count[4];
+        end
+        ADDR_SELFTEST_COUNT: begin
+          read_only  = 1'b1;
+          read_value = i_selftest_count;
+        end
+        ADDR_RECOVERY_COUNT: begin
+          read_only  = 1'b1;
+          read_value = i_recovery_count;
+        end
+        ADDR_WDT_CTRL: begin
+          guard         = GUARD_CFG;
+          read_value[0] = cfg_r.wdt_enable;
+        end
+        ADDR_WDT_WINDOW_MIN: begin
+          guard                       = GUARD_CFG;
+          read_value[WDT_COUNT_W-1:0] = cfg_r.wdt_min;
+        end
+        ADDR_WDT_WINDOW_MAX: begin
+          guard                       = GUARD_CFG;
+          read_value[WDT_COUNT_W-1:0] = cfg_r.wdt_max;
+        end
+        ADDR_WDT_KICK: begin
+          read_value = '0;
+        end
+        ADDR_CLKMON_CTRL: begin
+          guard         = GUARD_CFG;
+          read_value[0] = cfg_r.clkmon_enable;
+        end
+        ADDR_CLKMON_WINDOW: begin
+          guard                           = GUARD_CFG;
+          read_value[CLKMON_WINDOW_W-1:0] = cfg_r.clkmon_window;
+        end
+        ADDR_CLKMON_LOW: begin
+          guard                          = GUARD_CFG;
+          read_value[CLKMON_COUNT_W-1:0] = cfg_r.clkmon_low;
+        end
+        ADDR_CLKMON_HIGH: begin
+          guard                          = GUARD_CFG;
+          read_value[CLKMON_COUNT_W-1:0] = cfg_r.clkmon_high;
+        end
+        ADDR_CLKMON_COUNT: begin
+          read_only                      = 1'b1;
+          read_value[CLKMON_COUNT_W-1:0] = i_clkmon_count;
+        end
+        default: begin
+          mapped = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Access checks
+  // --------------------------------------------------------------------------
+  // Every check is made in the setup phase and registered, so the response
+  // and the write in the access phase use one decision.
+  logic  setup;
+  logic  access;
+  logic  orphan;
+  logic  ref_window;
+  logic  locked;
+  logic  error;
+  logic  pready_r;
+  logic  pslverr_r;
+  data_t prdata_r;
+  logic  write_ok_r;
+  logic  write_en;
+
+  assign setup = i_psel && !i_penable;
+  assign access = i_psel && i_penable;
+
+  // An access phase whose setup phase was not seen here was cut off by a
+  // core-domain reset. It is ended with PSLVERR one cycle later, so that the
+  // manager is not left waiting.
+  assign orphan = access && !pready_r;
+
+  assign ref_window = (aligned >= ADDR_REF_FIRST) && (aligned <= ADDR_REF_LAST);
+
+  // CTRL holds locked and open fields, so only a change of SCRUB_EN is
+  // refused there.
+  always_comb begin
+    case (guard)
+      GUARD_CFG: locked = lock_cfg_r;
+      GUARD_FCU: locked = lock_fcu_r;
+      GUARD_NONE: locked = 1'b0;
+      default: locked = 1'b0;
+    endcase
+    if (aligned == ADDR_CTRL) begin
+      locked = lock_cfg_r && (i_pwdata[CTRL_SCRUB_EN] != cfg_r.scrub_en);
+    end
+  end
+
+  assign error = (ref_window && i_ref_in_reset) ||
+                 (i_pwrite && (!mapped || read_only || locked || (i_pstrb != STRB_FULL)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r   <= 1'b0;
+      pslverr_r  <= 1'b0;
+      write_ok_r <= 1'b0;
+      prdata_r   <= '0;
+    end else begin
+      pready_r   <= setup || orphan;
+      pslverr_r  <= (setup && error) || orphan;
+      write_ok_r <= setup && i_pwrite && !error;
+      if (setup) begin
+        prdata_r <= (i_pwrite || error) ? '0 : read_value;
+      end
+    end
+  end
+
+  // The response is masked during reset, so no transfer completes while the
+  // registers behind it are being reset.
+  assign o_pready  = pready_r && i_rst_n;
+  assign o_pslverr = pslverr_r && i_rst_n;
+  assign o_prdata  = prdata_r;
+
+  assign write_en  = access && write_ok_r;
+
+  // --------------------------------------------------------------------------
+  // Writes
+  // --------------------------------------------------------------------------
+  logic               sw_close_nxt;
+  logic               selftest_req_nxt;
+  logic               wdt_kick_nxt;
+  logic               wdt_bad_kick_nxt;
+  logic [NUM_SRC-1:0] status_clear_nxt;
+
+  always_comb begin
+    cfg_nxt          = cfg_r;
+    split_req_nxt    = split_req_r;
+    lock_src_nxt     = lock_src_r;
+    lock_cfg_nxt     = lock_cfg_r;
+    lock_fcu_nxt     = lock_fcu_r;
+    sw_close_nxt     = 1'b0;
+    selftest_req_nxt = 1'b0;
+    wdt_kick_nxt     = 1'b0;
+    wdt_bad_kick_nxt = 1'b0;
+    status_clear_nxt = '0;
+
+    if (write_en) begin
+      if (block == block_of(ADDR_REGION_BASE)) begin
+        cfg_nxt.region_base[index] = i_pwdata[REGION_W-1:0];
+      end else if (block == block_of(ADDR_REGION_LIMIT)) begin
+        cfg_nxt.region_limit[index] = i_pwdata[REGION_W-1:0];
+      end else if (block == block_of(ADDR_FCU_REACT)) begin
+        for (int slot = 0; slot < REACT_PER_REG; slot++) begin
+          cfg_nxt.react[{index, 3'(slot)}] = i_pwdata[slot*REACT_SLOT_W+:REACT_W];
+        end
+      end else begin
+        case (aligned)
+          ADDR_CTRL: begin
+            sw_close_nxt     = i_pwdata[CTRL_CLOSE_REQ];
+            cfg_nxt.scrub_en = i_pwdata[CTRL_SCRUB_EN];
+            split_req_nxt    = i_pwdata[CTRL_SPLIT_REQ];
+            lock_src_nxt     = i_pwdata[CTRL_LOCK_SRC];
+            selftest_req_nxt = i_pwdata[CTRL_SELFTEST_REQ];
+          end
+          ADDR_SKEW:            cfg_nxt.skew = i_pwdata[SKEW_W-1:0];
+          ADDR_EPOCH_TIMER:     cfg_nxt.epoch_timer = i_pwdata;
+          ADDR_FAULT_POLICY: begin
+            cfg_nxt.fault_limit  = i_pwdata[2:0];
+            cfg_nxt.clear_epochs = i_pwdata[15:8];
+          end
+          ADDR_CBUF_HW: begin
+            cfg_nxt.hw_bursts = i_pwdata[6:0];
+            cfg_nxt.hw_beats  = i_pwdata[25:16];
+          end
+          ADDR_UNDO_HW:         cfg_nxt.undo_hw = i_pwdata[9:0];
+          ADDR_SELFTEST_PERIOD: cfg_nxt.selftest_period = i_pwdata[15:0];
+          ADDR_LOCK: begin
+            lock_cfg_nxt = lock_cfg_r || i_pwdata[LOCK_CFG];
+            lock_fcu_nxt = lock_fcu_r || i_pwdata[LOCK_FCU];
+          end
+          ADDR_REGION_EN:       cfg_nxt.region_en = i_pwdata[NUM_REGIONS-1:0];
+          ADDR_FCU_INJECT_LO:   cfg_nxt.inject[31:0] = i_pwdata;
+          ADDR_FCU_INJECT_HI:   cfg_nxt.inject[63:32] = i_pwdata;
+          ADDR_FCU_STATUS_LO:   status_clear_nxt[31:0] = i_pwdata;
+          ADDR_FCU_STATUS_HI:   status_clear_nxt[63:32] = i_pwdata;
+          ADDR_WDT_CTRL:        cfg_nxt.wdt_enable = i_pwdata[0];
+          ADDR_WDT_WINDOW_MIN:  cfg_nxt.wdt_min = i_pwdata[WDT_COUNT_W-1:0];
+          ADDR_WDT_WINDOW_MAX:  cfg_nxt.wdt_max = i_pwdata[WDT_COUNT_W-1:0];
+          ADDR_WDT_KICK: begin
+            wdt_kick_nxt     = i_pwdata == WDT_KICK_KEY;
+            wdt_bad_kick_nxt = i_pwdata != WDT_KICK_KEY;
+          end
+          ADDR_CLKMON_CTRL:     cfg_nxt.clkmon_enable = i_pwdata[0];
+          ADDR_CLKMON_WINDOW:   cfg_nxt.clkmon_window = i_pwdata[CLKMON_WINDOW_W-1:0];
+          ADDR_CLKMON_LOW:      cfg_nxt.clkmon_low = i_pwdata[CLKMON_COUNT_W-1:0];
+          ADDR_CLKMON_HIGH:     cfg_nxt.clkmon_high = i_pwdata[CLKMON_COUNT_W-1:0];
+          default:              ;
+        endcase
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  // The second copy is written on every cycle, so a disturbed flop is
+  // rewritten from the first copy on the next clock.
+  logic                 sw_close_r;
+  logic                 selftest_req_r;
+  logic                 wdt_kick_r;
+  logic                 wdt_bad_kick_r;
+  logic   [NUM_SRC-1:0] status_clear_r;
+  react_e               react_r        [NUM_SRC];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r          <= SAFE_CFG_RESET;
+      cfg_inv_r      <= ~SAFE_CFG_RESET;
+      split_req_r    <= 1'b0;
+      lock_src_r     <= 1'b0;
+      lock_cfg_r     <= 1'b0;
+      lock_fcu_r     <= 1'b0;
+      sw_close_r     <= 1'b0;
+      selftest_req_r <= 1'b0;
+      wdt_kick_r     <= 1'b0;
+      wdt_bad_kick_r <= 1'b0;
+      status_clear_r <= '0;
+    end else begin
+      cfg_r          <= cfg_nxt;
+      cfg_inv_r      <= ~cfg_nxt;
+      split_req_r    <= split_req_nxt;
+      lock_src_r     <= lock_src_nxt;
+      lock_cfg_r     <= lock_cfg_nxt;
+      lock_fcu_r     <= lock_fcu_nxt;
+      sw_close_r     <= sw_close_nxt;
+      selftest_req_r <= selftest_req_nxt;
+      wdt_kick_r     <= wdt_kick_nxt;
+      wdt_bad_kick_r <= wdt_bad_kick_nxt;
+      status_clear_r <= status_clear_nxt;
+    end
+  end
+
+  // Codes 5 to 7 are taken as fail-stop, decoded before the output register.
+  for (genvar source = 0; source < NUM_SRC; source++) begin : g_react
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        react_r[source] <= react_e'(SAFE_CFG_RESET.react[source]);
+      end else if (cfg_nxt.react[source] > REACT_W'(REACT_FAILSTOP)) begin
+        react_r[source] <= REACT_FAILSTOP;
+      end else begin
+        react_r[source] <= react_e'(cfg_nxt.react[source]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Double-storage check
+  // --------------------------------------------------------------------------
+  logic [$bits(safe_cfg_t)-1:0] copies_xor;
+  logic                         copies_differ;
+  logic                         reg_err_r;
+
+  assign copies_xor    = cfg_r ^ cfg_inv_r;
+  assign copies_differ = !(&copies_xor);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reg_err_r <= 1'b0;
+    end else begin
+      reg_err_r <= copies_differ;
+    end
+  end
+
+  assign o_src_reg         = '{t: ~reg_err_r, f: 1'b0};
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign o_skew            = cfg_r.skew;
+  assign o_epoch_timer     = cfg_r.epoch_timer;
+  assign o_fault_limit     = cfg_r.fault_limit;
+  assign o_clear_epochs    = cfg_r.clear_epochs;
+  assign o_hw_bursts       = cfg_r.hw_bursts;
+  assign o_hw_beats        = cfg_r.hw_beats;
+  assign o_undo_hw         = cfg_r.undo_hw;
+  assign o_selftest_period = cfg_r.selftest_period;
+  assign o_scrub_en        = cfg_r.scrub_en;
+  assign o_split_req       = split_req_r;
+  assign o_lock_src        = lock_src_r;
+  assign o_sw_close        = sw_close_r;
+  assign o_selftest_req    = selftest_req_r;
+  assign o_region_en       = cfg_r.region_en;
+  assign o_inject          = cfg_r.inject;
+  assign o_status_clear    = status_clear_r;
+  assign o_wdt_enable      = cfg_r.wdt_enable;
+  assign o_wdt_min         = cfg_r.wdt_min;
+  assign o_wdt_max         = cfg_r.wdt_max;
+  assign o_wdt_kick        = wdt_kick_r;
+  assign o_wdt_bad_kick    = wdt_bad_kick_r;
+  assign o_clkmon_enable   = cfg_r.clkmon_enable;
+  assign o_clkmon_window   = cfg_r.clkmon_window;
+  assign o_clkmon_low      = cfg_r.clkmon_low;
+  assign o_clkmon_high     = cfg_r.clkmon_high;
+
+  for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_region
+    assign o_region_base[region]  = cfg_r.region_base[region];
+    assign o_region_limit[region] = cfg_r.region_limit[region];
+  end
+
+  assign o_react = react_r;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [APB_ADDR_W+APB_DATA_W:0] apb_request;
+  logic [APB_ADDR_W+APB_DATA_W:0] apb_request_r;
+  safe_cfg_t cfg_lock_view;
+  safe_cfg_t cfg_fcu_view;
+
+  assign apb_request = {i_paddr, i_pwrite, i_pwdata};
+
+  always_ff @(posedge i_clk) begin
+    apb_request_r <= apb_request;
+  end
+
+  always_comb begin
+    cfg_lock_view        = cfg_r;
+    cfg_lock_view.react  = '0;
+    cfg_lock_view.inject = '0;
+    cfg_fcu_view         = '0;
+    cfg_fcu_view.react   = cfg_r.react;
+    cfg_fcu_view.inject  = cfg_r.inject;
+  end
+
+  a_apb_access_follows_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && !i_penable |=> i_psel && i_penable);
+
+  a_apb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_penable |-> apb_request == apb_request_r);
+
+  a_apb_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> o_pready);
+
+  a_apb_orphan_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_penable && !o_pready |=> o_pready && o_pslverr);
+
+  a_apb_ready_only_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
+
+  a_apb_error_with_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+
+  a_lock_cfg_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_cfg_r |=> lock_cfg_r);
+
+  a_lock_fcu_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_fcu_r |=> lock_fcu_r);
+
+  a_lock_cfg_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_cfg_r |=> $stable(cfg_lock_view));
+
+  a_lock_fcu_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_fcu_r |=> $stable(cfg_fcu_view));
+
+  a_copies_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    copies_differ |=> o_src_reg.t == o_src_reg.f);
+
+  a_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !copies_differ |=> o_src_reg == TR_OK);
+`endif
+
+endmodule
