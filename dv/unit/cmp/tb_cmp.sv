@@ -1,0 +1,988 @@
+// ============================================================================
+// tb_cmp.sv  Comparator, fence and fault unit testbench
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Shared watch state
+// ----------------------------------------------------------------------------
+package tb_cmp_pkg;
+
+  // Every fault unit cell must have seen all four code words in its last four
+  // samples while this is set.
+  bit fcu_watch_on;
+  // Incremented to clear the comparator cells' records, and to check them
+  int unsigned cmp_watch_clear;
+  int unsigned cmp_watch_check;
+
+  int unsigned watch_misses;
+  int unsigned cmp_cells_checked;
+  int unsigned fcu_cells_checked;
+
+  function automatic void note_miss(string path, int node, string what);
+    if (watch_misses < 10) begin
+      $display("watch: %s node %0d %s", path, node, what);
+    end
+    watch_misses++;
+  endfunction
+
+endpackage
+
+// ----------------------------------------------------------------------------
+// Checker cell watch, bound into every two-rail tree
+// ----------------------------------------------------------------------------
+module tb_tree_watch
+  import hwd_pkg::*;
+  import hwd_tr_tree_pkg::*;
+  import tb_cmp_pkg::*;
+#(
+    parameter int LEAVES = 2
+) (
+    input logic i_clk,
+    input tr_t  i_node[tree_nodes(LEAVES)]
+);
+
+  localparam int NODES = tree_nodes(LEAVES);
+  localparam bit IS_FCU = (LEAVES == NUM_SRC);
+
+  int                 child_a    [NODES];
+  bit                 is_cell    [NODES];
+  logic        [15:0] history    [NODES];
+  bit                 ever_full  [NODES];
+  int unsigned        samples;
+  int unsigned        clear_seen;
+  int unsigned        check_seen;
+
+  // Cell inputs follow the same shape rule as the design, from the test side
+  initial begin
+    int size;
+    int base;
+    int child_base;
+    for (int node = 0; node < NODES; node++) begin
+      is_cell[node]   = 0;
+      child_a[node]   = 0;
+      history[node]   = '0;
+      ever_full[node] = 0;
+    end
+    size = LEAVES;
+    base = 0;
+    while (size > 1) begin
+      child_base = base;
+      base += size;
+      for (int index = 0; index < (size + 1) / 2; index++) begin
+        if (2 * index + 1 < size) begin
+          is_cell[base+index] = 1;
+          child_a[base+index] = child_base + 2 * index;
+        end
+      end
+      size = (size + 1) / 2;
+    end
+    samples = 0;
+    clear_seen = 0;
+    check_seen = 0;
+  end
+
+  always @(negedge i_clk) begin
+    tr_t        a;
+    tr_t        b;
+    logic [3:0] hot;
+    logic [3:0] window;
+
+    if (IS_FCU && !fcu_watch_on) begin
+      samples = 0;
+    end else begin
+      samples++;
+    end
+
+    if (!IS_FCU && cmp_watch_clear != clear_seen) begin
+      clear_seen = cmp_watch_clear;
+      for (int node = 0; node < NODES; node++) begin
+        ever_full[node] = 0;
+      end
+    end
+
+    for (int node = 0; node < NODES; node++) begin
+      if (is_cell[node]) begin
+        a   = i_node[child_a[node]];
+        b   = i_node[child_a[node]+1];
+        hot = '0;
+        if ((a.t !== a.f) && (b.t !== b.f) && !$isunknown({a, b})) begin
+          hot[{a.t, b.t}] = 1'b1;
+        end
+        history[node] = {history[node][11:0], hot};
+        window = history[node][15:12] | history[node][11:8] | history[node][7:4] | history[node][3:0];
+        if (window == 4'hf) begin
+          ever_full[node] = 1;
+        end
+        if (IS_FCU && fcu_watch_on && samples > 4) begin
+          fcu_cells_checked++;
+          if (window != 4'hf) begin
+            note_miss($sformatf("%m"), node, $sformatf("window %b", window));
+          end
+        end
+      end
+    end
+
+    if (!IS_FCU && cmp_watch_check != check_seen) begin
+      check_seen = cmp_watch_check;
+      for (int node = 0; node < NODES; node++) begin
+        if (is_cell[node]) begin
+          cmp_cells_checked++;
+          if (!ever_full[node]) begin
+            note_miss($sformatf("%m"), node, "never saw all four code words");
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Testbench
+// ----------------------------------------------------------------------------
+module tb_cmp;
+  import hwd_pkg::*;
+  import tb_cmp_pkg::*;
+
+  localparam int TEST_LENGTH_MAX = 16;
+  localparam int WORDS = (CMP_W + 31) / 32;
+
+  bind hwd_tr_tree tb_tree_watch #(
+      .LEAVES(LEAVES)
+  ) u_watch (
+      .i_clk (tb_cmp.clk),
+      .i_node(node)
+  );
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and stimulus
+  // --------------------------------------------------------------------------
+  logic                 clk;
+  logic                 rst_n;
+  logic                 fcu_rst_n;
+  logic   [  CMP_W-1:0] vec_a;
+  logic   [  CMP_W-1:0] vec_b;
+  logic                 test_start;
+  logic                 test_active;
+  logic                 reopen        [      2];
+  logic                 fence_failstop[      2];
+
+  tr_t                  src           [NUM_SRC];
+  react_e               react         [NUM_SRC];
+  logic   [NUM_SRC-1:0] inject;
+  logic   [NUM_SRC-1:0] status_clear;
+  tr_t                  failstop_req;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // --------------------------------------------------------------------------
+  // Units under test
+  // --------------------------------------------------------------------------
+  logic               test_busy;
+  logic               test_done;
+  logic               test_pass;
+  tr_t                alarm       [2];
+  tr_t                src_alarm   [2];
+  tr_t                src_test;
+  logic               gate_test;
+  logic               gate_probe  [2];
+  logic               open        [2];
+  logic               admit       [2];
+  logic [        1:0] failsafe;
+  tr_t                src_fence;
+
+  logic [NUM_SRC-1:0] status;
+  logic               first_valid;
+  logic [  SRC_W-1:0] first_src;
+  logic               irq;
+  logic               nmi;
+  logic               recover_req;
+  logic               failstop    [2];
+
+  hwd_cmp u_cmp (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_a         (vec_a),
+      .i_b         (vec_b),
+      .i_test_start(test_start),
+      .o_test_busy (test_busy),
+      .o_test_done (test_done),
+      .o_test_pass (test_pass),
+      .o_alarm     (alarm),
+      .o_src_alarm (src_alarm),
+      .o_src_test  (src_test),
+      .o_gate_test (gate_test),
+      .i_gate_probe(gate_probe)
+  );
+
+  hwd_fence u_fence (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_alarm      (alarm),
+      .i_reopen     (reopen),
+      .i_failstop   (fence_failstop),
+      .i_test_active(test_active),
+      .i_gate_test  (gate_test),
+      .o_open       (open),
+      .o_admit      (admit),
+      .o_gate_probe (gate_probe),
+      .o_failsafe   (failsafe),
+      .o_src_fence  (src_fence)
+  );
+
+  hwd_fcu u_fcu (
+      .i_clk         (clk),
+      .i_rst_n       (fcu_rst_n),
+      .i_src         (src),
+      .i_react       (react),
+      .i_inject      (inject),
+      .i_status_clear(status_clear),
+      .i_failstop_req(failstop_req),
+      .o_status      (status),
+      .o_first_valid (first_valid),
+      .o_first_src   (first_src),
+      .o_irq         (irq),
+      .o_nmi         (nmi),
+      .o_recover_req (recover_req),
+      .o_failstop    (failstop)
+  );
+
+  // --------------------------------------------------------------------------
+  // Reporting
+  // --------------------------------------------------------------------------
+  string       test_name;
+  int unsigned cycle;
+  int unsigned checks;
+
+  task automatic fail(string message);
+    $display("FAIL %s: cycle %0d: %s", test_name, cycle, message);
+    $fatal(1, "%s", message);
+  endtask
+
+  function automatic bit is_code(tr_t pair);
+    return pair.t !== pair.f && !$isunknown(pair);
+  endfunction
+
+  function automatic logic [CMP_W-1:0] random_vector();
+    logic [WORDS*32-1:0] wide;
+    for (int word = 0; word < WORDS; word++) begin
+      wide[word*32+:32] = $urandom;
+    end
+    return wide[CMP_W-1:0];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reference model
+  // --------------------------------------------------------------------------
+  // A vector shown in one cycle is judged by both copies three cycles later.
+  // The fence model follows the rules for the fence from the alarms that the
+  // fence receives.
+  bit         alarm_model_on;
+  bit         fence_model_on;
+  logic [2:0] differ_history;
+  bit         model_open;
+  bit         model_failstop;
+
+  task automatic tick();
+    bit alarm_error;
+    bit reopen_both;
+    bit failstop_in;
+    bit reset_in;
+    bit differ_in;
+
+    alarm_error = !is_code(alarm[0]) || !is_code(alarm[1]);
+    reopen_both = reopen[0] && reopen[1];
+    failstop_in = fence_failstop[0] || fence_failstop[1];
+    reset_in    = !rst_n;
+    differ_in   = (vec_a != vec_b) && !test_busy;
+
+    @(negedge clk);
+    cycle++;
+
+    differ_history = {differ_history[1:0], differ_in};
+    if (reset_in) begin
+      model_open     = 0;
+      model_failstop = 0;
+    end else begin
+      model_failstop = model_failstop || failstop_in;
+      model_open     = !(alarm_error || model_failstop) && (reopen_both || model_open);
+    end
+
+    if (alarm_model_on && rst_n) begin
+      checks++;
+      for (int copy = 0; copy < 2; copy++) begin
+        if (is_code(alarm[copy]) == differ_history[2]) begin
+          fail($sformatf(
+               "alarm %0d is %b, expected %s",
+               copy,
+               alarm[copy],
+               differ_history[2] ? "non-code" : "code"
+               ));
+        end
+        if (!test_busy && src_alarm[copy] !== alarm[copy]) begin
+          fail($sformatf("source alarm %0d differs from alarm", copy));
+        end
+      end
+    end
+
+    if (fence_model_on && rst_n) begin
+      checks++;
+      for (int copy = 0; copy < 2; copy++) begin
+        if (open[copy] !== model_open) begin
+          fail($sformatf("fence copy %0d open %b, expected %b", copy, open[copy], model_open));
+        end
+        if (admit[copy] !== (model_open && is_code(
+                alarm[0]
+            ) && is_code(
+                alarm[1]
+            ) && !model_failstop && !fence_failstop[0] && !fence_failstop[1])) begin
+          fail($sformatf("fence copy %0d admit %b wrong", copy, admit[copy]));
+        end
+      end
+      if (!is_code(src_fence)) begin
+        fail("fence copies reported as disagreeing");
+      end
+    end
+  endtask
+
+  task automatic ticks(int count);
+    repeat (count) tick();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequences
+  // --------------------------------------------------------------------------
+  task automatic apply_reset();
+    rst_n       = 1'b0;
+    fcu_rst_n   = 1'b0;
+    test_start  = 1'b0;
+    test_active = 1'b0;
+    for (int copy = 0; copy < 2; copy++) begin
+      reopen[copy]         = 1'b0;
+      fence_failstop[copy] = 1'b0;
+    end
+    vec_a = '0;
+    vec_b = '0;
+    for (int source = 0; source < NUM_SRC; source++) begin
+      src[source]   = TR_OK;
+      react[source] = REACT_LOG;
+    end
+    inject         = '0;
+    status_clear   = '0;
+    failstop_req   = TR_OK;
+    differ_history = '0;
+    ticks(4);
+    rst_n     = 1'b1;
+    fcu_rst_n = 1'b1;
+    tick();
+  endtask
+
+  task automatic reopen_fence();
+    reopen[0] = 1'b1;
+    reopen[1] = 1'b1;
+    tick();
+    reopen[0] = 1'b0;
+    reopen[1] = 1'b0;
+    tick();
+    if (!open[0] || !open[1]) begin
+      fail("fence did not reopen");
+    end
+  endtask
+
+  task automatic show_equal();
+    vec_a = random_vector();
+    vec_b = vec_a;
+  endtask
+
+  // Runs one self-test with the ports held quiet, and returns its verdict.
+  // The pins must keep toggling through the whole window.
+  task automatic run_selftest(output bit passed, input bit check_pins);
+    logic [1:0] last_pins;
+    int         waited;
+    bit         saw_error;
+    bit         saw_gate;
+
+    test_start  = 1'b1;
+    test_active = 1'b1;
+    last_pins   = failsafe;
+    tick();
+    test_start = 1'b0;
+    waited     = 0;
+    saw_error  = 0;
+    saw_gate   = 0;
+    while (!test_done) begin
+      if (!test_busy) begin
+        fail("self-test not busy before done");
+      end
+      for (int copy = 0; copy < 2; copy++) begin
+        if (src_alarm[copy] !== TR_OK) begin
+          fail("alarm toward the fault unit not masked during the self-test");
+        end
+        saw_error |= !is_code(alarm[copy]);
+      end
+      saw_gate |= gate_test;
+      if (check_pins) begin
+        if (failsafe[0] == last_pins[0] || failsafe[1] == last_pins[1]) begin
+          fail("fail-safe pins stopped during the self-test");
+        end
+        if (failsafe[0] == failsafe[1]) begin
+          fail("fail-safe pins not in antiphase");
+        end
+      end
+      last_pins = failsafe;
+      waited++;
+      if (waited > TEST_LENGTH_MAX) begin
+        fail("self-test did not finish");
+      end
+      tick();
+    end
+    passed = test_pass;
+    if (!saw_error) begin
+      fail("no non-code alarm during the complementary phase");
+    end
+    if (!saw_gate) begin
+      fail("no gate test during the self-test");
+    end
+    if (!is_code(alarm[0]) || !is_code(alarm[1])) begin
+      fail("self-test done before the pipeline held live vectors");
+    end
+    tick();
+    if (test_busy) begin
+      fail("self-test still busy after done");
+    end
+    test_active = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Comparator tests
+  // --------------------------------------------------------------------------
+  task automatic test_random_equal();
+    apply_reset();
+    alarm_model_on = 1;
+    fence_model_on = 1;
+    reopen_fence();
+    for (int step = 0; step < 2000; step++) begin
+      case ($urandom_range(
+          0, 9
+      ))
+        0: vec_a = '0;
+        1: vec_a = '1;
+        default: vec_a = random_vector();
+      endcase
+      vec_b = vec_a;
+      tick();
+      if (!open[0] || !open[1]) begin
+        fail("fence closed on equal vectors");
+      end
+    end
+  endtask
+
+  task automatic test_single_flip();
+    int flips;
+    apply_reset();
+    alarm_model_on = 1;
+    fence_model_on = 1;
+    reopen_fence();
+    flips = 0;
+    for (int position = 0; position < CMP_W; position++) begin
+      show_equal();
+      vec_b[position] = ~vec_b[position];
+      tick();
+      show_equal();
+      ticks(2);
+      if (!admit[0] && !admit[1] && open[0]) begin
+        flips++;
+      end else begin
+        fail($sformatf("bit %0d: admission not withdrawn in the alarm cycle", position));
+      end
+      tick();
+      if (open[0] || open[1]) begin
+        fail($sformatf("bit %0d: fence not closed one cycle after the alarm", position));
+      end
+      ticks($urandom_range(0, 2));
+      reopen_fence();
+    end
+    if (flips != CMP_W) begin
+      fail("not every position raised an alarm");
+    end
+  endtask
+
+  task automatic test_selftest_pass();
+    bit passed;
+    apply_reset();
+    alarm_model_on = 0;
+    fence_model_on = 1;
+    reopen_fence();
+    for (int run = 0; run < 3; run++) begin
+      show_equal();
+      ticks(4);
+      run_selftest(passed, 1);
+      if (!passed) begin
+        fail("self-test failed on a healthy design");
+      end
+      if (open[0] || open[1]) begin
+        fail("fence not closed by the self-test");
+      end
+      if (!is_code(src_test)) begin
+        fail("self-test source raised after a pass");
+      end
+      reopen_fence();
+      if (failsafe[0] == failsafe[1]) begin
+        fail("fail-safe pins not in antiphase after the self-test");
+      end
+    end
+  endtask
+
+  task automatic test_selftest_alarm_stuck();
+    bit passed;
+    apply_reset();
+    fence_model_on = 0;
+    reopen_fence();
+    show_equal();
+    ticks(4);
+    force u_cmp.o_alarm[0] = TR_OK;
+    run_selftest(passed, 0);
+    if (passed) begin
+      fail("self-test passed with alarm 0 stuck at equal");
+    end
+    tick();
+    if (is_code(src_test)) begin
+      fail("self-test source not raised after a failed test");
+    end
+    release u_cmp.o_alarm[0];
+    tick();
+    run_selftest(passed, 0);
+    if (!passed) begin
+      fail("self-test failed after the stuck alarm was released");
+    end
+    tick();
+    if (!is_code(src_test)) begin
+      fail("self-test source not cleared by a passing test");
+    end
+  endtask
+
+  task automatic test_selftest_gate_stuck();
+    bit passed;
+    bit saw_fault;
+    apply_reset();
+    fence_model_on = 0;
+    reopen_fence();
+    show_equal();
+    ticks(4);
+    force u_fence.o_open[0] = 1'b1;
+    saw_fault = 0;
+    run_selftest(passed, 0);
+    if (passed) begin
+      fail("self-test passed with fence copy 0 stuck open");
+    end
+    for (int step = 0; step < 4; step++) begin
+      saw_fault |= !is_code(src_fence);
+      tick();
+    end
+    if (!saw_fault) begin
+      fail("fence disagreement not reported");
+    end
+    release u_fence.o_open[0];
+    tick();
+    run_selftest(passed, 0);
+    if (!passed) begin
+      fail("self-test failed after the stuck gate was released");
+    end
+  endtask
+
+  // A block reset in the middle of a self-test leaves no test running and the
+  // fence closed, and the first test after it passes.
+  task automatic test_reset_mid_test();
+    bit passed;
+    apply_reset();
+    fence_model_on = 1;
+    reopen_fence();
+    show_equal();
+    ticks(4);
+    test_start  = 1'b1;
+    test_active = 1'b1;
+    tick();
+    test_start = 1'b0;
+    ticks($urandom_range(1, 9));
+    rst_n = 1'b0;
+    tick();
+    rst_n       = 1'b1;
+    test_active = 1'b0;
+    tick();
+    if (test_busy || test_done || gate_test) begin
+      fail("self-test still running after reset");
+    end
+    if (open[0] || open[1] || !is_code(alarm[0]) || !is_code(alarm[1]) || !is_code(src_test)) begin
+      fail("state after reset in a self-test");
+    end
+    reopen_fence();
+    run_selftest(passed, 1);
+    if (!passed) begin
+      fail("first self-test after reset failed");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Fence tests
+  // --------------------------------------------------------------------------
+  task automatic expect_pins_stopped(int count, string why);
+    logic [1:0] held;
+    held = failsafe;
+    for (int step = 0; step < count; step++) begin
+      tick();
+      if (failsafe !== held) begin
+        fail($sformatf("fail-safe pins toggle %s", why));
+      end
+    end
+  endtask
+
+  task automatic expect_pins_running(int count);
+    logic [1:0] last;
+    last = failsafe;
+    for (int step = 0; step < count; step++) begin
+      tick();
+      if (failsafe[0] === last[0] || failsafe[1] === last[1] || failsafe[0] === failsafe[1]) begin
+        fail("fail-safe pins not toggling in antiphase");
+      end
+      last = failsafe;
+    end
+  endtask
+
+  task automatic test_fence_rules();
+    apply_reset();
+    alarm_model_on = 1;
+    fence_model_on = 1;
+
+    // Closed from reset
+    show_equal();
+    ticks(3);
+    if (open[0] || open[1] || admit[0] || admit[1]) begin
+      fail("fence open after reset");
+    end
+    expect_pins_stopped(4, "before the first reopen");
+
+    // One sequencer copy alone does not reopen
+    reopen[0] = 1'b1;
+    ticks(3);
+    reopen[0] = 1'b0;
+    reopen[1] = 1'b1;
+    ticks(3);
+    reopen[1] = 1'b0;
+    if (open[0] || open[1]) begin
+      fail("fence reopened on one sequencer copy");
+    end
+    reopen_fence();
+    expect_pins_running(8);
+
+    // A real alarm stops the pins until the fence is reopened
+    show_equal();
+    vec_b[3] = ~vec_b[3];
+    tick();
+    show_equal();
+    ticks(3);
+    expect_pins_stopped(8, "after a real alarm");
+    reopen_fence();
+    expect_pins_running(4);
+
+    // A held mismatch keeps the fence closed against reopen
+    show_equal();
+    vec_b[7] = ~vec_b[7];
+    ticks(3);
+    reopen[0] = 1'b1;
+    reopen[1] = 1'b1;
+    ticks(2);
+    expect_pins_stopped(6, "while closed by an alarm");
+    reopen[0] = 1'b0;
+    reopen[1] = 1'b0;
+    show_equal();
+    ticks(4);
+    if (open[0] || open[1]) begin
+      fail("fence reopened without a request");
+    end
+    reopen_fence();
+    expect_pins_running(4);
+
+    // Fail-stop closes for good
+    fence_failstop[1] = 1'b1;
+    tick();
+    fence_failstop[1] = 1'b0;
+    if (open[0] || open[1]) begin
+      fail("fence open after fail-stop");
+    end
+    reopen[0] = 1'b1;
+    reopen[1] = 1'b1;
+    expect_pins_stopped(8, "after fail-stop");
+    reopen[0] = 1'b0;
+    reopen[1] = 1'b0;
+    if (open[0] || open[1]) begin
+      fail("fence reopened after fail-stop");
+    end
+    apply_reset();
+    if (open[0] || open[1]) begin
+      fail("fence open after reset");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Fault unit tests
+  // --------------------------------------------------------------------------
+  function automatic int react_index(react_e code);
+    return (int'(code) >= int'(REACT_FAILSTOP)) ? int'(REACT_FAILSTOP) : int'(code);
+  endfunction
+
+  // Raises one source (by its pair or by injection) with the given reaction
+  // and checks every output against the reaction rules.
+  task automatic fire_source(int source, react_e code, bit by_inject);
+    int recovers;
+    int reaction;
+    reaction  = react_index(code);
+    fcu_rst_n = 1'b0;
+    for (int other = 0; other < NUM_SRC; other++) begin
+      react[other] = react_e'($urandom_range(0, 4));
+      src[other]   = TR_OK;
+    end
+    react[source] = code;
+    inject        = '0;
+    tick();
+    fcu_rst_n = 1'b1;
+    ticks(6);
+    if (status != '0 || first_valid || irq || nmi || failstop[0] || failstop[1] || recover_req) begin
+      fail($sformatf("fault unit not quiet with healthy sources (source %0d)", source));
+    end
+
+    if (by_inject) begin
+      inject[source] = 1'b1;
+    end else begin
+      src[source] = ($urandom_range(0, 1) != 0) ? 2'b11 : 2'b00;
+    end
+    recovers = 0;
+    for (int step = 0; step < 6; step++) begin
+      tick();
+      recovers += int'(recover_req);
+    end
+    inject[source] = 1'b0;
+    src[source]    = TR_OK;
+    for (int step = 0; step < 4; step++) begin
+      tick();
+      recovers += int'(recover_req);
+    end
+
+    if (status != (NUM_SRC'(1) << source)) begin
+      fail($sformatf("source %0d: status %h", source, status));
+    end
+    if (!first_valid || first_src != SRC_W'(source)) begin
+      fail($sformatf("source %0d: first fault %b %0d", source, first_valid, first_src));
+    end
+    if (irq !== (reaction == int'(REACT_IRQ))) begin
+      fail($sformatf("source %0d reaction %0d: irq %b", source, reaction, irq));
+    end
+    if (nmi !== (reaction == int'(REACT_NMI) || reaction == int'(REACT_FAILSTOP))) begin
+      fail($sformatf("source %0d reaction %0d: nmi %b", source, reaction, nmi));
+    end
+    if (recovers != ((reaction == int'(REACT_RECOVER)) ? 1 : 0)) begin
+      fail($sformatf("source %0d reaction %0d: %0d recover pulses", source, reaction, recovers));
+    end
+    for (int copy = 0; copy < 2; copy++) begin
+      if (failstop[copy] !== (reaction == int'(REACT_FAILSTOP))) begin
+        fail($sformatf(
+             "source %0d reaction %0d: fail-stop %0d is %b", source, reaction, copy, failstop[copy]
+             ));
+      end
+    end
+
+    // Write-one-to-clear
+    status_clear[source] = 1'b1;
+    tick();
+    status_clear[source] = 1'b0;
+    tick();
+    if (status != '0 || first_valid || irq) begin
+      fail($sformatf("source %0d: status not cleared", source));
+    end
+    if (reaction == int'(REACT_FAILSTOP) && (!failstop[0] || !failstop[1] || !nmi)) begin
+      fail($sformatf("source %0d: fail-stop not sticky", source));
+    end
+  endtask
+
+  task automatic test_fcu_react();
+    apply_reset();
+    for (int source = 0; source < NUM_SRC; source++) begin
+      for (int code = 0; code < NUM_REACT; code++) begin
+        fire_source(source, react_e'(code), 0);
+      end
+      fire_source(source, react_e'($urandom_range(5, 7)), 0);
+    end
+  endtask
+
+  task automatic test_fcu_inject();
+    apply_reset();
+    for (int source = 0; source < NUM_SRC; source++) begin
+      fire_source(source, react_e'($urandom_range(0, 4)), 1);
+    end
+  endtask
+
+  task automatic test_fcu_first();
+    int low;
+    int high;
+    apply_reset();
+    for (int run = 0; run < 20; run++) begin
+      low = $urandom_range(0, NUM_SRC - 2);
+      high = $urandom_range(low + 1, NUM_SRC - 1);
+      fcu_rst_n = 1'b0;
+      tick();
+      fcu_rst_n = 1'b1;
+      for (int source = 0; source < NUM_SRC; source++) begin
+        react[source] = REACT_LOG;
+      end
+      ticks(2);
+      src[low]  = 2'b00;
+      src[high] = 2'b11;
+      tick();
+      src[low]  = TR_OK;
+      src[high] = TR_OK;
+      ticks(3);
+      if (!first_valid || first_src != SRC_W'(low)) begin
+        fail($sformatf("first fault %0d, expected %0d", first_src, low));
+      end
+      status_clear[low] = 1'b1;
+      tick();
+      status_clear[low] = 1'b0;
+      tick();
+      if (!first_valid || first_src != SRC_W'(low) || status != (NUM_SRC'(1) << high)) begin
+        fail("first fault log lost while a status bit was still set");
+      end
+      status_clear[high] = 1'b1;
+      tick();
+      status_clear[high] = 1'b0;
+      tick();
+      if (first_valid) begin
+        fail("first fault still valid with every status bit clear");
+      end
+    end
+  endtask
+
+  task automatic test_fcu_failstop_req();
+    apply_reset();
+    ticks(4);
+    failstop_req = 2'b00;
+    tick();
+    failstop_req = TR_OK;
+    ticks(3);
+    if (!failstop[0] || !failstop[1] || !nmi) begin
+      fail("direct fail-stop request not taken");
+    end
+    if (status != '0) begin
+      fail("direct fail-stop request set a status bit");
+    end
+    ticks(20);
+    if (!failstop[0] || !failstop[1]) begin
+      fail("fail-stop not sticky");
+    end
+    apply_reset();
+    if (failstop[0] || failstop[1] || nmi) begin
+      fail("fail-stop not cleared by reset");
+    end
+  endtask
+
+  // A rail stuck inside a reaction tree must give fail-stop with no source
+  // flagged. The tree's own assertions are switched off, because they check
+  // that a healthy tree keeps code words.
+  task automatic test_fcu_checker_fault();
+    apply_reset();
+    for (int source = 0; source < NUM_SRC; source++) begin
+      react[source] = react_e'($urandom_range(0, 4));
+    end
+    ticks(8);
+    if (failstop[0] || failstop[1]) begin
+      fail("fail-stop with healthy trees");
+    end
+    $assertoff(0, tb_cmp.u_fcu.g_tree[1].u_tree);
+    force u_fcu.g_tree[1].u_tree.g_level[3].g_node[2].g_cell.u_cell.o_z.t = 1'b1;
+    ticks(6);
+    if (!failstop[0] || !failstop[1] || !nmi) begin
+      fail("stuck tree rail did not give fail-stop");
+    end
+    if (status != '0) begin
+      fail("stuck tree rail set a status bit");
+    end
+    release u_fcu.g_tree[1].u_tree.g_level[3].g_node[2].g_cell.u_cell.o_z.t;
+    $asserton(0, tb_cmp.u_fcu.g_tree[1].u_tree);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Checker cell coverage
+  // --------------------------------------------------------------------------
+  task automatic test_cell_cover();
+    bit passed;
+    apply_reset();
+    for (int source = 0; source < NUM_SRC; source++) begin
+      react[source] = react_e'($urandom_range(0, 4));
+    end
+    reopen_fence();
+    fcu_watch_on = 1;
+    show_equal();
+    ticks(8);
+    cmp_watch_clear++;
+    run_selftest(passed, 1);
+    cmp_watch_check++;
+    ticks(2);
+    if (!passed) begin
+      fail("self-test failed on a healthy design");
+    end
+    ticks(100);
+    fcu_watch_on = 0;
+    tick();
+    if (watch_misses != 0) begin
+      fail($sformatf("%0d checker cell windows without all four code words", watch_misses));
+    end
+    if (cmp_cells_checked != 2 * (CMP_W - 1) || fcu_cells_checked == 0) begin
+      fail($sformatf(
+           "cell watch covered %0d comparator cells, %0d fault unit samples",
+           cmp_cells_checked,
+           fcu_cells_checked
+           ));
+    end
+    if (failstop[0] || failstop[1] || status != '0) begin
+      fail("fault unit reacted with every source healthy");
+    end
+    $display("cell watch: %0d comparator cells, %0d fault unit cell samples", cmp_cells_checked,
+             fcu_cells_checked);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+  initial begin
+    cycle          = 0;
+    checks         = 0;
+    alarm_model_on = 0;
+    fence_model_on = 0;
+    model_open     = 0;
+    model_failstop = 0;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "random_equal";
+    end
+    case (test_name)
+      "random_equal":         test_random_equal();
+      "single_flip":          test_single_flip();
+      "selftest_pass":        test_selftest_pass();
+      "selftest_alarm_stuck": test_selftest_alarm_stuck();
+      "selftest_gate_stuck":  test_selftest_gate_stuck();
+      "reset_mid_test":       test_reset_mid_test();
+      "fence_rules":          test_fence_rules();
+      "fcu_react":            test_fcu_react();
+      "fcu_inject":           test_fcu_inject();
+      "fcu_first":            test_fcu_first();
+      "fcu_failstop_req":     test_fcu_failstop_req();
+      "fcu_checker_fault":    test_fcu_checker_fault();
+      "cell_cover":           test_cell_cover();
+      default:                fail($sformatf("unknown test %s", test_name));
+    endcase
+    $display("%s: %0d cycles, %0d model checks", test_name, cycle, checks);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

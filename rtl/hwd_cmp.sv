@@ -1,0 +1,295 @@
+// ============================================================================
+// hwd_cmp.sv  Duplicated output comparator with two-phase self-test
+// ============================================================================
+
+module hwd_cmp
+  import hwd_pkg::*;
+  import hwd_tr_tree_pkg::*;
+(
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [CMP_W-1:0] i_a,
+    input  logic [CMP_W-1:0] i_b,
+    input  logic             i_test_start,
+    output logic             o_test_busy,
+    output logic             o_test_done,
+    output logic             o_test_pass,
+    output tr_t              o_alarm     [2],
+    output tr_t              o_src_alarm [2],
+    output tr_t              o_src_test,
+    output logic             o_gate_test,
+    input  logic             i_gate_probe[2]
+);
+
+  // --------------------------------------------------------------------------
+  // Tree and self-test schedule
+  // --------------------------------------------------------------------------
+  // 380 leaves make nine levels of cells. The register after level five
+  // leaves five cell levels behind the input register and four ahead of the
+  // alarm register.
+  localparam int TREE_PIPE_LEVEL = 5;
+
+  localparam int STEP_W = 4;
+  localparam int CHECK_DELAY = CMP_LAT;
+  localparam int DIFF_PATTERNS = 2;
+  localparam logic [STEP_W-1:0] CODE_FIRST = STEP_W'(0);
+  localparam logic [STEP_W-1:0] DIFF_FIRST = STEP_W'(TREE_PHASES);
+  localparam logic [STEP_W-1:0] LIVE_FIRST = STEP_W'(TREE_PHASES + DIFF_PATTERNS);
+  localparam logic [STEP_W-1:0] CODE_CHECK = STEP_W'(CHECK_DELAY);
+  localparam logic [STEP_W-1:0] DIFF_CHECK = STEP_W'(TREE_PHASES + CHECK_DELAY);
+  localparam logic [STEP_W-1:0] GATE_STEP = STEP_W'(TREE_PHASES + DIFF_PATTERNS + CHECK_DELAY);
+  localparam logic [STEP_W-1:0] DONE_STEP = GATE_STEP + 1'b1;
+
+  localparam column_table_t COLUMN = leaf_columns(CMP_W);
+
+  function automatic logic [CMP_W-1:0] code_pattern(logic [PHASE_W-1:0] phase);
+    logic [CMP_W-1:0] pattern;
+    for (int leaf = 0; leaf < CMP_W; leaf++) begin
+      pattern[leaf] = COLUMN[leaf][phase];
+    end
+    return pattern;
+  endfunction
+
+  localparam logic [CMP_W-1:0] CODE_PATTERN[TREE_PHASES] = '{
+      code_pattern(2'd0),
+      code_pattern(2'd1),
+      code_pattern(2'd2),
+      code_pattern(2'd3)
+  };
+
+  // --------------------------------------------------------------------------
+  // Self-test sequencer
+  // --------------------------------------------------------------------------
+  logic              busy_r;
+  logic              busy_nxt;
+  logic [STEP_W-1:0] step_r;
+  logic [STEP_W-1:0] step_nxt;
+  logic              test_start;
+  logic              test_done;
+
+  assign test_start = i_test_start & ~busy_r;
+  assign test_done  = busy_r & (step_r == DONE_STEP);
+
+  always_comb begin
+    busy_nxt = busy_r;
+    step_nxt = step_r;
+    if (test_start) begin
+      busy_nxt = 1'b1;
+      step_nxt = CODE_FIRST;
+    end else if (test_done) begin
+      busy_nxt = 1'b0;
+      step_nxt = CODE_FIRST;
+    end else if (busy_r) begin
+      step_nxt = step_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      step_r <= CODE_FIRST;
+    end else begin
+      busy_r <= busy_nxt;
+      step_r <= step_nxt;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Input selection
+  // --------------------------------------------------------------------------
+  logic [CMP_W-1:0] in_a;
+  logic [CMP_W-1:0] in_b;
+
+  always_comb begin
+    in_a = i_a;
+    in_b = i_b;
+    if (busy_r && step_r < DIFF_FIRST) begin
+      in_a = CODE_PATTERN[step_r[PHASE_W-1:0]];
+      in_b = CODE_PATTERN[step_r[PHASE_W-1:0]];
+    end else if (busy_r && step_r < LIVE_FIRST) begin
+      in_a = {CMP_W{step_r[0]}};
+      in_b = ~in_a;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Input registers
+  // --------------------------------------------------------------------------
+  // Copy 1 stores both vectors inverted, and the registers of both copies are
+  // kept. Synthesis otherwise proves the copies equal and joins them into one.
+  (* keep *)
+  logic [CMP_W-1:0] copy0_a_r;
+  (* keep *)
+  logic [CMP_W-1:0] copy0_b_r;
+  (* keep *)
+  logic [CMP_W-1:0] copy1_a_n_r;
+  (* keep *)
+  logic [CMP_W-1:0] copy1_b_n_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy0_a_r   <= '0;
+      copy0_b_r   <= '0;
+      copy1_a_n_r <= '1;
+      copy1_b_n_r <= '1;
+    end else begin
+      copy0_a_r   <= in_a;
+      copy0_b_r   <= in_b;
+      copy1_a_n_r <= ~in_a;
+      copy1_b_n_r <= ~in_b;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Checker trees
+  // --------------------------------------------------------------------------
+  tr_t copy0_leaf[CMP_W];
+  tr_t copy1_leaf[CMP_W];
+  tr_t root      [    2];
+
+  for (genvar leaf = 0; leaf < CMP_W; leaf++) begin : g_leaf
+    assign copy0_leaf[leaf] = '{t: copy0_a_r[leaf], f: ~copy0_b_r[leaf]};
+    assign copy1_leaf[leaf] = '{t: ~copy1_a_n_r[leaf], f: copy1_b_n_r[leaf]};
+  end
+
+  hwd_tr_tree #(
+      .LEAVES    (CMP_W),
+      .PIPE_LEVEL(TREE_PIPE_LEVEL)
+  ) u_tree0 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_leaf (copy0_leaf),
+      .o_root (root[0])
+  );
+
+  hwd_tr_tree #(
+      .LEAVES    (CMP_W),
+      .PIPE_LEVEL(TREE_PIPE_LEVEL)
+  ) u_tree1 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_leaf (copy1_leaf),
+      .o_root (root[1])
+  );
+
+  // --------------------------------------------------------------------------
+  // Alarm registers
+  // --------------------------------------------------------------------------
+  (* keep *)
+  tr_t alarm_r[2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alarm_r[0] <= TR_OK;
+      alarm_r[1] <= TR_OK;
+    end else begin
+      alarm_r[0] <= root[0];
+      alarm_r[1] <= root[1];
+    end
+  end
+
+  assign o_alarm[0] = alarm_r[0];
+  assign o_alarm[1] = alarm_r[1];
+
+  // --------------------------------------------------------------------------
+  // Verdict
+  // --------------------------------------------------------------------------
+  // The checks read the o_alarm nets, not alarm_r, so that a stuck alarm
+  // output is seen by the test exactly as the fence sees it.
+  logic alarm_code  [2];
+  logic check_code;
+  logic check_error;
+  logic miss;
+  logic fail_r;
+  logic fail_nxt;
+  logic failed_r;
+  logic failed_nxt;
+
+  assign alarm_code[0] = o_alarm[0].t ^ o_alarm[0].f;
+  assign alarm_code[1] = o_alarm[1].t ^ o_alarm[1].f;
+
+  assign check_code = busy_r & (step_r >= CODE_CHECK) & (step_r < DIFF_CHECK);
+  assign check_error = busy_r & (step_r >= DIFF_CHECK) & (step_r < GATE_STEP);
+
+  assign miss = (check_code & ~(alarm_code[0] & alarm_code[1]))
+              | (check_error & (alarm_code[0] | alarm_code[1]))
+              | (o_gate_test & (i_gate_probe[0] | i_gate_probe[1]));
+
+  always_comb begin
+    fail_nxt   = fail_r | miss;
+    failed_nxt = failed_r;
+    if (test_start) begin
+      fail_nxt = 1'b0;
+    end
+    if (test_done) begin
+      failed_nxt = fail_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_r   <= 1'b0;
+      failed_r <= 1'b0;
+    end else begin
+      fail_r   <= fail_nxt;
+      failed_r <= failed_nxt;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign o_test_busy    = busy_r;
+  assign o_test_done    = test_done;
+  assign o_test_pass    = test_done & ~fail_r;
+  assign o_gate_test    = busy_r & (step_r == GATE_STEP);
+  assign o_src_alarm[0] = busy_r ? TR_OK : o_alarm[0];
+  assign o_src_alarm[1] = busy_r ? TR_OK : o_alarm[1];
+  assign o_src_test     = '{t: ~failed_r, f: 1'b0};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  logic       live;
+  logic       live_equal;
+  logic       live_differ;
+  logic       running_q;
+  logic [3:0] root_bits;
+  logic [3:0] root_bits_q;
+  logic [3:0] alarm_bits;
+
+  assign live        = ~busy_r | (step_r >= LIVE_FIRST);
+  assign live_equal  = live & (i_a == i_b);
+  assign live_differ = live & (i_a != i_b);
+  assign root_bits   = {root[1], root[0]};
+  assign alarm_bits  = {alarm_r[1], alarm_r[0]};
+
+  always_ff @(posedge i_clk) begin
+    running_q   <= i_rst_n;
+    root_bits_q <= root_bits;
+  end
+
+  a_alarm_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running_q |-> alarm_bits == root_bits_q);
+
+  a_equal_is_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live_equal |-> ##CMP_LAT (alarm_r[0].t != alarm_r[0].f) && (alarm_r[1].t != alarm_r[1].f));
+
+  a_differ_is_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live_differ |-> ##CMP_LAT (alarm_r[0].t == alarm_r[0].f) && (alarm_r[1].t == alarm_r[1].f));
+
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_test_done |=> !o_test_done);
+
+  a_masked_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r |-> o_src_alarm[0].t && !o_src_alarm[0].f && o_src_alarm[1].t && !o_src_alarm[1].f);
+
+  a_step_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r <= DONE_STEP);
+`endif
+
+endmodule

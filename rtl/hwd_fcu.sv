@@ -1,0 +1,253 @@
+// ============================================================================
+// hwd_fcu.sv  Fault collection, reaction trees and fail-stop
+// ============================================================================
+
+module hwd_fcu
+  import hwd_pkg::*;
+  import hwd_tr_tree_pkg::*;
+(
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  tr_t                  i_src         [NUM_SRC],
+    input  react_e               i_react       [NUM_SRC],
+    input  logic   [NUM_SRC-1:0] i_inject,
+    input  logic   [NUM_SRC-1:0] i_status_clear,
+    input  tr_t                  i_failstop_req,
+    output logic   [NUM_SRC-1:0] o_status,
+    output logic                 o_first_valid,
+    output logic   [  SRC_W-1:0] o_first_src,
+    output logic                 o_irq,
+    output logic                 o_nmi,
+    output logic                 o_recover_req,
+    output logic                 o_failstop    [      2]
+);
+
+  // --------------------------------------------------------------------------
+  // Leaf phase
+  // --------------------------------------------------------------------------
+  logic [PHASE_W-1:0] phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+    end else begin
+      phase_r <= phase_r + 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reaction decode
+  // --------------------------------------------------------------------------
+  // Codes above fail-stop are taken as fail-stop.
+  logic [NUM_SRC-1:0] react_mask[NUM_REACT];
+
+  always_comb begin
+    for (int react = 0; react < NUM_REACT; react++) begin
+      react_mask[react] = '0;
+    end
+    for (int source = 0; source < NUM_SRC; source++) begin
+      if (i_react[source] >= REACT_FAILSTOP) begin
+        react_mask[REACT_FAILSTOP][source] = 1'b1;
+      end else begin
+        react_mask[i_react[source]][source] = 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Phased leaves
+  // --------------------------------------------------------------------------
+  // Both rails of every leaf are inverted where its column holds 0, so a
+  // healthy leaf carries its column value. A leaf not configured for a tree
+  // carries the same phased code word, and every cell sees all four code
+  // combinations within four cycles.
+  tr_t                leaf     [  NUM_SRC];
+  tr_t                idle_leaf[  NUM_SRC];
+  logic [NUM_SRC-1:0] flag;
+  tr_t                tree_leaf[NUM_REACT] [NUM_SRC];
+
+  localparam column_table_t COLUMN = leaf_columns(NUM_SRC);
+
+  for (genvar source = 0; source < NUM_SRC; source++) begin : g_leaf
+    logic value;
+    tr_t  armed;
+
+    assign value = COLUMN[source][phase_r];
+    assign armed = i_inject[source] ? '{t: i_src[source].t, f: i_src[source].t} : i_src[source];
+    assign leaf[source] = '{t: armed.t ^ ~value, f: armed.f ^ ~value};
+    assign idle_leaf[source] = '{t: value, f: ~value};
+
+    // The inversion keeps code and non-code apart, so the phased leaf is
+    // tested where the tree reads it.
+    assign flag[source] = leaf[source].t ~^ leaf[source].f;
+
+    for (genvar react = 0; react < NUM_REACT; react++) begin : g_tree_leaf
+      assign tree_leaf[react][source] = react_mask[react][source] ? leaf[source] : idle_leaf[source];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reaction trees
+  // --------------------------------------------------------------------------
+  // The roots are kept so that synthesis builds each tree as a tree. A root
+  // is logically the OR of its flags, and a joined cone would leave the
+  // comparison of roots and flags below with nothing to check.
+  (* keep *)
+  tr_t                  root       [NUM_REACT];
+  logic [NUM_REACT-1:0] root_error;
+  logic [NUM_REACT-1:0] react_flag;
+
+  for (genvar react = 0; react < NUM_REACT; react++) begin : g_tree
+    hwd_tr_tree #(
+        .LEAVES    (NUM_SRC),
+        .PIPE_LEVEL(0)
+    ) u_tree (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_leaf (tree_leaf[react]),
+        .o_root (root[react])
+    );
+
+    assign root_error[react] = root[react].t ~^ root[react].f;
+    assign react_flag[react] = |(flag & react_mask[react]);
+  end
+
+  // --------------------------------------------------------------------------
+  // Detection stage
+  // --------------------------------------------------------------------------
+  logic [  NUM_SRC-1:0] flag_r;
+  logic [NUM_REACT-1:0] root_error_r;
+  logic [NUM_REACT-1:0] react_flag_r;
+  logic                 recover_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flag_r       <= '0;
+      root_error_r <= '0;
+      react_flag_r <= '0;
+      recover_r    <= 1'b0;
+    end else begin
+      flag_r       <= flag;
+      root_error_r <= root_error;
+      react_flag_r <= react_flag;
+      recover_r    <= |(flag & ~flag_r & react_mask[REACT_RECOVER]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Fail-stop copies
+  // --------------------------------------------------------------------------
+  // A root and the flags of its sources must agree, and any difference is a
+  // checker fault. Copy 0 follows the fail-stop root and copy 1 the fail-stop
+  // flags. Copy 1 is stored inverted, and both are kept so that synthesis
+  // does not join them.
+  logic checker_fault;
+  logic request_error;
+  (* keep *)
+  logic failstop0_r;
+  logic failstop0_nxt;
+  (* keep *)
+  logic running1_r;
+  logic running1_nxt;
+
+  assign checker_fault = |(root_error_r ^ react_flag_r);
+  assign request_error = i_failstop_req.t ~^ i_failstop_req.f;
+  assign failstop0_nxt = failstop0_r | root_error_r[REACT_FAILSTOP] | checker_fault | request_error;
+  assign running1_nxt = running1_r & ~(react_flag_r[REACT_FAILSTOP] | checker_fault | request_error);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      failstop0_r <= 1'b0;
+      running1_r  <= 1'b1;
+    end else begin
+      failstop0_r <= failstop0_nxt;
+      running1_r  <= running1_nxt;
+    end
+  end
+
+  assign o_failstop[0] = failstop0_r;
+  assign o_failstop[1] = ~running1_r;
+
+  // --------------------------------------------------------------------------
+  // Status and first-fault log
+  // --------------------------------------------------------------------------
+  logic [NUM_SRC-1:0] status_r;
+  logic [NUM_SRC-1:0] status_nxt;
+  logic [NUM_SRC-1:0] status_kept;
+  logic               first_valid_r;
+  logic               first_valid_nxt;
+  logic [  SRC_W-1:0] first_src_r;
+  logic [  SRC_W-1:0] first_src_nxt;
+  logic [  SRC_W-1:0] lowest_flag;
+
+  assign status_kept = status_r & ~i_status_clear;
+  assign status_nxt  = status_kept | flag_r;
+
+  always_comb begin
+    lowest_flag = '0;
+    for (int source = NUM_SRC - 1; source >= 0; source--) begin
+      if (flag_r[source]) begin
+        lowest_flag = source[SRC_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    first_valid_nxt = first_valid_r;
+    first_src_nxt   = first_src_r;
+    if (!(first_valid_r && |status_kept)) begin
+      first_valid_nxt = |flag_r;
+      first_src_nxt   = |flag_r ? lowest_flag : first_src_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_r      <= '0;
+      first_valid_r <= 1'b0;
+      first_src_r   <= '0;
+    end else begin
+      status_r      <= status_nxt;
+      first_valid_r <= first_valid_nxt;
+      first_src_r   <= first_src_nxt;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign o_status      = status_r;
+  assign o_first_valid = first_valid_r;
+  assign o_first_src   = first_src_r;
+  assign o_irq         = |(status_r & react_mask[REACT_IRQ]);
+  assign o_nmi         = |(status_r & react_mask[REACT_NMI]) | failstop0_r | ~running1_r;
+  assign o_recover_req = recover_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_failstop_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      failstop0_r || !running1_r |=> failstop0_r && !running1_r);
+
+  a_failstop_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) failstop0_r == !running1_r);
+
+  a_status_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> ($past(
+      status_r
+  ) & ~$past(
+      i_status_clear
+  ) & ~status_r) == '0);
+
+  a_first_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_valid_r == |status_r);
+
+  a_first_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      first_valid_r
+  ) |-> status_r[first_src_r]);
+`endif
+
+endmodule
