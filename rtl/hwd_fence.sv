@@ -10,6 +10,7 @@ module hwd_fence
     input  tr_t        i_alarm      [2],
     input  logic       i_reopen     [2],
     input  logic       i_failstop   [2],
+    input  logic       i_close,
     input  logic       i_test_active,
     input  logic       i_gate_test,
     output logic       o_open       [2],
@@ -31,7 +32,7 @@ module hwd_fence
   assign alarm_error = (i_alarm[0].t == i_alarm[0].f) | (i_alarm[1].t == i_alarm[1].f);
   assign failstop    = i_failstop[0] | i_failstop[1] | failstop_r;
   assign reopen      = i_reopen[0] & i_reopen[1];
-  assign close       = alarm_error | failstop;
+  assign close       = alarm_error | failstop | i_close;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -224,6 +224,7 @@ module tb_cmp;
       .i_alarm      (alarm),
       .i_reopen     (reopen),
       .i_failstop   (fence_failstop),
+      .i_close      (1'b0),
       .i_test_active(test_active),
       .i_gate_test  (gate_test),
       .o_open       (open),
