@@ -1,0 +1,231 @@
+1. TCM controller and checkpoint engine
+=======================================
+
+The TCM holds 16,384 words of 64 bits, each stored with 8 check bits of a
+Hsiao SECDED code that also covers the word address. The words sit in 8
+single-port banks of 2,048 x 72 bits, each built from two ``fakeram7_2048x39``
+macros. The controller (``hwd_tcm``) serves two one-cycle core ports, scrubs
+the array in idle bank cycles and keeps an undo log of the old data of the
+first write to each word in an epoch. The checkpoint engine (``hwd_ckpt``)
+keeps two buffers of 256 words with SECDED for the cores' saved state.
+
+1.1 SECDED code
+---------------
+
+The encoder (``hwd_secded_enc``) and decoder (``hwd_secded_dec``) are shared
+by the TCM, the undo log, the checkpoint buffers and the per-core decoders in
+the channel. The check bits are the exclusive OR of the columns of every set
+data bit and every set address bit. The address bits are not stored, so a word
+read at an address other than the one it was written at gives a non-zero
+syndrome. A unit that folds in no address uses one address bit tied to 0.
+
+The columns of the parity-check matrix are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Bit
+     - Column (8 bits, check bit k is bit k of the column)
+   * - Data 0 to 55
+     - The 8-bit values of weight 3, in ascending numeric order
+   * - Data 56 to 63
+     - ``8'h1f`` rotated left by 0 to 7 places
+   * - Address 0 and up
+     - The other 8-bit values of weight 5, in ascending numeric order
+   * - Check k
+     - Bit k alone
+
+Every row then covers 26 data bits. Up to 48 address bits can be folded in.
+The decoder classifies the syndrome as given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Syndrome
+     - Result
+   * - Zero
+     - Clean
+   * - Equal to a data column
+     - That data bit is inverted, ``o_single`` is asserted
+   * - Weight 1
+     - A check bit is in error, the data is unchanged, ``o_single`` is asserted
+   * - Any other value
+     - ``o_double`` is asserted, the data is not changed
+
+Any other value includes an address column, a weight-5 or weight-7 value that
+is not a data column, and every even-weight value. A single wrong address bit
+or any even number of wrong bits is therefore always reported as
+uncorrectable. Three or more wrong bits can be miscorrected, as with any
+SECDED code.
+
+1.2 TCM organization
+--------------------
+
+Word address bit 13 (byte address bit 16) selects the half, and word address
+bits 1 and 0 select one of four banks within the half. Bits 12 to 2 give the
+row in the bank. Check bits are stored for the physical word address, which
+is the core address with bit 13 replaced by the half.
+
+The half used by each port is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Mode
+     - Port
+     - Half
+   * - Lock, ``i_half_swap`` = 0
+     - 0
+     - Address bit 13
+   * - Lock, ``i_half_swap`` = 1
+     - 0
+     - Address bit 13 inverted
+   * - Split
+     - 0
+     - Half 0, address bit 13 is ignored
+   * - Split
+     - 1
+     - Half 1, address bit 13 is ignored
+
+Port 1 is never ready in lock mode. In split mode the two ports use different
+banks, so they never conflict.
+
+1.3 Port timing
+---------------
+
+A request is taken in the cycle in which ``req`` and ``o_ready`` are both
+high. For a read, ``o_code`` carries the stored word in the next cycle with
+``valid`` set. The code word is ``{check[7:0], data[63:0]}`` as stored, not
+decoded, except that the check bits are adjusted to the address that the core
+presented, so that the core's own decoder can check them against its
+registered address. A word written in split mode therefore reads clean in
+lock mode after a mode change, and the reverse.
+
+Every write reads the old word first, merges the byte strobes into the
+corrected old data and writes the result two cycles later. A write taken in
+cycle t uses its bank in cycles t and t+2. The bank's pending-write register
+holds the merged word from the end of cycle t+1 until the write, and a read or
+write of the same word taken in cycle t+1 uses it in place of the array. A
+load in the cycle after a store therefore returns the stored data, and a byte
+store in the cycle after a store merges into it.
+
+``o_ready`` is low in the following cases:
+
+* the bank that the request addresses holds a write slot in this cycle,
+* initialization after reset is running (see 1.4),
+* an undo replay is running, from ``i_replay`` until ``o_replay_done``,
+* the request is a write and ``i_wr_block`` is high,
+* the request is a lock-mode write and the undo log has no entry free beyond
+  the writes in flight (see 1.6),
+* the port is port 1 and the mode is lock mode.
+
+``o_ready`` depends on the request address and write enable but not on
+``req``.
+
+1.4 Initialization
+------------------
+
+After reset the controller writes every word with zero data and valid check
+bits for its address, all eight banks in parallel, and clears both banks of
+the logged-word filter. This takes 2,048 cycles, during which ``o_ready`` is
+low on both ports. A word that no core has written since reset therefore reads
+as zero data with correct check bits. The macro cells themselves have no
+reset, and their contents before initialization are undefined.
+
+1.5 Scrubber
+------------
+
+While ``i_scrub_en`` is high the scrubber reads one word per cycle in
+ascending physical address order, in banks that have no core access and no
+write slot in that cycle. A full pass takes at least 16,384 cycles. A word
+with a single-bit error is corrected and written back two cycles after its
+read. A core write to the same word taken from one cycle before the scrub read
+until the write-back cancels the write-back, and the core write merges into
+the corrected word. An uncorrectable word is reported and left unchanged.
+
+1.6 Undo log
+------------
+
+In lock mode the first write to each word in an epoch appends an entry to a
+512-entry log held in a single-port RAM. An entry holds the 14-bit physical
+word address and the old 72-bit code word as read, so its SECDED is the
+stored code with the address folded in. ``o_undo_count`` gives the number of
+entries, and ``o_undo_hw`` is high while it is at or above ``i_undo_hw``.
+``i_commit`` empties the log. Split-mode writes are not logged.
+
+A logged-word filter holds one bit per TCM word in each of two banks of
+256 x 64 bits. Writes set bits in the active bank. After each commit and each
+replay the banks swap, and the former active bank is cleared in the
+background, one row per cycle over 256 cycles. A bank that was not yet clear
+when it became active is not trusted, and every write of that epoch is
+logged. Duplicate entries are harmless, because the replay restores the
+oldest one last.
+
+Once the free entries are no more than the writes in flight (at most one,
+taken in the previous cycle), every lock-mode write is held with ``o_ready``
+low, so the log never overflows. Writes to words already logged are held too,
+because the filter result is known only in the cycle after the request. Reads
+are not held.
+
+On ``i_replay`` the controller waits two cycles for writes in flight, then
+reads the log newest first, one entry per cycle, and writes each old word
+back as a whole word without a read. ``o_replay_done`` is asserted for one
+cycle within N + 6 cycles of ``i_replay`` for N entries. The log is then
+empty and the filter banks have swapped, so writes that the cores execute
+again are logged again. An entry with a single-bit error is corrected. An
+uncorrectable entry is not written and is reported on ``o_src_undo``.
+
+1.7 Fault sources
+-----------------
+
+Each fault source output is a two-rail pair that is (1, 0) when there is no
+error and (0, 0) for one cycle for each cycle in which an error was found. The
+sources are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Output
+     - Raised for
+   * - ``o_src_ce``
+     - A corrected old word in a write, a corrected word in the scrubber, a
+       corrected undo entry
+   * - ``o_src_ue``
+     - An uncorrectable old word in a write with partial strobes, an
+       uncorrectable word in the scrubber
+   * - ``o_src_undo``
+     - An uncorrectable undo entry in a replay
+
+A write with partial strobes over an uncorrectable word stores the merged
+data with check bits 0 and 1 inverted, so the word stays uncorrectable and its
+next reader sees the error. A write with all strobes set replaces the word
+with valid check bits. Reads by the cores are decoded in the channel, which
+reports its own errors.
+
+1.8 Checkpoint engine
+---------------------
+
+The engine holds two buffers of 256 words of 72 bits. One is active and holds
+the last committed checkpoint, and the other takes captures. After reset
+buffer 0 is active and holds no words.
+
+``i_cap_start`` opens a capture into the inactive buffer and ``o_cap_open``
+stays high until the word with ``last`` is stored. Each word is stored with
+the check bits that come with it from the channel, unchecked. Words beyond 256
+are dropped. ``o_cap_done`` pulses in the cycle after the last word.
+``i_commit`` makes the captured buffer active if a capture has completed since
+the last ``i_cap_start`` or ``i_abort``, and sets ``o_active_words`` to its
+word count. ``i_abort`` discards an open or completed capture and leaves the
+older buffer active.
+
+``i_rest_start`` streams the active buffer on ``o_rest`` in word order, one
+word per cycle while ``i_rest_ready`` is high, with ``last`` on the final word.
+``o_rest_done`` is asserted in the cycle of the final handshake. An empty
+buffer gives no beat and ``o_rest_done`` is asserted in the cycle after
+``i_rest_start``. Each word is decoded on the way out. A single-bit error is
+corrected and reported on ``o_src_ce``, and a double-bit error is reported on
+``o_src_ue`` while the word is still delivered.

@@ -1,0 +1,3 @@
+// ============================================================================
+// files.f  Extra sources of the TCM unit testbench
+// ============================================================================

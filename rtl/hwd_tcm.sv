@@ -1,0 +1,317 @@
+// ============================================================================
+// hwd_tcm.sv  TCM controller with SECDED and undo log
+// ============================================================================
+
+module hwd_tcm
+  import hwd_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // Core ports
+    input  tcm_req_t                   i_req        [NUM_CORES],
+    output logic                       o_ready      [NUM_CORES],
+    output tcm_code_t                  o_code       [NUM_CORES],
+    // Mode
+    input  logic                       i_split,
+    input  logic                       i_half_swap,
+    input  logic                       i_wr_block,
+    // Epoch control
+    input  logic                       i_commit,
+    input  logic                       i_replay,
+    output logic                       o_replay_done,
+    input  logic      [UNDO_PTR_W-1:0] i_undo_hw,
+    output logic                       o_undo_hw,
+    output logic      [UNDO_PTR_W-1:0] o_undo_count,
+    // Scrubber
+    input  logic                       i_scrub_en,
+    // Faults
+    output tr_t                        o_src_ce,
+    output tr_t                        o_src_ue,
+    output tr_t                        o_src_undo
+);
+
+  localparam int BANK_W = $clog2(TCM_BANKS);
+  localparam int HALF_BANKS = TCM_BANKS / 2;
+
+  // --------------------------------------------------------------------------
+  // Address folding
+  // --------------------------------------------------------------------------
+  // Check bits are stored for the physical word address. A core addresses
+  // its half through i_split and i_half_swap, so a read returns the check
+  // bits adjusted by the half-bit column to match the address the core used.
+  logic [ECC_CHECK_W-1:0] half_column;
+
+  hwd_secded_enc #(
+      .ADDR_W(TCM_ADDR_W)
+  ) u_half_column (
+      .i_data ('0),
+      .i_addr (TCM_ADDR_W'(1) << TCM_HALF_BIT),
+      .o_check(half_column)
+  );
+
+  // --------------------------------------------------------------------------
+  // Initialization and replay
+  // --------------------------------------------------------------------------
+  // Every word is written with zero data and valid check bits after reset,
+  // so the scrubber and the cores never see an uninitialized word.
+  logic                       init_r;
+  logic [TCM_BANK_ADDR_W-1:0] init_row_r;
+  logic                       undo_init;
+  logic                       undo_hold;
+  logic                       replay_busy;
+  logic                       replay_valid;
+  logic [     TCM_ADDR_W-1:0] replay_addr;
+  logic [     TCM_DATA_W-1:0] replay_data;
+  logic [    ECC_CHECK_W-1:0] replay_check;
+  logic                       blocked;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_r     <= 1'b1;
+      init_row_r <= '0;
+    end else if (init_r) begin
+      init_row_r <= init_row_r + 1'b1;
+      if (&init_row_r) init_r <= 1'b0;
+    end
+  end
+
+  hwd_secded_enc #(
+      .ADDR_W(TCM_ADDR_W)
+  ) u_replay_enc (
+      .i_data (replay_data),
+      .i_addr (replay_addr),
+      .o_check(replay_check)
+  );
+
+  assign blocked = init_r || undo_init || replay_busy;
+
+  // --------------------------------------------------------------------------
+  // Port decode
+  // --------------------------------------------------------------------------
+  logic [ TCM_BANKS-1:0] bank_busy;
+  logic [TCM_ADDR_W-1:0] port_addr  [NUM_CORES];
+  logic [    BANK_W-1:0] port_bank  [NUM_CORES];
+  logic                  port_accept[NUM_CORES];
+  logic                  port_delta [NUM_CORES];
+
+  for (genvar port = 0; port < NUM_CORES; port++) begin : g_port
+    localparam logic PORT_ID = port[0];
+
+    logic half;
+    logic enabled;
+    logic write_ok;
+
+    assign half = i_split ? PORT_ID : i_req[port].addr[TCM_HALF_BIT] ^ i_half_swap;
+    assign enabled = PORT_ID == 1'b0 || i_split;
+    assign write_ok = !i_wr_block && !(undo_hold && !i_split);
+    assign port_addr[port] = {half, i_req[port].addr[TCM_HALF_BIT-1:0]};
+    assign port_bank[port] = {half, i_req[port].addr[1:0]};
+    assign port_delta[port] = half ^ i_req[port].addr[TCM_HALF_BIT];
+    assign o_ready[port] = enabled && !blocked && !bank_busy[port_bank[port]] &&
+        (!i_req[port].we || write_ok);
+    assign port_accept[port] = i_req[port].req && o_ready[port];
+  end
+
+  // --------------------------------------------------------------------------
+  // Scrubber
+  // --------------------------------------------------------------------------
+  logic [TCM_ADDR_W-1:0] scrub_addr_r;
+  logic [    BANK_W-1:0] scrub_bank;
+  logic [ TCM_BANKS-1:0] core_op;
+  logic                  scrub_issue;
+
+  assign scrub_bank  = {scrub_addr_r[TCM_HALF_BIT], scrub_addr_r[1:0]};
+  assign scrub_issue = i_scrub_en && !blocked && !bank_busy[scrub_bank] && !core_op[scrub_bank];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) scrub_addr_r <= '0;
+    else if (scrub_issue) scrub_addr_r <= scrub_addr_r + 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Banks
+  // --------------------------------------------------------------------------
+  logic [TCM_BANKS-1:0] bank_ce;
+  logic [TCM_BANKS-1:0] bank_ue;
+  logic [ECC_CODE_W-1:0] bank_code[TCM_BANKS];
+  logic [ECC_CODE_W-1:0] bank_old_code[TCM_BANKS];
+
+  for (genvar bank = 0; bank < TCM_BANKS; bank++) begin : g_bank
+    localparam logic [BANK_W-1:0] BANK_ID = bank[BANK_W-1:0];
+    localparam int PORT = (bank / HALF_BANKS) % NUM_CORES;
+
+    logic                       from_port;
+    logic                       op_valid;
+    logic                       op_scrub;
+    logic                       op_we;
+    logic [     TCM_DATA_W-1:0] op_wdata;
+    logic [     TCM_STRB_W-1:0] op_wstrb;
+    logic [     TCM_ADDR_W-1:0] op_addr;
+    logic                       replay_here;
+    logic [     TCM_ADDR_W-1:0] init_addr;
+    logic [    ECC_CHECK_W-1:0] init_check;
+    logic                       direct_valid;
+    logic [TCM_BANK_ADDR_W-1:0] direct_row;
+    logic [     TCM_DATA_W-1:0] direct_data;
+    logic [    ECC_CHECK_W-1:0] direct_check;
+
+    // Only port 0 runs in lock mode, and in split mode each port owns a half
+    always_comb begin
+      if (i_split) begin
+        from_port = port_accept[PORT] && port_bank[PORT] == BANK_ID;
+        op_we     = i_req[PORT].we;
+        op_wdata  = i_req[PORT].wdata;
+        op_wstrb  = i_req[PORT].wstrb;
+        op_addr   = port_addr[PORT];
+      end else begin
+        from_port = port_accept[0] && port_bank[0] == BANK_ID;
+        op_we     = i_req[0].we;
+        op_wdata  = i_req[0].wdata;
+        op_wstrb  = i_req[0].wstrb;
+        op_addr   = port_addr[0];
+      end
+    end
+
+    assign core_op[bank] = from_port;
+    assign op_scrub = !from_port && scrub_issue && scrub_bank == BANK_ID;
+    assign op_valid = from_port || op_scrub;
+
+    assign init_addr = {BANK_ID[BANK_W-1], init_row_r, BANK_ID[1:0]};
+
+    hwd_secded_enc #(
+        .ADDR_W(TCM_ADDR_W)
+    ) u_init_enc (
+        .i_data ('0),
+        .i_addr (init_addr),
+        .o_check(init_check)
+    );
+
+    assign replay_here  = replay_valid && {replay_addr[TCM_HALF_BIT], replay_addr[1:0]} == BANK_ID;
+    assign direct_valid = init_r || replay_here;
+    assign direct_row   = init_r ? init_row_r : replay_addr[TCM_HALF_BIT-1:2];
+    assign direct_data  = init_r ? '0 : replay_data;
+    assign direct_check = init_r ? init_check : replay_check;
+
+    hwd_tcm_bank u_bank (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_op_valid    (op_valid),
+        .i_op_write    (from_port && op_we),
+        .i_op_scrub    (op_scrub),
+        .i_op_addr     (op_scrub ? scrub_addr_r : op_addr),
+        .i_op_wdata    (op_wdata),
+        .i_op_wstrb    (op_wstrb),
+        .i_direct_valid(direct_valid),
+        .i_direct_row  (direct_row),
+        .i_direct_data (direct_data),
+        .i_direct_check(direct_check),
+        .o_busy        (bank_busy[bank]),
+        .o_code        (bank_code[bank]),
+        .o_old_code    (bank_old_code[bank]),
+        .o_ce          (bank_ce[bank]),
+        .o_ue          (bank_ue[bank])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Read return
+  // --------------------------------------------------------------------------
+  logic              read_valid_r[NUM_CORES];
+  logic [BANK_W-1:0] read_bank_r [NUM_CORES];
+  logic              read_delta_r[NUM_CORES];
+
+  for (genvar port = 0; port < NUM_CORES; port++) begin : g_return
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) read_valid_r[port] <= 1'b0;
+      else read_valid_r[port] <= port_accept[port] && !i_req[port].we;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (port_accept[port]) begin
+        read_bank_r[port]  <= port_bank[port];
+        read_delta_r[port] <= port_delta[port];
+      end
+    end
+
+    assign o_code[port].valid = read_valid_r[port];
+    assign o_code[port].code = bank_code[read_bank_r[port]] ^
+        {{read_delta_r[port] ? half_column : '0}, {TCM_DATA_W{1'b0}}};
+  end
+
+  // --------------------------------------------------------------------------
+  // Undo log
+  // --------------------------------------------------------------------------
+  logic              log_look;
+  logic [BANK_W-1:0] log_bank_r;
+  logic              undo_ce;
+  logic              undo_ue;
+
+  assign log_look = port_accept[0] && i_req[0].we && !i_split;
+
+  always_ff @(posedge i_clk) begin
+    if (log_look) log_bank_r <= port_bank[0];
+  end
+
+  hwd_undo u_undo (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_look_valid  (log_look),
+      .i_look_addr   (port_addr[0]),
+      .i_old_code    (bank_old_code[log_bank_r]),
+      .o_hold        (undo_hold),
+      .i_commit      (i_commit),
+      .i_replay      (i_replay),
+      .o_replay_busy (replay_busy),
+      .o_replay_done (o_replay_done),
+      .o_replay_valid(replay_valid),
+      .o_replay_addr (replay_addr),
+      .o_replay_data (replay_data),
+      .i_undo_hw     (i_undo_hw),
+      .o_undo_hw     (o_undo_hw),
+      .o_undo_count  (o_undo_count),
+      .o_init_busy   (undo_init),
+      .o_ce          (undo_ce),
+      .o_ue          (undo_ue)
+  );
+
+  // --------------------------------------------------------------------------
+  // Fault sources
+  // --------------------------------------------------------------------------
+  logic ce_r;
+  logic ue_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ce_r <= 1'b0;
+      ue_r <= 1'b0;
+    end else begin
+      ce_r <= |bank_ce || undo_ce;
+      ue_r <= |bank_ue;
+    end
+  end
+
+  assign o_src_ce   = '{t: !ce_r, f: 1'b0};
+  assign o_src_ue   = '{t: !ue_r, f: 1'b0};
+  assign o_src_undo = '{t: !undo_ue, f: 1'b0};
+
+`ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  a_code_valid_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      port_accept[0] && !i_req[0].we |=> o_code[0].valid);
+
+  a_no_write_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_block && i_req[0].we |-> !o_ready[0]);
+
+  a_port1_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_split |-> !o_ready[1]);
+
+  a_replay_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      replay_valid |-> !port_accept[0] && !port_accept[1]);
+`endif
+
+endmodule

@@ -1,0 +1,203 @@
+// ============================================================================
+// hwd_tcm_bank.sv  TCM bank with read-modify-write and forwarding
+// ============================================================================
+
+module hwd_tcm_bank
+  import hwd_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // Access slot
+    input  logic                       i_op_valid,
+    input  logic                       i_op_write,
+    input  logic                       i_op_scrub,
+    input  logic [     TCM_ADDR_W-1:0] i_op_addr,
+    input  logic [     TCM_DATA_W-1:0] i_op_wdata,
+    input  logic [     TCM_STRB_W-1:0] i_op_wstrb,
+    // Whole-word write without a read
+    input  logic                       i_direct_valid,
+    input  logic [TCM_BANK_ADDR_W-1:0] i_direct_row,
+    input  logic [     TCM_DATA_W-1:0] i_direct_data,
+    input  logic [    ECC_CHECK_W-1:0] i_direct_check,
+    // Status and data
+    output logic                       o_busy,
+    output logic [     ECC_CODE_W-1:0] o_code,
+    output logic [     ECC_CODE_W-1:0] o_old_code,
+    output logic                       o_ce,
+    output logic                       o_ue
+);
+
+  localparam int BYTE_W = 8;
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  logic                       rmw_valid_r;
+  logic                       rmw_scrub_r;
+  logic [     TCM_ADDR_W-1:0] rmw_addr_r;
+  logic [     TCM_DATA_W-1:0] rmw_wdata_r;
+  logic [     TCM_STRB_W-1:0] rmw_wstrb_r;
+  logic                       rmw_forward_r;
+  logic                       rmw_cancel_r;
+  logic                       read_forward_r;
+  logic                       pend_write_r;
+  logic [TCM_BANK_ADDR_W-1:0] pend_row_r;
+  logic [     TCM_DATA_W-1:0] pend_data_r;
+  logic [    ECC_CHECK_W-1:0] pend_check_r;
+
+  logic                       rmw_op;
+  logic                       same_word;
+  logic                       pend_write_nxt;
+  logic [     ECC_CODE_W-1:0] ram_rdata;
+
+  assign rmw_op    = i_op_valid && (i_op_write || i_op_scrub);
+  assign same_word = rmw_valid_r && rmw_addr_r == i_op_addr;
+  assign o_busy    = pend_write_r;
+
+  // --------------------------------------------------------------------------
+  // Array
+  // --------------------------------------------------------------------------
+  logic                       ram_en;
+  logic                       ram_we;
+  logic [TCM_BANK_ADDR_W-1:0] ram_addr;
+  logic [     ECC_CODE_W-1:0] ram_wdata;
+
+  always_comb begin
+    ram_en    = i_op_valid || pend_write_r || i_direct_valid;
+    ram_we    = pend_write_r || i_direct_valid;
+    ram_addr  = i_op_addr[TCM_HALF_BIT-1:2];
+    ram_wdata = {i_direct_check, i_direct_data};
+    if (pend_write_r) begin
+      ram_addr  = pend_row_r;
+      ram_wdata = {pend_check_r, pend_data_r};
+    end else if (i_direct_valid) begin
+      ram_addr = i_direct_row;
+    end
+  end
+
+  hwd_ram_sp #(
+      .DEPTH(TCM_BANK_WORDS),
+      .WIDTH(ECC_CODE_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  // --------------------------------------------------------------------------
+  // Read return
+  // --------------------------------------------------------------------------
+  // A read issued while the word is being merged takes the merge result,
+  // because the array still holds the old word.
+  assign o_code     = read_forward_r ? {pend_check_r, pend_data_r} : ram_rdata;
+  assign o_old_code = rmw_forward_r ? {pend_check_r, pend_data_r} : ram_rdata;
+
+  // --------------------------------------------------------------------------
+  // Merge stage
+  // --------------------------------------------------------------------------
+  logic [ TCM_DATA_W-1:0] old_data;
+  logic                   old_single;
+  logic                   old_double;
+  logic [ TCM_DATA_W-1:0] merged;
+  logic [ECC_CHECK_W-1:0] merged_check;
+  logic [ECC_CHECK_W-1:0] new_check;
+  logic                   partial;
+  logic                   cancel;
+
+  hwd_secded_dec #(
+      .ADDR_W(TCM_ADDR_W)
+  ) u_dec (
+      .i_data  (o_old_code[TCM_DATA_W-1:0]),
+      .i_check (o_old_code[ECC_CODE_W-1:TCM_DATA_W]),
+      .i_addr  (rmw_addr_r),
+      .o_data  (old_data),
+      .o_single(old_single),
+      .o_double(old_double)
+  );
+
+  always_comb begin
+    merged = old_data;
+    for (int byte_index = 0; byte_index < TCM_STRB_W; byte_index++) begin
+      if (rmw_wstrb_r[byte_index]) begin
+        merged[byte_index*BYTE_W+:BYTE_W] = rmw_wdata_r[byte_index*BYTE_W+:BYTE_W];
+      end
+    end
+  end
+
+  hwd_secded_enc #(
+      .ADDR_W(TCM_ADDR_W)
+  ) u_enc (
+      .i_data (merged),
+      .i_addr (rmw_addr_r),
+      .o_check(merged_check)
+  );
+
+  // A partial write over an uncorrectable word keeps it uncorrectable: two
+  // check bits are inverted, which gives an even-weight syndrome.
+  assign partial = !rmw_scrub_r && !(&rmw_wstrb_r);
+  assign new_check = merged_check ^ {{(ECC_CHECK_W - 2) {1'b0}}, {2{old_double && partial}}};
+
+  // A core write to the scrubbed word cancels the write-back
+  assign cancel = rmw_cancel_r || (i_op_valid && i_op_write && same_word);
+
+  assign pend_write_nxt = rmw_valid_r && (!rmw_scrub_r || (old_single && !cancel));
+  assign o_ce = rmw_valid_r && old_single;
+  assign o_ue = rmw_valid_r && old_double && (rmw_scrub_r || partial);
+
+  // --------------------------------------------------------------------------
+  // Control state
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rmw_valid_r    <= 1'b0;
+      read_forward_r <= 1'b0;
+      pend_write_r   <= 1'b0;
+    end else begin
+      rmw_valid_r    <= rmw_op;
+      read_forward_r <= i_op_valid && !i_op_write && !i_op_scrub && same_word;
+      pend_write_r   <= pend_write_nxt;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Datapath
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (rmw_op) begin
+      rmw_scrub_r   <= i_op_scrub;
+      rmw_addr_r    <= i_op_addr;
+      rmw_wdata_r   <= i_op_wdata;
+      rmw_wstrb_r   <= i_op_scrub ? '0 : i_op_wstrb;
+      rmw_forward_r <= same_word;
+      rmw_cancel_r  <= i_op_scrub && same_word && !rmw_scrub_r;
+    end
+    if (rmw_valid_r) begin
+      pend_row_r   <= rmw_addr_r[TCM_HALF_BIT-1:2];
+      pend_data_r  <= merged;
+      pend_check_r <= new_check;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  // Write slots are reserved, so nothing else may use the array then
+  a_op_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !pend_write_r);
+
+  a_direct_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_direct_valid |-> !pend_write_r && !i_op_valid);
+
+  a_op_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !(i_op_write && i_op_scrub));
+
+  a_pend_follows_rmw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_write_r |-> $past(rmw_valid_r));
+`endif
+
+endmodule

@@ -1,0 +1,12 @@
+// ============================================================================
+// macros.f  Simulation models of the ASAP7 SRAM macros
+// ============================================================================
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram7_256x34.sv
+rtl/macros/fakeram7_64x256.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/macros/fakeregfile_64x64.sv
