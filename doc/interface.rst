@@ -57,10 +57,11 @@ of that clock.
 A core-domain reset returns every core-domain register to its reset value,
 holds both cores in reset (``o_cN_rst_n`` low), closes both fence copies,
 empties the commit buffer, the undo log and both checkpoint buffers, and
-disarms the watchdog. TCM contents are kept but are not trusted: the first
-access to a word that was never written after power-up may return an
-uncorrectable error. While ``i_rst_n`` is low every ready and valid that
-the block drives is low, so no port accepts or presents a transfer.
+disarms the watchdog. After the reset the TCM controller writes zero data
+with valid check bits to every TCM word, which takes 2,048 cycles with the
+TCM ready low, so a word never written since the reset reads as zero. While
+``i_rst_n`` is low every ready and valid that the block drives is low, so
+no port accepts or presents a transfer.
 
 The SoC must isolate and flush, or reset, the interconnect side of both
 system ports before it releases ``i_rst_n``. A response that arrives at a
