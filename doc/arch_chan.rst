@@ -183,10 +183,19 @@ With ``i_split`` high each core's AXI requests pass to ``o_split_req[N]``
 and the responses from ``i_split_rsp[N]`` pass back unchanged.
 ``o_tcm_req[1]`` carries core 1's request under the same rules as core 0,
 and each core gets its own interrupt lines, halt, resume and reset with no
-skew. The save and restore streams stay with core 0. ``o_cmp_b`` repeats
-``o_cmp_a`` so that the comparators stay quiet, and nothing is forwarded on
-``o_fwd_aw``, ``o_fwd_w`` or ``o_fwd_ar``. The mode must change only while
-both cores are halted and idle.
+skew. ``o_cmp_b`` repeats ``o_cmp_a`` so that the comparators stay quiet,
+and nothing is forwarded on ``o_fwd_aw``, ``o_fwd_w`` or ``o_fwd_ar``. The
+mode must change only while both cores are halted and idle.
+
+The save stream in split mode comes from the core selected by
+``i_save_src`` (0 for core 0, 1 for core 1), which is the lock-entry
+source. Only that core gets the save request and the save ready, and its
+stream takes core 0's place in the staged vector, so the words reach
+``o_save`` through the normal forward pipeline with a latency of 3 cycles
+and check bits over the same data. ``i_save_src`` must be stable while
+``i_save_enable`` is high. The restore stream of a lock entry is sent
+after the sequencer has returned to lock mode, so it reaches both cores
+through the lock-mode path. In lock mode ``i_save_src`` is ignored.
 
 1.8 Reset
 ---------

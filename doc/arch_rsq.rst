@@ -2,7 +2,8 @@
 ===========================================
 
 The sequencer (``hwd_rsq``) runs the start after block reset, the epoch
-close, the periodic comparator self-test and the recovery. It contains two
+close, the periodic comparator self-test, the recovery and the changes
+between lock mode and split mode. It contains two
 identical copies of the sequencer (``u_seq0`` and ``u_seq1``, module
 ``hwd_rsq_seq``) that take the same inputs and compute every control output
 and counter. Both copies are compared bit for bit in every cycle. The
@@ -36,14 +37,16 @@ Each copy is a single state machine. The state is reported on ``o_state``
      - Activity
    * - 0
      - RESET
-     - After block reset. Cores in reset with halt requested.
+     - After block reset or in a lock entry. Cores in reset with halt
+       requested.
    * - 1
      - FLUSH
      - Recovery. Cores in reset, open epoch discarded, reads drained, undo
        log replayed.
    * - 2
      - HALT
-     - Halt requested. Waits until both cores report halted.
+     - Halt requested. Waits until both cores report halted, and in a lock
+       entry until both are idle.
    * - 3
      - RESTORE
      - Active checkpoint streamed to both cores.
@@ -58,7 +61,8 @@ Each copy is a single state machine. The state is reported on ``o_state``
      - Fence reopened after a passing test.
    * - 7
      - CAPTURE
-     - Save stream captured into the inactive checkpoint buffer.
+     - Save stream captured into the inactive checkpoint buffer, from the
+       selected core in a lock entry.
    * - 8
      - COMMIT
      - The epoch commits.
@@ -74,6 +78,13 @@ Each copy is a single state machine. The state is reported on ``o_state``
    * - 12
      - FAILSTOP
      - Cores in reset with halt requested until block reset.
+   * - 13
+     - RELEASE
+     - Lock exit. Cores halted while the released writes drain.
+   * - 14
+     - SPLIT
+     - Cores running in split mode. No trigger is watched except the lock
+       request.
 
 7.2 Sequences
 -------------
@@ -95,6 +106,11 @@ gives the path of each sequence.
      - RUN, QUIESCE, TEST, REOPEN, RUN
    * - Recovery
      - FLUSH, HALT, RESTORE, QUIESCE, TEST, REOPEN, RESUME, RUN
+   * - Lock exit
+     - RUN, HALT, QUIESCE, TEST, REOPEN, CAPTURE, COMMIT, RELEASE, SPLIT
+   * - Lock entry
+     - SPLIT, HALT, CAPTURE, COMMIT, RESET, HALT, RESTORE, QUIESCE, TEST,
+       REOPEN, RESUME, RUN
 
 At the start the cores are held in reset for 17 cycles after ``i_rst_n``
 rises. ``o_skew`` takes ``i_skew_cfg`` 9 cycles into the hold, when core 1
@@ -103,8 +119,9 @@ with halt requested, and the channel releases core 1 S cycles after core 0.
 The restore of the empty checkpoint buffer ends at once, so both cores
 start from their reset state.
 
-An epoch close starts in RUN on the first of the triggers listed below, in
-this order of priority, which is also the cause that is counted:
+In RUN a high ``i_split_req`` starts a lock exit before any other trigger.
+Otherwise an epoch close starts on the first of the triggers listed below,
+in this order of priority, which is also the cause that is counted:
 
 1. a pending non-idempotent access (``i_ni_pending``),
 2. commit-buffer high water (``i_cbuf_hw``), taken only once the release
@@ -132,8 +149,9 @@ is high, and the non-idempotent trigger is then ignored for 2 cycles while
 the channel drops its pending flag.
 
 The periodic self-test starts in RUN when ``i_selftest_period`` running
-cycles have passed since the last self-test of any sequence and no close
-is due. The cores are not halted. Quiesce is released at the end of REOPEN.
+cycles have passed since the last self-test of any sequence, or when a
+pulse on ``i_selftest_req`` has been seen since then, and no close is due.
+The cores are not halted. Quiesce is released at the end of REOPEN.
 
 The recovery starts on ``i_recover_req`` in any state but FAILSTOP. Both
 cores are put in reset and halted, ``o_discard`` and ``o_replay`` are
@@ -157,9 +175,34 @@ If the self-test fails, the sequence stops in TEST_FAIL with the cores
 halted and quiesced (or only quiesced for a periodic test), and the fault
 unit reacts to source 2.
 
-Split mode is not built yet. ``o_split`` and ``o_half_swap`` are held at 0,
-and ``i_split_req``, ``i_split_src`` and ``i_idle`` are read by assertions
-only.
+A lock exit runs the close sequence without a counted cause. After the
+commit it keeps both cores halted and the ports quiesced in RELEASE until
+``i_release_idle`` is high, at least 4 cycles after the commit, so that the
+last epoch's writes have left port 0. It then sets ``o_split``, clears
+``o_half_swap`` and pulses ``o_resume`` in the same cycle, and the channel
+resumes both cores together. In SPLIT there are no epochs, no undo and no
+compare. The close triggers, software close requests and the self-test
+period are ignored, and a self-test request waits for the lock entry.
+
+A lock entry starts in SPLIT when ``i_split_req`` is low, and takes
+``i_split_src`` as the source core (``o_save_src``) at that point. Both
+cores are halted, and once they report halted and ``i_idle`` is high the
+capture opens with ``o_save_req`` toward the source core only. The commit
+follows ``i_cap_done`` as in a close, so the captured state becomes the
+active checkpoint and the undo log and logged-word filter are cleared. Both
+cores are then put in reset, and the rest of the entry is the start
+sequence. In the ninth cycle of the reset hold, when ``o_skew`` is taken,
+``o_split`` falls and ``o_half_swap`` takes the source core, so the skew line
+to core 1 holds reset values when lock mode begins. The active checkpoint
+is then restored into both cores, the self-test runs, the fence reopens
+and both cores resume in lock mode.
+
+From the start of a lock exit to the commit of the next lock entry no
+checkpoint matches the memory, so ``i_recover_req`` in that time moves both
+copies to FAILSTOP and sets ``o_failstop_req`` non-code, without counting a
+recovery. A recovery after the entry's commit is an ordinary recovery to
+the new checkpoint, and it completes the switch to lock mode in its own
+reset hold.
 
 7.3 Handshakes
 --------------
@@ -189,7 +232,8 @@ at the point given.
      - read at every recovery and every commit
    * - ``i_sw_close``
      - pulse
-     - remembered until the next close starts
+     - remembered until the next close starts, dropped from a lock exit to
+       the commit of the next lock entry
    * - ``i_cbuf_hw``, ``i_undo_hw``
      - level
      - read in RUN
@@ -221,10 +265,24 @@ at the point given.
      - read in FLUSH from the ninth reset cycle on
    * - ``i_release_idle``
      - level
-     - read in RUN
+     - read in RUN, and in RELEASE from the fifth cycle on
    * - ``i_recover_req``
      - pulse
-     - each pulse is one recovery
+     - each pulse is one recovery, or fail-stop from a lock exit to the
+       commit of the next lock entry
+   * - ``i_selftest_req``
+     - pulse
+     - remembered until the next self-test of any sequence starts
+   * - ``i_split_req``
+     - level
+     - read in RUN (1 starts a lock exit) and in SPLIT (0 starts a lock
+       entry)
+   * - ``i_split_src``
+     - static
+     - taken when a lock entry starts
+   * - ``i_idle``
+     - level
+     - read in HALT of a lock entry
    * - ``i_failstop``
      - level
      - the first cycle high moves to FAILSTOP for good
@@ -247,12 +305,13 @@ combined into it.
    * - ``o_halt_req``
      - level
      - OR
-     - from the start of a close, start or recovery to the resume
+     - from the start of a close, start, recovery or mode change to the
+       resume
    * - ``o_quiesce``
      - level
      - OR
      - from QUIESCE to the resume, or to the end of REOPEN for a periodic
-       test
+       test, and in CAPTURE and COMMIT of a lock entry
    * - ``o_resume``, ``o_commit``, ``o_cap_start``, ``o_rest_start``,
        ``o_test_start``, ``o_ni_allow``
      - pulse
@@ -283,6 +342,10 @@ combined into it.
      - two-rail
      - OR
      - non-code as in section 7.2
+   * - ``o_split``, ``o_half_swap``, ``o_save_src``
+     - level
+     - AND
+     - as in section 7.2
    * - ``o_skew`` and the counters
      - level
      - copy 0
@@ -319,6 +382,10 @@ fixed delays that verification needs are given in the following table.
      - 1
    * - High-water triggers ignored after a resume
      - 4
+   * - ``i_release_idle`` ignored after entering RELEASE
+     - 4
+   * - Lock entry, ``o_split`` falling after the cores enter reset
+     - 9
    * - First copy difference to non-code ``o_src_rsq``
      - 2
 
@@ -345,8 +412,14 @@ The counters in the next table are kept in both copies and wrap at
        the release
    * - ``o_selftest_count``
      - self-tests started, in every sequence
+   * - ``o_recovery_count``
+     - recoveries started (RECOVERY_COUNT)
    * - ``o_fault_count``
      - recoveries since the count last cleared
+
+The commits of a lock exit and a lock entry count as epochs and as clean
+closes for the fault count. Neither mode change adds stall cycles or a
+close cause.
 
 The fault count adds one at every recovery and clears once
 ``i_clear_epochs`` commits have followed the last recovery. A recovery

@@ -72,6 +72,7 @@ module hwd_chan
     output logic      o_save_valid,
     output fwd_save_t o_save,
     input  logic      i_save_enable,
+    input  logic      i_save_src,
     input  stream_t   i_rest,
     output logic      o_rest_ready,
 
@@ -96,10 +97,12 @@ module hwd_chan
   logic              lock;
   logic [SKEW_W-1:0] skew;
   logic              core0_rst_n;
+  logic              save_core1;
 
   assign lock        = !i_split;
   assign skew        = i_split ? '0 : i_skew;
   assign core0_rst_n = i_rst_n & i_core_rst_n;
+  assign save_core1  = i_split & i_save_src;
 
   // ==========================================================================
   // Core 0 port
@@ -184,8 +187,8 @@ module hwd_chan
     core0_in.halt_req   = i_halt_req;
     core0_in.resume     = i_resume;
     core0_in.rst_n      = core0_rst_n;
-    core0_in.save_req   = i_save_req;
-    core0_in.save_ready = port_save_ready;
+    core0_in.save_req   = i_save_req & !save_core1;
+    core0_in.save_ready = port_save_ready & !save_core1;
     core0_in.rest       = port_rest;
     if (!i_rst_n) begin
       core0_in = '0;
@@ -203,22 +206,25 @@ module hwd_chan
       .o_data (core1_delayed)
   );
 
-  // In split mode core 1 has its own system port and TCM port, while the save
-  // and restore streams stay with core 0.
+  // In split mode core 1 has its own system port and TCM port. It sends its
+  // save stream when it is the lock-entry source, and the restore stream
+  // reaches it only in lock mode.
   assign core1_tcm_allow = i_rst_n & i_core_rst_n & !i_quiesce &
       !(i_core_out[1].tcm.we & !i_fence_open);
 
   always_comb begin
     core1_in = core1_delayed;
     if (i_split) begin
-      core1_in           = '0;
-      core1_in.axi       = i_split_rsp[1];
-      core1_in.tcm_ready = i_tcm_ready[1] & core1_tcm_allow;
-      core1_in.tcm_code  = i_tcm_code[1];
-      core1_in.irq       = i_irq_holdoff ? '0 : i_soc_irq[1];
-      core1_in.halt_req  = i_halt_req;
-      core1_in.resume    = i_resume;
-      core1_in.rst_n     = core0_rst_n;
+      core1_in            = '0;
+      core1_in.axi        = i_split_rsp[1];
+      core1_in.tcm_ready  = i_tcm_ready[1] & core1_tcm_allow;
+      core1_in.tcm_code   = i_tcm_code[1];
+      core1_in.irq        = i_irq_holdoff ? '0 : i_soc_irq[1];
+      core1_in.halt_req   = i_halt_req;
+      core1_in.resume     = i_resume;
+      core1_in.rst_n      = core0_rst_n;
+      core1_in.save_req   = i_save_req & save_core1;
+      core1_in.save_ready = port_save_ready & save_core1;
     end
     if (!i_rst_n) begin
       core1_in = '0;
@@ -285,7 +291,9 @@ module hwd_chan
   // ==========================================================================
   // Output staging
   // ==========================================================================
-  core_given_t given[NUM_CORES];
+  core_given_t given             [NUM_CORES];
+  core_out_t   staged_core;
+  core_given_t staged_core_given;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_given
     assign given[c] = '{
@@ -300,13 +308,24 @@ module hwd_chan
         };
   end
 
+  // A lock entry from core 1 takes its save stream into core 0's place, so it
+  // reaches the checkpoint engine through the normal forward pipeline.
+  always_comb begin
+    staged_core       = i_core_out[0];
+    staged_core_given = given[0];
+    if (save_core1) begin
+      staged_core.save             = i_core_out[1].save;
+      staged_core_given.save_ready = given[1].save_ready;
+    end
+  end
+
   hwd_chan_skew #(
       .WIDTH(CMP_W)
   ) u_out_skew (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_skew (skew),
-      .i_data ({i_core_out[0], given[0]}),
+      .i_data ({staged_core, staged_core_given}),
       .o_data (o_cmp_a)
   );
 
@@ -435,6 +454,9 @@ module hwd_chan
 
   a_cores_in_reset_with_block :
   assert property (!i_rst_n |-> !o_core_rst_n[0] && !o_core_rst_n[1]);
+
+  a_save_source_only :
+  assert property (i_split |-> !o_core_save_ready[!i_save_src] && !o_core_save_req[!i_save_src]);
 `endif
 
 endmodule

@@ -6,408 +6,422 @@ module hwd_dcls
   import hwd_pkg::*;
 (
     // Clocks and resets
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_ref_clk,
-    input  logic                    i_ref_rst_n,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_ref_clk,
+    input  logic                     i_ref_rst_n,
     // Core 0 AXI4 subordinate
-    input  logic                    i_c0_awvalid,
-    output logic                    o_c0_awready,
-    input  logic [AXI_ID_W-1:0]     i_c0_awid,
-    input  logic [AXI_ADDR_W-1:0]   i_c0_awaddr,
-    input  logic [AXI_LEN_W-1:0]    i_c0_awlen,
-    input  logic [2:0]              i_c0_awsize,
-    input  logic [1:0]              i_c0_awburst,
-    input  logic                    i_c0_awlock,
-    input  logic [3:0]              i_c0_awcache,
-    input  logic [2:0]              i_c0_awprot,
-    input  logic [3:0]              i_c0_awqos,
-    input  logic                    i_c0_wvalid,
-    output logic                    o_c0_wready,
-    input  logic [AXI_DATA_W-1:0]   i_c0_wdata,
-    input  logic [AXI_STRB_W-1:0]   i_c0_wstrb,
-    input  logic                    i_c0_wlast,
-    output logic                    o_c0_bvalid,
-    input  logic                    i_c0_bready,
-    output logic [AXI_ID_W-1:0]     o_c0_bid,
-    output logic [1:0]              o_c0_bresp,
-    input  logic                    i_c0_arvalid,
-    output logic                    o_c0_arready,
-    input  logic [AXI_ID_W-1:0]     i_c0_arid,
-    input  logic [AXI_ADDR_W-1:0]   i_c0_araddr,
-    input  logic [AXI_LEN_W-1:0]    i_c0_arlen,
-    input  logic [2:0]              i_c0_arsize,
-    input  logic [1:0]              i_c0_arburst,
-    input  logic                    i_c0_arlock,
-    input  logic [3:0]              i_c0_arcache,
-    input  logic [2:0]              i_c0_arprot,
-    input  logic [3:0]              i_c0_arqos,
-    output logic                    o_c0_rvalid,
-    input  logic                    i_c0_rready,
-    output logic [AXI_ID_W-1:0]     o_c0_rid,
-    output logic [AXI_DATA_W-1:0]   o_c0_rdata,
-    output logic [1:0]              o_c0_rresp,
-    output logic                    o_c0_rlast,
+    input  logic                     i_c0_awvalid,
+    output logic                     o_c0_awready,
+    input  logic [     AXI_ID_W-1:0] i_c0_awid,
+    input  logic [   AXI_ADDR_W-1:0] i_c0_awaddr,
+    input  logic [    AXI_LEN_W-1:0] i_c0_awlen,
+    input  logic [              2:0] i_c0_awsize,
+    input  logic [              1:0] i_c0_awburst,
+    input  logic                     i_c0_awlock,
+    input  logic [              3:0] i_c0_awcache,
+    input  logic [              2:0] i_c0_awprot,
+    input  logic [              3:0] i_c0_awqos,
+    input  logic                     i_c0_wvalid,
+    output logic                     o_c0_wready,
+    input  logic [   AXI_DATA_W-1:0] i_c0_wdata,
+    input  logic [   AXI_STRB_W-1:0] i_c0_wstrb,
+    input  logic                     i_c0_wlast,
+    output logic                     o_c0_bvalid,
+    input  logic                     i_c0_bready,
+    output logic [     AXI_ID_W-1:0] o_c0_bid,
+    output logic [              1:0] o_c0_bresp,
+    input  logic                     i_c0_arvalid,
+    output logic                     o_c0_arready,
+    input  logic [     AXI_ID_W-1:0] i_c0_arid,
+    input  logic [   AXI_ADDR_W-1:0] i_c0_araddr,
+    input  logic [    AXI_LEN_W-1:0] i_c0_arlen,
+    input  logic [              2:0] i_c0_arsize,
+    input  logic [              1:0] i_c0_arburst,
+    input  logic                     i_c0_arlock,
+    input  logic [              3:0] i_c0_arcache,
+    input  logic [              2:0] i_c0_arprot,
+    input  logic [              3:0] i_c0_arqos,
+    output logic                     o_c0_rvalid,
+    input  logic                     i_c0_rready,
+    output logic [     AXI_ID_W-1:0] o_c0_rid,
+    output logic [   AXI_DATA_W-1:0] o_c0_rdata,
+    output logic [              1:0] o_c0_rresp,
+    output logic                     o_c0_rlast,
     // Core 0 TCM port
-    input  logic                    i_c0_tcm_req,
-    input  logic                    i_c0_tcm_we,
-    input  logic [TCM_ADDR_W-1:0]   i_c0_tcm_addr,
-    input  logic [TCM_DATA_W-1:0]   i_c0_tcm_wdata,
-    input  logic [TCM_STRB_W-1:0]   i_c0_tcm_wstrb,
-    output logic                    o_c0_tcm_ready,
-    output logic [TCM_DATA_W-1:0]   o_c0_tcm_rdata,
-    output logic                    o_c0_tcm_err,
+    input  logic                     i_c0_tcm_req,
+    input  logic                     i_c0_tcm_we,
+    input  logic [   TCM_ADDR_W-1:0] i_c0_tcm_addr,
+    input  logic [   TCM_DATA_W-1:0] i_c0_tcm_wdata,
+    input  logic [   TCM_STRB_W-1:0] i_c0_tcm_wstrb,
+    output logic                     o_c0_tcm_ready,
+    output logic [   TCM_DATA_W-1:0] o_c0_tcm_rdata,
+    output logic                     o_c0_tcm_err,
     // Core 0 interrupts and control
-    input  logic [NUM_IRQ-1:0]      i_c0_irq_in,
-    output logic [NUM_IRQ-1:0]      o_c0_irq,
-    output logic                    o_c0_halt_req,
-    input  logic                    i_c0_halted,
-    output logic                    o_c0_resume,
-    output logic                    o_c0_rst_n,
+    input  logic [      NUM_IRQ-1:0] i_c0_irq_in,
+    output logic [      NUM_IRQ-1:0] o_c0_irq,
+    output logic                     o_c0_halt_req,
+    input  logic                     i_c0_halted,
+    output logic                     o_c0_resume,
+    output logic                     o_c0_rst_n,
     // Core 0 state save and restore
-    output logic                    o_c0_save_req,
-    input  logic                    i_c0_save_valid,
-    output logic                    o_c0_save_ready,
-    input  logic [63:0]             i_c0_save_data,
-    input  logic                    i_c0_save_last,
-    output logic                    o_c0_rest_valid,
-    input  logic                    i_c0_rest_ready,
-    output logic [63:0]             o_c0_rest_data,
-    output logic                    o_c0_rest_last,
+    output logic                     o_c0_save_req,
+    input  logic                     i_c0_save_valid,
+    output logic                     o_c0_save_ready,
+    input  logic [             63:0] i_c0_save_data,
+    input  logic                     i_c0_save_last,
+    output logic                     o_c0_rest_valid,
+    input  logic                     i_c0_rest_ready,
+    output logic [             63:0] o_c0_rest_data,
+    output logic                     o_c0_rest_last,
     // Core 1 AXI4 subordinate
-    input  logic                    i_c1_awvalid,
-    output logic                    o_c1_awready,
-    input  logic [AXI_ID_W-1:0]     i_c1_awid,
-    input  logic [AXI_ADDR_W-1:0]   i_c1_awaddr,
-    input  logic [AXI_LEN_W-1:0]    i_c1_awlen,
-    input  logic [2:0]              i_c1_awsize,
-    input  logic [1:0]              i_c1_awburst,
-    input  logic                    i_c1_awlock,
-    input  logic [3:0]              i_c1_awcache,
-    input  logic [2:0]              i_c1_awprot,
-    input  logic [3:0]              i_c1_awqos,
-    input  logic                    i_c1_wvalid,
-    output logic                    o_c1_wready,
-    input  logic [AXI_DATA_W-1:0]   i_c1_wdata,
-    input  logic [AXI_STRB_W-1:0]   i_c1_wstrb,
-    input  logic                    i_c1_wlast,
-    output logic                    o_c1_bvalid,
-    input  logic                    i_c1_bready,
-    output logic [AXI_ID_W-1:0]     o_c1_bid,
-    output logic [1:0]              o_c1_bresp,
-    input  logic                    i_c1_arvalid,
-    output logic                    o_c1_arready,
-    input  logic [AXI_ID_W-1:0]     i_c1_arid,
-    input  logic [AXI_ADDR_W-1:0]   i_c1_araddr,
-    input  logic [AXI_LEN_W-1:0]    i_c1_arlen,
-    input  logic [2:0]              i_c1_arsize,
-    input  logic [1:0]              i_c1_arburst,
-    input  logic                    i_c1_arlock,
-    input  logic [3:0]              i_c1_arcache,
-    input  logic [2:0]              i_c1_arprot,
-    input  logic [3:0]              i_c1_arqos,
-    output logic                    o_c1_rvalid,
-    input  logic                    i_c1_rready,
-    output logic [AXI_ID_W-1:0]     o_c1_rid,
-    output logic [AXI_DATA_W-1:0]   o_c1_rdata,
-    output logic [1:0]              o_c1_rresp,
-    output logic                    o_c1_rlast,
+    input  logic                     i_c1_awvalid,
+    output logic                     o_c1_awready,
+    input  logic [     AXI_ID_W-1:0] i_c1_awid,
+    input  logic [   AXI_ADDR_W-1:0] i_c1_awaddr,
+    input  logic [    AXI_LEN_W-1:0] i_c1_awlen,
+    input  logic [              2:0] i_c1_awsize,
+    input  logic [              1:0] i_c1_awburst,
+    input  logic                     i_c1_awlock,
+    input  logic [              3:0] i_c1_awcache,
+    input  logic [              2:0] i_c1_awprot,
+    input  logic [              3:0] i_c1_awqos,
+    input  logic                     i_c1_wvalid,
+    output logic                     o_c1_wready,
+    input  logic [   AXI_DATA_W-1:0] i_c1_wdata,
+    input  logic [   AXI_STRB_W-1:0] i_c1_wstrb,
+    input  logic                     i_c1_wlast,
+    output logic                     o_c1_bvalid,
+    input  logic                     i_c1_bready,
+    output logic [     AXI_ID_W-1:0] o_c1_bid,
+    output logic [              1:0] o_c1_bresp,
+    input  logic                     i_c1_arvalid,
+    output logic                     o_c1_arready,
+    input  logic [     AXI_ID_W-1:0] i_c1_arid,
+    input  logic [   AXI_ADDR_W-1:0] i_c1_araddr,
+    input  logic [    AXI_LEN_W-1:0] i_c1_arlen,
+    input  logic [              2:0] i_c1_arsize,
+    input  logic [              1:0] i_c1_arburst,
+    input  logic                     i_c1_arlock,
+    input  logic [              3:0] i_c1_arcache,
+    input  logic [              2:0] i_c1_arprot,
+    input  logic [              3:0] i_c1_arqos,
+    output logic                     o_c1_rvalid,
+    input  logic                     i_c1_rready,
+    output logic [     AXI_ID_W-1:0] o_c1_rid,
+    output logic [   AXI_DATA_W-1:0] o_c1_rdata,
+    output logic [              1:0] o_c1_rresp,
+    output logic                     o_c1_rlast,
     // Core 1 TCM port
-    input  logic                    i_c1_tcm_req,
-    input  logic                    i_c1_tcm_we,
-    input  logic [TCM_ADDR_W-1:0]   i_c1_tcm_addr,
-    input  logic [TCM_DATA_W-1:0]   i_c1_tcm_wdata,
-    input  logic [TCM_STRB_W-1:0]   i_c1_tcm_wstrb,
-    output logic                    o_c1_tcm_ready,
-    output logic [TCM_DATA_W-1:0]   o_c1_tcm_rdata,
-    output logic                    o_c1_tcm_err,
+    input  logic                     i_c1_tcm_req,
+    input  logic                     i_c1_tcm_we,
+    input  logic [   TCM_ADDR_W-1:0] i_c1_tcm_addr,
+    input  logic [   TCM_DATA_W-1:0] i_c1_tcm_wdata,
+    input  logic [   TCM_STRB_W-1:0] i_c1_tcm_wstrb,
+    output logic                     o_c1_tcm_ready,
+    output logic [   TCM_DATA_W-1:0] o_c1_tcm_rdata,
+    output logic                     o_c1_tcm_err,
     // Core 1 interrupts and control
-    input  logic [NUM_IRQ-1:0]      i_c1_irq_in,
-    output logic [NUM_IRQ-1:0]      o_c1_irq,
-    output logic                    o_c1_halt_req,
-    input  logic                    i_c1_halted,
-    output logic                    o_c1_resume,
-    output logic                    o_c1_rst_n,
+    input  logic [      NUM_IRQ-1:0] i_c1_irq_in,
+    output logic [      NUM_IRQ-1:0] o_c1_irq,
+    output logic                     o_c1_halt_req,
+    input  logic                     i_c1_halted,
+    output logic                     o_c1_resume,
+    output logic                     o_c1_rst_n,
     // Core 1 state save and restore
-    output logic                    o_c1_save_req,
-    input  logic                    i_c1_save_valid,
-    output logic                    o_c1_save_ready,
-    input  logic [63:0]             i_c1_save_data,
-    input  logic                    i_c1_save_last,
-    output logic                    o_c1_rest_valid,
-    input  logic                    i_c1_rest_ready,
-    output logic [63:0]             o_c1_rest_data,
-    output logic                    o_c1_rest_last,
+    output logic                     o_c1_save_req,
+    input  logic                     i_c1_save_valid,
+    output logic                     o_c1_save_ready,
+    input  logic [             63:0] i_c1_save_data,
+    input  logic                     i_c1_save_last,
+    output logic                     o_c1_rest_valid,
+    input  logic                     i_c1_rest_ready,
+    output logic [             63:0] o_c1_rest_data,
+    output logic                     o_c1_rest_last,
     // System AXI4 manager 0
-    output logic                    o_s0_awvalid,
-    input  logic                    i_s0_awready,
-    output logic [AXI_ID_W-1:0]     o_s0_awid,
-    output logic [AXI_ADDR_W-1:0]   o_s0_awaddr,
-    output logic [AXI_LEN_W-1:0]    o_s0_awlen,
-    output logic [2:0]              o_s0_awsize,
-    output logic [1:0]              o_s0_awburst,
-    output logic                    o_s0_awlock,
-    output logic [3:0]              o_s0_awcache,
-    output logic [2:0]              o_s0_awprot,
-    output logic [3:0]              o_s0_awqos,
-    output logic                    o_s0_wvalid,
-    input  logic                    i_s0_wready,
-    output logic [AXI_DATA_W-1:0]   o_s0_wdata,
-    output logic [AXI_STRB_W-1:0]   o_s0_wstrb,
-    output logic                    o_s0_wlast,
-    input  logic                    i_s0_bvalid,
-    output logic                    o_s0_bready,
-    input  logic [AXI_ID_W-1:0]     i_s0_bid,
-    input  logic [1:0]              i_s0_bresp,
-    output logic                    o_s0_arvalid,
-    input  logic                    i_s0_arready,
-    output logic [AXI_ID_W-1:0]     o_s0_arid,
-    output logic [AXI_ADDR_W-1:0]   o_s0_araddr,
-    output logic [AXI_LEN_W-1:0]    o_s0_arlen,
-    output logic [2:0]              o_s0_arsize,
-    output logic [1:0]              o_s0_arburst,
-    output logic                    o_s0_arlock,
-    output logic [3:0]              o_s0_arcache,
-    output logic [2:0]              o_s0_arprot,
-    output logic [3:0]              o_s0_arqos,
-    input  logic                    i_s0_rvalid,
-    output logic                    o_s0_rready,
-    input  logic [AXI_ID_W-1:0]     i_s0_rid,
-    input  logic [AXI_DATA_W-1:0]   i_s0_rdata,
-    input  logic [1:0]              i_s0_rresp,
-    input  logic                    i_s0_rlast,
+    output logic                     o_s0_awvalid,
+    input  logic                     i_s0_awready,
+    output logic [     AXI_ID_W-1:0] o_s0_awid,
+    output logic [   AXI_ADDR_W-1:0] o_s0_awaddr,
+    output logic [    AXI_LEN_W-1:0] o_s0_awlen,
+    output logic [              2:0] o_s0_awsize,
+    output logic [              1:0] o_s0_awburst,
+    output logic                     o_s0_awlock,
+    output logic [              3:0] o_s0_awcache,
+    output logic [              2:0] o_s0_awprot,
+    output logic [              3:0] o_s0_awqos,
+    output logic                     o_s0_wvalid,
+    input  logic                     i_s0_wready,
+    output logic [   AXI_DATA_W-1:0] o_s0_wdata,
+    output logic [   AXI_STRB_W-1:0] o_s0_wstrb,
+    output logic                     o_s0_wlast,
+    input  logic                     i_s0_bvalid,
+    output logic                     o_s0_bready,
+    input  logic [     AXI_ID_W-1:0] i_s0_bid,
+    input  logic [              1:0] i_s0_bresp,
+    output logic                     o_s0_arvalid,
+    input  logic                     i_s0_arready,
+    output logic [     AXI_ID_W-1:0] o_s0_arid,
+    output logic [   AXI_ADDR_W-1:0] o_s0_araddr,
+    output logic [    AXI_LEN_W-1:0] o_s0_arlen,
+    output logic [              2:0] o_s0_arsize,
+    output logic [              1:0] o_s0_arburst,
+    output logic                     o_s0_arlock,
+    output logic [              3:0] o_s0_arcache,
+    output logic [              2:0] o_s0_arprot,
+    output logic [              3:0] o_s0_arqos,
+    input  logic                     i_s0_rvalid,
+    output logic                     o_s0_rready,
+    input  logic [     AXI_ID_W-1:0] i_s0_rid,
+    input  logic [   AXI_DATA_W-1:0] i_s0_rdata,
+    input  logic [              1:0] i_s0_rresp,
+    input  logic                     i_s0_rlast,
     // System AXI4 manager 1
-    output logic                    o_s1_awvalid,
-    input  logic                    i_s1_awready,
-    output logic [AXI_ID_W-1:0]     o_s1_awid,
-    output logic [AXI_ADDR_W-1:0]   o_s1_awaddr,
-    output logic [AXI_LEN_W-1:0]    o_s1_awlen,
-    output logic [2:0]              o_s1_awsize,
-    output logic [1:0]              o_s1_awburst,
-    output logic                    o_s1_awlock,
-    output logic [3:0]              o_s1_awcache,
-    output logic [2:0]              o_s1_awprot,
-    output logic [3:0]              o_s1_awqos,
-    output logic                    o_s1_wvalid,
-    input  logic                    i_s1_wready,
-    output logic [AXI_DATA_W-1:0]   o_s1_wdata,
-    output logic [AXI_STRB_W-1:0]   o_s1_wstrb,
-    output logic                    o_s1_wlast,
-    input  logic                    i_s1_bvalid,
-    output logic                    o_s1_bready,
-    input  logic [AXI_ID_W-1:0]     i_s1_bid,
-    input  logic [1:0]              i_s1_bresp,
-    output logic                    o_s1_arvalid,
-    input  logic                    i_s1_arready,
-    output logic [AXI_ID_W-1:0]     o_s1_arid,
-    output logic [AXI_ADDR_W-1:0]   o_s1_araddr,
-    output logic [AXI_LEN_W-1:0]    o_s1_arlen,
-    output logic [2:0]              o_s1_arsize,
-    output logic [1:0]              o_s1_arburst,
-    output logic                    o_s1_arlock,
-    output logic [3:0]              o_s1_arcache,
-    output logic [2:0]              o_s1_arprot,
-    output logic [3:0]              o_s1_arqos,
-    input  logic                    i_s1_rvalid,
-    output logic                    o_s1_rready,
-    input  logic [AXI_ID_W-1:0]     i_s1_rid,
-    input  logic [AXI_DATA_W-1:0]   i_s1_rdata,
-    input  logic [1:0]              i_s1_rresp,
-    input  logic                    i_s1_rlast,
+    output logic                     o_s1_awvalid,
+    input  logic                     i_s1_awready,
+    output logic [     AXI_ID_W-1:0] o_s1_awid,
+    output logic [   AXI_ADDR_W-1:0] o_s1_awaddr,
+    output logic [    AXI_LEN_W-1:0] o_s1_awlen,
+    output logic [              2:0] o_s1_awsize,
+    output logic [              1:0] o_s1_awburst,
+    output logic                     o_s1_awlock,
+    output logic [              3:0] o_s1_awcache,
+    output logic [              2:0] o_s1_awprot,
+    output logic [              3:0] o_s1_awqos,
+    output logic                     o_s1_wvalid,
+    input  logic                     i_s1_wready,
+    output logic [   AXI_DATA_W-1:0] o_s1_wdata,
+    output logic [   AXI_STRB_W-1:0] o_s1_wstrb,
+    output logic                     o_s1_wlast,
+    input  logic                     i_s1_bvalid,
+    output logic                     o_s1_bready,
+    input  logic [     AXI_ID_W-1:0] i_s1_bid,
+    input  logic [              1:0] i_s1_bresp,
+    output logic                     o_s1_arvalid,
+    input  logic                     i_s1_arready,
+    output logic [     AXI_ID_W-1:0] o_s1_arid,
+    output logic [   AXI_ADDR_W-1:0] o_s1_araddr,
+    output logic [    AXI_LEN_W-1:0] o_s1_arlen,
+    output logic [              2:0] o_s1_arsize,
+    output logic [              1:0] o_s1_arburst,
+    output logic                     o_s1_arlock,
+    output logic [              3:0] o_s1_arcache,
+    output logic [              2:0] o_s1_arprot,
+    output logic [              3:0] o_s1_arqos,
+    input  logic                     i_s1_rvalid,
+    output logic                     o_s1_rready,
+    input  logic [     AXI_ID_W-1:0] i_s1_rid,
+    input  logic [   AXI_DATA_W-1:0] i_s1_rdata,
+    input  logic [              1:0] i_s1_rresp,
+    input  logic                     i_s1_rlast,
     // APB4 configuration port
-    input  logic                    i_psel,
-    input  logic                    i_penable,
-    input  logic                    i_pwrite,
-    input  logic [APB_ADDR_W-1:0]   i_paddr,
-    input  logic [APB_DATA_W-1:0]   i_pwdata,
-    input  logic [3:0]              i_pstrb,
-    input  logic [2:0]              i_pprot,
-    output logic [APB_DATA_W-1:0]   o_prdata,
-    output logic                    o_pready,
-    output logic                    o_pslverr,
+    input  logic                     i_psel,
+    input  logic                     i_penable,
+    input  logic                     i_pwrite,
+    input  logic [   APB_ADDR_W-1:0] i_paddr,
+    input  logic [   APB_DATA_W-1:0] i_pwdata,
+    input  logic [              3:0] i_pstrb,
+    input  logic [              2:0] i_pprot,
+    output logic [   APB_DATA_W-1:0] o_prdata,
+    output logic                     o_pready,
+    output logic                     o_pslverr,
     // Alarms, interrupts and fail-safe pins
     input  logic [NUM_EXT_ALARM-1:0] i_alarm_t,
     input  logic [NUM_EXT_ALARM-1:0] i_alarm_f,
-    output logic                    o_irq,
-    output logic                    o_nmi,
-    output logic [1:0]              o_failsafe
+    output logic                     o_irq,
+    output logic                     o_nmi,
+    output logic [              1:0] o_failsafe
 );
 
   // ==========================================================================
   // Core-side bundles
   // ==========================================================================
 
-  core_out_t                core_out        [NUM_CORES];
-  axi_rsp_t                 core_rsp        [NUM_CORES];
-  tcm_rsp_t                 core_tcm        [NUM_CORES];
-  logic      [NUM_IRQ-1:0]  soc_irq         [NUM_CORES];
-  logic      [NUM_IRQ-1:0]  core_irq        [NUM_CORES];
-  logic                     core_halt_req   [NUM_CORES];
-  logic                     core_resume     [NUM_CORES];
-  logic                     core_rst_n      [NUM_CORES];
-  logic                     core_save_req   [NUM_CORES];
-  logic                     core_save_ready [NUM_CORES];
-  stream_t                  core_rest       [NUM_CORES];
+  core_out_t                             core_out          [      NUM_CORES];
+  axi_rsp_t                              core_rsp          [      NUM_CORES];
+  tcm_rsp_t                              core_tcm          [      NUM_CORES];
+  logic      [              NUM_IRQ-1:0] soc_irq           [      NUM_CORES];
+  logic      [              NUM_IRQ-1:0] core_irq          [      NUM_CORES];
+  logic                                  core_halt_req     [      NUM_CORES];
+  logic                                  core_resume       [      NUM_CORES];
+  logic                                  core_rst_n        [      NUM_CORES];
+  logic                                  core_save_req     [      NUM_CORES];
+  logic                                  core_save_ready   [      NUM_CORES];
+  stream_t                               core_rest         [      NUM_CORES];
 
-  axi_req_t                 sys_req         [NUM_CORES];
-  axi_rsp_t                 sys_rsp         [NUM_CORES];
-  axi_req_t                 split_req       [NUM_CORES];
-  axi_rsp_t                 split_rsp       [NUM_CORES];
-  axi_req_t                 cbuf_sys_req;
-  axi_rsp_t                 cbuf_sys_rsp;
+  axi_req_t                              sys_req           [      NUM_CORES];
+  axi_rsp_t                              sys_rsp           [      NUM_CORES];
+  axi_req_t                              split_req         [      NUM_CORES];
+  axi_rsp_t                              split_rsp         [      NUM_CORES];
+  axi_req_t                              cbuf_sys_req;
+  axi_rsp_t                              cbuf_sys_rsp;
 
   // ==========================================================================
   // Lockstep path
   // ==========================================================================
 
-  logic      [CMP_W-1:0]    cmp_a;
-  logic      [CMP_W-1:0]    cmp_b;
-  tr_t                      cmp_alarm       [2];
-  logic                     cmp_test_busy;
-  logic                     cmp_test_done;
-  logic                     cmp_test_pass;
-  logic                     cmp_gate_test;
-  logic                     fence_open      [2];
-  logic                     fence_admit     [2];
-  logic                     fence_gate_probe[2];
-  logic                     fence_open_all;
-  logic                     chan_quiet;
-  logic                     chan_halted;
-  logic                     chan_idle;
-  logic                     chan_b_ready;
-  logic                     chan_r_ready;
-  logic                     chan_rest_ready;
-  logic                     ni_pending;
+  logic      [                CMP_W-1:0] cmp_a;
+  logic      [                CMP_W-1:0] cmp_b;
+  tr_t                                   cmp_alarm         [              2];
+  logic                                  cmp_test_busy;
+  logic                                  cmp_test_done;
+  logic                                  cmp_test_pass;
+  logic                                  cmp_gate_test;
+  logic                                  fence_open        [              2];
+  logic                                  fence_admit       [              2];
+  logic                                  fence_gate_probe  [              2];
+  logic                                  fence_open_all;
+  logic                                  chan_quiet;
+  logic                                  chan_halted;
+  logic                                  chan_idle;
+  logic                                  split_idle;
+  logic                                  chan_b_ready;
+  logic                                  chan_r_ready;
+  logic                                  chan_rest_ready;
+  logic                                  ni_pending;
 
-  logic                     fwd_aw_valid;
-  fwd_ax_t                  fwd_aw;
-  logic                     fwd_w_valid;
-  fwd_w_t                   fwd_w;
-  logic                     fwd_ar_valid;
-  fwd_ax_t                  fwd_ar;
-  logic                     save_valid;
-  fwd_save_t                save_word;
+  logic                                  fwd_aw_valid;
+  fwd_ax_t                               fwd_aw;
+  logic                                  fwd_w_valid;
+  fwd_w_t                                fwd_w;
+  logic                                  fwd_ar_valid;
+  fwd_ax_t                               fwd_ar;
+  logic                                  save_valid;
+  fwd_save_t                             save_word;
 
   // ==========================================================================
   // Commit buffer, TCM and checkpoint
   // ==========================================================================
 
-  logic                     cbuf_aw_credit;
-  logic                     cbuf_w_credit;
-  logic                     cbuf_ar_credit;
-  logic                     cbuf_aw_hold;
-  logic                     cbuf_b_valid;
-  axi_b_t                   cbuf_b;
-  logic                     cbuf_r_valid;
-  axi_r_t                   cbuf_r;
-  logic                     cbuf_drained;
-  logic                     cbuf_hw_close;
-  logic                     cbuf_release_idle;
-  logic                     cbuf_empty;
-  logic                     cbuf_ni_busy;
+  logic                                  cbuf_aw_credit;
+  logic                                  cbuf_w_credit;
+  logic                                  cbuf_ar_credit;
+  logic                                  cbuf_aw_hold;
+  logic                                  cbuf_b_valid;
+  axi_b_t                                cbuf_b;
+  logic                                  cbuf_r_valid;
+  axi_r_t                                cbuf_r;
+  logic                                  cbuf_drained;
+  logic                                  cbuf_hw_close;
+  logic                                  cbuf_release_idle;
+  logic                                  cbuf_empty;
+  logic                                  cbuf_ni_busy;
 
-  tcm_req_t                 tcm_req         [NUM_CORES];
-  logic                     tcm_ready       [NUM_CORES];
-  tcm_code_t                tcm_code        [NUM_CORES];
-  logic                     tcm_wr_block;
-  logic                     tcm_replay_done;
-  logic                     tcm_undo_hw;
-  logic      [9:0]          tcm_undo_count;
+  tcm_req_t                              tcm_req           [      NUM_CORES];
+  logic                                  tcm_ready         [      NUM_CORES];
+  tcm_code_t                             tcm_code          [      NUM_CORES];
+  logic                                  tcm_wr_block;
+  logic                                  tcm_replay_done;
+  logic                                  tcm_undo_hw;
+  logic      [                      9:0] tcm_undo_count;
 
-  logic                     ckpt_cap_open;
-  logic                     ckpt_cap_done;
-  stream_t                  ckpt_rest;
-  logic                     ckpt_rest_done;
-  logic                     ckpt_active;
-  logic [STATE_CNT_W-1:0]   ckpt_words;
+  logic                                  ckpt_cap_open;
+  logic                                  ckpt_cap_done;
+  stream_t                               ckpt_rest;
+  logic                                  ckpt_rest_done;
+  logic                                  ckpt_active;
+  logic      [          STATE_CNT_W-1:0] ckpt_words;
 
   // ==========================================================================
   // Sequencer
   // ==========================================================================
 
-  logic                     seq_halt_req;
-  logic                     seq_resume;
-  logic                     seq_core_rst_n;
-  logic                     seq_save_req;
-  logic                     seq_quiesce;
-  logic                     seq_irq_holdoff;
-  logic                     seq_ni_allow;
-  logic                     seq_test_start;
-  logic                     seq_test_active;
-  logic                     seq_reopen      [2];
-  logic                     seq_cap_start;
-  logic                     seq_commit;
-  logic                     seq_abort;
-  logic                     seq_rest_start;
-  logic                     seq_discard;
-  logic                     seq_drain;
-  logic                     seq_replay;
-  tr_t                      seq_failstop_req;
-  logic      [SKEW_W-1:0]   skew;
-  logic                     split;
-  logic                     half_swap;
-  logic      [2:0]          fault_count;
-  logic      [31:0]         epoch_count;
-  logic      [31:0]         stall_cycles;
-  logic      [31:0]         close_count     [NUM_CLOSE_CAUSE];
-  logic      [31:0]         selftest_count;
-  logic      [3:0]          seq_state;
+  logic                                  seq_halt_req;
+  logic                                  seq_resume;
+  logic                                  seq_core_rst_n;
+  logic                                  seq_save_req;
+  logic                                  seq_quiesce;
+  logic                                  seq_irq_holdoff;
+  logic                                  seq_ni_allow;
+  logic                                  seq_test_start;
+  logic                                  seq_test_active;
+  logic                                  seq_reopen        [              2];
+  logic                                  seq_cap_start;
+  logic                                  seq_commit;
+  logic                                  seq_abort;
+  logic                                  seq_rest_start;
+  logic                                  seq_discard;
+  logic                                  seq_drain;
+  logic                                  seq_replay;
+  tr_t                                   seq_failstop_req;
+  logic      [               SKEW_W-1:0] skew;
+  logic                                  split;
+  logic                                  half_swap;
+  logic                                  save_src;
+  logic      [                      2:0] fault_count;
+  logic      [                     31:0] epoch_count;
+  logic      [                     31:0] stall_cycles;
+  logic      [                     31:0] close_count       [NUM_CLOSE_CAUSE];
+  logic      [                     31:0] selftest_count;
+  logic      [                      3:0] seq_state;
 
   // ==========================================================================
   // Faults and configuration
   // ==========================================================================
 
-  tr_t                      src             [NUM_SRC];
-  tr_t                      src_cmp_alarm   [2];
-  tr_t                      src_selftest;
-  tr_t                      src_fence;
-  tr_t                      src_rsq;
-  tr_t                      src_tcm_ce;
-  tr_t                      src_tcm_ue;
-  tr_t                      src_undo_ue;
-  tr_t                      src_ckpt_ce;
-  tr_t                      src_ckpt_ue;
-  tr_t                      src_cbuf_ce;
-  tr_t                      src_cbuf_ue;
-  tr_t                      src_port_chk;
-  tr_t                      src_drain;
-  tr_t                      src_replay;
-  tr_t                      src_sys_werr;
-  tr_t                      src_reg;
-  tr_t                      src_wdt;
-  tr_t                      src_clkmon;
-  tr_t                      src_ref_rst;
-  tr_t                      src_ref_stop;
-  tr_t                      src_tcm_rd;
-  logic [NUM_EXT_ALARM-1:0] alarm_t_sync;
-  logic [NUM_EXT_ALARM-1:0] alarm_f_sync;
+  tr_t                                   src               [        NUM_SRC];
+  tr_t                                   src_cmp_alarm     [              2];
+  tr_t                                   src_selftest;
+  tr_t                                   src_fence;
+  tr_t                                   src_rsq;
+  tr_t                                   src_tcm_ce;
+  tr_t                                   src_tcm_ue;
+  tr_t                                   src_undo_ue;
+  tr_t                                   src_ckpt_ce;
+  tr_t                                   src_ckpt_ue;
+  tr_t                                   src_cbuf_ce;
+  tr_t                                   src_cbuf_ue;
+  tr_t                                   src_port_chk;
+  tr_t                                   src_drain;
+  tr_t                                   src_replay;
+  tr_t                                   src_sys_werr;
+  tr_t                                   src_reg;
+  tr_t                                   src_wdt;
+  tr_t                                   src_clkmon;
+  tr_t                                   src_ref_rst;
+  tr_t                                   src_ref_stop;
+  tr_t                                   src_tcm_rd;
+  logic      [        NUM_EXT_ALARM-1:0] alarm_t_sync;
+  logic      [        NUM_EXT_ALARM-1:0] alarm_f_sync;
 
-  react_e                   react           [NUM_SRC];
-  logic      [NUM_SRC-1:0]  inject;
-  logic      [NUM_SRC-1:0]  status_clear;
-  logic      [NUM_SRC-1:0]  fcu_status;
-  logic                     fcu_first_valid;
-  logic      [SRC_W-1:0]    fcu_first_src;
-  logic                     fcu_recover_req;
-  logic                     failstop        [2];
-  logic                     failstop_any;
+  react_e                                react             [        NUM_SRC];
+  logic      [              NUM_SRC-1:0] inject;
+  logic      [              NUM_SRC-1:0] status_clear;
+  logic      [              NUM_SRC-1:0] fcu_status;
+  logic                                  fcu_first_valid;
+  logic      [                SRC_W-1:0] fcu_first_src;
+  logic                                  fcu_recover_req;
+  logic                                  failstop          [              2];
+  logic                                  failstop_any;
 
-  logic      [SKEW_W-1:0]   skew_cfg;
-  logic      [31:0]         epoch_timer;
-  logic      [15:0]         selftest_period;
-  logic      [2:0]          fault_limit;
-  logic      [7:0]          clear_epochs;
-  logic      [6:0]          hw_bursts;
-  logic      [9:0]          hw_beats;
-  logic      [9:0]          undo_hw_mark;
-  logic                     scrub_en;
-  logic                     sw_close;
-  logic                     selftest_req;
-  logic                     split_req_cfg;
-  logic                     lock_src_cfg;
-  logic [AXI_ADDR_W-1:REGION_GRAIN] region_base [NUM_REGIONS];
-  logic [AXI_ADDR_W-1:REGION_GRAIN] region_limit[NUM_REGIONS];
-  logic      [NUM_REGIONS-1:0] region_en;
+  logic      [               SKEW_W-1:0] skew_cfg;
+  logic      [                     31:0] epoch_timer;
+  logic      [                     15:0] selftest_period;
+  logic      [                      2:0] fault_limit;
+  logic      [                      7:0] clear_epochs;
+  logic      [                      6:0] hw_bursts;
+  logic      [                      9:0] hw_beats;
+  logic      [                      9:0] undo_hw_mark;
+  logic                                  scrub_en;
+  logic                                  sw_close;
+  logic                                  selftest_req;
+  logic                                  split_req_cfg;
+  logic                                  lock_src_cfg;
+  logic      [AXI_ADDR_W-1:REGION_GRAIN] region_base       [    NUM_REGIONS];
+  logic      [AXI_ADDR_W-1:REGION_GRAIN] region_limit      [    NUM_REGIONS];
+  logic      [          NUM_REGIONS-1:0] region_en;
+  logic      [                     31:0] recovery_count;
+  logic                                  wdt_enable;
+  logic      [                     23:0] wdt_min;
+  logic      [                     23:0] wdt_max;
+  logic                                  wdt_kick;
+  logic                                  wdt_bad_kick;
+  logic                                  clkmon_enable;
+  logic      [                     15:0] clkmon_window;
+  logic      [                     23:0] clkmon_low;
+  logic      [                     23:0] clkmon_high;
+  logic      [                     23:0] clkmon_count;
+  logic                                  ref_in_reset;
 
   // ==========================================================================
   // Port packing
@@ -671,6 +685,7 @@ module hwd_dcls
       .i_region_en      (region_en),
       .o_ni_pending     (ni_pending),
       .i_ni_allow       (seq_ni_allow),
+      .i_save_src       (save_src),
       .o_tcm_req        (tcm_req),
       .i_tcm_ready      (tcm_ready),
       .i_tcm_code       (tcm_code),
@@ -691,19 +706,19 @@ module hwd_dcls
   // ==========================================================================
 
   hwd_cmp u_cmp (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_a          (cmp_a),
-      .i_b          (cmp_b),
-      .i_test_start (seq_test_start),
-      .o_test_busy  (cmp_test_busy),
-      .o_test_done  (cmp_test_done),
-      .o_test_pass  (cmp_test_pass),
-      .o_alarm      (cmp_alarm),
-      .o_src_alarm  (src_cmp_alarm),
-      .o_src_test   (src_selftest),
-      .o_gate_test  (cmp_gate_test),
-      .i_gate_probe (fence_gate_probe)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_a         (cmp_a),
+      .i_b         (cmp_b),
+      .i_test_start(seq_test_start),
+      .o_test_busy (cmp_test_busy),
+      .o_test_done (cmp_test_done),
+      .o_test_pass (cmp_test_pass),
+      .o_alarm     (cmp_alarm),
+      .o_src_alarm (src_cmp_alarm),
+      .o_src_test  (src_selftest),
+      .o_gate_test (cmp_gate_test),
+      .i_gate_probe(fence_gate_probe)
   );
 
   hwd_fence u_fence (
@@ -712,6 +727,7 @@ module hwd_dcls
       .i_alarm      (cmp_alarm),
       .i_reopen     (seq_reopen),
       .i_failstop   (failstop),
+      .i_close      (fcu_recover_req),
       .i_test_active(seq_test_active),
       .i_gate_test  (cmp_gate_test),
       .o_open       (fence_open),
@@ -832,7 +848,7 @@ module hwd_dcls
       .i_ni_pending     (ni_pending),
       .i_halted         (chan_halted),
       .i_quiet          (chan_quiet),
-      .i_idle           (chan_idle),
+      .i_idle           (chan_idle & split_idle),
       .i_cap_done       (ckpt_cap_done),
       .i_rest_done      (ckpt_rest_done),
       .i_replay_done    (tcm_replay_done),
@@ -844,6 +860,7 @@ module hwd_dcls
       .i_failstop       (failstop_any),
       .i_split_req      (split_req_cfg),
       .i_split_src      (lock_src_cfg),
+      .i_selftest_req   (selftest_req),
       .o_halt_req       (seq_halt_req),
       .o_resume         (seq_resume),
       .o_core_rst_n     (seq_core_rst_n),
@@ -864,6 +881,7 @@ module hwd_dcls
       .o_replay         (seq_replay),
       .o_split          (split),
       .o_half_swap      (half_swap),
+      .o_save_src       (save_src),
       .o_src_rsq        (src_rsq),
       .o_src_drain      (src_drain),
       .o_failstop_req   (seq_failstop_req),
@@ -872,6 +890,7 @@ module hwd_dcls
       .o_stall_cycles   (stall_cycles),
       .o_close_count    (close_count),
       .o_selftest_count (selftest_count),
+      .o_recovery_count (recovery_count),
       .o_state          (seq_state)
   );
 
@@ -879,21 +898,28 @@ module hwd_dcls
   // System port routing
   // ==========================================================================
 
-  // Split-mode routing of port 0 and port 1 is not built yet; in lock mode
-  // port 0 belongs to the commit buffer and port 1 stays idle.
-  assign sys_req[0] = cbuf_sys_req;
-  assign cbuf_sys_rsp = sys_rsp[0];
-  assign sys_req[1] = '0;
-  assign split_rsp[0] = '0;
-  assign split_rsp[1] = '0;
+  hwd_split u_split (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_split    (split),
+      .i_failstop (failstop_any),
+      .i_cbuf_req (cbuf_sys_req),
+      .o_cbuf_rsp (cbuf_sys_rsp),
+      .i_split_req(split_req),
+      .o_split_rsp(split_rsp),
+      .o_sys_req  (sys_req),
+      .i_sys_rsp  (sys_rsp),
+      .o_idle     (split_idle)
+  );
 
   // ==========================================================================
   // Fault sources
   // ==========================================================================
 
   hwd_sync #(
-      .WIDTH (2 * NUM_EXT_ALARM),
-      .STAGES(2)
+      .WIDTH      (2 * NUM_EXT_ALARM),
+      .STAGES     (2),
+      .RESET_VALUE({{NUM_EXT_ALARM{1'b1}}, {NUM_EXT_ALARM{1'b0}}})
   ) u_alarm_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -959,6 +985,94 @@ module hwd_dcls
   // Register block, watchdog and clock monitor
   // ==========================================================================
 
-  // REGS_PLACEHOLDER
+  hwd_regs u_regs (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_psel           (i_psel),
+      .i_penable        (i_penable),
+      .i_pwrite         (i_pwrite),
+      .i_paddr          (i_paddr),
+      .i_pwdata         (i_pwdata),
+      .i_pstrb          (i_pstrb),
+      .i_pprot          (i_pprot),
+      .o_prdata         (o_prdata),
+      .o_pready         (o_pready),
+      .o_pslverr        (o_pslverr),
+      .o_skew           (skew_cfg),
+      .o_epoch_timer    (epoch_timer),
+      .o_fault_limit    (fault_limit),
+      .o_clear_epochs   (clear_epochs),
+      .o_hw_bursts      (hw_bursts),
+      .o_hw_beats       (hw_beats),
+      .o_undo_hw        (undo_hw_mark),
+      .o_selftest_period(selftest_period),
+      .o_scrub_en       (scrub_en),
+      .o_split_req      (split_req_cfg),
+      .o_lock_src       (lock_src_cfg),
+      .o_sw_close       (sw_close),
+      .o_selftest_req   (selftest_req),
+      .o_region_base    (region_base),
+      .o_region_limit   (region_limit),
+      .o_region_en      (region_en),
+      .o_react          (react),
+      .o_inject         (inject),
+      .o_status_clear   (status_clear),
+      .o_wdt_enable     (wdt_enable),
+      .o_wdt_min        (wdt_min),
+      .o_wdt_max        (wdt_max),
+      .o_wdt_kick       (wdt_kick),
+      .o_wdt_bad_kick   (wdt_bad_kick),
+      .o_clkmon_enable  (clkmon_enable),
+      .o_clkmon_window  (clkmon_window),
+      .o_clkmon_low     (clkmon_low),
+      .o_clkmon_high    (clkmon_high),
+      .i_mode           (split),
+      .i_failstop       (failstop_any),
+      .i_fence_open     (fence_open_all),
+      .i_active_ckpt    (ckpt_active),
+      .i_seq_state      (seq_state),
+      .i_fault_count    (fault_count),
+      .i_ckpt_words     (ckpt_words),
+      .i_fcu_status     (fcu_status),
+      .i_first_valid    (fcu_first_valid),
+      .i_first_src      (fcu_first_src),
+      .i_epoch_count    (epoch_count),
+      .i_stall_cycles   (stall_cycles),
+      .i_close_count    (close_count),
+      .i_selftest_count (selftest_count),
+      .i_recovery_count (recovery_count),
+      .i_clkmon_count   (clkmon_count),
+      .i_ref_in_reset   (ref_in_reset),
+      .o_src_reg        (src_reg)
+  );
+
+  hwd_wdt u_wdt (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ref_clk   (i_ref_clk),
+      .i_ref_rst_n (i_ref_rst_n),
+      .i_enable    (wdt_enable),
+      .i_window_min(wdt_min),
+      .i_window_max(wdt_max),
+      .i_kick      (wdt_kick),
+      .i_bad_kick  (wdt_bad_kick),
+      .o_src_wdt   (src_wdt)
+  );
+
+  hwd_clkmon u_clkmon (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ref_clk     (i_ref_clk),
+      .i_ref_rst_n   (i_ref_rst_n),
+      .i_enable      (clkmon_enable),
+      .i_window      (clkmon_window),
+      .i_low         (clkmon_low),
+      .i_high        (clkmon_high),
+      .o_count       (clkmon_count),
+      .o_ref_in_reset(ref_in_reset),
+      .o_src_clkmon  (src_clkmon),
+      .o_src_ref_rst (src_ref_rst),
+      .o_src_ref_stop(src_ref_stop)
+  );
 
 endmodule

@@ -43,7 +43,8 @@ module hwd_rsq
     input logic i_recover_req,
     input logic i_failstop,
 
-    // Mode requests
+    // Requests
+    input logic i_selftest_req,
     input logic i_split_req,
     input logic i_split_src,
     input logic i_idle,
@@ -75,6 +76,7 @@ module hwd_rsq
     // Mode
     output logic o_split,
     output logic o_half_swap,
+    output logic o_save_src,
 
     // Faults
     output tr_t o_src_rsq,
@@ -87,6 +89,7 @@ module hwd_rsq
     output logic [  STAT_W-1:0] o_stall_cycles,
     output logic [  STAT_W-1:0] o_close_count   [NUM_CLOSE_CAUSE],
     output logic [  STAT_W-1:0] o_selftest_count,
+    output logic [  STAT_W-1:0] o_recovery_count,
     output logic [ STATE_W-1:0] o_state
 );
 
@@ -114,6 +117,9 @@ module hwd_rsq
     logic                                   discard;
     logic                                   drain;
     logic                                   replay;
+    logic                                   split;
+    logic                                   half_swap;
+    logic                                   save_src;
     logic                                   drain_timeout;
     logic                                   failstop_req;
     logic [FAULT_W-1:0]                     fault_count;
@@ -121,6 +127,7 @@ module hwd_rsq
     logic [STAT_W-1:0]                      stall_cycles;
     logic [NUM_CLOSE_CAUSE-1:0][STAT_W-1:0] close_count;
     logic [STAT_W-1:0]                      selftest_count;
+    logic [STAT_W-1:0]                      recovery_count;
     logic [STATE_W-1:0]                     state;
   } seq_out_t;
 
@@ -162,6 +169,10 @@ module hwd_rsq
       .i_test_pass      (i_test_pass),
       .i_recover_req    (i_recover_req),
       .i_failstop       (i_failstop),
+      .i_selftest_req   (i_selftest_req),
+      .i_split_req      (i_split_req),
+      .i_split_src      (i_split_src),
+      .i_idle           (i_idle),
       .o_halt_req       (seq[0].halt_req),
       .o_resume         (seq[0].resume),
       .o_core_rst_n     (seq_core_rst_n[0]),
@@ -180,6 +191,9 @@ module hwd_rsq
       .o_discard        (seq[0].discard),
       .o_drain          (seq[0].drain),
       .o_replay         (seq[0].replay),
+      .o_split          (seq[0].split),
+      .o_half_swap      (seq[0].half_swap),
+      .o_save_src       (seq[0].save_src),
       .o_drain_timeout  (seq[0].drain_timeout),
       .o_failstop_req   (seq[0].failstop_req),
       .o_fault_count    (seq[0].fault_count),
@@ -187,6 +201,7 @@ module hwd_rsq
       .o_stall_cycles   (seq[0].stall_cycles),
       .o_close_count    (seq[0].close_count),
       .o_selftest_count (seq[0].selftest_count),
+      .o_recovery_count (seq[0].recovery_count),
       .o_state          (seq[0].state)
   );
 
@@ -220,6 +235,10 @@ module hwd_rsq
       .i_test_pass      (i_test_pass),
       .i_recover_req    (i_recover_req),
       .i_failstop       (i_failstop),
+      .i_selftest_req   (i_selftest_req),
+      .i_split_req      (i_split_req),
+      .i_split_src      (i_split_src),
+      .i_idle           (i_idle),
       .o_halt_req       (seq[1].halt_req),
       .o_resume         (seq[1].resume),
       .o_core_rst_n     (seq_core_rst_n[1]),
@@ -238,6 +257,9 @@ module hwd_rsq
       .o_discard        (seq[1].discard),
       .o_drain          (seq[1].drain),
       .o_replay         (seq[1].replay),
+      .o_split          (seq[1].split),
+      .o_half_swap      (seq[1].half_swap),
+      .o_save_src       (seq[1].save_src),
       .o_drain_timeout  (seq[1].drain_timeout),
       .o_failstop_req   (seq[1].failstop_req),
       .o_fault_count    (seq[1].fault_count),
@@ -245,6 +267,7 @@ module hwd_rsq
       .o_stall_cycles   (seq[1].stall_cycles),
       .o_close_count    (seq[1].close_count),
       .o_selftest_count (seq[1].selftest_count),
+      .o_recovery_count (seq[1].recovery_count),
       .o_state          (seq[1].state)
   );
 
@@ -321,6 +344,7 @@ module hwd_rsq
   assign o_epoch_count = seq[0].epoch_count;
   assign o_stall_cycles = seq[0].stall_cycles;
   assign o_selftest_count = seq[0].selftest_count;
+  assign o_recovery_count = seq[0].recovery_count;
   assign o_state = seq[0].state;
 
   for (genvar c = 0; c < NUM_CLOSE_CAUSE; c++) begin : g_close_count
@@ -331,9 +355,10 @@ module hwd_rsq
   // Mode
   // ==========================================================================
 
-  // Lock mode only
-  assign o_split = 1'b0;
-  assign o_half_swap = 1'b0;
+  // A mode change needs both copies
+  assign o_split = seq[0].split && seq[1].split;
+  assign o_half_swap = seq[0].half_swap && seq[1].half_swap;
+  assign o_save_src = seq[0].save_src && seq[1].save_src;
 
   // ==========================================================================
   // Assertions
@@ -361,10 +386,9 @@ module hwd_rsq
       o_src_rsq == TR_OK |-> !$past(copies_differ, 2));
   // verilog_format: on
 
-  // Split mode is not built, so mode requests are read only here
-  a_lock_only :
+  a_split_both :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_split_req || i_split_src |-> !o_split && !o_half_swap);
+      o_split |-> seq[0].split && seq[1].split);
 
   a_capture_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_save_req |-> i_idle);

@@ -43,6 +43,12 @@ module hwd_rsq_seq
     input logic i_recover_req,
     input logic i_failstop,
 
+    // Requests
+    input logic i_selftest_req,
+    input logic i_split_req,
+    input logic i_split_src,
+    input logic i_idle,
+
     // Core controls
     output logic              o_halt_req,
     output logic              o_resume,
@@ -67,6 +73,11 @@ module hwd_rsq_seq
     output logic o_drain,
     output logic o_replay,
 
+    // Mode
+    output logic o_split,
+    output logic o_half_swap,
+    output logic o_save_src,
+
     // Faults
     output logic o_drain_timeout,
     output logic o_failstop_req,
@@ -77,6 +88,7 @@ module hwd_rsq_seq
     output logic [         STAT_W-1:0]             o_stall_cycles,
     output logic [NUM_CLOSE_CAUSE-1:0][STAT_W-1:0] o_close_count,
     output logic [         STAT_W-1:0]             o_selftest_count,
+    output logic [         STAT_W-1:0]             o_recovery_count,
     output logic [        STATE_W-1:0]             o_state
 );
 
@@ -96,14 +108,18 @@ module hwd_rsq_seq
     ST_RESUME    = 4'd9,
     ST_RUN       = 4'd10,
     ST_TEST_FAIL = 4'd11,
-    ST_FAILSTOP  = 4'd12
+    ST_FAILSTOP  = 4'd12,
+    ST_RELEASE   = 4'd13,
+    ST_SPLIT     = 4'd14
   } state_e;
 
-  typedef enum logic [1:0] {
-    SEQ_START    = 2'd0,
-    SEQ_CLOSE    = 2'd1,
-    SEQ_SELFTEST = 2'd2,
-    SEQ_RECOVER  = 2'd3
+  typedef enum logic [2:0] {
+    SEQ_START    = 3'd0,
+    SEQ_CLOSE    = 3'd1,
+    SEQ_SELFTEST = 3'd2,
+    SEQ_RECOVER  = 3'd3,
+    SEQ_EXIT     = 3'd4,
+    SEQ_ENTER    = 3'd5
   } seq_e;
 
   localparam int unsigned RESET_CYCLES = 16;
@@ -138,6 +154,10 @@ module hwd_rsq_seq
   localparam int unsigned HW_MASK_CYCLES = 4;
   localparam int HW_MASK_W = 3;
 
+  // The release-idle flag also falls only a few cycles after the commit that
+  // releases the last epoch, so the switch to split mode ignores it as long.
+  localparam int unsigned RELEASE_SETTLE = HW_MASK_CYCLES;
+
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
@@ -170,6 +190,13 @@ module hwd_rsq_seq
   logic failstop_req_r, failstop_req_nxt;
   logic close_start_r, close_start_nxt;
   logic stall_r, stall_nxt;
+  logic test_pending_r, test_pending_nxt;
+
+  // Mode
+  logic split_r, split_nxt;
+  logic half_swap_r, half_swap_nxt;
+  logic source_r, source_nxt;
+  logic mode_change_r, mode_change_nxt;
 
   // Registered control outputs
   logic halt_req_r, halt_req_nxt;
@@ -242,6 +269,8 @@ module hwd_rsq_seq
   logic enter_flush;
   logic enter_failstop;
   logic limit_stop;
+  logic enter_hold;
+  logic enter_split;
 
   always_comb begin
     state_nxt = state_r;
@@ -249,9 +278,12 @@ module hwd_rsq_seq
     close_cause_nxt = close_cause_r;
     close_start_nxt = 1'b0;
     failstop_req_nxt = failstop_req_r;
+    source_nxt = source_r;
     enter_flush = 1'b0;
     enter_failstop = 1'b0;
     limit_stop = 1'b0;
+    enter_hold = 1'b0;
+    enter_split = 1'b0;
 
     test_start_nxt = 1'b0;
     reopen_nxt = 1'b0;
@@ -280,8 +312,13 @@ module hwd_rsq_seq
 
       ST_HALT: begin
         if (i_halted && (wait_cnt_r >= WAIT_CNT_W'(HALT_SETTLE))) begin
-          if (kind_r == SEQ_CLOSE) begin
+          if ((kind_r == SEQ_CLOSE) || (kind_r == SEQ_EXIT)) begin
             state_nxt = ST_QUIESCE;
+          end else if (kind_r == SEQ_ENTER) begin
+            if (i_idle) begin
+              state_nxt = ST_CAPTURE;
+              cap_start_nxt = 1'b1;
+            end
           end else begin
             state_nxt = ST_RESTORE;
             rest_start_nxt = 1'b1;
@@ -317,14 +354,14 @@ module hwd_rsq_seq
       ST_REOPEN: begin
         if (wait_cnt_r >= WAIT_CNT_W'(REOPEN_CYCLES - 1)) begin
           unique case (kind_r)
-            SEQ_CLOSE: begin
+            SEQ_CLOSE, SEQ_EXIT: begin
               state_nxt = ST_CAPTURE;
               cap_start_nxt = 1'b1;
             end
             SEQ_SELFTEST: begin
               state_nxt = ST_RUN;
             end
-            SEQ_START, SEQ_RECOVER: begin
+            SEQ_START, SEQ_RECOVER, SEQ_ENTER: begin
               state_nxt  = ST_RESUME;
               resume_nxt = 1'b1;
             end
@@ -339,9 +376,19 @@ module hwd_rsq_seq
         end
       end
 
+      // Lock exit keeps the cores halted, and lock entry restarts them from
+      // the checkpoint just committed along the start-up path.
       ST_COMMIT: begin
-        state_nxt  = ST_RESUME;
-        resume_nxt = 1'b1;
+        if (kind_r == SEQ_EXIT) begin
+          state_nxt = ST_RELEASE;
+        end else if (kind_r == SEQ_ENTER) begin
+          state_nxt  = ST_RESET;
+          kind_nxt   = SEQ_START;
+          enter_hold = 1'b1;
+        end else begin
+          state_nxt  = ST_RESUME;
+          resume_nxt = 1'b1;
+        end
       end
 
       ST_RESUME: begin
@@ -349,14 +396,34 @@ module hwd_rsq_seq
       end
 
       ST_RUN: begin
-        if (close_due) begin
+        if (i_split_req) begin
+          state_nxt = ST_HALT;
+          kind_nxt  = SEQ_EXIT;
+        end else if (close_due) begin
           state_nxt = ST_HALT;
           kind_nxt = SEQ_CLOSE;
           close_start_nxt = 1'b1;
           close_cause_nxt = cause;
-        end else if (period_due) begin
+        end else if (period_due || test_pending_r) begin
           state_nxt = ST_QUIESCE;
           kind_nxt  = SEQ_SELFTEST;
+        end
+      end
+
+      // Released writes drain before port 0 changes hands
+      ST_RELEASE: begin
+        if (i_release_idle && (wait_cnt_r >= WAIT_CNT_W'(RELEASE_SETTLE))) begin
+          state_nxt   = ST_SPLIT;
+          resume_nxt  = 1'b1;
+          enter_split = 1'b1;
+        end
+      end
+
+      ST_SPLIT: begin
+        if (!i_split_req) begin
+          state_nxt  = ST_HALT;
+          kind_nxt   = SEQ_ENTER;
+          source_nxt = i_split_src;
         end
       end
 
@@ -371,10 +438,15 @@ module hwd_rsq_seq
       end
     endcase
 
-    // Fail-stop and recovery override every step
+    // Fail-stop and recovery override every step. No checkpoint fits the
+    // memory between a split request and the commit of the lock entry, so a
+    // recovery there is taken as fail-stop.
     if (state_r != ST_FAILSTOP) begin
       if (i_failstop) begin
         enter_failstop = 1'b1;
+      end else if (i_recover_req && mode_change_r) begin
+        enter_failstop   = 1'b1;
+        failstop_req_nxt = 1'b1;
       end else if (i_recover_req && limit_hit) begin
         enter_failstop = 1'b1;
         limit_stop = 1'b1;
@@ -394,6 +466,8 @@ module hwd_rsq_seq
       commit_nxt = 1'b0;
       rest_start_nxt = 1'b0;
       resume_nxt = 1'b0;
+      enter_hold = 1'b0;
+      enter_split = 1'b0;
       abort_nxt = cap_open_r || rest_busy_r;
       discard_nxt = enter_flush;
       replay_nxt = enter_flush && !replay_busy_r;
@@ -418,7 +492,7 @@ module hwd_rsq_seq
     end
 
     // Cycles with the cores in reset
-    if (enter_flush) begin
+    if (enter_flush || enter_hold) begin
       reset_cnt_nxt = '0;
     end else if (((state_r == ST_RESET) || (state_r == ST_FLUSH)) &&
                  (reset_cnt_r < RESET_CNT_W'(RESET_CYCLES))) begin
@@ -427,11 +501,31 @@ module hwd_rsq_seq
       reset_cnt_nxt = reset_cnt_r;
     end
 
-    // Skew taken once both cores are in reset
+    // Skew and lock mode taken once both cores are in reset, so that the
+    // skew line to core 1 holds reset values when it takes over
     skew_nxt = skew_r;
+    split_nxt = split_r;
+    half_swap_nxt = half_swap_r;
     if (((state_r == ST_RESET) || (state_r == ST_FLUSH)) &&
         (reset_cnt_r == RESET_CNT_W'(SKEW_SAMPLE))) begin
       skew_nxt = i_skew_cfg;
+      if (split_r) begin
+        split_nxt = 1'b0;
+        half_swap_nxt = source_r;
+      end
+    end
+    if (enter_split) begin
+      split_nxt = 1'b1;
+      half_swap_nxt = 1'b0;
+    end
+
+    // From the split request to the commit of the lock entry
+    if ((state_r == ST_RUN) && (kind_nxt == SEQ_EXIT)) begin
+      mode_change_nxt = 1'b1;
+    end else if (commit_nxt && (kind_r == SEQ_ENTER)) begin
+      mode_change_nxt = 1'b0;
+    end else begin
+      mode_change_nxt = mode_change_r;
     end
 
     // Drain with timeout
@@ -485,8 +579,10 @@ module hwd_rsq_seq
       period_nxt = period_r;
     end
 
-    // Software request waits for the next close
-    sw_pending_nxt = (sw_pending_r && !close_start_nxt) || i_sw_close;
+    // Software requests wait for the next close or self-test. A close
+    // request is dropped during a mode change, which has no epochs.
+    sw_pending_nxt   = ((sw_pending_r && !close_start_nxt) || i_sw_close) && !mode_change_nxt;
+    test_pending_nxt = (test_pending_r && !test_start_nxt) || i_selftest_req;
 
     // High-water triggers masked after a resume
     if (resume_nxt) begin
@@ -557,11 +653,12 @@ module hwd_rsq_seq
                        (state_nxt == ST_FAILSTOP));
 
     halt_req_nxt = (state_nxt == ST_FAILSTOP) ||
-        ((state_nxt != ST_RUN) && (state_nxt != ST_RESUME) && (kind_nxt != SEQ_SELFTEST));
+        ((state_nxt != ST_RUN) && (state_nxt != ST_RESUME) && (state_nxt != ST_SPLIT) &&
+         (kind_nxt != SEQ_SELFTEST));
 
     quiesce_nxt = (state_nxt == ST_QUIESCE) || (state_nxt == ST_TEST) ||
         (state_nxt == ST_REOPEN) || (state_nxt == ST_CAPTURE) || (state_nxt == ST_COMMIT) ||
-        (state_nxt == ST_TEST_FAIL) || (state_nxt == ST_FAILSTOP);
+        (state_nxt == ST_RELEASE) || (state_nxt == ST_TEST_FAIL) || (state_nxt == ST_FAILSTOP);
 
     test_active_nxt = (state_nxt == ST_TEST) || (state_nxt == ST_REOPEN);
 
@@ -606,6 +703,11 @@ module hwd_rsq_seq
       failstop_req_r <= 1'b0;
       close_start_r  <= 1'b0;
       stall_r        <= 1'b0;
+      test_pending_r <= 1'b0;
+      split_r        <= 1'b0;
+      half_swap_r    <= 1'b0;
+      source_r       <= 1'b0;
+      mode_change_r  <= 1'b0;
     end else begin
       state_r        <= state_nxt;
       kind_r         <= kind_nxt;
@@ -635,6 +737,11 @@ module hwd_rsq_seq
       failstop_req_r <= failstop_req_nxt;
       close_start_r  <= close_start_nxt;
       stall_r        <= stall_nxt;
+      test_pending_r <= test_pending_nxt;
+      split_r        <= split_nxt;
+      half_swap_r    <= half_swap_nxt;
+      source_r       <= source_nxt;
+      mode_change_r  <= mode_change_nxt;
     end
   end
 
@@ -689,10 +796,12 @@ module hwd_rsq_seq
       .i_close_cause   (close_cause_r),
       .i_stall         (stall_r),
       .i_test_start    (test_start_r),
+      .i_recovery      (discard_r),
       .o_epoch_count   (o_epoch_count),
       .o_stall_cycles  (o_stall_cycles),
       .o_close_count   (o_close_count),
-      .o_selftest_count(o_selftest_count)
+      .o_selftest_count(o_selftest_count),
+      .o_recovery_count(o_recovery_count)
   );
 
   // --------------------------------------------------------------------------
@@ -716,6 +825,9 @@ module hwd_rsq_seq
   assign o_discard       = discard_r;
   assign o_drain         = drain_r;
   assign o_replay        = replay_r;
+  assign o_split         = split_r;
+  assign o_half_swap     = half_swap_r;
+  assign o_save_src      = source_r;
   assign o_drain_timeout = timeout_r;
   assign o_failstop_req  = failstop_req_r;
   assign o_fault_count   = fault_count_r;
@@ -785,6 +897,32 @@ module hwd_rsq_seq
   a_ni_allow_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ni_allow |-> !o_halt_req && !o_quiesce);
+
+  // verilog_format: off
+  a_split_from_halt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $rose(o_split) |-> o_resume && $past(o_halt_req && o_quiesce && i_halted && i_idle));
+
+  a_lock_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $fell(o_split) |-> !o_core_rst_n && $past(!o_core_rst_n, MAX_SKEW + 1));
+
+  a_swap_with_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$stable(o_half_swap) |-> !$stable(o_split));
+
+  a_split_no_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_split && o_core_rst_n |-> !o_test_start && !o_discard && !o_ni_allow && !o_rest_start);
+
+  a_split_recover_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mode_change_r && i_recover_req |=> state_r == ST_FAILSTOP);
+
+  a_entry_capture_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_split && o_save_req |-> i_idle && $stable(o_save_src));
+  // verilog_format: on
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// hwd_rsq_seq_stats.sv  Epoch, close, stall and self-test counters
+// hwd_rsq_seq_stats.sv  Epoch, close, stall, self-test and recovery counters
 // ============================================================================
 
 module hwd_rsq_seq_stats
@@ -16,12 +16,14 @@ module hwd_rsq_seq_stats
     input close_cause_e i_close_cause,
     input logic         i_stall,
     input logic         i_test_start,
+    input logic         i_recovery,
 
     // Counts
     output logic [         STAT_W-1:0]             o_epoch_count,
     output logic [         STAT_W-1:0]             o_stall_cycles,
     output logic [NUM_CLOSE_CAUSE-1:0][STAT_W-1:0] o_close_count,
-    output logic [         STAT_W-1:0]             o_selftest_count
+    output logic [         STAT_W-1:0]             o_selftest_count,
+    output logic [         STAT_W-1:0]             o_recovery_count
 );
 
   // --------------------------------------------------------------------------
@@ -31,6 +33,7 @@ module hwd_rsq_seq_stats
   logic [STAT_W-1:0] epoch_r;
   logic [STAT_W-1:0] stall_r;
   logic [STAT_W-1:0] selftest_r;
+  logic [STAT_W-1:0] recovery_r;
   logic [NUM_CLOSE_CAUSE-1:0][STAT_W-1:0] close_r;
 
   always_ff @(posedge i_clk) begin
@@ -38,6 +41,7 @@ module hwd_rsq_seq_stats
       epoch_r    <= '0;
       stall_r    <= '0;
       selftest_r <= '0;
+      recovery_r <= '0;
     end else begin
       if (i_commit) begin
         epoch_r <= epoch_r + 1'b1;
@@ -47,6 +51,9 @@ module hwd_rsq_seq_stats
       end
       if (i_test_start) begin
         selftest_r <= selftest_r + 1'b1;
+      end
+      if (i_recovery) begin
+        recovery_r <= recovery_r + 1'b1;
       end
     end
   end
@@ -65,6 +72,7 @@ module hwd_rsq_seq_stats
   assign o_stall_cycles   = stall_r;
   assign o_close_count    = close_r;
   assign o_selftest_count = selftest_r;
+  assign o_recovery_count = recovery_r;
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -1,0 +1,162 @@
+8. Split-Lock Controller
+========================
+
+The split-lock controller (``hwd_split``) owns the two system ports. In lock
+mode system port 0 carries the commit buffer's port and port 1 drives no
+valid and no ready. In split mode port N carries core N's AXI4 requests from
+the channel (``o_split_req[N]``) and returns the system's responses to it,
+through a registered output stage per port. The mode itself, and the
+sequences that change it, belong to the sequencer (section 7.2), whose
+``o_split`` drives ``i_split``.
+
+The unit contains the modules listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Function
+   * - ``hwd_split``
+     - Port routing, fail-stop gating, owed write bursts, idle status
+   * - ``hwd_split_slice``
+     - Two-entry register slice of one AXI4 channel
+
+8.1 Ports
+---------
+
+The ports of ``hwd_split`` are listed in the following table. All are
+synchronous to ``i_clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 17 50
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - core clock and synchronous active-low reset
+   * - ``i_split``
+     - in
+     - logic
+     - 1 selects split mode
+   * - ``i_failstop``
+     - in
+     - logic
+     - fail-stop from the fault unit (either copy)
+   * - ``i_cbuf_req``, ``o_cbuf_rsp``
+     - in, out
+     - ``axi_req_t``, ``axi_rsp_t``
+     - commit buffer's system port, connected to port 0 in lock mode
+   * - ``i_split_req[N]``, ``o_split_rsp[N]``
+     - in, out
+     - ``axi_req_t``, ``axi_rsp_t``
+     - core N's AXI4 port from the channel, used in split mode
+   * - ``o_sys_req[N]``, ``i_sys_rsp[N]``
+     - out, in
+     - ``axi_req_t``, ``axi_rsp_t``
+     - system port N
+   * - ``o_idle``
+     - out
+     - logic
+     - every output stage of both ports is empty and no admitted write
+       burst is waiting for W beats
+
+8.2 Routing
+-----------
+
+The connection of each port in the two modes is given in the following
+table. ``i_split`` is taken directly as the multiplexer select, so the mode
+must change only while both ports are idle (section 8.5).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Signal
+     - Lock mode
+     - Split mode
+   * - ``o_sys_req[0]``
+     - ``i_cbuf_req``
+     - output stage of port 0
+   * - ``o_sys_req[1]``
+     - 0
+     - output stage of port 1
+   * - ``o_cbuf_rsp``
+     - ``i_sys_rsp[0]``
+     - 0
+   * - ``o_split_rsp[N]``
+     - ignored by the channel
+     - output stage of port N
+
+In lock mode the output stages see no responses, so they stay empty.
+
+8.3 Output stages
+-----------------
+
+Every AXI4 channel of a split-mode port (AW, W and AR toward the system, B
+and R toward the core) passes through one ``hwd_split_slice``. A slice holds
+an output register and a skid register. Its ready toward the source is the
+empty skid register, so no combinational path runs from a system input to a
+core output or back. One beat per cycle passes while the destination is
+ready, and each direction adds one cycle of latency. A presented valid
+stays, with its payload unchanged, until its handshake.
+
+A W beat is admitted from the core only for a write burst whose AW has
+already been admitted. The port keeps the lengths of up to 8 such bursts,
+which is the core's outstanding write limit, and a beat count within the
+current burst. AWREADY toward the core is low while the queue is full.
+AXI4 allows this order because AWREADY never waits for WVALID. Toward the
+system the W and AW stages run independently, so a W beat can leave ahead
+of its AW while the system holds AWREADY low. W is not held back for its
+AW, because a subordinate may wait for WVALID before it asserts AWREADY.
+
+8.4 Fail-stop
+-------------
+
+While ``i_failstop`` is high, AWREADY, WREADY and ARREADY toward both cores
+are low, so nothing new is admitted. Beats already in an
+output stage are sent, because a presented valid is never withdrawn. For
+every write burst whose AW was admitted, the port generates the missing W
+beats itself with zero strobes and zero data, ending with WLAST at the
+burst's length, so the system never waits for write data. B and R beats
+from the system are taken at once and dropped, because no core will take
+them before block reset.
+
+The commit buffer's port applies its own fail-stop rule in lock mode.
+
+8.5 Mode changes
+----------------
+
+The sequencer changes ``i_split`` only while both cores are halted with no
+outstanding transaction. Lock exit switches after the released writes of
+the last epoch have drained, and lock entry switches with both cores in
+reset. The controller asserts the following conditions at the end of
+``hwd_split``:
+
+* ``i_split`` changes only while ``o_idle`` is high and the commit buffer
+  presents no AW, W or AR valid,
+* ``i_split`` falls only when the channel presented no split-mode valid in
+  the cycle before,
+* in split mode the commit buffer presents no valid, and in lock mode port 1
+  drives no valid and no ready,
+* on each system port in split mode a valid stays, with a stable payload,
+  until its handshake,
+* in fail-stop no AW, AR or core W beat is admitted, and every admitted W
+  beat has zero strobes,
+* a W beat is admitted only while a burst is owed beats, WLAST matches the
+  AW length, and the length queue never overflows.
+
+8.6 Reset and timing
+--------------------
+
+The valid bits of the slices, the owed queue pointers and the beat counts
+are reset by ``i_rst_n``. Payload registers are not reset. Every ready that
+a slice gives is low while ``i_rst_n`` is low, and ``i_split`` is low after
+reset, so neither system port presents or accepts a transfer in reset. The
+longest paths are the length compare of the owed queue and the routing
+multiplexer in front of the system outputs.
