@@ -407,6 +407,12 @@ buffer and commits it at once, then resets both cores and restores that
 state into both. When core 1 is the source its TCM half is mapped to the
 low addresses in lock mode, until the next exit to split mode.
 
+CTRL.LOCK_SRC is sampled when lock entry starts. The commits of mode
+changes count in EPOCH_COUNT and towards clearing the fault count. A
+software close request made during a mode change is dropped, and a
+SELFTEST_REQ made in split mode runs with the self-test of the next lock
+entry. In split mode a system port may present a W beat before its AW.
+
 7. Faults
 =========
 
@@ -698,7 +704,7 @@ domain is in reset. Reserved bits read as zero.
      - 0
    * - 0x160
      - RECOVERY_COUNT
-     - 31:0
+     - 31:0 recoveries started
      - RO
      - 0
    * - 0x180
