@@ -77,7 +77,7 @@ module hwd_secded_dec
     assign flip[bit_index] = syndrome == DATA_COLUMN[bit_index];
   end
 
-  assign check_bit = $onehot(syndrome);
+  assign check_bit = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
   assign o_data    = i_data ^ flip;
   assign o_single  = |flip | check_bit;
   assign o_double  = |syndrome & ~o_single;
