@@ -1,0 +1,49 @@
+# ============================================================================
+# rsq.sby  Sequencer proofs and covers
+# ============================================================================
+
+# Paths are taken from the repository root, where make runs sby.
+
+[tasks]
+cut       copy_cut   induct
+cut_cover copy_cut   reach
+full      copy_kept  induct
+bound     copy_tied  induct
+cover     copy_tied  reach
+
+[options]
+induct: mode prove
+reach:  mode cover
+timeout 900
+
+cut:       depth 12
+full:      depth 12
+bound:     depth 75
+cut_cover: depth 20
+cover:     depth 75
+
+[engines]
+smtbmc yices
+
+[script]
+copy_kept: read_slang -D SYNTHESIS -D FORMAL hwd_pkg.sv hwd_rsq_seq_stats.sv hwd_rsq_seq.sv hwd_rsq.sv fv_rsq.sv --top fv_rsq
+copy_tied: read_slang -D SYNTHESIS -D FORMAL -D FV_COPY_TIED hwd_pkg.sv hwd_rsq_seq_stats.sv hwd_rsq_seq.sv hwd_rsq.sv fv_rsq.sv --top fv_rsq
+copy_cut:  read_slang -D SYNTHESIS -D FORMAL -D FV_COPY_CUT hwd_pkg.sv hwd_rsq_seq_stats.sv hwd_rsq_seq.sv hwd_rsq.sv fv_rsq.sv --top fv_rsq
+prep -top fv_rsq
+
+# The recovery bound needs a deeper induction, so it runs alone
+full:  chformal -remove c:p_recover_bound
+bound: chformal -assert -remove c:p_* c:p_recover_bound %d
+
+# Copy 1 runs free, as any single-copy fault would make it. For the bound and
+# the covers it is tied to copy 0 instead, which the full task justifies.
+copy_cut:  cutpoint w:u_dut.u_seq1.o_*
+copy_tied: cutpoint w:u_dut.u_seq1.o_*
+opt_clean
+
+[files]
+rtl/hwd_pkg.sv
+rtl/hwd_rsq_seq_stats.sv
+rtl/hwd_rsq_seq.sv
+rtl/hwd_rsq.sv
+dv/formal/fv_rsq.sv
