@@ -1,0 +1,1045 @@
+// ============================================================================
+// tb_cbuf.sv  Commit buffer unit testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_cbuf;
+
+  import hwd_pkg::*;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic           aw_valid;
+  fwd_ax_t        aw;
+  logic           w_valid;
+  fwd_w_t         w;
+  axi_w_t         w_beat;
+  logic           ar_valid;
+  fwd_ax_t        ar;
+  logic           aw_credit;
+  logic           w_credit;
+  logic           ar_credit;
+  logic           aw_hold;
+  logic           b_valid;
+  axi_b_t         b;
+  logic           b_ready;
+  logic           r_valid;
+  axi_r_t         r;
+  logic           r_ready;
+  logic           commit;
+  logic           discard;
+  logic           drain;
+  logic           drained;
+  logic           hw_close;
+  logic           release_idle;
+  logic           empty;
+  logic           ni_busy;
+  logic     [6:0] hw_bursts;
+  logic     [9:0] hw_beats;
+  axi_req_t       sys_req;
+  axi_rsp_t       sys_rsp;
+  logic     [1:0] admit;
+  logic           failstop;
+  tr_t            src_ce;
+  tr_t            src_ue;
+  tr_t            src_port;
+  tr_t            src_werr;
+  tr_t            src_replay;
+
+  hwd_cbuf u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_aw_valid    (aw_valid),
+      .i_aw          (aw),
+      .i_w_valid     (w_valid),
+      .i_w           (w),
+      .i_ar_valid    (ar_valid),
+      .i_ar          (ar),
+      .o_aw_credit   (aw_credit),
+      .o_w_credit    (w_credit),
+      .o_ar_credit   (ar_credit),
+      .o_aw_hold     (aw_hold),
+      .o_b_valid     (b_valid),
+      .o_b           (b),
+      .i_b_ready     (b_ready),
+      .o_r_valid     (r_valid),
+      .o_r           (r),
+      .i_r_ready     (r_ready),
+      .i_commit      (commit),
+      .i_discard     (discard),
+      .i_drain       (drain),
+      .o_drained     (drained),
+      .o_hw_close    (hw_close),
+      .o_release_idle(release_idle),
+      .o_empty       (empty),
+      .o_ni_busy     (ni_busy),
+      .i_hw_bursts   (hw_bursts),
+      .i_hw_beats    (hw_beats),
+      .o_sys         (sys_req),
+      .i_sys         (sys_rsp),
+      .i_admit       (admit),
+      .i_failstop    (failstop),
+      .o_src_ce      (src_ce),
+      .o_src_ue      (src_ue),
+      .o_src_port    (src_port),
+      .o_src_werr    (src_werr),
+      .o_src_replay  (src_replay)
+  );
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+  string test_name;
+  int    salt;
+  int    errors = 0;
+  int    cycle = 0;
+
+  // Memory model knobs
+  int    sys_latency = 20;
+  int    sys_jitter = 10;
+  int    sys_stall_pct = 20;
+  bit    sys_slverr_next = 0;
+  int    r_stall_pct = 0;
+  int    b_stall_pct = 0;
+  bit    r_interleave = 1;
+  bit    ar_block = 0;
+
+  // Fault source counts
+  int    ce_count = 0;
+  int    ue_count = 0;
+  int    port_count = 0;
+  int    werr_count = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (src_ce != TR_OK) ce_count++;
+      if (src_ue != TR_OK) ue_count++;
+      if (src_port != TR_OK) port_count++;
+      if (src_werr != TR_OK) werr_count++;
+    end
+  end
+
+  function automatic void fail(string text);
+    $display("FAIL %s: %s (cycle %0d)", test_name, text, cycle);
+    errors++;
+  endfunction
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+  // Bytes the core sees (held writes over memory), the image at the last
+  // commit, and the system memory itself.
+  byte logical  [longint];
+  byte committed[longint];
+  byte memory   [longint];
+
+  function automatic byte read_byte(ref byte image[longint], input longint address);
+    if (image.exists(address)) return image[address];
+    return 8'(address * 7 + 3);
+  endfunction
+
+  // Beat address by the AXI formula
+  function automatic longint beat_address(axi_ax_t ax, int beat);
+    longint bytes = 1 << ax.size;
+    longint start = ax.addr;
+    longint aligned = (start / bytes) * bytes;
+    longint total = bytes * (ax.len + 1);
+    longint boundary = (start / total) * total;
+    longint address;
+    if (ax.burst == AXI_BURST_FIXED) return start;
+    if (beat == 0) return start;
+    address = aligned + beat * bytes;
+    if (ax.burst == AXI_BURST_WRAP && address >= boundary + total) address -= total;
+    return address;
+  endfunction
+
+  // Byte lanes that a beat carries
+  function automatic logic [7:0] beat_lanes(axi_ax_t ax, int beat);
+    longint bytes = 1 << ax.size;
+    longint address = beat_address(ax, beat);
+    longint aligned = (address / bytes) * bytes;
+    logic [7:0] lanes = '0;
+    for (longint a = address; a < aligned + bytes; a++) lanes[a%8] = 1'b1;
+    return lanes;
+  endfunction
+
+  // ==========================================================================
+  // Core side driver
+  // ==========================================================================
+  int aw_credits = CBUF_AW_CREDITS;
+  int w_credits = CBUF_W_CREDITS;
+  int ar_credits = CBUF_AR_CREDITS;
+
+  typedef struct {
+    axi_ax_t ax;
+    logic [63:0] data[$];
+    logic [7:0] strb[$];
+  } write_t;
+
+  typedef struct {
+    axi_ax_t ax;
+    byte expected[longint];
+    int beat;
+  } read_t;
+
+  write_t   write_queue      [$];
+  read_t    reads_out        [int] [$];
+  int       writes_out       [int];
+  int       b_count = 0;
+  int       r_beats = 0;
+  axi_ax_t  released         [$];
+  int       sys_writes = 0;
+  int       reads_done = 0;
+
+  semaphore aw_lock = new(1);
+  semaphore ar_lock = new(1);
+  write_t   w_pending        [$];
+  int       w_beats_sent = 0;
+  int       w_cycles = 0;
+
+  always @(posedge clk) begin
+    if (aw_credit) aw_credits++;
+    if (w_credit) w_credits++;
+    if (ar_credit) ar_credits++;
+  end
+
+  function automatic fwd_ax_t make_fwd(axi_ax_t ax);
+    fwd_ax_t f;
+    f.ax  = ax;
+    f.par = ^ax;
+    f.ni  = 1'b0;
+    return f;
+  endfunction
+
+  // Check bits as the channel forms them
+  logic [7:0] enc_check;
+
+  hwd_secded_enc #(
+      .ADDR_W(1)
+  ) u_tb_enc (
+      .i_data (w_beat.data),
+      .i_addr (1'b0),
+      .o_check(enc_check)
+  );
+
+  assign w = '{w: w_beat, check: enc_check};
+
+  // Writes: the address goes first, and a separate driver sends the beats
+  // one a cycle in address order.
+  int w_tickets = 0;
+  int w_finished = 0;
+
+  task automatic send_write(axi_ax_t ax, logic [63:0] data[$], logic [7:0] strb[$]);
+    write_t item;
+    int ticket;
+    item.ax   = ax;
+    item.data = data;
+    item.strb = strb;
+    aw_lock.get();
+    @(negedge clk);
+    while (aw_credits == 0 || aw_hold) @(negedge clk);
+    aw_credits--;
+    aw_valid = 1'b1;
+    aw = make_fwd(ax);
+    @(negedge clk);
+    aw_valid = 1'b0;
+    if (!writes_out.exists(ax.id)) writes_out[ax.id] = 0;
+    writes_out[ax.id]++;
+    write_queue.push_back(item);
+    w_pending.push_back(item);
+    ticket = ++w_tickets;
+    aw_lock.put();
+    while (w_finished < ticket) @(negedge clk);
+  endtask
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      w_valid = 1'b0;
+      if (w_pending.size() != 0) begin
+        automatic write_t item = w_pending[0];
+        for (int k = 0; k <= item.ax.len; k++) begin
+          while (w_credits == 0) begin
+            w_valid = 1'b0;
+            @(negedge clk);
+          end
+          w_credits--;
+          w_valid = 1'b1;
+          w_beat.data = item.data[k];
+          w_beat.strb = item.strb[k];
+          w_beat.last = (k == item.ax.len);
+          w_beats_sent++;
+          if (k != item.ax.len) @(negedge clk);
+        end
+        // The burst counts for later reads once its last beat is in.
+        for (int k = 0; k <= item.ax.len; k++) begin
+          automatic longint address = beat_address(item.ax, k);
+          automatic longint aligned = (address / 8) * 8;
+          for (int lane = 0; lane < 8; lane++) begin
+            if (item.strb[k][lane]) logical[aligned+lane] = item.data[k][8*lane+:8];
+          end
+        end
+        void'(w_pending.pop_front());
+        w_finished++;
+      end
+    end
+  end
+
+  task automatic send_read(axi_ax_t ax);
+    read_t item;
+    ar_lock.get();
+    @(negedge clk);
+    while (ar_credits == 0) @(negedge clk);
+    ar_credits--;
+    item.ax   = ax;
+    item.beat = 0;
+    for (int k = 0; k <= ax.len; k++) begin
+      longint address = beat_address(ax, k);
+      logic [7:0] lanes = beat_lanes(ax, k);
+      longint aligned = (address / 8) * 8;
+      for (int lane = 0; lane < 8; lane++) begin
+        if (lanes[lane]) item.expected[aligned+lane] = read_byte(logical, aligned + lane);
+      end
+    end
+    reads_out[ax.id].push_back(item);
+    ar_valid = 1'b1;
+    ar = make_fwd(ax);
+    @(negedge clk);
+    ar_valid = 1'b0;
+    ar_lock.put();
+  endtask
+
+  // ==========================================================================
+  // Core side checks
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst_n && b_valid && b_ready) begin
+      b_count++;
+      if (!writes_out.exists(b.id) || writes_out[b.id] == 0)
+        fail($sformatf("B for ID %0d with no write", b.id));
+      else writes_out[b.id]--;
+    end
+    if (rst_n && r_valid && r_ready) begin
+      r_beats++;
+      if (!reads_out.exists(r.id) || reads_out[r.id].size() == 0) begin
+        fail($sformatf("R for ID %0d with no read", r.id));
+      end else begin
+        automatic read_t item = reads_out[r.id][0];
+        automatic longint address = beat_address(item.ax, item.beat);
+        automatic longint aligned = (address / 8) * 8;
+        automatic logic [7:0] lanes = beat_lanes(item.ax, item.beat);
+        for (int lane = 0; lane < 8; lane++) begin
+          if (lanes[lane] && r.data[8*lane+:8] !== item.expected[aligned+lane]) begin
+            fail($sformatf(
+                 "R ID %0d addr %h beat %0d byte %h: got %h expected %h",
+                 r.id,
+                 item.ax.addr,
+                 item.beat,
+                 aligned + lane,
+                 r.data[8*lane+:8],
+                 item.expected[aligned+lane]
+                 ));
+          end
+        end
+        if (r.last != (item.beat == item.ax.len)) fail("R last flag");
+        item.beat++;
+        if (r.last) begin
+          void'(reads_out[r.id].pop_front());
+          reads_done++;
+        end else begin
+          reads_out[r.id][0] = item;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // System memory model
+  // ==========================================================================
+  // Writes land in completion order, which differs between IDs, and reads
+  // return beats of different IDs interleaved.
+  typedef struct {
+    axi_ax_t ax;
+    logic [63:0] data[$];
+    logic [7:0] strb[$];
+    int due;
+    bit slverr;
+  } sys_write_t;
+
+  typedef struct {
+    axi_ax_t ax;
+    int beat;
+    int due;
+  } sys_read_t;
+
+  axi_ax_t    sys_aw_queue            [$];
+  sys_write_t sys_w_collect;
+  bit         sys_w_active = 0;
+  sys_write_t sys_w_done              [$];
+  sys_read_t  sys_reads               [$];
+  int         sys_w_beats = 0;
+  int         sys_w_cycles_first = -1;
+  int         sys_w_cycles_last = 0;
+  int         sys_r_beats_total = 0;
+
+  initial begin
+    sys_rsp = '0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sys_rsp <= '0;
+    end else begin
+      // Address and data handshakes
+      if (sys_req.aw_valid && sys_rsp.aw_ready) begin
+        if (released.size() == 0) fail("system write with nothing committed");
+        else begin
+          automatic axi_ax_t want = released.pop_front();
+          if (sys_req.aw !== want) fail($sformatf("system AW %p expected %p", sys_req.aw, want));
+        end
+        sys_aw_queue.push_back(sys_req.aw);
+        sys_writes++;
+      end
+      if (sys_req.w_valid && sys_rsp.w_ready) begin
+        if (!sys_w_active) begin
+          if (sys_aw_queue.size() == 0) begin
+            // AW may follow its first beat; hold the beat until it arrives.
+            sys_w_collect.ax = '0;
+          end else begin
+            sys_w_collect.ax = sys_aw_queue.pop_front();
+          end
+          sys_w_collect.data = {};
+          sys_w_collect.strb = {};
+          sys_w_active = 1;
+        end
+        sys_w_collect.data.push_back(sys_req.w.data);
+        sys_w_collect.strb.push_back(sys_req.w.strb);
+        sys_w_beats++;
+        if (sys_w_cycles_first < 0) sys_w_cycles_first = cycle;
+        sys_w_cycles_last = cycle;
+        if (sys_req.w.last) begin
+          sys_w_collect.due = cycle + sys_latency + $urandom_range(0, sys_jitter);
+          sys_w_collect.slverr = sys_slverr_next;
+          sys_slverr_next = 0;
+          if (sys_w_collect.data.size() != sys_w_collect.ax.len + 1) fail("system W beat count");
+          sys_w_done.push_back(sys_w_collect);
+          sys_w_active = 0;
+        end
+      end
+      if (sys_req.ar_valid && sys_rsp.ar_ready) begin
+        automatic sys_read_t item;
+        item.ax   = sys_req.ar;
+        item.beat = 0;
+        item.due  = cycle + sys_latency + $urandom_range(0, sys_jitter);
+        sys_reads.push_back(item);
+      end
+
+      // B: any due write that is the oldest of its ID
+      sys_rsp.b_valid <= 1'b0;
+      if ($urandom_range(0, 99) >= b_stall_pct) begin
+        for (int i = 0; i < sys_w_done.size(); i++) begin
+          automatic bit older_same = 0;
+          for (int j = 0; j < i; j++)
+          if (sys_w_done[j].ax.id == sys_w_done[i].ax.id) older_same = 1;
+          if (!older_same && sys_w_done[i].due <= cycle) begin
+            automatic sys_write_t item = sys_w_done[i];
+            for (int k = 0; k <= item.ax.len; k++) begin
+              automatic longint address = beat_address(item.ax, k);
+              automatic longint aligned = (address / 8) * 8;
+              for (int lane = 0; lane < 8; lane++) begin
+                if (item.strb[k][lane]) memory[aligned+lane] = item.data[k][8*lane+:8];
+              end
+            end
+            sys_rsp.b_valid <= 1'b1;
+            sys_rsp.b.id <= item.ax.id;
+            sys_rsp.b.resp <= item.slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+            sys_w_done.delete(i);
+            break;
+          end
+        end
+      end
+
+      // R: one beat of a random due read that is the oldest of its ID
+      sys_rsp.r_valid <= 1'b0;
+      if ($urandom_range(0, 99) >= r_stall_pct && sys_reads.size() > 0) begin
+        automatic int pick = r_interleave ? $urandom_range(0, sys_reads.size() - 1) : 0;
+        for (int n = 0; n < sys_reads.size(); n++) begin
+          automatic int i = (pick + n) % sys_reads.size();
+          automatic bit older_same = 0;
+          for (int j = 0; j < i; j++) if (sys_reads[j].ax.id == sys_reads[i].ax.id) older_same = 1;
+          if (!older_same && sys_reads[i].due <= cycle) begin
+            automatic sys_read_t item = sys_reads[i];
+            automatic longint address = beat_address(item.ax, item.beat);
+            automatic longint aligned = (address / 8) * 8;
+            automatic logic [63:0] data;
+            for (int lane = 0; lane < 8; lane++)
+            data[8*lane+:8] = read_byte(memory, aligned + lane);
+            sys_rsp.r_valid <= 1'b1;
+            sys_rsp.r.id <= item.ax.id;
+            sys_rsp.r.data <= data;
+            sys_rsp.r.resp <= AXI_RESP_OKAY;
+            sys_rsp.r.last <= (item.beat == item.ax.len);
+            sys_r_beats_total++;
+            item.beat++;
+            if (item.beat > item.ax.len) sys_reads.delete(i);
+            else sys_reads[i] = item;
+            break;
+          end
+        end
+      end
+
+      sys_rsp.aw_ready <= ($urandom_range(0, 99) >= sys_stall_pct);
+      sys_rsp.w_ready <= ($urandom_range(
+          0, 99
+      ) >= sys_stall_pct) && (sys_w_active || sys_aw_queue.size() != 0);
+      sys_rsp.ar_ready <= ($urandom_range(0, 99) >= sys_stall_pct) && !ar_block;
+    end
+  end
+
+  // ==========================================================================
+  // Epoch control
+  // ==========================================================================
+  // Commit follows the core contract: nothing outstanding at the core and
+  // every accepted write complete.
+  task automatic wait_quiet();
+    int guard = 0;
+    forever begin
+      bit busy = 0;
+      foreach (writes_out[id]) if (writes_out[id] != 0) busy = 1;
+      foreach (reads_out[id]) if (reads_out[id].size() != 0) busy = 1;
+      if (!busy) break;
+      @(posedge clk);
+      guard++;
+      if (guard > 20000) begin
+        fail("core side never went quiet");
+        break;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic do_commit();
+    wait_quiet();
+    foreach (write_queue[i]) released.push_back(write_queue[i].ax);
+    write_queue = {};
+    committed = logical;
+    commit = 1'b1;
+    @(negedge clk);
+    commit = 1'b0;
+  endtask
+
+  // Recovery: discard the open epoch and drop reads in flight
+  task automatic do_discard();
+    discard = 1'b1;
+    drain   = 1'b1;
+    @(negedge clk);
+    discard = 1'b0;
+    write_queue = {};
+    logical = committed;
+    writes_out.delete();
+    reads_out.delete();
+    while (!drained) @(negedge clk);
+    repeat (4) @(negedge clk);
+    drain = 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic wait_empty();
+    int guard = 0;
+    while (!empty || !release_idle) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 50000) begin
+        fail("buffer never drained");
+        break;
+      end
+    end
+    repeat (sys_latency + sys_jitter + 8) @(posedge clk);
+  endtask
+
+  task automatic check_memory();
+    foreach (committed[address]) begin
+      if (read_byte(memory, address) !== committed[address]) begin
+        fail(
+            $sformatf(
+            "memory %h is %h, committed %h", address, read_byte(memory, address), committed[address]
+            ));
+        break;
+      end
+    end
+    if (released.size() != 0)
+      fail($sformatf("%0d committed writes never released", released.size()));
+  endtask
+
+  // ==========================================================================
+  // Stimulus helpers
+  // ==========================================================================
+  function automatic axi_ax_t make_ax(int id, longint addr, int len, int size, logic [1:0] burst);
+    axi_ax_t ax;
+    ax = '0;
+    ax.id = AXI_ID_W'(id);
+    ax.addr = AXI_ADDR_W'(addr);
+    ax.len = AXI_LEN_W'(len);
+    ax.size = 3'(size);
+    ax.burst = burst;
+    ax.cache = 4'h3;
+    ax.qos = 4'(id);
+    return ax;
+  endfunction
+
+  task automatic write_random(int id, longint addr, int len, int size, logic [1:0] burst,
+                              bit full_strobes = 1);
+    logic [63:0] data[$];
+    logic [7:0] strb[$];
+    axi_ax_t ax = make_ax(id, addr, len, size, burst);
+    for (int k = 0; k <= len; k++) begin
+      logic [7:0] lanes = beat_lanes(ax, k);
+      data.push_back({$urandom, $urandom});
+      strb.push_back(full_strobes ? lanes : (lanes & 8'($urandom)));
+    end
+    send_write(ax, data, strb);
+  endtask
+
+  task automatic read_at(int id, longint addr, int len, int size, logic [1:0] burst);
+    send_read(make_ax(id, addr, len, size, burst));
+  endtask
+
+  task automatic wait_reads();
+    int guard = 0;
+    forever begin
+      bit busy = 0;
+      foreach (reads_out[id]) if (reads_out[id].size() != 0) busy = 1;
+      if (!busy) break;
+      @(posedge clk);
+      guard++;
+      if (guard > 20000) begin
+        fail("reads never completed");
+        break;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  task automatic test_held_until_commit();
+    for (int i = 0; i < 6; i++) write_random(i % 3, 'h1000 + i * 128, 15, 3, AXI_BURST_INCR);
+    repeat (200) @(posedge clk);
+    if (sys_writes != 0) fail("write left before commit");
+    if (b_count != 6) fail($sformatf("%0d early B, expected 6", b_count));
+    do_commit();
+    wait_empty();
+    if (sys_writes != 6) fail($sformatf("%0d writes released, expected 6", sys_writes));
+    check_memory();
+  endtask
+
+  // Overlapping bursts under different IDs, memory completing IDs out of order
+  task automatic test_release_order();
+    sys_jitter = 40;
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 8; i++) begin
+        write_random(i % 4, 'h2000 + (i % 3) * 8, $urandom_range(0, 3), 3, AXI_BURST_INCR, 0);
+      end
+      do_commit();
+    end
+    wait_empty();
+    check_memory();
+  endtask
+
+  task automatic test_discard();
+    for (int i = 0; i < 4; i++) write_random(1, 'h3000 + i * 64, 7, 3, AXI_BURST_INCR);
+    do_commit();
+    for (int i = 0; i < 5; i++) write_random(2, 'h3000 + i * 32, 3, 3, AXI_BURST_INCR);
+    wait_quiet();
+    do_discard();
+    for (int i = 0; i < 2; i++) write_random(3, 'h3100 + i * 8, 0, 3, AXI_BURST_INCR);
+    do_commit();
+    wait_empty();
+    if (sys_writes != 6) fail($sformatf("%0d writes released, expected 6", sys_writes));
+    check_memory();
+  endtask
+
+  // A read under ID 2 covering part of a held write under ID 1
+  task automatic test_read_partial_overlap();
+    write_random(1, 'h4000, 7, 3, AXI_BURST_INCR, 0);
+    read_at(2, 'h4020, 7, 3, AXI_BURST_INCR);
+    read_at(2, 'h4038, 1, 3, AXI_BURST_INCR);
+    wait_reads();
+    do_commit();
+    read_at(3, 'h4010, 3, 3, AXI_BURST_INCR);
+    wait_reads();
+    wait_empty();
+    check_memory();
+  endtask
+
+  task automatic test_narrow_wrap();
+    write_random(1, 'h5004, 7, 2, AXI_BURST_INCR, 0);
+    write_random(2, 'h5038, 3, 3, AXI_BURST_WRAP, 0);
+    write_random(3, 'h5011, 3, 0, AXI_BURST_FIXED, 0);
+    write_random(1, 'h5022, 5, 1, AXI_BURST_INCR, 0);
+    read_at(4, 'h5000, 15, 3, AXI_BURST_INCR);
+    read_at(5, 'h5024, 7, 2, AXI_BURST_WRAP);
+    read_at(4, 'h5011, 3, 0, AXI_BURST_FIXED);
+    read_at(6, 'h5003, 9, 0, AXI_BURST_INCR);
+    read_at(5, 'h5030, 15, 3, AXI_BURST_WRAP);
+    wait_reads();
+    do_commit();
+    read_at(4, 'h5000, 15, 3, AXI_BURST_INCR);
+    read_at(7, 'h5028, 3, 1, AXI_BURST_WRAP);
+    wait_reads();
+    wait_empty();
+    check_memory();
+  endtask
+
+  // Eight reads in flight, same and mixed IDs, some overlapping held writes
+  task automatic test_reads_8_outstanding();
+    r_stall_pct = 30;
+    for (int i = 0; i < 4; i++) write_random(9, 'h6000 + i * 64, 3, 3, AXI_BURST_INCR, 0);
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 8; i++) begin
+        int id = (round < 2) ? 5 : $urandom_range(4, 6);
+        read_at(id, 'h6000 + $urandom_range(0, 31) * 8, $urandom_range(0, 7), 3, AXI_BURST_INCR);
+      end
+      wait_reads();
+    end
+    do_commit();
+    wait_empty();
+    check_memory();
+  endtask
+
+  // Read of a released write whose system B arrives before the merge
+  task automatic test_pin_before_merge();
+    sys_latency = 2;
+    sys_jitter  = 0;
+    write_random(1, 'h7000, 15, 3, AXI_BURST_INCR, 0);
+    do_commit();
+    repeat (6) @(posedge clk);
+    read_at(0, 'h7008, 15, 3, AXI_BURST_INCR);
+    read_at(1, 'h7040, 3, 3, AXI_BURST_INCR);
+    wait_reads();
+    wait_empty();
+    check_memory();
+  endtask
+
+  // Discard while a read is copying a held burst
+  task automatic test_discard_during_merge();
+    sys_latency = 60;
+    write_random(1, 'h7800, 15, 3, AXI_BURST_INCR, 0);
+    read_at(1, 'h7800, 15, 3, AXI_BURST_INCR);
+    repeat (3) @(posedge clk);
+    do_discard();
+    write_random(2, 'h7800, 15, 3, AXI_BURST_INCR, 0);
+    read_at(2, 'h7800, 15, 3, AXI_BURST_INCR);
+    wait_reads();
+    do_commit();
+    wait_empty();
+    check_memory();
+  endtask
+
+  // A read held at the ingress while a younger write completes must not see
+  // that write.
+  task automatic test_later_write_not_merged();
+    write_random(1, 'h7c00, 3, 3, AXI_BURST_INCR, 0);
+    ar_block = 1;
+    read_at(2, 'h7d00, 0, 3, AXI_BURST_INCR);
+    repeat (4) @(posedge clk);
+    read_at(3, 'h7c00, 3, 3, AXI_BURST_INCR);
+    write_random(4, 'h7c08, 1, 3, AXI_BURST_INCR, 0);
+    repeat (10) @(posedge clk);
+    ar_block = 0;
+    wait_reads();
+    do_commit();
+    wait_empty();
+    check_memory();
+  endtask
+
+  // Single flip corrected on release and merge, double flip leaves with zero strobes
+  task automatic test_bit_flips();
+    fork
+      begin
+        @(posedge clk iff u_dut.ring_wen);
+        force u_dut.ring_wdata[5] = ~u_dut.u_write.i_w.w.data[5];
+        @(posedge clk);
+        release u_dut.ring_wdata[5];
+      end
+      write_random(1, 'h8000, 3, 3, AXI_BURST_INCR, 0);
+    join
+    read_at(2, 'h8000, 3, 3, AXI_BURST_INCR);
+    wait_reads();
+    if (ce_count == 0) fail("single flip in the beat store not reported");
+    do_commit();
+    wait_empty();
+    check_memory();
+
+    // Window data flip on the system read path
+    ce_count = 0;
+    fork
+      begin
+        @(posedge clk iff sys_rsp.r_valid);
+        force u_dut.u_read.sys_check[2] = ~u_dut.u_read.u_sys_enc.o_check[2];
+        @(posedge clk);
+        release u_dut.u_read.sys_check[2];
+      end
+      read_at(2, 'h8100, 0, 3, AXI_BURST_INCR);
+    join
+    wait_reads();
+    if (ce_count == 0) fail("single flip in a window not reported");
+
+    // Double flip: the beat leaves with zero strobes and the port check fires
+    port_count = 0;
+    fork
+      begin
+        @(posedge clk iff u_dut.ring_wen);
+        force u_dut.ring_wdata[9:8] = ~u_dut.u_write.i_w.w.data[9:8];
+        @(posedge clk);
+        release u_dut.ring_wdata[9:8];
+      end
+      write_random(1, 'h8200, 0, 3, AXI_BURST_INCR, 0);
+    join
+    committed = logical;
+    committed.delete('h8200);
+    for (int lane = 0; lane < 8; lane++) committed.delete('h8200 + lane);
+    foreach (write_queue[i]) released.push_back(write_queue[i].ax);
+    write_queue = {};
+    wait_quiet();
+    @(negedge clk);
+    commit = 1'b1;
+    @(negedge clk);
+    commit = 1'b0;
+    wait_empty();
+    if (port_count == 0) fail("double flip not caught at the port");
+    for (int lane = 0; lane < 8; lane++) begin
+      if (memory.exists('h8200 + lane)) fail("corrupted beat reached memory");
+    end
+
+    // Descriptor parity
+    port_count = 0;
+    write_random(3, 'h8300, 0, 3, AXI_BURST_INCR, 0);
+    u_dut.u_write.desc_par_r[u_dut.u_write.tail_r[5:0]-6'd1] =
+        ~u_dut.u_write.desc_par_r[u_dut.u_write.tail_r[5:0]-6'd1];
+    do_commit();
+    wait_empty();
+    if (port_count == 0) fail("descriptor flip not caught at the port");
+  endtask
+
+  // A fence closing on a stalled release, then fail-stop: the presented
+  // address completes, nothing new leaves, and the started burst's beats
+  // leave with zero strobes.
+  int strobed_after_failstop = 0;
+
+  always @(posedge clk) begin
+    if (failstop && sys_req.w_valid && sys_rsp.w_ready && sys_req.w.strb != '0)
+      strobed_after_failstop++;
+  end
+
+  task automatic test_fence_failstop();
+    write_random(1, 'h9400, 7, 3, AXI_BURST_INCR);
+    write_random(2, 'h9500, 7, 3, AXI_BURST_INCR);
+    sys_stall_pct = 100;
+    do_commit();
+    while (!sys_req.aw_valid) @(posedge clk);
+    admit = 2'b01;
+    repeat (20) @(posedge clk);
+    if (!sys_req.aw_valid) fail("presented address withdrawn");
+    failstop = 1'b1;
+    sys_stall_pct = 0;
+    repeat (200) @(posedge clk);
+    if (sys_writes != 1) fail($sformatf("%0d writes left under fail-stop, expected 1", sys_writes));
+    if (strobed_after_failstop != 0) fail("beat with strobes left under fail-stop");
+    for (int lane = 0; lane < 64; lane++) begin
+      if (memory.exists('h9400 + lane) || memory.exists('h9500 + lane)) begin
+        fail("fail-stop let data reach memory");
+        break;
+      end
+    end
+  endtask
+
+  task automatic test_slverr();
+    sys_slverr_next = 1;
+    write_random(1, 'h9000, 1, 3, AXI_BURST_INCR);
+    do_commit();
+    wait_empty();
+    if (werr_count == 0) fail("system error response not reported");
+    check_memory();
+  endtask
+
+  // High water with the defaults scaled down
+  task automatic test_full_buffer();
+    hw_bursts = 7'd12;
+    hw_beats  = 10'd100;
+    for (int i = 0; i < 12; i++) write_random(i % 2, 'hA000 + i * 128, 7, 3, AXI_BURST_INCR);
+    repeat (4) @(posedge clk);
+    if (!hw_close || !aw_hold) fail("high water not signalled");
+    read_at(3, 'hA000, 7, 3, AXI_BURST_INCR);
+    wait_reads();
+    do_commit();
+    wait_empty();
+    if (hw_close) fail("high water still signalled after the release");
+    check_memory();
+    hw_bursts = 7'd56;
+    hw_beats  = 10'd384;
+  endtask
+
+  // Beats per cycle on W ingress, release and R, each measured from the
+  // first to the last beat of a stream
+  int w_take_count = 0;
+  int w_take_first = -1;
+  int w_take_last = 0;
+  int r_take_count = 0;
+  int r_take_first = -1;
+  int r_take_last = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.w_pop) begin
+      w_take_count++;
+      if (w_take_first < 0) w_take_first = cycle;
+      w_take_last = cycle;
+    end
+    if (r_valid && r_ready) begin
+      r_take_count++;
+      if (r_take_first < 0) r_take_first = cycle;
+      r_take_last = cycle;
+    end
+  end
+
+  task automatic test_throughput();
+    real ingress;
+    real release_rate;
+    real r_rate;
+    int  beats;
+    sys_stall_pct = 0;
+    sys_latency = 4;
+    sys_jitter = 0;
+    r_interleave = 0;
+    w_take_count = 0;
+    w_take_first = -1;
+    for (int i = 0; i < 16; i++) begin
+      fork
+        automatic int n = i;
+        write_random(n % 8, 'hB000 + n * 128, 15, 3, AXI_BURST_INCR);
+      join_none
+    end
+    wait fork;
+    ingress = real'(w_take_count) / real'(w_take_last - w_take_first + 1);
+    do_commit();
+    sys_w_cycles_first = -1;
+    beats = sys_w_beats;
+    wait_empty();
+    release_rate = real'(sys_w_beats - beats) / real'(sys_w_cycles_last - sys_w_cycles_first + 1);
+    r_take_count = 0;
+    r_take_first = -1;
+    for (int i = 0; i < 32; i++) begin
+      fork
+        automatic int n = i;
+        read_at(n % 8, 'hC000 + n * 128, 15, 3, AXI_BURST_INCR);
+      join_none
+    end
+    wait fork;
+    wait_reads();
+    r_rate = real'(r_take_count) / real'(r_take_last - r_take_first + 1);
+    $display("throughput: W ingress %.2f, release %.2f, R %.2f beats per cycle", ingress,
+             release_rate, r_rate);
+    if (ingress < 0.95) fail("W ingress below one beat per cycle");
+    if (release_rate < 0.95) fail("release below one beat per cycle");
+    if (r_rate < 0.95) fail("R return below one beat per cycle");
+  endtask
+
+  // Random traffic with commits and discards
+  task automatic test_random();
+    r_stall_pct = 20;
+    b_stall_pct = 20;
+    for (int epoch = 0; epoch < 12; epoch++) begin
+      int ops = $urandom_range(4, 20);
+      for (int n = 0; n < ops; n++) begin
+        longint addr = 'hD000 + $urandom_range(0, 63) * 8;
+        int size = $urandom_range(0, 3);
+        int len = $urandom_range(0, 7);
+        logic [1:0] burst = 2'($urandom_range(0, 2));
+        if (burst == AXI_BURST_WRAP) len = (1 << $urandom_range(1, 3)) - 1;
+        if (burst == AXI_BURST_INCR) addr = addr & ~longint'(511);
+        addr = addr + $urandom_range(0, 7);
+        if ($urandom_range(0, 2) == 0) read_at($urandom_range(0, 15), addr, len, size, burst);
+        else write_random($urandom_range(0, 15), addr, len, size, burst, 0);
+      end
+      wait_reads();
+      if ($urandom_range(0, 3) == 0) begin
+        wait_quiet();
+        do_discard();
+      end else begin
+        do_commit();
+      end
+    end
+    wait_empty();
+    check_memory();
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    aw_valid = 0;
+    w_valid = 0;
+    ar_valid = 0;
+    aw = '0;
+    w_beat = '0;
+    ar = '0;
+    b_ready = 1;
+    r_ready = 1;
+    commit = 0;
+    discard = 0;
+    drain = 0;
+    hw_bursts = 7'd56;
+    hw_beats = 10'd384;
+    admit = 2'b11;
+    failstop = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "held_until_commit";
+    if ($value$plusargs("salt=%d", salt)) void'($urandom(salt));
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    fork
+      begin
+        case (test_name)
+          "held_until_commit":      test_held_until_commit();
+          "release_order":          test_release_order();
+          "discard":                test_discard();
+          "read_partial_overlap":   test_read_partial_overlap();
+          "narrow_wrap":            test_narrow_wrap();
+          "reads_8_outstanding":    test_reads_8_outstanding();
+          "pin_before_merge":       test_pin_before_merge();
+          "discard_during_merge":   test_discard_during_merge();
+          "later_write_not_merged": test_later_write_not_merged();
+          "bit_flips":              test_bit_flips();
+          "slverr":                 test_slverr();
+          "fence_failstop":         test_fence_failstop();
+          "full_buffer":            test_full_buffer();
+          "throughput":             test_throughput();
+          "random":                 test_random();
+          default:                  fail("unknown test");
+        endcase
+      end
+      begin
+        repeat (400000) @(posedge clk);
+        fail("timeout");
+      end
+    join_any
+
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors", test_name, errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

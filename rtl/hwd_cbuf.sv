@@ -1,0 +1,430 @@
+// ============================================================================
+// hwd_cbuf.sv  Epoch commit buffer
+// ============================================================================
+
+module hwd_cbuf
+  import hwd_pkg::*;
+  import hwd_cbuf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Compared ingress
+    input  logic    i_aw_valid,
+    input  fwd_ax_t i_aw,
+    input  logic    i_w_valid,
+    input  fwd_w_t  i_w,
+    input  logic    i_ar_valid,
+    input  fwd_ax_t i_ar,
+    output logic    o_aw_credit,
+    output logic    o_w_credit,
+    output logic    o_ar_credit,
+    output logic    o_aw_hold,
+
+    // Responses to the channel
+    output logic   o_b_valid,
+    output axi_b_t o_b,
+    input  logic   i_b_ready,
+    output logic   o_r_valid,
+    output axi_r_t o_r,
+    input  logic   i_r_ready,
+
+    // Epoch control
+    input  logic i_commit,
+    input  logic i_discard,
+    input  logic i_drain,
+    output logic o_drained,
+    output logic o_hw_close,
+    output logic o_release_idle,
+    output logic o_empty,
+    output logic o_ni_busy,
+
+    input logic [6:0] i_hw_bursts,
+    input logic [9:0] i_hw_beats,
+
+    // System port
+    output axi_req_t o_sys,
+    input  axi_rsp_t i_sys,
+
+    input logic [1:0] i_admit,
+    input logic       i_failstop,
+
+    output tr_t o_src_ce,
+    output tr_t o_src_ue,
+    output tr_t o_src_port,
+    output tr_t o_src_werr,
+    output tr_t o_src_replay
+);
+
+  localparam int WCNT_W = 6;
+  localparam int AR_ENTRY_W = $bits(fwd_ax_t) + 2 * WCNT_W;
+  localparam logic [3:0] AW_LIMIT = 4'(CBUF_AW_CREDITS);
+  localparam logic [4:0] W_LIMIT = 5'(CBUF_W_CREDITS);
+  localparam logic [3:0] AR_LIMIT = 4'(CBUF_AR_CREDITS);
+
+  // ==========================================================================
+  // Ingress FIFOs
+  // ==========================================================================
+  logic                     aw_valid;
+  fwd_ax_t                  aw_head;
+  logic                     aw_pop;
+  logic                     w_valid;
+  fwd_w_t                   w_head;
+  logic                     w_pop;
+  logic                     ar_valid;
+  logic    [AR_ENTRY_W-1:0] ar_entry;
+  logic                     ar_pop;
+  logic                     write_aw_pop;
+  logic                     write_w_pop;
+  logic                     read_ar_pop;
+  logic                     flush_r;
+  logic    [           3:0] aw_count;
+  logic    [           4:0] w_count;
+  logic    [           3:0] ar_count;
+  logic                     flush_ar;
+  logic                     read_credit;
+
+  hwd_cbuf_fifo #(
+      .WIDTH($bits(fwd_ax_t)),
+      .DEPTH(CBUF_AW_CREDITS)
+  ) u_aw_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_aw_valid),
+      .i_data (i_aw),
+      .i_pop  (aw_pop),
+      .o_valid(aw_valid),
+      .o_data (aw_head),
+      .o_count(aw_count)
+  );
+
+  hwd_cbuf_fifo #(
+      .WIDTH($bits(fwd_w_t)),
+      .DEPTH(CBUF_W_CREDITS)
+  ) u_w_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_w_valid),
+      .i_data (i_w),
+      .i_pop  (w_pop),
+      .o_valid(w_valid),
+      .o_data (w_head),
+      .o_count(w_count)
+  );
+
+  // A read carries the count of write beats that arrived before it, and it
+  // is checked only once those beats are stored.
+  logic [WCNT_W-1:0] w_in_r;
+  logic [WCNT_W-1:0] w_out_r;
+  logic [WCNT_W-1:0] last_in_r;
+  logic [WCNT_W-1:0] last_out_r;
+  logic [WCNT_W-1:0] ar_later;
+  logic              w_in_last;
+  logic [WCNT_W-1:0] ar_wait;
+  logic              ar_ripe;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_in_r     <= '0;
+      w_out_r    <= '0;
+      last_in_r  <= '0;
+      last_out_r <= '0;
+    end else begin
+      w_in_r     <= w_in_r + WCNT_W'(i_w_valid);
+      w_out_r    <= w_out_r + WCNT_W'(w_pop);
+      last_in_r  <= last_in_r + WCNT_W'(w_in_last);
+      last_out_r <= last_out_r + WCNT_W'(w_pop && w_head.w.last);
+    end
+  end
+
+  hwd_cbuf_fifo #(
+      .WIDTH(AR_ENTRY_W),
+      .DEPTH(CBUF_AR_CREDITS)
+  ) u_ar_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_ar_valid),
+      .i_data ({i_ar, last_in_r + WCNT_W'(w_in_last), w_in_r + WCNT_W'(i_w_valid)}),
+      .i_pop  (ar_pop),
+      .o_valid(ar_valid),
+      .o_data (ar_entry),
+      .o_count(ar_count)
+  );
+
+  assign w_in_last = i_w_valid && i_w.w.last;
+  assign ar_wait   = ar_entry[WCNT_W-1:0] - w_out_r;
+
+  // Bursts completed since the read arrived, which its overlap check skips
+  assign ar_later  = last_out_r - ar_entry[2*WCNT_W-1:WCNT_W];
+  assign ar_ripe   = ar_valid && (ar_wait == '0 || ar_wait[WCNT_W-1]);
+
+  // ==========================================================================
+  // Discard flush
+  // ==========================================================================
+  // Transfers of the discarded epoch still queued are dropped one a cycle,
+  // each returning its credit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) flush_r <= 1'b0;
+    else if (i_discard) flush_r <= 1'b1;
+    else if (!aw_valid && !w_valid && !ar_valid) flush_r <= 1'b0;
+  end
+
+  assign flush_ar = flush_r && ar_valid && !read_credit;
+  assign aw_pop = write_aw_pop || (flush_r && aw_valid);
+  assign w_pop = write_w_pop || (flush_r && w_valid);
+  assign ar_pop = read_ar_pop || flush_ar;
+
+  assign o_aw_credit = aw_pop;
+  assign o_w_credit = w_pop;
+  assign o_ar_credit = read_credit || flush_ar;
+
+  // ==========================================================================
+  // Beat ring
+  // ==========================================================================
+  logic                   ring_wen;
+  logic [CBUF_BEAT_W-1:0] ring_waddr;
+  logic [     RING_W-1:0] ring_wdata;
+  logic [     RING_W-1:0] ring_rdata;
+  logic                   merge_req;
+  logic [CBUF_BEAT_W-1:0] merge_raddr;
+  logic                   release_req;
+  logic [CBUF_BEAT_W-1:0] release_raddr;
+  logic                   release_gnt;
+
+  // The merge engine has the read port first because reads wait on it.
+  assign release_gnt = release_req && !merge_req;
+
+  hwd_ram_1r1w #(
+      .DEPTH(CBUF_BEATS),
+      .WIDTH(RING_W)
+  ) u_ring (
+      .i_clk  (i_clk),
+      .i_wen  (ring_wen),
+      .i_waddr(ring_waddr),
+      .i_wdata(ring_wdata),
+      .i_ren  (merge_req || release_gnt),
+      .i_raddr(merge_req ? merge_raddr : release_raddr),
+      .o_rdata(ring_rdata)
+  );
+
+  // ==========================================================================
+  // Descriptors and write ingress
+  // ==========================================================================
+  axi_ax_t                    desc_ax            [CBUF_BURSTS];
+  logic    [ CBUF_BURSTS-1:0] desc_par;
+  logic    [ CBUF_BEAT_W-1:0] desc_ring          [CBUF_BURSTS];
+  offset_t                    desc_first         [CBUF_BURSTS];
+  offset_t                    desc_last          [CBUF_BURSTS];
+  logic    [ CBUF_BURSTS-1:0] desc_stored;
+  logic    [CBUF_BURST_W-1:0] desc_head;
+  logic    [ CBUF_BURSTS-1:0] pinned;
+  logic                       free_block;
+  logic                       cand_valid;
+  logic    [CBUF_BURST_W-1:0] cand_desc;
+  logic                       cand_take;
+  logic                       ack_valid;
+  logic    [CBUF_BURST_W-1:0] ack_desc;
+  logic                       commit_err;
+  logic                       write_release_idle;
+  logic    [       PTR_W-1:0] desc_head_ptr;
+  logic    [       PTR_W-1:0] desc_fill_ptr;
+  logic                       write_ni_busy;
+  logic                       read_ni_busy;
+
+  hwd_cbuf_write u_write (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_aw_valid    (aw_valid && !flush_r),
+      .i_aw          (aw_head),
+      .o_aw_pop      (write_aw_pop),
+      .i_w_valid     (w_valid && !flush_r),
+      .i_w           (w_head),
+      .o_w_pop       (write_w_pop),
+      .i_commit      (i_commit),
+      .i_discard     (i_discard),
+      .i_hw_bursts   (i_hw_bursts),
+      .i_hw_beats    (i_hw_beats),
+      .o_hw_close    (o_hw_close),
+      .o_aw_hold     (o_aw_hold),
+      .o_ring_wen    (ring_wen),
+      .o_ring_waddr  (ring_waddr),
+      .o_ring_wdata  (ring_wdata),
+      .o_b_valid     (o_b_valid),
+      .o_b           (o_b),
+      .i_b_ready     (i_b_ready),
+      .o_cand_valid  (cand_valid),
+      .o_cand_desc   (cand_desc),
+      .i_cand_take   (cand_take),
+      .i_ack_valid   (ack_valid),
+      .i_ack_desc    (ack_desc),
+      .i_pinned      (pinned),
+      .i_free_block  (free_block),
+      .o_desc_ax     (desc_ax),
+      .o_desc_par    (desc_par),
+      .o_desc_ring   (desc_ring),
+      .o_desc_first  (desc_first),
+      .o_desc_last   (desc_last),
+      .o_desc_stored (desc_stored),
+      .o_head        (desc_head),
+      .o_head_ptr    (desc_head_ptr),
+      .o_fill_ptr    (desc_fill_ptr),
+      .o_ni_busy     (write_ni_busy),
+      .o_empty       (o_empty),
+      .o_release_idle(write_release_idle),
+      .o_commit_err  (commit_err)
+  );
+
+  // ==========================================================================
+  // Release engine
+  // ==========================================================================
+  logic release_werr;
+  logic release_port;
+  logic release_ce;
+  logic release_idle;
+
+  hwd_cbuf_release u_release (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cand_valid(cand_valid),
+      .i_cand_desc (cand_desc),
+      .o_cand_take (cand_take),
+      .i_desc_ax   (desc_ax),
+      .i_desc_par  (desc_par),
+      .i_desc_ring (desc_ring),
+      .i_desc_first(desc_first),
+      .i_desc_last (desc_last),
+      .o_ring_req  (release_req),
+      .o_ring_raddr(release_raddr),
+      .i_ring_gnt  (release_gnt),
+      .i_ring_rdata(ring_rdata),
+      .o_aw_valid  (o_sys.aw_valid),
+      .o_aw        (o_sys.aw),
+      .i_aw_ready  (i_sys.aw_ready),
+      .o_w_valid   (o_sys.w_valid),
+      .o_w         (o_sys.w),
+      .i_w_ready   (i_sys.w_ready),
+      .i_b_valid   (i_sys.b_valid),
+      .i_b         (i_sys.b),
+      .o_ack_valid (ack_valid),
+      .o_ack_desc  (ack_desc),
+      .i_admit     (i_admit),
+      .i_failstop  (i_failstop),
+      .o_werr      (release_werr),
+      .o_port_err  (release_port),
+      .o_ce        (release_ce),
+      .o_idle      (release_idle)
+  );
+
+  assign o_sys.b_ready  = 1'b1;
+  assign o_release_idle = write_release_idle && release_idle;
+
+  // ==========================================================================
+  // Reads
+  // ==========================================================================
+  logic read_ce;
+  logic read_ue;
+  logic read_port;
+
+  hwd_cbuf_read u_read (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ar_valid   (ar_ripe && !flush_r),
+      .i_ar         (ar_entry[AR_ENTRY_W-1:2*WCNT_W]),
+      .i_ar_later   (PTR_W'(ar_later)),
+      .i_head_ptr   (desc_head_ptr),
+      .i_fill_ptr   (desc_fill_ptr),
+      .o_ar_pop     (read_ar_pop),
+      .o_ar_credit  (read_credit),
+      .i_desc_ax    (desc_ax),
+      .i_desc_ring  (desc_ring),
+      .i_desc_first (desc_first),
+      .i_desc_last  (desc_last),
+      .i_desc_stored(desc_stored),
+      .i_head       (desc_head),
+      .o_pinned     (pinned),
+      .o_free_block (free_block),
+      .o_ring_req   (merge_req),
+      .o_ring_raddr (merge_raddr),
+      .i_ring_rdata (ring_rdata),
+      .o_ar_valid   (o_sys.ar_valid),
+      .o_ar         (o_sys.ar),
+      .i_ar_ready   (i_sys.ar_ready),
+      .i_r_valid    (i_sys.r_valid),
+      .i_r          (i_sys.r),
+      .o_r_valid    (o_r_valid),
+      .o_r          (o_r),
+      .i_r_ready    (i_r_ready),
+      .i_discard    (i_discard),
+      .i_drain      (i_drain),
+      .i_admit      (i_admit),
+      .i_failstop   (i_failstop),
+      .o_drained    (o_drained),
+      .o_ni_busy    (read_ni_busy),
+      .o_ce         (read_ce),
+      .o_ue         (read_ue),
+      .o_port_err   (read_port)
+  );
+
+  assign o_sys.r_ready = 1'b1;
+
+  // Non-idempotent accesses take the buffered path in this version, and
+  // o_ni_busy only reports that one is still in the buffer.
+  assign o_ni_busy = write_ni_busy || read_ni_busy;
+
+  // ==========================================================================
+  // Fault sources
+  // ==========================================================================
+  logic ce_r;
+  logic ue_r;
+  logic port_r;
+  logic werr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ce_r   <= 1'b0;
+      ue_r   <= 1'b0;
+      port_r <= 1'b0;
+      werr_r <= 1'b0;
+    end else begin
+      ce_r   <= release_ce || read_ce;
+      ue_r   <= read_ue;
+      port_r <= release_port || read_port;
+      werr_r <= release_werr;
+    end
+  end
+
+  assign o_src_ce     = '{t: ~ce_r, f: 1'b0};
+  assign o_src_ue     = '{t: ~ue_r, f: 1'b0};
+  assign o_src_port   = '{t: ~port_r, f: 1'b0};
+  assign o_src_werr   = '{t: ~werr_r, f: 1'b0};
+  assign o_src_replay = TR_OK;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_commit_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit_err);
+  a_ingress_credits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_count <= AW_LIMIT && w_count <= W_LIMIT && ar_count <= AR_LIMIT);
+  a_commit_discard_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_commit && i_discard));
+  a_sys_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sys.aw_valid && !i_sys.aw_ready |=> o_sys.aw_valid && $stable(
+      o_sys.aw
+  ));
+  a_sys_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sys.w_valid && !i_sys.w_ready |=> o_sys.w_valid && $stable(
+      o_sys.w.data
+  ));
+  a_sys_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sys.ar_valid && !i_sys.ar_ready |=> o_sys.ar_valid && $stable(
+      o_sys.ar
+  ));
+`endif
+
+endmodule

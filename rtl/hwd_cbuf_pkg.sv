@@ -1,0 +1,77 @@
+// ============================================================================
+// hwd_cbuf_pkg.sv  Commit buffer types and burst address helpers
+// ============================================================================
+
+package hwd_cbuf_pkg;
+
+  import hwd_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Widths
+  // --------------------------------------------------------------------------
+  // A burst never crosses 4 KiB, so ranges are kept as offsets in the page.
+  localparam int PAGE_W = 12;
+  localparam int PAGE_NUM_W = AXI_ADDR_W - PAGE_W;
+  localparam int SLOT_W = 4;
+  localparam int WIN_W = $clog2(CBUF_WINDOWS);
+  localparam int PTR_W = CBUF_BURST_W + 1;
+  localparam int BPTR_W = CBUF_BEAT_W + 1;
+  localparam int BEAT_CNT_W = 4;
+
+  // Ring entry: data, strobes, check bits
+  localparam int RING_W = AXI_DATA_W + AXI_STRB_W + ECC_CHECK_W;
+
+  // Window data entry: data, check bits, response
+  localparam int WDATA_W = AXI_DATA_W + ECC_CHECK_W + 2;
+
+  typedef logic [PAGE_W-1:0] offset_t;
+
+  localparam offset_t OFFSET_ONE = 1;
+
+  // --------------------------------------------------------------------------
+  // Burst geometry
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    offset_t              start;
+    logic [AXI_LEN_W-1:0] len;
+    logic [2:0]           size;
+    logic [1:0]           burst;
+  } geom_t;
+
+  function automatic offset_t burst_bytes(input logic [AXI_LEN_W-1:0] len, input logic [2:0] size);
+    return offset_t'((PAGE_W'(len) + 1'b1) << size);
+  endfunction
+
+  function automatic offset_t size_mask(input logic [2:0] size);
+    return (OFFSET_ONE << size) - 1'b1;
+  endfunction
+
+  function automatic offset_t burst_first(input geom_t g);
+    if (g.burst == AXI_BURST_WRAP) return g.start & ~(burst_bytes(g.len, g.size) - 1'b1);
+    return g.start;
+  endfunction
+
+  function automatic offset_t burst_last(input geom_t g);
+    offset_t aligned;
+    aligned = g.start & ~size_mask(g.size);
+    case (g.burst)
+      AXI_BURST_FIXED: return aligned | size_mask(g.size);
+      AXI_BURST_WRAP:  return burst_first(g) + burst_bytes(g.len, g.size) - 1'b1;
+      default:         return aligned + burst_bytes(g.len, g.size) - 1'b1;
+    endcase
+  endfunction
+
+  // Address of the beat after the one at g.start
+  function automatic offset_t next_beat(input geom_t g);
+    offset_t aligned;
+    offset_t wrap;
+    aligned = (g.start & ~size_mask(g.size)) + (OFFSET_ONE << g.size);
+    wrap    = burst_bytes(g.len, g.size) - 1'b1;
+    case (g.burst)
+      AXI_BURST_FIXED: return g.start;
+      AXI_BURST_WRAP:  return (g.start & ~wrap) | (aligned & wrap);
+      default:         return aligned;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,715 @@
+// ============================================================================
+// hwd_cbuf_read.sv  Overlap check, merge windows and ordered R return
+// ============================================================================
+
+module hwd_cbuf_read
+  import hwd_pkg::*;
+  import hwd_cbuf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Read address FIFO head, eligible once older write beats are stored
+    input  logic    i_ar_valid,
+    input  fwd_ax_t i_ar,
+    input  logic [PTR_W-1:0] i_ar_later,
+    input  logic [PTR_W-1:0] i_head_ptr,
+    input  logic [PTR_W-1:0] i_fill_ptr,
+    output logic    o_ar_pop,
+    output logic    o_ar_credit,
+
+    // Descriptor table
+    input axi_ax_t                    i_desc_ax    [CBUF_BURSTS],
+    input logic    [ CBUF_BEAT_W-1:0] i_desc_ring  [CBUF_BURSTS],
+    input offset_t                    i_desc_first [CBUF_BURSTS],
+    input offset_t                    i_desc_last  [CBUF_BURSTS],
+    input logic    [ CBUF_BURSTS-1:0] i_desc_stored,
+    input logic    [CBUF_BURST_W-1:0] i_head,
+
+    output logic [CBUF_BURSTS-1:0] o_pinned,
+    output logic                   o_free_block,
+
+    // Beat ring read port, granted whenever requested
+    output logic                   o_ring_req,
+    output logic [CBUF_BEAT_W-1:0] o_ring_raddr,
+    input  logic [     RING_W-1:0] i_ring_rdata,
+
+    // System read channels
+    output logic    o_ar_valid,
+    output axi_ax_t o_ar,
+    input  logic    i_ar_ready,
+    input  logic    i_r_valid,
+    input  axi_r_t  i_r,
+
+    // R toward the channel
+    output logic   o_r_valid,
+    output axi_r_t o_r,
+    input  logic   i_r_ready,
+
+    input  logic       i_discard,
+    input  logic       i_drain,
+    input  logic [1:0] i_admit,
+    input  logic       i_failstop,
+    output logic       o_drained,
+    output logic       o_ni_busy,
+
+    output logic o_ce,
+    output logic o_ue,
+    output logic o_port_err
+);
+
+  localparam int WINS = CBUF_WINDOWS;
+  localparam int WPTR_W = WIN_W + 1;
+  localparam int WSLOTS = 16;
+  localparam int WADDR_W = WIN_W + SLOT_W;
+  localparam int OUTQ = 4;
+  localparam int OUTQ_CNT_W = $clog2(OUTQ + 1);
+  localparam int HELD_W = AXI_DATA_W + ECC_CHECK_W;
+  localparam logic [WPTR_W-1:0] ALL_WINS = WPTR_W'(WINS);
+  localparam logic [OUTQ_CNT_W-1:0] OUTQ_FULL = OUTQ_CNT_W'(OUTQ);
+  localparam logic [BEAT_CNT_W:0] WIN_BEATS = (BEAT_CNT_W + 1)'(WSLOTS);
+
+  // ==========================================================================
+  // Windows
+  // ==========================================================================
+  logic    [     WPTR_W-1:0]      win_head_r;
+  logic    [     WPTR_W-1:0]      win_tail_r;
+  logic    [      WIN_W-1:0]      alloc_win;
+  logic    [      WIN_W-1:0]      out_win;
+
+  axi_ax_t                        win_ax_r      [WINS];
+  offset_t                        win_first_r   [WINS];
+  offset_t                        win_last_r    [WINS];
+  logic    [       WINS-1:0]      win_done_r;
+  logic    [       WINS-1:0]      win_checked_r;
+  logic    [       WINS-1:0]      win_merge_r;
+  logic    [       WINS-1:0]      win_drop_r;
+  logic    [       WINS-1:0]      win_ni_r;
+  logic    [   BEAT_CNT_W:0]      win_beats_r   [WINS];
+  logic    [     WSLOTS-1:0][7:0] mask_r        [WINS];
+  logic    [CBUF_BURSTS-1:0]      pin_r         [WINS];
+
+  assign alloc_win = win_tail_r[WIN_W-1:0];
+  assign out_win   = win_head_r[WIN_W-1:0];
+
+  // ==========================================================================
+  // Address stage
+  // ==========================================================================
+  // Every read goes to the system at once under its window number as ID, so
+  // returning data lands in its own window whatever the order.
+  logic    ar_valid_r;
+  axi_ax_t ar_r;
+  logic    ar_par_r;
+  logic    win_room;
+  logic    accept;
+
+  assign win_room = (win_tail_r - win_head_r) < ALL_WINS;
+  assign accept = i_ar_valid && win_room && (!ar_valid_r || i_ar_ready)
+                && i_admit[0] && i_admit[1] && !i_failstop && !i_discard && !i_drain;
+  assign o_ar_pop = accept;
+
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ar_valid_r <= 1'b0;
+    else if (accept) ar_valid_r <= 1'b1;
+    else if (i_ar_ready) ar_valid_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      ar_r     <= i_ar.ax;
+      ar_par_r <= i_ar.par;
+    end
+  end
+
+  logic [WIN_W-1:0] ar_win_r;
+
+  always_ff @(posedge i_clk) begin
+    if (accept) ar_win_r <= alloc_win;
+  end
+
+  always_comb begin
+    o_ar    = ar_r;
+    o_ar.id = AXI_ID_W'(ar_win_r);
+  end
+
+  assign o_ar_valid = ar_valid_r;
+
+  // ==========================================================================
+  // Overlap check
+  // ==========================================================================
+  // Stage 1 compares the read against every stored burst. Freeing waits for
+  // the compare, so a burst cannot leave between the compare and its pin.
+  logic                      s1_valid_r;
+  logic    [      WIN_W-1:0] s1_win_r;
+  logic    [ PAGE_NUM_W-1:0] s1_page_r;
+  offset_t                   s1_first_r;
+  offset_t                   s1_last_r;
+  logic    [      PTR_W-1:0] s1_limit_r;
+  logic    [CBUF_BURSTS-1:0] overlap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s1_valid_r <= 1'b0;
+    else s1_valid_r <= accept;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      s1_win_r <= alloc_win;
+      s1_limit_r <= i_fill_ptr - i_ar_later;
+      s1_page_r <= i_ar.ax.addr[AXI_ADDR_W-1:PAGE_W];
+      s1_first_r <= burst_first(
+          '{
+              start: i_ar.ax.addr[PAGE_W-1:0],
+              len: i_ar.ax.len,
+              size: i_ar.ax.size,
+              burst: i_ar.ax.burst
+          }
+      );
+      s1_last_r <= burst_last(
+          '{
+              start: i_ar.ax.addr[PAGE_W-1:0],
+              len: i_ar.ax.len,
+              size: i_ar.ax.size,
+              burst: i_ar.ax.burst
+          }
+      );
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < CBUF_BURSTS; d++) begin
+      overlap[d] = i_desc_stored[d]
+                 && ({1'b0, CBUF_BURST_W'(unsigned'(d)) - i_head_ptr[CBUF_BURST_W-1:0]}
+                     < (s1_limit_r - i_head_ptr))
+                 && (i_desc_ax[d].addr[AXI_ADDR_W-1:PAGE_W] == s1_page_r)
+                 && (i_desc_first[d] <= s1_last_r) && (s1_first_r <= i_desc_last[d]);
+    end
+  end
+
+  assign o_free_block = s1_valid_r;
+
+  always_comb begin
+    o_pinned = '0;
+    for (int w = 0; w < WINS; w++) o_pinned |= pin_r[w];
+  end
+
+  // ==========================================================================
+  // Merge queue
+  // ==========================================================================
+  logic             mq_valid;
+  logic [WIN_W-1:0] mq_head;
+  logic             mq_pop;
+  logic             mq_push;
+  logic [  WIN_W:0] mq_count;
+
+  assign mq_push = s1_valid_r && (overlap != '0) && !i_discard;
+
+  hwd_cbuf_fifo #(
+      .WIDTH(WIN_W),
+      .DEPTH(WINS)
+  ) u_mq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_discard),
+      .i_push (mq_push),
+      .i_data (s1_win_r),
+      .i_pop  (mq_pop),
+      .o_valid(mq_valid),
+      .o_data (mq_head),
+      .o_count(mq_count)
+  );
+
+  // ==========================================================================
+  // Merge engine
+  // ==========================================================================
+  // Bursts are copied oldest first, so the youngest held bytes win.
+  typedef enum logic [1:0] {
+    M_IDLE,
+    M_SELECT,
+    M_BEATS
+  } merge_state_e;
+
+  merge_state_e                    merge_state_r;
+  logic         [       WIN_W-1:0] merge_win_r;
+  logic         [CBUF_BURST_W-1:0] merge_desc_r;
+  logic         [   AXI_LEN_W-1:0] merge_len_r;
+  logic         [             2:0] merge_size_r;
+  logic         [             1:0] merge_burst_r;
+  logic         [ CBUF_BEAT_W-1:0] merge_ring_r;
+  offset_t                         merge_addr_r;
+  logic         [   AXI_LEN_W-1:0] merge_beat_r;
+  logic         [ CBUF_BURSTS-1:0] merge_pins;
+  logic         [CBUF_BURST_W-1:0] oldest_pin;
+  logic                            merge_in_range;
+  logic                            merge_issue;
+  logic                            merge_step;
+  logic                            held_busy;
+
+  assign merge_pins = pin_r[merge_win_r];
+
+  // Oldest pinned burst, counted from the descriptor head
+  always_comb begin
+    logic wrapped;
+    logic ahead;
+    logic [CBUF_BURST_W-1:0] wrapped_pin;
+    logic [CBUF_BURST_W-1:0] ahead_pin;
+    wrapped     = 1'b0;
+    ahead       = 1'b0;
+    wrapped_pin = '0;
+    ahead_pin   = '0;
+    for (int d = 0; d < CBUF_BURSTS; d++) begin
+      if (merge_pins[d] && !wrapped) begin
+        wrapped     = 1'b1;
+        wrapped_pin = CBUF_BURST_W'(unsigned'(d));
+      end
+      if (merge_pins[d] && !ahead && (CBUF_BURST_W'(unsigned'(d)) >= i_head)) begin
+        ahead     = 1'b1;
+        ahead_pin = CBUF_BURST_W'(unsigned'(d));
+      end
+    end
+    oldest_pin = ahead ? ahead_pin : wrapped_pin;
+  end
+
+  assign merge_in_range = (merge_addr_r[PAGE_W-1:3] >= win_first_r[merge_win_r][PAGE_W-1:3])
+                        && (merge_addr_r[PAGE_W-1:3] <= win_last_r[merge_win_r][PAGE_W-1:3]);
+  assign merge_step = (merge_state_r == M_BEATS) && !(merge_in_range && held_busy);
+  assign merge_issue = merge_step && merge_in_range;
+  assign mq_pop = (merge_state_r == M_IDLE) && mq_valid && !i_discard;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_discard) begin
+      merge_state_r <= M_IDLE;
+    end else begin
+      case (merge_state_r)
+        M_IDLE:   if (mq_pop) merge_state_r <= M_SELECT;
+        M_SELECT: merge_state_r <= (merge_pins == '0) ? M_IDLE : M_BEATS;
+        M_BEATS:  if (merge_step && merge_beat_r == merge_len_r) merge_state_r <= M_SELECT;
+        default:  merge_state_r <= M_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mq_pop) merge_win_r <= mq_head;
+    if (merge_state_r == M_SELECT) begin
+      merge_desc_r  <= oldest_pin;
+      merge_len_r   <= i_desc_ax[oldest_pin].len;
+      merge_size_r  <= i_desc_ax[oldest_pin].size;
+      merge_burst_r <= i_desc_ax[oldest_pin].burst;
+      merge_ring_r  <= i_desc_ring[oldest_pin];
+      merge_addr_r  <= i_desc_ax[oldest_pin].addr[PAGE_W-1:0];
+      merge_beat_r  <= '0;
+    end else if (merge_step) begin
+      merge_addr_r <= next_beat(
+          '{start: merge_addr_r, len: merge_len_r, size: merge_size_r, burst: merge_burst_r}
+      );
+      merge_beat_r <= merge_beat_r + 1'b1;
+    end
+  end
+
+  assign o_ring_req   = merge_issue;
+  assign o_ring_raddr = merge_ring_r + CBUF_BEAT_W'(merge_beat_r);
+
+  // ==========================================================================
+  // Merge write
+  // ==========================================================================
+  logic [ AXI_DATA_W-1:0] ring_data;
+  logic [ AXI_STRB_W-1:0] ring_strb;
+  logic [ECC_CHECK_W-1:0] ring_check;
+  logic                   m2_valid_r;
+  logic [    WADDR_W-1:0] m2_addr_r;
+  logic [            7:0] m2_mask_r;
+  logic                   byp_valid_r;
+  logic [    WADDR_W-1:0] byp_addr_r;
+  logic [ AXI_DATA_W-1:0] byp_data_r;
+  logic [    WADDR_W-1:0] merge_slot;
+
+  assign merge_slot = {merge_win_r, merge_addr_r[SLOT_W+2:3]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) m2_valid_r <= 1'b0;
+    else m2_valid_r <= merge_issue && !i_discard;
+  end
+
+  // The mask of a slot still being written comes from the write in flight.
+  always_ff @(posedge i_clk) begin
+    if (merge_issue) begin
+      m2_addr_r <= merge_slot;
+      if (m2_valid_r && m2_addr_r == merge_slot) m2_mask_r <= m2_mask_r | ring_strb;
+      else m2_mask_r <= mask_r[merge_win_r][merge_addr_r[SLOT_W+2:3]];
+    end
+  end
+
+  logic [AXI_DATA_W-1:0] ring_fixed;
+  logic                  ring_single;
+  logic                  ring_double;
+
+  assign {ring_check, ring_strb, ring_data} = i_ring_rdata;
+
+  hwd_secded_dec #(
+      .ADDR_W(1)
+  ) u_ring_dec (
+      .i_data  (ring_data),
+      .i_check (ring_check),
+      .i_addr  (1'b0),
+      .o_data  (ring_fixed),
+      .o_single(ring_single),
+      .o_double(ring_double)
+  );
+
+  logic [    HELD_W-1:0] held_rdata;
+  logic [AXI_DATA_W-1:0] held_fixed;
+  logic                  held_single;
+  logic                  held_double;
+
+  hwd_secded_dec #(
+      .ADDR_W(1)
+  ) u_held_dec (
+      .i_data  (held_rdata[AXI_DATA_W-1:0]),
+      .i_check (held_rdata[HELD_W-1:AXI_DATA_W]),
+      .i_addr  (1'b0),
+      .o_data  (held_fixed),
+      .o_single(held_single),
+      .o_double(held_double)
+  );
+
+  // Lanes never written in this window read as zero, so stale RAM content
+  // neither reaches the merge nor raises a check error.
+  logic [ AXI_DATA_W-1:0] held_old;
+  logic [ AXI_DATA_W-1:0] held_new;
+  logic [ECC_CHECK_W-1:0] held_new_check;
+  logic                   held_used;
+
+  assign held_used = m2_valid_r && (m2_mask_r != '0) && !(byp_valid_r && byp_addr_r == m2_addr_r);
+
+  always_comb begin
+    for (int b = 0; b < AXI_STRB_W; b++) begin
+      if (byp_valid_r && byp_addr_r == m2_addr_r) held_old[8*b+:8] = byp_data_r[8*b+:8];
+      else if (m2_mask_r[b]) held_old[8*b+:8] = held_fixed[8*b+:8];
+      else held_old[8*b+:8] = '0;
+      held_new[8*b+:8] = ring_strb[b] ? ring_fixed[8*b+:8] : held_old[8*b+:8];
+    end
+  end
+
+  hwd_secded_enc #(
+      .ADDR_W(1)
+  ) u_held_enc (
+      .i_data (held_new),
+      .i_addr (1'b0),
+      .o_check(held_new_check)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) byp_valid_r <= 1'b0;
+    else byp_valid_r <= m2_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (m2_valid_r) begin
+      byp_addr_r <= m2_addr_r;
+      byp_data_r <= held_new;
+    end
+  end
+
+  // ==========================================================================
+  // Window RAMs
+  // ==========================================================================
+  // Held bytes and system data are kept apart and merged on the way out, so
+  // neither writer needs the other's read port.
+  logic               held_ren;
+  logic [WADDR_W-1:0] held_raddr;
+  logic               out_held_ren;
+  logic [WADDR_W-1:0] out_held_addr;
+
+  assign held_busy  = out_held_ren;
+  assign held_ren   = out_held_ren || merge_issue;
+  assign held_raddr = out_held_ren ? out_held_addr : merge_slot;
+
+  hwd_ram_1r1w #(
+      .DEPTH(WINS * WSLOTS),
+      .WIDTH(HELD_W)
+  ) u_held_ram (
+      .i_clk  (i_clk),
+      .i_wen  (m2_valid_r),
+      .i_waddr(m2_addr_r),
+      .i_wdata({held_new_check, held_new}),
+      .i_ren  (held_ren),
+      .i_raddr(held_raddr),
+      .o_rdata(held_rdata)
+  );
+
+  logic [      WIN_W-1:0] sys_win;
+  logic [ECC_CHECK_W-1:0] sys_check;
+  logic                   data_ren;
+  logic [    WADDR_W-1:0] data_raddr;
+  logic [    WDATA_W-1:0] data_rdata;
+
+  assign sys_win = i_r.id[WIN_W-1:0];
+
+  hwd_secded_enc #(
+      .ADDR_W(1)
+  ) u_sys_enc (
+      .i_data (i_r.data),
+      .i_addr (1'b0),
+      .o_check(sys_check)
+  );
+
+  hwd_ram_1r1w #(
+      .DEPTH(WINS * WSLOTS),
+      .WIDTH(WDATA_W)
+  ) u_data_ram (
+      .i_clk  (i_clk),
+      .i_wen  (i_r_valid),
+      .i_waddr({sys_win, win_beats_r[sys_win][BEAT_CNT_W-1:0]}),
+      .i_wdata({i_r.resp, sys_check, i_r.data}),
+      .i_ren  (data_ren),
+      .i_raddr(data_raddr),
+      .o_rdata(data_rdata)
+  );
+
+  // ==========================================================================
+  // Return stage
+  // ==========================================================================
+  logic                     out_ready;
+  logic                     out_fresh_r;
+  offset_t                  out_addr_r;
+  offset_t                  out_addr;
+  logic    [ AXI_LEN_W-1:0] out_beat_r;
+  logic                     out_issue;
+  logic                     out_last;
+  logic                     out_retire;
+  logic    [OUTQ_CNT_W-1:0] outq_count;
+  logic                     o1_valid_r;
+  logic                     o1_last_r;
+  logic                     o1_held_r;
+  logic    [           7:0] o1_mask_r;
+  logic    [  AXI_ID_W-1:0] o1_id_r;
+  logic    [           7:0] out_mask;
+
+  assign out_addr = out_fresh_r ? win_ax_r[out_win].addr[PAGE_W-1:0] : out_addr_r;
+  assign out_mask = mask_r[out_win][out_addr[SLOT_W+2:3]];
+  assign out_ready = (win_head_r != win_tail_r) && win_checked_r[out_win] && !win_merge_r[out_win];
+  assign out_last = (out_beat_r == win_ax_r[out_win].len);
+
+  // Dropped windows retire once the system has answered them.
+  assign out_retire = out_ready && win_drop_r[out_win] && win_done_r[out_win];
+  assign out_issue = out_ready && !win_drop_r[out_win]
+                   && (out_beat_r < AXI_LEN_W'(win_beats_r[out_win]))
+                   && ((outq_count + OUTQ_CNT_W'(o1_valid_r)) < OUTQ_FULL);
+
+  assign data_ren = out_issue;
+  assign data_raddr = {out_win, out_beat_r[BEAT_CNT_W-1:0]};
+  assign out_held_ren = out_issue && (out_mask != '0);
+  assign out_held_addr = {out_win, out_addr[SLOT_W+2:3]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_fresh_r <= 1'b1;
+      out_beat_r  <= '0;
+      o1_valid_r  <= 1'b0;
+    end else begin
+      o1_valid_r <= out_issue && !i_discard;
+      if (out_retire || (out_issue && out_last)) begin
+        out_fresh_r <= 1'b1;
+        out_beat_r  <= '0;
+      end else if (out_issue) begin
+        out_fresh_r <= 1'b0;
+        out_beat_r <= out_beat_r + 1'b1;
+        out_addr_r <= next_beat(
+            '{
+                start: out_addr,
+                len: win_ax_r[out_win].len,
+                size: win_ax_r[out_win].size,
+                burst: win_ax_r[out_win].burst
+            }
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_issue) begin
+      o1_last_r <= out_last;
+      o1_held_r <= out_mask != '0;
+      o1_mask_r <= out_mask;
+      o1_id_r   <= win_ax_r[out_win].id;
+    end
+  end
+
+  logic   [AXI_DATA_W-1:0] sys_fixed;
+  logic                    sys_single;
+  logic                    sys_double;
+  axi_r_t                  o1_beat;
+
+  hwd_secded_dec #(
+      .ADDR_W(1)
+  ) u_sys_dec (
+      .i_data  (data_rdata[AXI_DATA_W-1:0]),
+      .i_check (data_rdata[AXI_DATA_W+ECC_CHECK_W-1:AXI_DATA_W]),
+      .i_addr  (1'b0),
+      .o_data  (sys_fixed),
+      .o_single(sys_single),
+      .o_double(sys_double)
+  );
+
+  always_comb begin
+    o1_beat.id   = o1_id_r;
+    o1_beat.resp = data_rdata[WDATA_W-1-:2];
+    o1_beat.last = o1_last_r;
+    for (int b = 0; b < AXI_STRB_W; b++) begin
+      o1_beat.data[8*b+:8] = o1_mask_r[b] ? held_fixed[8*b+:8] : sys_fixed[8*b+:8];
+    end
+  end
+
+  logic outq_valid;
+  logic [$bits(axi_r_t)-1:0] outq_head;
+
+  hwd_cbuf_fifo #(
+      .WIDTH($bits(axi_r_t)),
+      .DEPTH(OUTQ)
+  ) u_outq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_discard),
+      .i_push (o1_valid_r),
+      .i_data (o1_beat),
+      .i_pop  (outq_valid && i_r_ready),
+      .o_valid(outq_valid),
+      .o_data (outq_head),
+      .o_count(outq_count)
+  );
+
+  assign o_r_valid = outq_valid;
+  assign o_r       = outq_head;
+
+  // ==========================================================================
+  // Window state
+  // ==========================================================================
+  logic win_free;
+
+  assign win_free    = out_retire || (out_issue && out_last);
+  assign o_ar_credit = win_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_head_r    <= '0;
+      win_tail_r    <= '0;
+      win_done_r    <= '0;
+      win_checked_r <= '0;
+      win_merge_r   <= '0;
+      win_drop_r    <= '0;
+      win_ni_r      <= '0;
+      for (int w = 0; w < WINS; w++) begin
+        win_beats_r[w] <= '0;
+        pin_r[w]       <= '0;
+        mask_r[w]      <= '0;
+      end
+    end else begin
+      if (accept) begin
+        win_tail_r               <= win_tail_r + 1'b1;
+        win_done_r[alloc_win]    <= 1'b0;
+        win_checked_r[alloc_win] <= 1'b0;
+        win_merge_r[alloc_win]   <= 1'b0;
+        win_drop_r[alloc_win]    <= 1'b0;
+        win_ni_r[alloc_win]      <= i_ar.ni;
+        win_beats_r[alloc_win]   <= '0;
+        mask_r[alloc_win]        <= '0;
+      end
+      if (s1_valid_r) begin
+        win_checked_r[s1_win_r] <= 1'b1;
+        if (!i_discard) begin
+          pin_r[s1_win_r]       <= overlap;
+          win_merge_r[s1_win_r] <= overlap != '0;
+        end
+      end
+      if (merge_state_r == M_SELECT && merge_pins == '0) win_merge_r[merge_win_r] <= 1'b0;
+      if (merge_step && merge_beat_r == merge_len_r) pin_r[merge_win_r][merge_desc_r] <= 1'b0;
+      if (m2_valid_r)
+        mask_r[m2_addr_r[WADDR_W-1:SLOT_W]][m2_addr_r[SLOT_W-1:0]] <= m2_mask_r | ring_strb;
+      if (i_r_valid) begin
+        win_beats_r[sys_win] <= win_beats_r[sys_win] + 1'b1;
+        if (i_r.last) win_done_r[sys_win] <= 1'b1;
+      end
+      if (win_free) win_head_r <= win_head_r + 1'b1;
+
+      // Recovery drops every read in flight and releases every pin.
+      if (i_discard || i_drain) begin
+        for (int w = 0; w < WINS; w++) begin
+          pin_r[w] <= '0;
+        end
+        win_merge_r   <= '0;
+        win_checked_r <= '1;
+        win_drop_r    <= '1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) win_ax_r[alloc_win] <= i_ar.ax;
+    if (accept)
+      win_first_r[alloc_win] <= burst_first(
+          '{
+              start: i_ar.ax.addr[PAGE_W-1:0],
+              len: i_ar.ax.len,
+              size: i_ar.ax.size,
+              burst: i_ar.ax.burst
+          }
+      );
+    if (accept)
+      win_last_r[alloc_win] <= burst_last(
+          '{
+              start: i_ar.ax.addr[PAGE_W-1:0],
+              len: i_ar.ax.len,
+              size: i_ar.ax.size,
+              burst: i_ar.ax.burst
+          }
+      );
+  end
+
+  // ==========================================================================
+  // Faults and status
+  // ==========================================================================
+  logic [WINS-1:0] waiting;
+
+  always_comb begin
+    for (int w = 0; w < WINS; w++) begin
+      waiting[w] = ({1'b0, WIN_W'(unsigned'(w)) - out_win} < (win_tail_r - win_head_r)) && !win_done_r[w];
+    end
+  end
+
+  assign o_drained = (waiting == '0);
+  assign o_ni_busy = (waiting & win_ni_r) != '0;
+  assign o_ce       = (m2_valid_r && ring_single) || (held_used && held_single)
+                    || (o1_valid_r && (sys_single || (o1_held_r && held_single)));
+  assign o_ue       = (m2_valid_r && ring_double) || (held_used && held_double)
+                    || (o1_valid_r && (sys_double || (o1_held_r && held_double)));
+  assign o_port_err = ar_valid_r && i_ar_ready && ((^ar_r) != ar_par_r);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
+      o_ar
+  ));
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_r_valid && !i_r_ready && !i_discard |=> o_r_valid && $stable(
+      o_r
+  ));
+  a_r_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_r_valid |-> !win_done_r[sys_win] && (win_tail_r != win_head_r));
+  a_r_window_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_r_valid |-> win_beats_r[sys_win] < WIN_BEATS);
+  a_pins_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pinned & ~i_desc_stored) == '0);
+  a_merge_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mq_count <= ALL_WINS);
+  a_window_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (win_tail_r - win_head_r) <= ALL_WINS);
+`endif
+
+endmodule
