@@ -774,7 +774,7 @@ module hwd_dcls
       .i_hw_beats    (hw_beats),
       .o_sys         (cbuf_sys_req),
       .i_sys         (cbuf_sys_rsp),
-      .i_admit       (fence_admit),
+      .i_admit       ({fence_admit[1], fence_admit[0]}),
       .i_failstop    (failstop_any),
       .o_src_ce      (src_cbuf_ce),
       .o_src_ue      (src_cbuf_ue),
@@ -1074,5 +1074,26 @@ module hwd_dcls
       .o_src_ref_rst (src_ref_rst),
       .o_src_ref_stop(src_ref_stop)
   );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_no_forward_in_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmp_test_busy |-> !(fwd_aw_valid || fwd_w_valid || fwd_ar_valid || save_valid));
+
+  a_split_with_empty_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      split
+  ) |-> cbuf_empty && !cbuf_ni_busy);
+
+  a_undo_log_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(tcm_undo_count) <= UNDO_ENTRIES);
+
+  a_failstop_holds_cores :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) failstop_any |-> ##2 !seq_core_rst_n);
+`endif
 
 endmodule

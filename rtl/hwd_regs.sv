@@ -18,7 +18,10 @@ module hwd_regs
     input  logic [APB_DATA_W/8-1:0] i_pstrb,
     // PPROT is accepted but does not restrict any access.
     /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
     input  logic [             2:0] i_pprot,
+`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [  APB_DATA_W-1:0] o_prdata,
     output logic                    o_pready,

@@ -27,7 +27,9 @@ module hwd_sync #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_r <= {STAGES{RESET_VALUE}};
+      for (int stage = 0; stage < STAGES; stage++) begin
+        stage_r[stage] <= RESET_VALUE;
+      end
     end else begin
       stage_r <= stage_nxt;
     end

@@ -9,3 +9,10 @@
 // Simulation models of the hard macros are not shipped RTL, so their style is
 // not held to the design's lint rules.
 lint_off -file "*rtl/macros/*"
+
+// ----------------------------------------------------------------------------
+// Shared package
+// ----------------------------------------------------------------------------
+// The package constants are shared with the testbenches, and not every one
+// is read by the RTL.
+lint_off -rule UNUSEDPARAM -file "*rtl/hwd_pkg.sv"

@@ -1,0 +1,44 @@
+rtl/hwd_pkg.sv
+rtl/hwd_regs_pkg.sv
+rtl/hwd_tr_tree_pkg.sv
+rtl/hwd_cbuf_pkg.sv
+rtl/hwd_secded_enc.sv
+rtl/hwd_secded_dec.sv
+rtl/hwd_ram_sp.sv
+rtl/hwd_ram_1r1w.sv
+rtl/hwd_sync.sv
+rtl/hwd_tr_cell.sv
+rtl/hwd_tr_tree.sv
+rtl/hwd_refsync_data.sv
+rtl/hwd_refsync_event.sv
+rtl/hwd_refsync_alarm.sv
+rtl/hwd_region.sv
+rtl/hwd_chan_skew.sv
+rtl/hwd_chan_credit.sv
+rtl/hwd_chan_present.sv
+rtl/hwd_chan_tcm.sv
+rtl/hwd_chan_outstanding.sv
+rtl/hwd_chan_port.sv
+rtl/hwd_chan_stage.sv
+rtl/hwd_chan.sv
+rtl/hwd_cmp.sv
+rtl/hwd_fence.sv
+rtl/hwd_cbuf_fifo.sv
+rtl/hwd_cbuf_write.sv
+rtl/hwd_cbuf_read.sv
+rtl/hwd_cbuf_release.sv
+rtl/hwd_cbuf.sv
+rtl/hwd_tcm_bank.sv
+rtl/hwd_undo.sv
+rtl/hwd_tcm.sv
+rtl/hwd_ckpt.sv
+rtl/hwd_rsq_seq_stats.sv
+rtl/hwd_rsq_seq.sv
+rtl/hwd_rsq.sv
+rtl/hwd_split_slice.sv
+rtl/hwd_split.sv
+rtl/hwd_fcu.sv
+rtl/hwd_regs.sv
+rtl/hwd_wdt.sv
+rtl/hwd_clkmon.sv
+rtl/hwd_dcls.sv
