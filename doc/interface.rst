@@ -187,9 +187,12 @@ System ports 0 and 1 are AXI4 managers with the widths of the core ports
 (``o_sN_*`` outputs, ``i_sN_*`` inputs). In lock mode only port 0 is used
 and port 1 drives no valid. In split mode port N carries core N.
 
-The block keeps at most 8 reads and 8 writes outstanding per port and
-issues the IDs of the cores unchanged. A valid that the block presents is
-never withdrawn before its handshake, including when the fence closes.
+The block keeps at most 8 reads and 8 writes outstanding per port. In lock
+mode writes keep the ID that the core gave them, and each read is issued
+with the number of its merge window (0 to 7) as its ID, so that the block
+can return R beats to the cores in their own per-ID order. In split mode
+both keep the core's ID. A valid that the block presents is never
+withdrawn before its handshake, including when the fence closes.
 
 3.3 Configuration, alarms and status
 ------------------------------------

@@ -262,9 +262,29 @@ module hwd_split
   // ==========================================================================
   // The mode changes only while every port is idle, so the select is static
   // around each handshake.
-  assign o_sys_req[0]   = i_split ? slice_req[0] : i_cbuf_req;
-  assign o_sys_req[1]   = i_split ? slice_req[1] : '0;
-  assign o_cbuf_rsp     = i_split ? '0 : i_sys_rsp[0];
+  // The commit buffer keeps BREADY and RREADY high, so both are held low
+  // here until the first cycle after reset, when no port may take a transfer.
+  logic running_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    o_sys_req[0] = i_split ? slice_req[0] : i_cbuf_req;
+    o_sys_req[1] = i_split ? slice_req[1] : '0;
+    o_cbuf_rsp   = i_split ? '0 : i_sys_rsp[0];
+    for (int port = 0; port < NUM_CORES; port++) begin
+      o_sys_req[port].b_ready = o_sys_req[port].b_ready & running_r;
+      o_sys_req[port].r_ready = o_sys_req[port].r_ready & running_r;
+    end
+    o_cbuf_rsp.b_valid = o_cbuf_rsp.b_valid & running_r;
+    o_cbuf_rsp.r_valid = o_cbuf_rsp.r_valid & running_r;
+  end
   assign o_split_rsp[0] = slice_rsp[0];
   assign o_split_rsp[1] = slice_rsp[1];
 
