@@ -37,7 +37,7 @@ TB_BIN      := $(TB_DIR)/V$(TB_TOP)
 SYNTH_DIR := $(BUILD)/synth
 PNR_DIR   := $(BUILD)/pnr
 
-.PHONY: all lint test elab model mutants synth pnr coverage clean check-tools tb run-tests
+.PHONY: all lint test elab model mutants synth pnr coverage clean check-tools tb run-tests stuckat
 
 all: lint test elab
 
@@ -144,3 +144,46 @@ pnr: synth
 
 clean:
 	rm -rf $(BUILD)/tb $(BUILD)/tests $(BUILD)/synth $(BUILD)/pnr $(BUILD)/mutants
+
+# ----------------------------------------------------------------------------
+# Stuck-at coverage of the checker trees and fence gate
+# ----------------------------------------------------------------------------
+STUCKAT_DIR  := $(BUILD)/stuckat
+STUCKAT_VENV := $(STUCKAT_DIR)/venv
+
+# The fault simulator needs Python 3.12 or later, which is not the default
+# python3 here, so the first interpreter that runs and is new enough is used.
+stuckat:
+	@mkdir -p $(STUCKAT_DIR)
+	@if [ ! -x $(STUCKAT_VENV)/bin/python ]; then \
+	  for python in python3.13 python3.12 /usr/bin/python3.13 /usr/bin/python3.12; do \
+	    if $$python -c 'import sys; sys.exit(sys.version_info < (3, 12))' 2> /dev/null; then \
+	      $$python -m venv $(STUCKAT_VENV) && break; fi; done; \
+	fi
+	@test -x $(STUCKAT_VENV)/bin/python || { echo "stuckat: no Python 3.12 or later"; exit 1; }
+	@$(STUCKAT_VENV)/bin/pip install -q -r dv/stuckat/requirements.txt
+	STUCKAT_OUT=$(STUCKAT_DIR) TMPDIR=/tmp yosys -q -l $(STUCKAT_DIR)/yosys.log -c dv/stuckat/netlists.tcl
+	$(STUCKAT_VENV)/bin/python dv/stuckat/stuckat.py --netlists $(STUCKAT_DIR) --rtl rtl --out $(STUCKAT_DIR)
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_SBY := $(wildcard dv/formal/*.sby)
+
+.PHONY: formal
+
+# Every task of every job runs, and any result but PASS fails the target, so
+# an undecided or timed-out proof counts as a failure.
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@test -n "$(FORMAL_SBY)" || { echo "formal: no proof jobs in dv/formal"; exit 1; }
+	@status=0; \
+	for job in $(FORMAL_SBY); do \
+	  name=$$(basename $$job .sby); \
+	  TMPDIR=/tmp sby -f -j $(JOBS) --prefix $(FORMAL_DIR)/$$name $$job \
+	    > $(FORMAL_DIR)/$$name.log 2>&1 || status=1; \
+	  grep -h 'DONE (' $(FORMAL_DIR)/$$name.log | sed 's/^SBY [0-9:]* //'; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "formal: all proofs passed"; \
+	else echo "formal: FAILED, see $(FORMAL_DIR)"; fi; exit $$status

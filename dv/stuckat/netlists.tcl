@@ -1,0 +1,48 @@
+# ============================================================================
+# netlists.tcl  Gate netlists of the checker trees and fence gate
+# ============================================================================
+
+set out $::env(STUCKAT_OUT)
+set rtl {rtl/hwd_pkg.sv rtl/hwd_tr_tree_pkg.sv rtl/hwd_tr_cell.sv rtl/hwd_tr_tree.sv}
+
+# Simple gates and plain flip-flops only, so that the fault simulator reads
+# every cell. The synchronous resets become gates in front of the flip-flops.
+# Technology mapping without abc keeps the gates of each checker cell apart
+# and keeps the RTL net names, which name the undetected faults.
+proc gates {top file} {
+  yosys synth -flatten -noabc -top $top
+  yosys dffunmap
+  yosys opt_clean
+  yosys stat
+  yosys write_verilog -noattr -noexpr $file
+  yosys design -reset
+}
+
+# ----------------------------------------------------------------------------
+# Comparator copy 0 tree at full width
+# ----------------------------------------------------------------------------
+yosys read_slang -D SYNTHESIS --keep-hierarchy {*}$rtl rtl/hwd_cmp.sv --top hwd_cmp
+yosys hierarchy -top {hwd_tr_tree$hwd_cmp.u_tree0}
+yosys rename {hwd_tr_tree$hwd_cmp.u_tree0} stuckat_cmp
+gates stuckat_cmp $out/cmp.v
+
+# ----------------------------------------------------------------------------
+# Fence gate, cone of the gate probe
+# ----------------------------------------------------------------------------
+yosys read_slang -D SYNTHESIS {*}$rtl rtl/hwd_fence.sv --top hwd_fence
+yosys rename hwd_fence stuckat_fence
+yosys proc
+yosys delete -output w:o_open w:o_admit w:o_failsafe w:o_src_fence
+yosys delete w:o_gate_probe %ci* %n
+gates stuckat_fence $out/fence.v
+
+# ----------------------------------------------------------------------------
+# Fault unit reaction trees, cone of the five roots
+# ----------------------------------------------------------------------------
+yosys read_slang -D SYNTHESIS {*}$rtl rtl/hwd_fcu.sv --top hwd_fcu
+yosys rename hwd_fcu stuckat_fcu
+yosys proc
+yosys expose w:root
+yosys delete -output w:o_*
+yosys delete w:root %ci* %n
+gates stuckat_fcu $out/fcu.v
