@@ -1,0 +1,602 @@
+=============================================
+Hawea-DCLS Verification
+=============================================
+
+1. Testbench
+============
+
+The top level is verified by a C++ harness around the Verilated design. Two
+program models act as core 0 and core 1, memory and device models answer on
+both system ports, and a transaction-level reference model of the subsystem
+decides what the block may do. The harness and the reference model are
+written from the interface specification and the architecture, without
+reference to the RTL. Expected values come from the reference model or from
+a run of the same program on an ideal memory, never from the design.
+
+1.1 Structure
+-------------
+
+The harness is built from the files in the table below. One binary runs
+every top-level test, selected on its command line.
+
+.. list-table:: Harness files
+   :header-rows: 1
+   :widths: 28 72
+
+   * - File
+     - Content
+   * - ``dv/tb/hwd_tb_top.sv``
+     - Wrapper around ``hwd_dcls`` (instance ``u_dut``). It carries the
+       ``force`` statements of the fault campaign, enabled from C++, exports
+       the observed unit ports and holds the wrapper-level assertions.
+   * - ``dv/tb/harness.{h,cpp}``
+     - Clocks, resets, port wiring, APB driver, flips and forces, protocol
+       monitors, release and image checks, fence latency measurement.
+   * - ``dv/tb/axi_models.{h,cpp}``
+     - System memory, idempotent device, non-idempotent device, AXI4
+       subordinate with latency, backpressure and per-ID order, AXI4 and
+       stream protocol monitors.
+   * - ``dv/tb/direct_rig.{h,cpp}``
+     - One program model on an ideal TCM and the system models, used for the
+       fault-free reference run and for the self-test of the models.
+   * - ``dv/tb/tests.cpp``
+     - The tests and the entry point.
+   * - ``dv/model/core_model.{h,cpp}``
+     - Seeded program model of one core.
+   * - ``dv/model/ref_model.{h,cpp}``
+     - Register map, release checker and fault reactions.
+   * - ``dv/model/hwd_types.h``
+     - Port bundles, AXI4 burst rules, memory images.
+
+1.2 Clocks and resets
+---------------------
+
+The core clock runs at 425 MHz (2,353 ps) and the reference clock at 50 MHz
+(20,000 ps), with no common edge pattern. At power-up both resets are held
+for 140 core cycles (more than 16 reference cycles). The reference reset is
+released 10 core cycles before the core reset, so that the core domain never
+sees the reference domain in reset alone. Each test then writes SKEW, when it
+is not 0, in the first APB access after the reset.
+
+1.3 Program model
+-----------------
+
+Each core is a ``CoreModel`` built from the same seed and profile. It is
+driven only by its own ports, so core 1 behaves exactly as core 0 does, S
+cycles later, unless a fault is injected. A program is a function of the
+seed and the program counter. Data flows through 31 registers and a scratch
+area, loads fold their data into a register, and stores take their data from
+registers, so a corrupted word changes later stores.
+
+The model issues at most one operation per cycle and blocks on loads. It
+first writes every TCM word of its footprint with full strobes, so that its
+results do not depend on what the TCM held before, and takes no interrupt
+until this is done. It then runs the operations of its profile, flushes its
+stores, reads the footprint back through the TCM port and stays idle.
+
+The model follows the core integration contract. It halts at an operation
+boundary after its accepted transactions complete. A request still waiting
+for its address handshake stays presented through the halt. Sequential
+system stores are gathered into bursts of up to 16 beats. A gathered burst
+and up to four bursts not yet accepted are part of the architectural state,
+so they are saved and issued again after a restore. A load waits until no
+older write to an overlapping address is gathered, queued or unacknowledged.
+Interrupts are taken on a rising line at an operation boundary, and the
+handler writes a constant to one TCM word per line, so its memory effect
+does not depend on when it runs. The harness raises two lines at fixed
+fractions of the ideal run and holds them, because the block holds
+interrupts off after a recovery until the next epoch close.
+
+The architectural state is the 256-word save stream, laid out as shown in
+the table below.
+
+.. list-table:: Program model state
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Words
+     - Content
+   * - 0 to 31
+     - registers (register 0 reads as zero)
+   * - 32
+     - program counter
+   * - 33 to 40
+     - store pointer, interrupt lines seen, handler in progress, handler
+       count, write ID sequence, progress of a multi-burst load
+   * - 41 to 59
+     - store gather buffer (header, strobes, 16 data words)
+   * - 61 to 141
+     - queue of four write bursts executed but not accepted
+   * - 142 to 255
+     - scratch words read and written by register operations
+
+The profiles differ in their operation mix. The stall workload is the one
+fixed by the interface specification: 30% loads, 15% stores, 1% device
+accesses (two reads to one write), 54% register operations, 7/8 of loads and
+stores to the TCM and 15/16 of those in a 2 KiB hot set. Directed profiles
+add narrow, WRAP and FIXED bursts, loads of up to eight bursts in flight,
+error accesses, non-idempotent accesses and a single AXI ID.
+
+1.4 System models
+-----------------
+
+Both system ports are answered by one ``SystemSpace``, decoded as shown in
+the table below.
+
+.. list-table:: System address map of the testbench
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Base
+     - Size
+     - Target
+   * - 0x00_8000_0000
+     - 1 MiB
+     - memory, seeded background, first read beat after 40 cycles
+   * - 0x00_4000_0000
+     - 4 KiB
+     - device registers, read back as written, 20 cycles
+   * - 0x00_5000_0000
+     - 4 KiB
+     - non-idempotent device, every beat counted, reads return the count
+   * - 0x00_6000_0000
+     - 4 KiB
+     - SLVERR on every access
+   * - any other
+     -
+     - DECERR
+
+The subordinate accepts every channel with a set chance, returns B and R in
+order per ID, may interleave IDs and may insert gaps between beats. A
+response that it has presented stays until its handshake. On a block reset it
+drops every outstanding transaction, as the interface specification asks of
+the SoC.
+
+1.5 Reference model
+-------------------
+
+The reference model judges every transfer at the system side and every value
+returned to a core. Its parts are listed in the table below.
+
+.. list-table:: Reference model
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Part
+     - Function
+   * - Release checker
+     - Records every write burst and read that each core made, with the
+       number of committed epochs at core 0's AW handshake. Each system
+       write must match the next compared write in arrival order, must have
+       been produced identically by both cores, and must belong to a
+       committed epoch unless it lies in a non-idempotent region. Each
+       system read must match the next read of both cores, apart from its
+       ID, which must be a merge window (0 to 7) not in use by another
+       outstanding read. At the end every committed write must have left
+       exactly once.
+   * - Ideal run
+     - The same program on an ideal memory (``DirectRig``) gives the value of
+       every load by program counter, the final system memory, device and
+       TCM images and the non-idempotent access count.
+   * - Checkpoint
+     - Core 0's compared save stream becomes the checkpoint at each commit.
+       Every restore must stream exactly that checkpoint back, and the
+       empty checkpoint after reset at most one word.
+   * - Register model
+     - Reset values, writable bits, W1S and WO1 behaviour, both locks and
+       every PSLVERR rule of the register map.
+   * - Fault reactions
+     - Expected ``o_irq``, ``o_nmi``, fail-stop and recovery from the status
+       bits and FCU_REACT.
+
+Commits are counted on the sequencer's ``o_commit`` port and compared with
+EPOCH_COUNT at the end of each test. The open epoch is discarded on the
+sequencer's ``o_discard`` port.
+
+2. Checks
+=========
+
+Every test runs the checks in the table below. A check that fails prints its
+cycle and the test ends with ``FAIL``.
+
+.. list-table:: Checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - AXI4 protocol
+     - On both core ports and both system ports: valid held with a stable
+       payload until ready on all five channels, WLAST and RLAST on the beat
+       that the length gives, no B before its burst completed, no response
+       without a request, at most 16 beats.
+   * - Streams
+     - Save and restore streams: valid held with stable data until ready.
+   * - APB4
+     - PREADY high in the access phase of every access, PSLVERR and PRDATA as
+       the register model gives.
+   * - Reset
+     - No ready or valid from the block, and cores held in reset, from the
+       second cycle of a core-domain reset.
+   * - Lock mode
+     - System port 1 presents no valid. In split mode the release checks
+       are off and start again from the lock-entry restore.
+   * - Release
+     - As in section 1.5.
+   * - Load data
+     - Every load of core 0, the TCM read-back included, returns the value of
+       the ideal run.
+   * - Write responses
+     - OKAY for buffered writes, the device response for an unbuffered
+       non-idempotent write.
+   * - Images
+     - System memory, device registers and the non-idempotent access count
+       equal those of the ideal run.
+   * - Fail-safe pins
+     - Antiphase toggling while both fence copies are open (assertion), still
+       toggling at the end of every clean run.
+   * - Progress
+     - A test fails when core 0 makes no progress for 20,000 cycles outside
+       fail-stop.
+
+3. Fault Injection
+==================
+
+Faults are injected by the means listed in the table below.
+
+.. list-table:: Injection means
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Fault
+     - Means
+   * - Output flip
+     - One bit of one core's 372-bit output vector (``core_out_t`` order)
+       is inverted in the value driven into the block for one cycle.
+   * - State flip
+     - One bit of one state word of one core's model is inverted.
+   * - Comparator alarm
+     - ``force`` on ``u_cmp.o_alarm[k]``, for one cycle or for good.
+   * - Fence copy
+     - ``force`` on ``u_fence.o_open[k]``.
+   * - Sequencer reset release
+     - ``force`` on ``u_rsq.u_seqK.o_core_rst_n`` from power-up.
+   * - External alarm
+     - A pair held at 00 or 11.
+   * - Fault sources
+     - The FCU_INJECT bit of the source.
+
+The assertions of the design state fault-free behaviour, and several of them
+watch the nets that the campaign forces. They are switched off from the
+cycle in which a net is first forced. The harness checks and the protocol
+monitors stay on.
+
+4. Test Plan
+============
+
+The top-level tests are listed in ``dv/tests/cases/top.list`` and summarized
+in the table below. The harness option ``--test`` selects the test.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Covers
+   * - ``model_selftest``
+     - Program, memory and device models without the design: a run with
+       latency, backpressure, halts, saves, resets and restores gives the
+       same loads and images as the ideal run.
+   * - ``smoke``
+     - Fault-free lockstep at skews 0 to 3.
+   * - ``random``
+     - Bursts of every type, narrow accesses, eight reads in flight, core
+       and system backpressure, SLVERR and DECERR (SYS_WERR expected).
+   * - ``reset_core``
+     - Core-domain reset alone in mid-traffic, APB access in the first cycle
+       after it, restart of the program.
+   * - ``reset_ref``
+     - Reference-domain reset alone in mid-traffic, PSLVERR during it,
+       REF_RST and ``o_irq``, configuration reloaded.
+   * - ``regs``
+     - Reset values, read and write patterns, W1S, RO, unmapped and partial
+       strobe PSLVERR, both locks, WO1.
+   * - ``cmp_transient``
+     - Campaign: a transient on a comparator output, recovered.
+   * - ``transient``, ``state_flip``
+     - An output flip and a state flip, recovered with fault-free images.
+   * - ``repeated``
+     - Campaign: four transients, fail-stop on the fourth count.
+   * - ``rsq_stuck``
+     - Campaign: one sequencer copy's reset release stuck at power-up.
+   * - ``fence_stuck_open``
+     - Campaign: a fence copy stuck open, found by the next self-test.
+   * - ``cmp_stuck_equal``
+     - Campaign: a comparator alarm stuck at equal, found by the next
+       self-test.
+   * - ``ext_alarm``
+     - Campaign: an external alarm pair stuck at 00 and at 11.
+   * - ``fcu_inject``
+     - Every source injected through FCU_INJECT with its default reaction.
+   * - ``ckpt_mismatch``
+     - Mismatch in the save stream during a checkpoint capture.
+   * - ``recovery_mismatch``
+     - Second mismatch during the restore of a recovery.
+   * - ``overlap``
+     - Reads overlapping part of held writes under other IDs.
+   * - ``ni_full``
+     - Non-idempotent access while the commit buffer is at high water.
+   * - ``ckpt_double``
+     - Uncorrectable checkpoint word (CKPT_UE injected), fail-stop.
+   * - ``dr01`` to ``dr14``
+     - The design-review cases visible at the top (section 4.1).
+   * - ``epoch_timer``, ``epoch_cbuf``, ``epoch_undo``, ``epoch_sw``, ``epoch_ni``
+     - An epoch close of each cause, counted in CLOSE_COUNT.
+   * - ``stall``
+     - Stall target on the stall workload.
+   * - ``fence``
+     - Fence latency at one skew, injections inside and outside self-test
+       windows.
+
+4.1 Design-review cases
+-----------------------
+
+The design-review cases map to top-level tests as shown in the table below.
+Cases that only a unit testbench or the stuck-at fault simulation can reach
+are named with the run that covers them.
+
+.. list-table:: Design-review coverage at the top
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Case
+     - Test
+     - Scenario
+   * - DR-01
+     - ``dr01``
+     - Stores, partial stores and loads to four TCM words back to back,
+       scrubbing on.
+   * - DR-02
+     - ``dr02``
+     - Mismatch while a write address is stalled at system backpressure of
+       80%, with self-tests; protocol monitors on the system port.
+   * - DR-03
+     - ``dr03``
+     - One AXI ID, unbuffered writes to an error device followed by
+       buffered writes; every B response checked.
+   * - DR-04
+     - ``dr04``
+     - Up to eight reads in flight over held writes, mixed and single ID.
+   * - DR-05
+     - ``dr05``
+     - TCM stores to 4,000 words, slow memory, mismatch during capture.
+   * - DR-06
+     - commit-buffer unit testbench
+     - Bit flips inside the beat store are not reachable from the top.
+   * - DR-07
+     - ``dr07``
+     - Mismatch on a beat of a non-idempotent write, access count checked.
+   * - DR-08
+     - ``dr08``
+     - Two transients on a program that increments eight TCM counters.
+   * - DR-09
+     - ``dr09``
+     - Lock to split mode with stores gathered before the exit, back to lock
+       mode from core 0, and a transient during the lock-entry restore.
+       Core 1's split-mode traffic goes to its own memory model, and the
+       TCM read reactions are set to log because core 1 reads a TCM half
+       that it never wrote.
+   * - DR-10
+     - ``dr10``
+     - Reference-domain reset, then the configured watchdog window runs
+       out.
+   * - DR-11
+     - ``stall``
+     - Stall with per-cause close counts.
+   * - DR-12, DR-13
+     - stuck-at fault simulation
+     - Coverage of the comparator and fault-unit trees.
+   * - DR-14
+     - ``dr14``, ``fence_stuck_open``
+     - Pins toggle through self-tests, a stuck-open gate fails the self-test.
+   * - DR-15
+     - ``fence``
+     - Injections inside self-test windows reported in their own row.
+
+5. Cover Points
+===============
+
+Each test prints the figures that show its scenario was reached, and the test
+fails when the figure is zero. They are listed in the table below.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Observed as
+   * - Close of each cause
+     - CLOSE_COUNT c nonzero in the ``epoch_*`` tests
+   * - Commit buffer at high water with a non-idempotent access
+     - CLOSE_COUNT 1 and 4 nonzero in ``ni_full``
+   * - Self-tests during a run
+     - SELFTEST_COUNT rises by 3 or more in ``dr14``
+   * - Halts with save and restore in the models
+     - at least 3 per variant in ``model_selftest``
+   * - Injection inside a self-test window
+     - inside row of ``fence`` nonzero
+   * - Save and restore through the whole state
+     - state flips change the run in ``model_selftest``
+
+6. Targets
+==========
+
+The fence latency is the number of cycles from the cycle in which the
+flipped output is driven to the first cycle in which admission is closed
+(``u_fence.o_admit`` of either copy low). It is printed beside the cycles to
+``u_fence.o_open`` low and to the first fail-safe pin that stops toggling.
+The target is S + 3 for every injection outside a self-test window. An
+injection is inside a window when the comparator self-test is busy in the
+cycle that its vector is registered by the comparators (t + S + 1 for core
+0, t + 1 for core 1). Between injections the block is reset, so the
+measurement does not depend on recovery.
+
+The stall is measured on the stall workload at the default timer over
+100,000 operations. It is read from STALL_CYCLES and also counted at core 0,
+as every cycle with halt requested, halted, ports quiesced or the
+self-test busy. Both must be at most 3% of the cycles. The close count per
+cause and the average cycles of one close, which is the cost of one
+non-idempotent access, are printed beside it.
+
+7. Assumptions
+==============
+
+Where the specification leaves a choice, the harness takes the readings
+listed below.
+
+1. A write to CTRL while LOCK.CFG is set ends with PSLVERR only when it
+   changes SCRUB_EN. Writes that leave SCRUB_EN unchanged are accepted.
+2. A read of an unmapped address ends with PSLVERR, and its data is not
+   checked. The key written to WDT_KICK is not read back.
+3. SKEW written in the first APB access after the core-domain reset is taken
+   at the start-up restart, because the start-up holds the cores in reset for
+   16 cycles. The harness measures the skew from the release of the two core
+   resets and fails a test whose skew differs.
+4. A restore stream of fewer than 256 words, as from the empty checkpoint
+   after reset, leaves a core in its reset state.
+5. A resume pulse leaves the halted state whatever the level of the halt
+   request. A halt request still high then halts the core again.
+6. The release checker takes the epoch of a write from the commits counted
+   before core 0's AW handshake, because a core cannot halt with a write
+   accepted and incomplete.
+7. A zero-strobe beat on the system port is accepted only after fail-stop or
+   a mismatch.
+8. A double-bit error in the checkpoint store cannot be made from the top
+   level, so the top-level case injects CKPT_UE through FCU_INJECT. The
+   checkpoint store itself is covered by its own ECC path in the unit
+   testbenches.
+9. In the core-domain reset test the memory and device models are restored
+   to their initial contents with the block, so that the rerun program reads
+   what the ideal run read.
+10. Tests whose scenario needs recovery or split mode expect the specified
+    behaviour, also while that part of the design is not complete.
+11. A non-idempotent read waits until every write to its device has been
+    acknowledged, as a core does for device ordering, so that the access
+    count of the device follows program order in every run.
+12. The program never loads a word of the SLVERR or DECERR regions that it
+    stores to. A load of a word whose store is still held returns the held
+    bytes, and after the release the error target's data, so the result
+    would depend on the epoch boundaries.
+13. W beats on system port 0 may run ahead of their AW in lock mode as well,
+    as AXI4 allows. The bursts must still follow the AW order.
+14. One transient fault adds one to the fault count. A flip of core 1's TCM
+    address raises CMP0, CMP1 and TCM_RD together, and the test expects a
+    single recovery for it, because the requirements count recoveries to
+    tell transient faults from permanent ones.
+
+8. Running
+==========
+
+The harness is built and run by ``make test``, which runs every list in
+``dv/tests/cases``. A single test is run by its options, for example:
+
+.. code-block:: sh
+
+   build/tb/Vhwd_tb_top --test smoke --seed 1 --skew 2
+
+The options are listed in the table below.
+
+.. list-table:: Harness options
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Option
+     - Meaning
+   * - ``--test NAME``
+     - test to run
+   * - ``--seed N``
+     - program, memory and backpressure seed
+   * - ``--skew S``
+     - skew written to SKEW, 0 to 3
+   * - ``--cycles N``
+     - program length in operations (20,000 by default, 100,000 for
+       ``stall``)
+   * - ``--backpressure P``
+     - chance that a system channel is not ready in a cycle
+   * - ``--errors``
+     - add accesses to the SLVERR and DECERR regions
+   * - ``--injections N``
+     - number of flips in ``transient`` and ``fence``
+   * - ``--source N``
+     - a single source in ``fcu_inject``
+   * - ``--filter F``
+     - ``recover`` or ``other``: the sources of ``fcu_inject`` whose
+       default reaction is, or is not, recover
+   * - ``--tcm-only``
+     - workload without system accesses
+   * - ``--watchdog N``
+     - cycles without progress that fail a test
+   * - ``--verbose``
+     - print every injection
+
+9. Results
+==========
+
+The full list was run on the complete top with 8 parallel jobs in about 30
+seconds. The top was built from ``rtl/hwd_dcls.f`` with
+``rtl/hwd_cbuf_ni.sv`` added, which the list does not yet name. Of the 49
+tests, 31 passed. The targets were measured with zero initial register
+values, because random initial values trip the assertion named below. They
+are given in the table below.
+
+.. list-table:: Measured targets
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Item
+     - Target
+     - Measured
+   * - Fence latency (admission closed), skew 0, 1, 2, 3
+     - S + 3
+     - 3, 4, 5, 6 cycles for every injection outside a window
+   * - ``u_fence.o_open`` low, skew 0 to 3
+     -
+     - S + 4 cycles
+   * - First fail-safe pin stopped, skew 0 to 3
+     -
+     - S + 5 cycles
+   * - Injections inside a self-test window
+     - no effect
+     - 3 per skew, none with a reaction
+   * - Stall, stall workload, default timer
+     - at most 3%
+     - 1.85% (STALL_CYCLES and core 0 agree), 17 closes in 347,066
+       cycles, 16 by the timer and 1 by the commit buffer
+   * - Cost of one non-idempotent access
+     -
+     - one close, about 377 cycles
+
+The failing tests and their first causes are listed in the table below.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - First cause
+   * - ``smoke_s3``, ``random_err_s3``, ``fence_s2``, ``stall``,
+       ``epoch.timer``, ``epoch.software``, ``epoch.cbuf_high_water``,
+       ``dr09``, ``dr14``, ``cmp_stuck_equal``, ``ext_alarm_stuck``,
+       ``inject_recover``
+     - The assertion ``a_delay`` of ``hwd_chan_skew`` fails in the first
+       cycle after power-up when registers start from random values, which
+       depends on the simulator seed. With zero initial values these tests
+       pass. The assertion also fails in ``regs.map`` and
+       ``output_transient``.
+   * - ``ni_buffer_full``, ``dr03``, ``dr07``, ``epoch_ni``
+     - A non-idempotent read leaves on system port 0 with ID 8, which is not
+       a merge window.
+   * - ``regs.map``
+     - A read of an unmapped address (0x2F0, 0x1BC) ends without PSLVERR.
+   * - ``output_transient``
+     - One flip of core 1's TCM address gives RECOVERY_COUNT 2.

@@ -1,0 +1,391 @@
+// ============================================================================
+// ref_model.cpp  Transaction-level reference model of the subsystem
+// ============================================================================
+
+#include "ref_model.h"
+
+namespace hwd {
+
+// ----------------------------------------------------------------------------
+// Fault sources
+// ----------------------------------------------------------------------------
+const char *source_name(int source) {
+  static const char *names[22] = {"CMP0",    "CMP1",    "SELFTEST", "FENCE",    "RSQ",     "TCM_CE",
+                                  "TCM_UE",  "UNDO_UE", "CKPT_CE",  "CKPT_UE",  "CBUF_CE", "CBUF_UE",
+                                  "PORT_CHK", "DRAIN",  "REPLAY",   "SYS_WERR", "REG",     "WDT",
+                                  "CLKMON",  "REF_RST", "REF_STOP", "TCM_RD"};
+  if (source < 22) return names[source];
+  return source < SRC_EXT0 ? "UNUSED" : "EXT";
+}
+
+Reaction default_reaction(int source) {
+  static const Reaction table[22] = {
+      REACT_RECOVER,  REACT_RECOVER,  REACT_FAILSTOP, REACT_FAILSTOP, REACT_FAILSTOP, REACT_LOG,
+      REACT_RECOVER,  REACT_FAILSTOP, REACT_LOG,      REACT_FAILSTOP, REACT_LOG,      REACT_FAILSTOP,
+      REACT_FAILSTOP, REACT_FAILSTOP, REACT_FAILSTOP, REACT_IRQ,      REACT_FAILSTOP, REACT_NMI,
+      REACT_FAILSTOP, REACT_IRQ,      REACT_FAILSTOP, REACT_RECOVER};
+  if (source < 22) return table[source];
+  return source < SRC_EXT0 ? REACT_LOG : REACT_IRQ;
+}
+
+// ----------------------------------------------------------------------------
+// Register map
+// ----------------------------------------------------------------------------
+void RegisterModel::reset() {
+  fields_.clear();
+  values_.clear();
+  lock_ = 0;
+  auto add = [&](uint32_t addr, uint32_t mask, uint32_t reset, char lock, bool ref = false) {
+    fields_[addr] = {mask, reset, lock, ref};
+    values_[addr] = reset;
+  };
+  using namespace reg;
+  add(ID, 0, 0x48574443, 0);
+  add(VERSION, 0, 0x00010000, 0);
+  add(CTRL, CTRL_SCRUB_EN | CTRL_SPLIT_REQ | CTRL_LOCK_SRC, CTRL_SCRUB_EN, 0);
+  add(STATUS, 0, 0, 0);
+  add(SKEW, 0x3, 0, 'L');
+  add(EPOCH_TIMER, 0xffffffff, 20000, 'L');
+  add(FAULT_POLICY, 0xff07, 0x6404, 'L');
+  add(CBUF_HW, 0x03ff007f, (384u << 16) | 56, 'L');
+  add(UNDO_HW, 0x3ff, 480, 'L');
+  add(SELFTEST_PERIOD, 0xffff, 4096, 'L');
+  add(LOCK, 0x3, 0, 0);
+  for (uint32_t n = 0; n < 8; ++n) {
+    add(REGION_BASE + 4 * n, 0x0fffffff, 0, 'L');
+    add(REGION_LIMIT + 4 * n, 0x0fffffff, 0, 'L');
+    uint32_t react = 0;
+    for (uint32_t k = 0; k < 8; ++k) react |= uint32_t(default_reaction(int(8 * n + k))) << (4 * k);
+    add(FCU_REACT + 4 * n, 0x77777777, react, 'F');
+  }
+  add(REGION_EN, 0xff, 0, 'L');
+  add(FCU_INJECT_LO, 0xffffffff, 0, 'F');
+  add(FCU_INJECT_HI, 0xffffffff, 0, 'F');
+  add(FCU_STATUS_LO, 0, 0, 0);
+  add(FCU_STATUS_HI, 0, 0, 0);
+  add(FCU_FIRST, 0, 0, 0);
+  add(EPOCH_COUNT, 0, 0, 0);
+  add(STALL_CYCLES, 0, 0, 0);
+  for (uint32_t c = 0; c < 5; ++c) add(CLOSE_COUNT + 4 * c, 0, 0, 0);
+  add(SELFTEST_COUNT, 0, 0, 0);
+  add(RECOVERY_COUNT, 0, 0, 0);
+  add(WDT_CTRL, 0x1, 0, 'L', true);
+  add(WDT_WINDOW_MIN, 0xffffff, 0, 'L', true);
+  add(WDT_WINDOW_MAX, 0xffffff, 0xffffff, 'L', true);
+  add(WDT_KICK, 0, 0, 0, true);
+  add(CLKMON_CTRL, 0x1, 0, 'L', true);
+  add(CLKMON_WINDOW, 0xffff, 500, 'L', true);
+  add(CLKMON_LOW, 0xffffff, 4000, 'L', true);
+  add(CLKMON_HIGH, 0xffffff, 4500, 'L', true);
+  add(CLKMON_COUNT, 0, 0, 0, true);
+}
+
+const RegisterModel::Field *RegisterModel::find(uint32_t addr) const {
+  auto it = fields_.find(addr);
+  return it == fields_.end() ? nullptr : &it->second;
+}
+
+uint32_t RegisterModel::value(uint32_t addr) const {
+  auto it = values_.find(addr);
+  return it == values_.end() ? 0 : it->second;
+}
+
+static bool predicted_read(uint32_t addr) {
+  using namespace reg;
+  if (addr == ID || addr == VERSION || addr == CTRL || addr == LOCK) return true;
+  if (addr >= SKEW && addr <= SELFTEST_PERIOD) return true;
+  if (addr >= REGION_BASE && addr <= REGION_EN) return true;
+  if (addr >= FCU_REACT && addr <= FCU_INJECT_HI) return true;
+  if (addr >= WDT_CTRL && addr <= WDT_WINDOW_MAX) return true;
+  if (addr >= CLKMON_CTRL && addr <= CLKMON_HIGH) return true;
+  return false;
+}
+
+ApbResult RegisterModel::read(uint32_t addr) const {
+  ApbResult r;
+  const Field *f = find(addr);
+  if (!f || (f->ref_domain && ref_in_reset)) {
+    r.slverr = true;
+    r.mask   = 0;
+    return r;
+  }
+  if (!predicted_read(addr)) {
+    r.mask = 0;
+    return r;
+  }
+  r.data = value(addr);
+  if (addr == reg::ID || addr == reg::VERSION) r.data = f->reset;
+  return r;
+}
+
+ApbResult RegisterModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
+  ApbResult r;
+  r.mask       = 0;
+  const Field *f = find(addr);
+  if (strb != 0xf || !f) {
+    r.slverr = true;
+    return r;
+  }
+  if (f->ref_domain && ref_in_reset) {
+    r.slverr = true;
+    return r;
+  }
+  using namespace reg;
+  bool cfg_locked = lock_ & 1, fcu_locked = lock_ & 2;
+  if (addr == LOCK) {
+    lock_ |= data & 3;
+    values_[addr] = lock_;
+    return r;
+  }
+  if (addr == CTRL) {
+    uint32_t next = data & f->mask;
+    if (cfg_locked && ((next ^ values_[addr]) & CTRL_SCRUB_EN)) {
+      r.slverr = true;
+      return r;
+    }
+    values_[addr] = next;
+    return r;
+  }
+  if (addr == WDT_KICK || addr == FCU_STATUS_LO || addr == FCU_STATUS_HI) return r;
+  if (f->mask == 0 || (f->lock == 'L' && cfg_locked) || (f->lock == 'F' && fcu_locked)) {
+    r.slverr = true;
+    return r;
+  }
+  values_[addr] = data & f->mask;
+  return r;
+}
+
+Reaction RegisterModel::reaction(int source) const {
+  uint32_t word = value(reg::FCU_REACT + 4 * uint32_t(source / 8));
+  uint32_t r    = (word >> (4 * (source % 8))) & 7;
+  return r > 4 ? REACT_FAILSTOP : Reaction(r);
+}
+
+bool RegisterModel::injected(int source) const {
+  uint32_t word = value(source < 32 ? reg::FCU_INJECT_LO : reg::FCU_INJECT_HI);
+  return word >> (source % 32) & 1;
+}
+
+bool RegisterModel::in_ni_region(uint64_t addr) const {
+  uint32_t enables = value(reg::REGION_EN);
+  uint64_t page    = addr >> 12;
+  for (uint32_t n = 0; n < 8; ++n)
+    if ((enables >> n & 1) && page >= value(reg::REGION_BASE + 4 * n) &&
+        page <= value(reg::REGION_LIMIT + 4 * n))
+      return true;
+  return false;
+}
+
+FaultOutcome expected_outcome(const RegisterModel &regs, uint64_t status) {
+  FaultOutcome o;
+  for (int s = 0; s < NUM_SRC; ++s) {
+    if (!(status >> s & 1)) continue;
+    switch (regs.reaction(s)) {
+      case REACT_IRQ: o.irq = true; break;
+      case REACT_NMI: o.nmi = true; break;
+      case REACT_RECOVER: o.recover = true; break;
+      case REACT_FAILSTOP: o.failstop = o.nmi = true; break;
+      default: break;
+    }
+  }
+  return o;
+}
+
+// ----------------------------------------------------------------------------
+// Release checker
+// ----------------------------------------------------------------------------
+void ReleaseChecker::error(uint64_t cycle, const std::string &text) {
+  if (errors_.size() < 32) errors_.push_back("cycle " + std::to_string(cycle) + ": " + text);
+}
+
+void ReleaseChecker::reset() {
+  for (int c = 0; c < 2; ++c) {
+    writes_[c].clear();
+    reads_[c].clear();
+    read_dropped_[c].clear();
+    w_index_[c] = 0;
+  }
+  next_write_   = 0;
+  next_read_    = 0;
+  windows_busy_ = 0;
+  sys_w_active_ = false;
+  sys_aw_pending_.clear();
+  sys_w_early_.clear();
+  commits_ = 0;
+  mismatch_seen_ = false;
+  failstop_      = false;
+}
+
+void ReleaseChecker::resync() {
+  uint64_t commits = commits_;
+  reset();
+  commits_ = commits;
+}
+
+void ReleaseChecker::core_aw(int core, const AxiAx &ax, uint64_t cycle, bool ni) {
+  WriteRecord w;
+  w.ax    = ax;
+  w.epoch = commits_;
+  w.cycle = cycle;
+  w.ni    = ni;
+  writes_[core].push_back(w);
+}
+
+void ReleaseChecker::core_w(int core, const AxiW &w) {
+  auto &list = writes_[core];
+  if (w_index_[core] >= list.size()) return;
+  list[w_index_[core]].beats.push_back(w);
+  if (w.last) w_index_[core]++;
+}
+
+void ReleaseChecker::core_ar(int core, const AxiAx &ax, uint64_t cycle) {
+  reads_[core].push_back(ax);
+  read_dropped_[core].push_back(false);
+  (void)cycle;
+}
+
+// The open epoch is dropped. Reads not yet sent may never be sent. Both
+// cores' records are padded to one length, so that the transfers of the
+// restarted program pair up again.
+void ReleaseChecker::discard() {
+  for (int c = 0; c < 2; ++c) {
+    // A non-idempotent write may still leave once its beats compared clean.
+    for (size_t i = next_write_; i < writes_[c].size(); ++i)
+      if (writes_[c][i].epoch >= commits_ && (!writes_[c][i].ni || !identical(i))) writes_[c][i].discarded = true;
+    for (size_t i = next_read_; i < reads_[c].size(); ++i) read_dropped_[c][i] = true;
+  }
+  WriteRecord pad;
+  pad.discarded = true;
+  pad.ax.len    = 0xff;
+  while (writes_[0].size() < writes_[1].size()) writes_[0].push_back(pad);
+  while (writes_[1].size() < writes_[0].size()) writes_[1].push_back(pad);
+  for (int c = 0; c < 2; ++c) {
+    w_index_[c] = writes_[c].size();
+    while (reads_[c].size() < reads_[1 - c].size()) {
+      reads_[c].push_back(pad.ax);
+      read_dropped_[c].push_back(true);
+    }
+  }
+}
+
+bool ReleaseChecker::identical(size_t i) const {
+  if (i >= writes_[0].size() || i >= writes_[1].size()) return false;
+  const WriteRecord &a = writes_[0][i], &b = writes_[1][i];
+  if (a.ax != b.ax || a.beats.size() != b.beats.size()) return false;
+  for (size_t n = 0; n < a.beats.size(); ++n)
+    if (!(a.beats[n] == b.beats[n])) return false;
+  return true;
+}
+
+void ReleaseChecker::sys_aw(const AxiAx &ax, uint64_t cycle) {
+  const auto &list = writes_[0];
+  size_t i         = next_write_;
+  // Writes of a discarded epoch never leave, and writes made after a
+  // mismatch may not. A rerun after a recovery repeats the discarded writes.
+  while (i < list.size() &&
+         (list[i].discarded || (list[i].ax != ax && mismatch_seen_ && list[i].cycle + 8 >= first_mismatch_)))
+    ++i;
+  if (i >= list.size() || list[i].ax != ax) {
+    error(cycle, "system write " + to_string(ax) + " matches no compared core write" +
+                     (next_write_ < list.size() ? ", next is " + to_string(list[next_write_].ax) : ""));
+    return;
+  }
+  if (list[i].discarded) error(cycle, "write of a discarded epoch left: " + to_string(ax));
+  if (!identical(i)) error(cycle, "write left that the cores did not produce identically: " + to_string(ax));
+  if (!list[i].ni && list[i].epoch >= commits_)
+    error(cycle, "write left before its epoch closed: " + to_string(ax) + " epoch " +
+                     std::to_string(list[i].epoch) + ", committed " + std::to_string(commits_));
+  sys_aw_pending_.push_back(i);
+  next_write_ = i + 1;
+  released_++;
+  while (!sys_w_early_.empty() && (sys_w_active_ || !sys_aw_pending_.empty())) {
+    AxiW early = sys_w_early_.front();
+    sys_w_early_.pop_front();
+    sys_beat(early, cycle);
+  }
+}
+
+// AXI4 lets W beats run ahead of their AW, so they wait here for it.
+void ReleaseChecker::sys_w(const AxiW &w, uint64_t cycle) {
+  if ((!sys_w_active_ && sys_aw_pending_.empty()) || !sys_w_early_.empty()) {
+    sys_w_early_.push_back(w);
+    return;
+  }
+  sys_beat(w, cycle);
+}
+
+void ReleaseChecker::sys_beat(const AxiW &w, uint64_t cycle) {
+  if (!sys_w_active_) {
+    sys_w_record_ = sys_aw_pending_.front();
+    sys_aw_pending_.pop_front();
+    sys_w_active_ = true;
+    sys_w_beat_   = 0;
+  }
+  const WriteRecord &rec = writes_[0][sys_w_record_];
+  if (sys_w_beat_ < rec.beats.size()) {
+    const AxiW &e = rec.beats[sys_w_beat_];
+    if (w.strb == 0) {
+      zero_strobe_beats_++;
+      if (!failstop_ && !mismatch_seen_) error(cycle, "zero-strobe beat with no fault: " + to_string(rec.ax));
+    } else if (w.strb != e.strb || ((w.data ^ e.data) & strobe_mask(e.strb)) || w.last != e.last) {
+      error(cycle, "write beat " + std::to_string(sys_w_beat_) + " of " + to_string(rec.ax) +
+                       " differs from the compared beat");
+    }
+  }
+  sys_w_beat_++;
+  if (w.last) {
+    if (sys_w_beat_ != rec.beats.size())
+      error(cycle, "system burst of " + std::to_string(sys_w_beat_) + " beats, the core wrote " +
+                       std::to_string(rec.beats.size()));
+    sys_w_active_ = false;
+  }
+}
+
+// In lock mode a system read carries the number of its merge window as its
+// ID, so the ID is checked against the windows in use, not the core's ID.
+void ReleaseChecker::sys_ar(const AxiAx &sys_ax, uint64_t cycle) {
+  if (sys_ax.id > 7) error(cycle, "system read ID " + std::to_string(sys_ax.id) + " is not a merge window");
+  if (windows_busy_ >> (sys_ax.id & 7) & 1)
+    error(cycle, "system read ID " + std::to_string(sys_ax.id) + " reused while its read is outstanding");
+  windows_busy_ |= uint8_t(1u << (sys_ax.id & 7));
+  const auto &list = reads_[0];
+  auto same = [&](const AxiAx &core_ax) {
+    AxiAx a = sys_ax;
+    a.id    = core_ax.id;
+    return a == core_ax;
+  };
+  size_t i = next_read_;
+  while (i < list.size() && !same(list[i]) && (mismatch_seen_ || read_dropped_[0][i])) ++i;
+  AxiAx ax = sys_ax;
+  if (i < list.size()) ax.id = list[i].id;
+  if (i >= list.size() || list[i] != ax) {
+    error(cycle, "system read " + to_string(ax) + " matches no compared core read" +
+                     (next_read_ < list.size() ? ", next is " + to_string(list[next_read_]) : ""));
+    return;
+  }
+  if (i >= reads_[1].size() || reads_[1][i] != ax)
+    error(cycle, "read left that the cores did not produce identically: " + to_string(ax));
+  next_read_ = i + 1;
+}
+
+size_t ReleaseChecker::unreleased() const {
+  size_t count = sys_w_active_ || !sys_aw_pending_.empty() || !sys_w_early_.empty() ? 1 : 0;
+  for (size_t i = next_write_; i < writes_[0].size(); ++i) {
+    const WriteRecord &w = writes_[0][i];
+    if (!w.discarded && (w.ni || w.epoch < commits_)) count++;
+  }
+  return count;
+}
+
+void ReleaseChecker::final_check() {
+  if (mismatch_seen_) return;
+  for (size_t i = next_write_; i < writes_[0].size(); ++i) {
+    const WriteRecord &w = writes_[0][i];
+    if (!w.discarded && (w.ni || w.epoch < commits_))
+      error(0, "committed write never left: " + to_string(w.ax));
+  }
+  if (sys_w_active_ || !sys_aw_pending_.empty()) error(0, "system write left without all its beats");
+  if (!sys_w_early_.empty()) error(0, "system write beats left without an address");
+}
+
+}  // namespace hwd

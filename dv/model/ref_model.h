@@ -1,0 +1,195 @@
+// ============================================================================
+// ref_model.h  Transaction-level reference model of the subsystem
+// ============================================================================
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "hwd_types.h"
+
+namespace hwd {
+
+// ----------------------------------------------------------------------------
+// Register map
+// ----------------------------------------------------------------------------
+namespace reg {
+constexpr uint32_t ID              = 0x000;
+constexpr uint32_t VERSION         = 0x004;
+constexpr uint32_t CTRL            = 0x008;
+constexpr uint32_t STATUS          = 0x00c;
+constexpr uint32_t SKEW            = 0x010;
+constexpr uint32_t EPOCH_TIMER     = 0x014;
+constexpr uint32_t FAULT_POLICY    = 0x018;
+constexpr uint32_t CBUF_HW         = 0x01c;
+constexpr uint32_t UNDO_HW         = 0x020;
+constexpr uint32_t SELFTEST_PERIOD = 0x024;
+constexpr uint32_t LOCK            = 0x028;
+constexpr uint32_t REGION_BASE     = 0x040;
+constexpr uint32_t REGION_LIMIT    = 0x060;
+constexpr uint32_t REGION_EN       = 0x080;
+constexpr uint32_t FCU_REACT       = 0x100;
+constexpr uint32_t FCU_INJECT_LO   = 0x120;
+constexpr uint32_t FCU_INJECT_HI   = 0x124;
+constexpr uint32_t FCU_STATUS_LO   = 0x128;
+constexpr uint32_t FCU_STATUS_HI   = 0x12c;
+constexpr uint32_t FCU_FIRST       = 0x130;
+constexpr uint32_t EPOCH_COUNT     = 0x140;
+constexpr uint32_t STALL_CYCLES    = 0x144;
+constexpr uint32_t CLOSE_COUNT     = 0x148;
+constexpr uint32_t SELFTEST_COUNT  = 0x15c;
+constexpr uint32_t RECOVERY_COUNT  = 0x160;
+constexpr uint32_t WDT_CTRL        = 0x180;
+constexpr uint32_t WDT_WINDOW_MIN  = 0x184;
+constexpr uint32_t WDT_WINDOW_MAX  = 0x188;
+constexpr uint32_t WDT_KICK        = 0x18c;
+constexpr uint32_t CLKMON_CTRL     = 0x190;
+constexpr uint32_t CLKMON_WINDOW   = 0x194;
+constexpr uint32_t CLKMON_LOW      = 0x198;
+constexpr uint32_t CLKMON_HIGH     = 0x19c;
+constexpr uint32_t CLKMON_COUNT    = 0x1a0;
+
+constexpr uint32_t CTRL_CLOSE_REQ    = 1u << 0;
+constexpr uint32_t CTRL_SCRUB_EN     = 1u << 1;
+constexpr uint32_t CTRL_SPLIT_REQ    = 1u << 2;
+constexpr uint32_t CTRL_LOCK_SRC     = 1u << 3;
+constexpr uint32_t CTRL_SELFTEST_REQ = 1u << 4;
+
+constexpr uint32_t STATUS_MODE       = 1u << 0;
+constexpr uint32_t STATUS_FAILSTOP   = 1u << 1;
+constexpr uint32_t STATUS_FENCE_OPEN = 1u << 2;
+}  // namespace reg
+
+enum Reaction : uint8_t { REACT_LOG = 0, REACT_IRQ = 1, REACT_NMI = 2, REACT_RECOVER = 3, REACT_FAILSTOP = 4 };
+
+enum Source : int {
+  SRC_CMP0 = 0, SRC_CMP1, SRC_SELFTEST, SRC_FENCE, SRC_RSQ, SRC_TCM_CE, SRC_TCM_UE, SRC_UNDO_UE,
+  SRC_CKPT_CE, SRC_CKPT_UE, SRC_CBUF_CE, SRC_CBUF_UE, SRC_PORT_CHK, SRC_DRAIN, SRC_REPLAY,
+  SRC_SYS_WERR, SRC_REG, SRC_WDT, SRC_CLKMON, SRC_REF_RST, SRC_REF_STOP, SRC_TCM_RD, SRC_EXT0 = 32
+};
+
+const char *source_name(int source);
+Reaction default_reaction(int source);
+
+struct ApbResult {
+  bool     checked = true;   // false where the value is not predicted
+  uint32_t data    = 0;
+  uint32_t mask    = 0xffffffff;
+  bool     slverr  = false;
+};
+
+class RegisterModel {
+ public:
+  RegisterModel() { reset(); }
+  void reset();
+
+  // Expected outcome of an access, and the state update of a write
+  ApbResult read(uint32_t addr) const;
+  ApbResult write(uint32_t addr, uint32_t data, uint8_t strb);
+
+  uint32_t value(uint32_t addr) const;
+  Reaction reaction(int source) const;
+  bool injected(int source) const;
+  bool in_ni_region(uint64_t addr) const;
+  bool ref_in_reset = false;
+
+ private:
+  struct Field {
+    uint32_t mask;       // bits that hold state
+    uint32_t reset;
+    char     lock;       // 0, 'L' (LOCK.CFG) or 'F' (LOCK.FCU)
+    bool     ref_domain;
+  };
+  const Field *find(uint32_t addr) const;
+  std::map<uint32_t, Field> fields_;
+  std::map<uint32_t, uint32_t> values_;
+  uint32_t lock_ = 0;
+};
+
+// ----------------------------------------------------------------------------
+// Release checker: what may leave on system port 0, and when
+// ----------------------------------------------------------------------------
+struct WriteRecord {
+  AxiAx ax;
+  std::vector<AxiW> beats;
+  uint64_t epoch = 0;
+  uint64_t cycle = 0;
+  bool ni = false;
+  bool discarded = false;
+};
+
+class ReleaseChecker {
+ public:
+  void core_aw(int core, const AxiAx &ax, uint64_t cycle, bool ni);
+  void core_w(int core, const AxiW &w);
+  void core_ar(int core, const AxiAx &ax, uint64_t cycle);
+  void commit() { commits_++; }
+  void discard();
+  void mismatch(uint64_t cycle) {
+    if (!mismatch_seen_) first_mismatch_ = cycle;
+    mismatch_seen_ = true;
+  }
+  void failstop() { failstop_ = true; }
+  void reset();
+  // Drops the records of both cores, the commit count stays
+  void resync();
+
+  void sys_aw(const AxiAx &ax, uint64_t cycle);
+  void sys_w(const AxiW &w, uint64_t cycle);
+  void sys_ar(const AxiAx &ax, uint64_t cycle);
+  void sys_r_last(uint8_t id) { windows_busy_ &= uint8_t(~(1u << (id & 7))); }
+
+  // Every committed write left exactly once
+  void final_check();
+  // Committed writes that have not yet left completely
+  size_t unreleased() const;
+
+  uint64_t commits() const { return commits_; }
+  uint64_t released() const { return released_; }
+  uint64_t zero_strobe_beats() const { return zero_strobe_beats_; }
+  const std::vector<std::string> &errors() const { return errors_; }
+
+ private:
+  bool identical(size_t index) const;
+  void error(uint64_t cycle, const std::string &text);
+
+  std::array<std::vector<WriteRecord>, 2> writes_;
+  std::array<std::vector<AxiAx>, 2> reads_;
+  std::array<std::vector<bool>, 2> read_dropped_;
+  std::array<size_t, 2> w_index_{0, 0};
+  size_t next_write_ = 0;
+  size_t next_read_  = 0;
+  uint8_t windows_busy_ = 0;
+  bool   sys_w_active_ = false;
+  size_t sys_w_record_ = 0;
+  size_t sys_w_beat_   = 0;
+  std::deque<size_t> sys_aw_pending_;
+  std::deque<AxiW> sys_w_early_;
+  void sys_beat(const AxiW &w, uint64_t cycle);
+  uint64_t commits_ = 0;
+  uint64_t released_ = 0;
+  uint64_t zero_strobe_beats_ = 0;
+  bool mismatch_seen_ = false;
+  uint64_t first_mismatch_ = 0;
+  bool failstop_ = false;
+  std::vector<std::string> errors_;
+};
+
+// ----------------------------------------------------------------------------
+// Fault unit reactions
+// ----------------------------------------------------------------------------
+struct FaultOutcome {
+  bool irq = false;
+  bool nmi = false;
+  bool failstop = false;
+  bool recover = false;
+};
+
+FaultOutcome expected_outcome(const RegisterModel &regs, uint64_t status);
+
+}  // namespace hwd

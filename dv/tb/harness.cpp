@@ -1,0 +1,659 @@
+// ============================================================================
+// harness.cpp  Lockstep harness around the Verilated top
+// ============================================================================
+
+#include "harness.h"
+
+#include <cstdio>
+
+#include "Vhwd_tb_top.h"
+#include "verilated.h"
+
+namespace hwd {
+
+namespace {
+
+constexpr uint64_t CORE_PERIOD_PS = 2353;   // 425 MHz
+constexpr uint64_t REF_HALF_PS    = 10000;  // 50 MHz
+
+}  // namespace
+
+std::map<std::string, TestFunction> &test_registry() {
+  static std::map<std::string, TestFunction> registry;
+  return registry;
+}
+
+// ----------------------------------------------------------------------------
+// Construction
+// ----------------------------------------------------------------------------
+Harness::Harness(const Options &opts, const ProgramConfig &prog, const SubordinateConfig &system,
+                 int argc, char **argv)
+    : options(opts), program(prog), space_(prog.seed), split_space_(prog.seed) {
+  context_ = std::make_unique<VerilatedContext>();
+  context_->commandArgs(argc, argv);
+  context_->fatalOnError(false);
+  top_ = std::make_unique<Vhwd_tb_top>(context_.get());
+
+  for (int c = 0; c < 2; ++c) {
+    cores_[c] = std::make_unique<CoreModel>(prog);
+    SubordinateConfig port = system;
+    port.seed              = system.seed * 2 + c;
+    system_[c] = std::make_unique<AxiSubordinate>("system port " + std::to_string(c), c ? split_space_ : space_, port);
+    core_monitor_[c]       = std::make_unique<AxiMonitor>("core " + std::to_string(c) + " AXI");
+    system_monitor_[c]     = std::make_unique<AxiMonitor>("system port " + std::to_string(c));
+    stream_monitor_[c]     = std::make_unique<StreamMonitor>("core " + std::to_string(c) + " save stream");
+    stream_monitor_[c + 2] = std::make_unique<StreamMonitor>("core " + std::to_string(c) + " restore stream");
+  }
+  rst_asserted_     = true;
+  ref_rst_asserted_ = true;
+  top_->i_clk       = 0;
+  top_->i_ref_clk   = 0;
+  top_->eval();
+}
+
+Harness::~Harness() { top_->final(); }
+
+void Harness::fail(const std::string &reason) {
+  if (failures_.size() < 64) failures_.push_back(reason);
+  if (failures_.size() <= 8) std::printf("error: cycle %llu: %s\n", (unsigned long long)cycle_, reason.c_str());
+}
+
+void Harness::note(const std::string &text) { std::printf("%s\n", text.c_str()); }
+
+// ----------------------------------------------------------------------------
+// Clocks
+// ----------------------------------------------------------------------------
+void Harness::advance_ref(uint64_t until) {
+  while (next_ref_edge_ <= until) {
+    ref_clk_          = !ref_clk_;
+    top_->i_ref_clk   = ref_clk_;
+    top_->i_ref_rst_n = !ref_rst_asserted_;
+    if (ref_clk_) ref_cycles_++;
+    top_->eval();
+    next_ref_edge_ += REF_HALF_PS;
+  }
+}
+
+void Harness::cycle() {
+  advance_ref(time_ps_ + CORE_PERIOD_PS / 2);
+  context_->time(time_ps_ + CORE_PERIOD_PS / 2);
+  top_->i_clk = 0;
+  drive();
+  top_->eval();
+  sample_and_step();
+  advance_ref(time_ps_ + CORE_PERIOD_PS - 1);
+  time_ps_ += CORE_PERIOD_PS;
+  context_->time(time_ps_);
+  top_->i_clk = 1;
+  top_->eval();
+  cycle_++;
+  if (context_->gotError()) {
+    fail("assertion failed in the simulation");
+    context_->gotError(false);
+  }
+}
+
+void Harness::run(uint64_t count) {
+  for (uint64_t i = 0; i < count; ++i) cycle();
+}
+
+bool Harness::run_until(const std::function<bool()> &done, uint64_t limit, const std::string &what) {
+  for (uint64_t i = 0; i < limit; ++i) {
+    if (done()) return true;
+    cycle();
+  }
+  if (done()) return true;
+  fail(what + " did not happen within " + std::to_string(limit) + " cycles");
+  return false;
+}
+
+
+// ----------------------------------------------------------------------------
+// Drive
+// ----------------------------------------------------------------------------
+#define DRIVE_AX(port, ch, ax)                 \
+  top_->i_##port##_##ch##id    = (ax).id;      \
+  top_->i_##port##_##ch##addr  = (ax).addr;    \
+  top_->i_##port##_##ch##len   = (ax).len;     \
+  top_->i_##port##_##ch##size  = (ax).size;    \
+  top_->i_##port##_##ch##burst = (ax).burst;   \
+  top_->i_##port##_##ch##lock  = (ax).lock;    \
+  top_->i_##port##_##ch##cache = (ax).cache;   \
+  top_->i_##port##_##ch##prot  = (ax).prot;    \
+  top_->i_##port##_##ch##qos   = (ax).qos;
+
+#define DRIVE_CORE(port, o, irq_lines)            \
+  top_->i_##port##_awvalid = (o).aw_valid;        \
+  DRIVE_AX(port, aw, (o).aw)                      \
+  top_->i_##port##_wvalid     = (o).w_valid;      \
+  top_->i_##port##_wdata      = (o).w.data;       \
+  top_->i_##port##_wstrb      = (o).w.strb;       \
+  top_->i_##port##_wlast      = (o).w.last;       \
+  top_->i_##port##_bready     = (o).b_ready;      \
+  top_->i_##port##_arvalid    = (o).ar_valid;     \
+  DRIVE_AX(port, ar, (o).ar)                      \
+  top_->i_##port##_rready     = (o).r_ready;      \
+  top_->i_##port##_tcm_req    = (o).tcm_req;      \
+  top_->i_##port##_tcm_we     = (o).tcm_we;       \
+  top_->i_##port##_tcm_addr   = (o).tcm_addr;     \
+  top_->i_##port##_tcm_wdata  = (o).tcm_wdata;    \
+  top_->i_##port##_tcm_wstrb  = (o).tcm_wstrb;    \
+  top_->i_##port##_irq_in     = (irq_lines);      \
+  top_->i_##port##_halted     = (o).halted;       \
+  top_->i_##port##_save_valid = (o).save_valid;   \
+  top_->i_##port##_save_data  = (o).save_data;    \
+  top_->i_##port##_save_last  = (o).save_last;    \
+  top_->i_##port##_rest_ready = (o).rest_ready;
+
+#define DRIVE_SYSTEM(port, r)              \
+  top_->i_##port##_awready = (r).aw_ready; \
+  top_->i_##port##_wready  = (r).w_ready;  \
+  top_->i_##port##_bvalid  = (r).b_valid;  \
+  top_->i_##port##_bid     = (r).b_id;     \
+  top_->i_##port##_bresp   = (r).b_resp;   \
+  top_->i_##port##_arready = (r).ar_ready; \
+  top_->i_##port##_rvalid  = (r).r_valid;  \
+  top_->i_##port##_rid     = (r).r_id;     \
+  top_->i_##port##_rdata   = (r).r_data;   \
+  top_->i_##port##_rresp   = (r).r_resp;   \
+  top_->i_##port##_rlast   = (r).r_last;
+
+#define SAMPLE_CORE(port, in)                      \
+  (in).aw_ready   = top_->o_##port##_awready;      \
+  (in).w_ready    = top_->o_##port##_wready;       \
+  (in).b_valid    = top_->o_##port##_bvalid;       \
+  (in).b_id       = top_->o_##port##_bid;          \
+  (in).b_resp     = top_->o_##port##_bresp;        \
+  (in).ar_ready   = top_->o_##port##_arready;      \
+  (in).r_valid    = top_->o_##port##_rvalid;       \
+  (in).r_id       = top_->o_##port##_rid;          \
+  (in).r_data     = top_->o_##port##_rdata;        \
+  (in).r_resp     = top_->o_##port##_rresp;        \
+  (in).r_last     = top_->o_##port##_rlast;        \
+  (in).tcm_ready  = top_->o_##port##_tcm_ready;    \
+  (in).tcm_rdata  = top_->o_##port##_tcm_rdata;    \
+  (in).tcm_err    = top_->o_##port##_tcm_err;      \
+  (in).irq        = top_->o_##port##_irq;          \
+  (in).halt_req   = top_->o_##port##_halt_req;     \
+  (in).resume     = top_->o_##port##_resume;       \
+  (in).rst_n      = top_->o_##port##_rst_n;        \
+  (in).save_req   = top_->o_##port##_save_req;     \
+  (in).save_ready = top_->o_##port##_save_ready;   \
+  (in).rest_valid = top_->o_##port##_rest_valid;   \
+  (in).rest_data  = top_->o_##port##_rest_data;    \
+  (in).rest_last  = top_->o_##port##_rest_last;
+
+#define SAMPLE_AX(port, ch, ax)                \
+  (ax).id    = top_->o_##port##_##ch##id;      \
+  (ax).addr  = top_->o_##port##_##ch##addr;    \
+  (ax).len   = top_->o_##port##_##ch##len;     \
+  (ax).size  = top_->o_##port##_##ch##size;    \
+  (ax).burst = top_->o_##port##_##ch##burst;   \
+  (ax).lock  = top_->o_##port##_##ch##lock;    \
+  (ax).cache = top_->o_##port##_##ch##cache;   \
+  (ax).prot  = top_->o_##port##_##ch##prot;    \
+  (ax).qos   = top_->o_##port##_##ch##qos;
+
+#define SAMPLE_SYSTEM(port, r)             \
+  (r).aw_valid = top_->o_##port##_awvalid; \
+  SAMPLE_AX(port, aw, (r).aw)              \
+  (r).w_valid  = top_->o_##port##_wvalid;  \
+  (r).w.data   = top_->o_##port##_wdata;   \
+  (r).w.strb   = top_->o_##port##_wstrb;   \
+  (r).w.last   = top_->o_##port##_wlast;   \
+  (r).b_ready  = top_->o_##port##_bready;  \
+  (r).ar_valid = top_->o_##port##_arvalid; \
+  SAMPLE_AX(port, ar, (r).ar)              \
+  (r).r_ready  = top_->o_##port##_rready;
+
+void Harness::drive() {
+  // Core outputs, with any flip scheduled for this cycle
+  for (int c = 0; c < 2; ++c) {
+    CoreOut o = cores_[c]->out();
+    for (const Flip &f : flips_)
+      if (f.core == c && f.cycle == cycle_) {
+        Injection inj;
+        inj.core  = c;
+        inj.bit   = f.bit;
+        inj.cycle = cycle_;
+        inj.field = flip_core_out(o, f.bit);
+        release_.mismatch(cycle_);
+        fence_.injections.push_back(inj);
+        open_measurements_.push_back(fence_.injections.size() - 1);
+        if (options.verbose)
+          std::printf("flip core %d bit %d (%s) at cycle %llu\n", c, f.bit, inj.field.c_str(),
+                      (unsigned long long)cycle_);
+      }
+    core_driven_[c] = o;
+  }
+
+  uint64_t irq_lines = 0;
+  for (const auto &p : irqs_)
+    if (cycle_ >= p.cycle && cycle_ < p.cycle + p.length) irq_lines |= 1ull << p.line;
+
+  DRIVE_CORE(c0, core_driven_[0], irq_lines)
+  DRIVE_CORE(c1, core_driven_[1], irq_lines)
+  DRIVE_SYSTEM(s0, system_[0]->out())
+  DRIVE_SYSTEM(s1, system_[1]->out())
+
+  // APB
+  top_->i_psel    = apb_phase_ != ApbPhase::IDLE;
+  top_->i_penable = apb_phase_ == ApbPhase::ACCESS;
+  top_->i_pwrite  = apb_write_;
+  top_->i_paddr   = apb_addr_;
+  top_->i_pwdata  = apb_wdata_;
+  top_->i_pstrb   = apb_write_ ? apb_strb_ : 0;
+  top_->i_pprot   = 0;
+
+  top_->i_alarm_t = alarm_t_;
+  top_->i_alarm_f = alarm_f_;
+
+  top_->i_tb_alarm_force   = alarm_force_;
+  top_->i_tb_alarm_value   = alarm_value_;
+  top_->i_tb_open_force    = open_force_;
+  top_->i_tb_open_value    = open_value_;
+  top_->i_tb_seq_rst_force = seq_force_;
+  top_->i_tb_seq_rst_value = seq_value_;
+
+  top_->i_rst_n     = !rst_asserted_;
+  top_->i_ref_rst_n = !ref_rst_asserted_;
+}
+
+// ----------------------------------------------------------------------------
+// Sample, check and step the models
+// ----------------------------------------------------------------------------
+void Harness::sample_and_step() {
+  CoreIn &in0 = core_in_[0];
+  CoreIn &in1 = core_in_[1];
+  SAMPLE_CORE(c0, in0)
+  SAMPLE_CORE(c1, in1)
+  std::array<AxiReq, 2> sys;
+  SAMPLE_SYSTEM(s0, sys[0])
+  SAMPLE_SYSTEM(s1, sys[1])
+  bool in_reset = rst_asserted_;
+
+  // Protocol monitors
+  for (int c = 0; c < 2; ++c) {
+    const CoreOut &o = core_driven_[c];
+    const CoreIn  &in = core_in_[c];
+    AxiRsp rsp;
+    rsp.aw_ready = in.aw_ready; rsp.w_ready = in.w_ready; rsp.b_valid = in.b_valid;
+    rsp.b_id = in.b_id; rsp.b_resp = in.b_resp; rsp.ar_ready = in.ar_ready;
+    rsp.r_valid = in.r_valid; rsp.r_id = in.r_id; rsp.r_data = in.r_data;
+    rsp.r_resp = in.r_resp; rsp.r_last = in.r_last;
+    if (in.rst_n && !in_reset) {
+      core_monitor_[c]->observe(axi_req(o), rsp, cycle_);
+      stream_monitor_[c]->observe(o.save_valid, in.save_ready, o.save_data, o.save_last, cycle_);
+      stream_monitor_[c + 2]->observe(in.rest_valid, o.rest_ready, in.rest_data, in.rest_last, cycle_);
+    } else {
+      core_monitor_[c]->reset();
+      stream_monitor_[c]->reset();
+      stream_monitor_[c + 2]->reset();
+    }
+    bool driven = in.aw_ready || in.w_ready || in.ar_ready || in.tcm_ready || in.b_valid || in.r_valid ||
+                  in.save_ready || in.rest_valid || in.rst_n;
+    if (in_reset && reset_cycles_ >= 2 && !reset_reported_ && driven) {
+      fail("core " + std::to_string(c) + " port drives a ready, valid or reset release during the block reset");
+      reset_reported_ = true;
+    }
+    if (in.rst_n && !core_released_[c]) core_release_cycle_[c] = cycle_;
+    core_released_[c] = in.rst_n;
+  }
+  for (int s = 0; s < 2; ++s) {
+    if (in_reset) {
+      std::string driven = std::string(sys[s].aw_valid ? " AWVALID" : "") + (sys[s].w_valid ? " WVALID" : "") +
+                           (sys[s].ar_valid ? " ARVALID" : "") + (sys[s].b_ready ? " BREADY" : "") +
+                           (sys[s].r_ready ? " RREADY" : "");
+      if (reset_cycles_ >= 2 && !reset_reported_ && !driven.empty()) {
+        fail("system port " + std::to_string(s) + " drives" + driven + " during the block reset");
+        reset_reported_ = true;
+      }
+      system_monitor_[s]->reset();
+      system_[s]->reset();
+    } else {
+      system_monitor_[s]->observe(sys[s], system_[s]->out(), cycle_);
+    }
+  }
+
+  // Reference checks of what the cores made and what left
+  if (!in_reset && !split_) {
+    for (int c = 0; c < 2; ++c) {
+      const CoreOut &o  = core_driven_[c];
+      const CoreIn  &in = core_in_[c];
+      if (!in.rst_n) continue;
+      if (o.aw_valid && in.aw_ready) release_.core_aw(c, o.aw, cycle_, regs_.in_ni_region(o.aw.addr));
+      if (o.w_valid && in.w_ready) release_.core_w(c, o.w);
+      if (o.ar_valid && in.ar_ready) release_.core_ar(c, o.ar, cycle_);
+    }
+    const AxiRsp &r0 = system_[0]->out();
+    if (sys[0].aw_valid && r0.aw_ready) release_.sys_aw(sys[0].aw, cycle_);
+    if (sys[0].w_valid && r0.w_ready) release_.sys_w(sys[0].w, cycle_);
+    if (sys[0].ar_valid && r0.ar_ready) release_.sys_ar(sys[0].ar, cycle_);
+    if (r0.r_valid && sys[0].r_ready && r0.r_last) release_.sys_r_last(r0.r_id);
+    if (sys[1].aw_valid || sys[1].w_valid || sys[1].ar_valid)
+      fail("system port 1 presents a request in lock mode");
+    if (top_->o_tb_discard) release_.discard();
+    if (failstop()) release_.failstop();
+  }
+
+  if (!in_reset) {
+    // Save words of core 0 form the capture, a commit makes it the
+    // checkpoint, and every restore must stream the checkpoint back.
+    const CoreOut &o0 = core_driven_[0];
+    if (o0.save_valid && in0.save_ready) {
+      if (capture_.size() >= STATE_WORDS) capture_.clear();
+      capture_.push_back(o0.save_data);
+    }
+    if (!in0.save_req && !o0.save_valid && capture_.size() < STATE_WORDS) capture_.clear();
+    if (in0.rest_valid && o0.rest_ready) {
+      if (checkpoint_.empty()) {
+        if (!in0.rest_last) fail("restore of the empty checkpoint is longer than one word");
+      } else if (restore_index_ >= checkpoint_.size() || in0.rest_data != checkpoint_[restore_index_]) {
+        fail("restore word " + std::to_string(restore_index_) + " differs from the committed checkpoint");
+      }
+      restore_index_++;
+      if (in0.rest_last) {
+        if (!checkpoint_.empty() && restore_index_ != checkpoint_.size())
+          fail("restore of " + std::to_string(restore_index_) + " words, the checkpoint has " +
+               std::to_string(checkpoint_.size()));
+        restore_index_ = 0;
+        restores_checked_++;
+      }
+    }
+    if (top_->o_tb_commit) {
+      release_.commit();
+      if (capture_.size() != STATE_WORDS && !split_)
+        fail("commit after a capture of " + std::to_string(capture_.size()) + " words");
+      checkpoint_ = capture_;
+      capture_.clear();
+    }
+  }
+
+  // Fence latency of each flip
+  uint8_t admit = top_->o_tb_admit, open = top_->o_tb_open;
+  uint8_t pins  = top_->o_failsafe;
+  bool pins_stopped = !pin_history_.empty() && ((pins ^ pin_history_.back()) != 3);
+  pin_history_.push_back(pins);
+  window_history_.push_back(in_selftest());
+  for (size_t k = 0; k < open_measurements_.size();) {
+    Injection &inj = fence_.injections[open_measurements_[k]];
+    int64_t age    = int64_t(cycle_ - inj.cycle);
+    if (inj.admit_latency < 0 && admit != 3) inj.admit_latency = age;
+    if (inj.open_latency < 0 && open != 3) inj.open_latency = age;
+    if (inj.pins_latency < 0 && pins_stopped) inj.pins_latency = age;
+    uint64_t compare_cycle = inj.cycle + 1 + (inj.core == 0 ? options.skew : 0);
+    if (compare_cycle < window_history_.size() && window_history_[compare_cycle]) inj.in_window = true;
+    bool done = inj.admit_latency >= 0 && inj.open_latency >= 0 && inj.pins_latency >= 0;
+    if (done || age > 64)
+      open_measurements_.erase(open_measurements_.begin() + long(k));
+    else
+      ++k;
+  }
+
+  // Stall seen from core 0: held by halts, quiesce or self-test
+  if (!in_reset && in0.rst_n &&
+      (in0.halt_req || core_driven_[0].halted || top_->o_tb_quiesce || top_->o_tb_test_busy))
+    observed_stall_++;
+  if (top_->o_tb_test_busy) test_window_cycles_++;
+  if (in_reset && reset_cycles_ >= 2 && !reset_reported_ && top_->o_pready) {
+    fail("PREADY during the block reset");
+    reset_reported_ = true;
+  }
+  reset_cycles_ = in_reset ? reset_cycles_ + 1 : 0;
+  if (!in_reset) reset_reported_ = false;
+
+  // Progress
+  if (cores_[0]->pc() != last_pc_ || (sys[0].aw_valid && system_[0]->out().aw_ready) || in_reset ||
+      failstop()) {
+    last_pc_       = cores_[0]->pc();
+    last_progress_ = cycle_;
+  }
+  if (cores_[0]->finished()) last_progress_ = cycle_;
+  if (cycle_ - last_progress_ == options.watchdog)
+    fail("no progress for " + std::to_string(options.watchdog) + " cycles (core 0 at pc " +
+         std::to_string(cores_[0]->pc()) + ")");
+
+  // APB
+  if (apb_phase_ == ApbPhase::ACCESS) {
+    if (top_->o_pready) {
+      apb_done_   = true;
+      apb_rdata_  = top_->o_prdata;
+      apb_slverr_ = top_->o_pslverr;
+      apb_phase_  = ApbPhase::IDLE;
+    } else if (++apb_wait_ == 1) {
+      fail("PREADY low in the second cycle of an APB access to 0x" + std::to_string(apb_addr_));
+    } else if (apb_wait_ > 16) {
+      fail("APB access did not complete");
+      apb_done_  = true;
+      apb_phase_ = ApbPhase::IDLE;
+    }
+  } else if (apb_phase_ == ApbPhase::SETUP) {
+    apb_phase_ = ApbPhase::ACCESS;
+    apb_wait_  = 0;
+  }
+
+  // Models
+  for (int c = 0; c < 2; ++c) cores_[c]->step(core_in_[c]);
+  for (int s = 0; s < 2; ++s) system_[s]->step(sys[s]);
+}
+
+// ----------------------------------------------------------------------------
+// APB
+// ----------------------------------------------------------------------------
+static std::string hex(uint32_t v) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", v);
+  return text;
+}
+
+ApbResult Harness::apb_read(uint32_t addr, bool check) {
+  apb_phase_ = ApbPhase::SETUP;
+  apb_write_ = false;
+  apb_addr_  = addr;
+  apb_done_  = false;
+  while (!apb_done_) cycle();
+  ApbResult got;
+  got.data   = apb_rdata_;
+  got.slverr = apb_slverr_;
+  if (check) {
+    ApbResult want = regs_.read(addr);
+    if (want.checked && (want.slverr != got.slverr || ((want.data ^ got.data) & want.mask)))
+      fail("APB read " + hex(addr) + " gave " + hex(got.data) + (got.slverr ? " PSLVERR" : "") +
+           ", expected " + hex(want.data) + (want.slverr ? " PSLVERR" : "") + " under mask " + hex(want.mask));
+  }
+  return got;
+}
+
+ApbResult Harness::apb_write(uint32_t addr, uint32_t data, uint8_t strb, bool check) {
+  ApbResult want = regs_.write(addr, data, strb);
+  apb_phase_     = ApbPhase::SETUP;
+  apb_write_     = true;
+  apb_addr_      = addr;
+  apb_wdata_     = data;
+  apb_strb_      = strb;
+  apb_done_      = false;
+  while (!apb_done_) cycle();
+  apb_write_ = false;
+  ApbResult got;
+  got.slverr = apb_slverr_;
+  if (check && want.slverr != got.slverr)
+    fail("APB write " + hex(addr) + " = " + hex(data) + " strobes " + std::to_string(strb) +
+         (got.slverr ? " gave PSLVERR" : " gave no PSLVERR") + ", expected the opposite");
+  return got;
+}
+
+// ----------------------------------------------------------------------------
+// Stimulus
+// ----------------------------------------------------------------------------
+void Harness::flip_output(int core, int bit, uint64_t at_cycle) { flips_.push_back({core, bit, at_cycle}); }
+
+void Harness::assertions(bool on) { context_->assertOn(on); }
+
+void Harness::force_alarm(int copy, bool enable, uint8_t value) {
+  if (enable) assertions(false);
+  if (enable) release_.mismatch(cycle_);
+  alarm_force_ = uint8_t((alarm_force_ & ~(1u << copy)) | (enable ? 1u << copy : 0));
+  alarm_value_ = uint8_t((alarm_value_ & ~(3u << (2 * copy))) | (value & 3u) << (2 * copy));
+}
+
+void Harness::force_open(int copy, bool enable, bool value) {
+  if (enable) assertions(false);
+  open_force_ = uint8_t((open_force_ & ~(1u << copy)) | (enable ? 1u << copy : 0));
+  open_value_ = uint8_t((open_value_ & ~(1u << copy)) | (value ? 1u << copy : 0));
+}
+
+void Harness::force_seq_reset(int copy, bool enable, bool value) {
+  if (enable) assertions(false);
+  seq_force_ = uint8_t((seq_force_ & ~(1u << copy)) | (enable ? 1u << copy : 0));
+  seq_value_ = uint8_t((seq_value_ & ~(1u << copy)) | (value ? 1u << copy : 0));
+}
+
+void Harness::ext_alarm(int pair, int t, int f) {
+  alarm_t_ = (alarm_t_ & ~(1u << pair)) | (uint32_t(t & 1) << pair);
+  alarm_f_ = (alarm_f_ & ~(1u << pair)) | (uint32_t(f & 1) << pair);
+}
+
+// ----------------------------------------------------------------------------
+// Observation
+// ----------------------------------------------------------------------------
+bool Harness::failstop() const { return top_->o_tb_failstop != 0; }
+bool Harness::fence_open() const { return top_->o_tb_open == 3; }
+bool Harness::irq() const { return top_->o_irq; }
+bool Harness::nmi() const { return top_->o_nmi; }
+bool Harness::in_selftest() const { return top_->o_tb_test_busy; }
+
+bool Harness::system_write_stalled() const {
+  return (top_->o_s0_awvalid && !system_[0]->out().aw_ready) || (top_->o_s0_wvalid && !system_[0]->out().w_ready);
+}
+
+bool Harness::pins_toggling(uint64_t window) {
+  if (pin_history_.size() < window + 1) return false;
+  for (size_t i = pin_history_.size() - window; i < pin_history_.size(); ++i) {
+    uint8_t now = pin_history_[i], before = pin_history_[i - 1];
+    if ((now ^ before) != 3 || (now != 1 && now != 2)) return false;
+  }
+  return true;
+}
+
+uint64_t Harness::fault_status() {
+  uint64_t lo = apb_read(reg::FCU_STATUS_LO, false).data;
+  uint64_t hi = apb_read(reg::FCU_STATUS_HI, false).data;
+  return lo | hi << 32;
+}
+
+// ----------------------------------------------------------------------------
+// End of test
+// ----------------------------------------------------------------------------
+void Harness::collect_errors() {
+  for (int c = 0; c < 2; ++c) {
+    for (const auto &e : cores_[c]->errors()) fail("core model " + std::to_string(c) + ": " + e);
+    for (const auto &e : core_monitor_[c]->errors()) fail(e);
+    for (const auto &e : system_monitor_[c]->errors()) fail(e);
+    for (const auto &e : system_[c]->errors()) fail(e);
+    for (const auto &e : stream_monitor_[c]->errors()) fail(e);
+    for (const auto &e : stream_monitor_[c + 2]->errors()) fail(e);
+  }
+  for (const auto &e : release_.errors()) fail("release: " + e);
+}
+
+void Harness::check_no_corruption() { collect_errors(); }
+
+// Core 1's split-mode traffic goes to its own space. Lock entry starts the
+// compared records again from the state that both cores restore.
+void Harness::set_split(bool split) {
+  split_ = split;
+  if (!split) release_.resync();
+}
+
+// Models a SoC that restores its memories with the block, so that a rerun of
+// the program from its start reads the same data as the reference.
+void Harness::reset_system_space() {
+  space_.memory.clear();
+  space_.device.clear();
+  space_.ni_log.clear();
+  for (int c = 0; c < 2; ++c) system_[c]->reset();
+}
+
+void Harness::finish(const Expected &expected, bool expect_clean) {
+  uint64_t limit = 40 * expected.cycles + 200000;
+  run_until([&] { return cores_[0]->finished(); }, limit, "the end of the program");
+
+  // Close the last epoch so that every held write leaves
+  uint64_t before = release_.commits();
+  apb_write(reg::CTRL, regs_.value(reg::CTRL) | reg::CTRL_CLOSE_REQ);
+  run_until([&] { return release_.commits() > before; }, 20000, "the closing commit");
+  run_until([&] { return release_.unreleased() == 0 && system_[0]->idle() && !top_->o_s0_awvalid &&
+                          !top_->o_s0_wvalid; },
+            20000, "the release drain");
+  run(200);
+  release_.final_check();
+
+  // Data returned to every core load, the TCM read-back included
+  size_t missing = 0, wrong = 0;
+  for (const auto &l : cores_[0]->loads()) {
+    auto it = expected.loads.find(l.pc);
+    if (it == expected.loads.end()) {
+      missing++;
+    } else if (it->second != l.value && wrong++ < 4) {
+      char text[160];
+      std::snprintf(text, sizeof text, "load at pc %llu addr 0x%llx returned 0x%016llx, expected 0x%016llx",
+                    (unsigned long long)l.pc, (unsigned long long)l.addr, (unsigned long long)l.value,
+                    (unsigned long long)it->second);
+      fail(text);
+    }
+  }
+  if (wrong) fail(std::to_string(wrong) + " core loads returned data that differs from the reference");
+  if (missing) fail(std::to_string(missing) + " core loads at program counters the reference never ran");
+  if (cores_[0]->loads().size() < expected.loads.size())
+    fail("core 0 made " + std::to_string(cores_[0]->loads().size()) + " loads, the reference " +
+         std::to_string(expected.loads.size()));
+
+  // B responses: OKAY from the commit buffer, the device's own for an
+  // unbuffered non-idempotent write
+  size_t wrong_b = 0;
+  for (const auto &wr : cores_[0]->write_responses()) {
+    Target  t    = decode_target(wr.first);
+    uint8_t want = RESP_OKAY;
+    if (regs_.in_ni_region(wr.first) && t == Target::SLVERR) want = RESP_SLVERR;
+    if (regs_.in_ni_region(wr.first) && t == Target::DECERR) want = RESP_DECERR;
+    if (wr.second != want && wrong_b++ < 4) {
+      char text[128];
+      std::snprintf(text, sizeof text, "B response %u for the write to 0x%llx, expected %u", wr.second,
+                    (unsigned long long)wr.first, want);
+      fail(text);
+    }
+  }
+
+  // System images
+  auto mem = space_.memory.differences(expected.memory);
+  if (!mem.empty()) {
+    char text[128];
+    std::snprintf(text, sizeof text, "system memory differs at 0x%llx: 0x%016llx, expected 0x%016llx",
+                  (unsigned long long)mem[0], (unsigned long long)space_.memory.read(mem[0]),
+                  (unsigned long long)expected.memory.read(mem[0]));
+    fail(text);
+  }
+  auto dev = space_.device.differences(expected.device);
+  if (!dev.empty()) fail("device registers differ at offset " + std::to_string(dev[0] - DEV_BASE));
+  if (space_.ni_log.size() != expected.ni_accesses)
+    fail("non-idempotent device saw " + std::to_string(space_.ni_log.size()) + " accesses, expected " +
+         std::to_string(expected.ni_accesses));
+
+  // Counters against the observed commits
+  uint32_t epochs = apb_read(reg::EPOCH_COUNT, false).data;
+  if (epochs != release_.commits())
+    fail("EPOCH_COUNT reads " + std::to_string(epochs) + ", " + std::to_string(release_.commits()) +
+         " commits were observed");
+  if (expect_clean) {
+    if (failstop()) fail("fail-stop in a fault-free run");
+    uint64_t status = fault_status();
+    if (status) {
+      char text[96];
+      std::snprintf(text, sizeof text, "fault status 0x%016llx in a fault-free run", (unsigned long long)status);
+      fail(text);
+    }
+  }
+  collect_errors();
+}
+
+}  // namespace hwd

@@ -1,0 +1,222 @@
+// ============================================================================
+// harness.h  Lockstep harness around the Verilated top
+// ============================================================================
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "axi_models.h"
+#include "core_model.h"
+#include "direct_rig.h"
+#include "ref_model.h"
+
+class VerilatedContext;
+class Vhwd_tb_top;
+
+namespace hwd {
+
+// ----------------------------------------------------------------------------
+// Command-line options of one test
+// ----------------------------------------------------------------------------
+struct Options {
+  std::string test;
+  uint64_t seed        = 1;
+  int      skew        = 0;
+  uint64_t cycles      = 0;
+  double   backpressure = 0.0;
+  bool     errors      = false;
+  int      injections  = 0;
+  int      source      = -1;
+  std::string filter;
+  bool     tcm_only    = false;
+  uint64_t watchdog    = 20000;
+  bool     verbose     = false;
+};
+
+// ----------------------------------------------------------------------------
+// One output flip and what it caused
+// ----------------------------------------------------------------------------
+struct Injection {
+  int      core = 0;
+  int      bit  = 0;
+  uint64_t cycle = 0;
+  std::string field;
+  bool     in_window = false;
+  int64_t  admit_latency = -1;
+  int64_t  open_latency  = -1;
+  int64_t  pins_latency  = -1;
+};
+
+struct FenceStats {
+  std::vector<Injection> injections;
+};
+
+// ----------------------------------------------------------------------------
+// Harness
+// ----------------------------------------------------------------------------
+class Harness {
+ public:
+  Harness(const Options &options, const ProgramConfig &program, const SubordinateConfig &system,
+          int argc, char **argv);
+  ~Harness();
+
+  // Time
+  void cycle();
+  void run(uint64_t count);
+  bool run_until(const std::function<bool()> &done, uint64_t limit, const std::string &what);
+  uint64_t now() const { return cycle_; }
+
+  // Resets
+  void set_core_reset(bool asserted) { rst_asserted_ = asserted; }
+  void set_ref_reset(bool asserted) { ref_rst_asserted_ = asserted; }
+
+  // APB, checked against the register model unless told otherwise
+  ApbResult apb_read(uint32_t addr, bool check = true);
+  ApbResult apb_write(uint32_t addr, uint32_t data, uint8_t strb = 0xf, bool check = true);
+
+  // Stimulus
+  void add_irq(const IrqPulse &pulse) { irqs_.push_back(pulse); }
+  void flip_output(int core, int bit, uint64_t at_cycle);
+  void flip_state(int core, int word, int bit) {
+    release_.mismatch(cycle_);
+    cores_[core]->flip_state(word, bit);
+  }
+  void force_alarm(int copy, bool enable, uint8_t value);
+  void force_open(int copy, bool enable, bool value);
+  void force_seq_reset(int copy, bool enable, bool value);
+  void ext_alarm(int pair, int t, int f);
+  // Design assertions state fault-free behaviour, so a forced net turns them off.
+  void assertions(bool on);
+
+  // Observation
+  bool failstop() const;
+  bool fence_open() const;
+  bool irq() const;
+  bool nmi() const;
+  uint64_t commits() const { return release_.commits(); }
+  uint64_t fault_status();
+  bool pins_toggling(uint64_t window);
+  bool in_selftest() const;
+  bool system_write_stalled() const;
+  const CoreModel &core(int c) const { return *cores_[c]; }
+  const SystemSpace &space() const { return space_; }
+  RegisterModel &regs() { return regs_; }
+  ReleaseChecker &release() { return release_; }
+  FenceStats &fence() { return fence_; }
+  uint64_t observed_stall() const { return observed_stall_; }
+  uint64_t test_windows() const { return test_window_cycles_; }
+  uint64_t restores_checked() const { return restores_checked_; }
+  int64_t measured_skew() const { return int64_t(core_release_cycle_[1]) - int64_t(core_release_cycle_[0]); }
+  void reset_system_space();
+  void clear_checkpoint() {
+    checkpoint_.clear();
+    capture_.clear();
+    restore_index_ = 0;
+  }
+  // Split mode: port 1 carries core 1 and nothing is compared
+  void set_split(bool split);
+  bool split() const { return split_; }
+
+  // End of test: close the last epoch, drain, compare with the expected run
+  void finish(const Expected &expected, bool expect_clean);
+  void check_no_corruption();
+
+  void fail(const std::string &reason);
+  void note(const std::string &text);
+  bool failed() const { return !failures_.empty(); }
+  const std::vector<std::string> &failures() const { return failures_; }
+
+  Options options;
+  ProgramConfig program;
+
+ private:
+  void drive();
+  void sample_and_step();
+  void advance_ref(uint64_t until);
+  void collect_errors();
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vhwd_tb_top> top_;
+  std::array<std::unique_ptr<CoreModel>, 2> cores_;
+  std::array<CoreIn, 2> core_in_;
+  std::array<CoreOut, 2> core_driven_;
+  SystemSpace space_;
+  SystemSpace split_space_;
+  bool split_ = false;
+
+  // Checkpoint reference: the compared save stream of the last commit
+  std::vector<uint64_t> capture_;
+  std::vector<uint64_t> checkpoint_;
+  size_t restore_index_ = 0;
+  uint64_t restores_checked_ = 0;
+  std::array<std::unique_ptr<AxiSubordinate>, 2> system_;
+  std::array<std::unique_ptr<AxiMonitor>, 2> core_monitor_;
+  std::array<std::unique_ptr<AxiMonitor>, 2> system_monitor_;
+  std::array<std::unique_ptr<StreamMonitor>, 4> stream_monitor_;
+  RegisterModel regs_;
+  ReleaseChecker release_;
+  FenceStats fence_;
+  std::vector<IrqPulse> irqs_;
+
+  struct Flip {
+    int core, bit;
+    uint64_t cycle;
+  };
+  std::vector<Flip> flips_;
+  std::vector<size_t> open_measurements_;
+
+  // APB state
+  enum class ApbPhase { IDLE, SETUP, ACCESS };
+  ApbPhase apb_phase_ = ApbPhase::IDLE;
+  bool     apb_write_ = false;
+  uint32_t apb_addr_ = 0, apb_wdata_ = 0;
+  uint8_t  apb_strb_ = 0xf;
+  int      apb_wait_ = 0;
+  bool     apb_done_ = false;
+  uint32_t apb_rdata_ = 0;
+  bool     apb_slverr_ = false;
+
+  // Forces and alarms
+  uint8_t alarm_force_ = 0, alarm_value_ = 0;
+  uint8_t open_force_ = 0, open_value_ = 0;
+  uint8_t seq_force_ = 0, seq_value_ = 0;
+  uint32_t alarm_t_ = 0xffffffff, alarm_f_ = 0;
+
+  // Clocks and resets
+  uint64_t cycle_ = 0;
+  uint64_t time_ps_ = 0;
+  uint64_t next_ref_edge_ = 0;
+  bool     ref_clk_ = false;
+  bool     rst_asserted_ = true;
+  bool     ref_rst_asserted_ = true;
+  uint64_t ref_cycles_ = 0;
+
+  // Progress and statistics
+  uint64_t last_progress_ = 0;
+  uint64_t reset_cycles_ = 0;
+  bool     reset_reported_ = false;
+  uint64_t last_pc_ = 0;
+  uint64_t observed_stall_ = 0;
+  uint64_t test_window_cycles_ = 0;
+  std::vector<uint8_t> pin_history_;
+  std::vector<uint8_t> window_history_;
+  std::array<bool, 2> core_released_{false, false};
+  std::array<uint64_t, 2> core_release_cycle_{0, 0};
+
+  std::vector<std::string> failures_;
+};
+
+// ----------------------------------------------------------------------------
+// Test registry
+// ----------------------------------------------------------------------------
+using TestFunction = std::function<void(const Options &, int, char **, std::vector<std::string> &)>;
+std::map<std::string, TestFunction> &test_registry();
+
+}  // namespace hwd

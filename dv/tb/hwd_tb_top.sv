@@ -1,0 +1,585 @@
+// ============================================================================
+// hwd_tb_top.sv  Testbench wrapper with fault-campaign force points
+// ============================================================================
+
+module hwd_tb_top
+  import hwd_pkg::*;
+(
+    // Clocks and resets
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_ref_clk,
+    input  logic                     i_ref_rst_n,
+    // Core 0 AXI4 subordinate
+    input  logic                     i_c0_awvalid,
+    output logic                     o_c0_awready,
+    input  logic [     AXI_ID_W-1:0] i_c0_awid,
+    input  logic [   AXI_ADDR_W-1:0] i_c0_awaddr,
+    input  logic [    AXI_LEN_W-1:0] i_c0_awlen,
+    input  logic [              2:0] i_c0_awsize,
+    input  logic [              1:0] i_c0_awburst,
+    input  logic                     i_c0_awlock,
+    input  logic [              3:0] i_c0_awcache,
+    input  logic [              2:0] i_c0_awprot,
+    input  logic [              3:0] i_c0_awqos,
+    input  logic                     i_c0_wvalid,
+    output logic                     o_c0_wready,
+    input  logic [   AXI_DATA_W-1:0] i_c0_wdata,
+    input  logic [   AXI_STRB_W-1:0] i_c0_wstrb,
+    input  logic                     i_c0_wlast,
+    output logic                     o_c0_bvalid,
+    input  logic                     i_c0_bready,
+    output logic [     AXI_ID_W-1:0] o_c0_bid,
+    output logic [              1:0] o_c0_bresp,
+    input  logic                     i_c0_arvalid,
+    output logic                     o_c0_arready,
+    input  logic [     AXI_ID_W-1:0] i_c0_arid,
+    input  logic [   AXI_ADDR_W-1:0] i_c0_araddr,
+    input  logic [    AXI_LEN_W-1:0] i_c0_arlen,
+    input  logic [              2:0] i_c0_arsize,
+    input  logic [              1:0] i_c0_arburst,
+    input  logic                     i_c0_arlock,
+    input  logic [              3:0] i_c0_arcache,
+    input  logic [              2:0] i_c0_arprot,
+    input  logic [              3:0] i_c0_arqos,
+    output logic                     o_c0_rvalid,
+    input  logic                     i_c0_rready,
+    output logic [     AXI_ID_W-1:0] o_c0_rid,
+    output logic [   AXI_DATA_W-1:0] o_c0_rdata,
+    output logic [              1:0] o_c0_rresp,
+    output logic                     o_c0_rlast,
+    // Core 0 TCM port
+    input  logic                     i_c0_tcm_req,
+    input  logic                     i_c0_tcm_we,
+    input  logic [   TCM_ADDR_W-1:0] i_c0_tcm_addr,
+    input  logic [   TCM_DATA_W-1:0] i_c0_tcm_wdata,
+    input  logic [   TCM_STRB_W-1:0] i_c0_tcm_wstrb,
+    output logic                     o_c0_tcm_ready,
+    output logic [   TCM_DATA_W-1:0] o_c0_tcm_rdata,
+    output logic                     o_c0_tcm_err,
+    // Core 0 interrupts and control
+    input  logic [      NUM_IRQ-1:0] i_c0_irq_in,
+    output logic [      NUM_IRQ-1:0] o_c0_irq,
+    output logic                     o_c0_halt_req,
+    input  logic                     i_c0_halted,
+    output logic                     o_c0_resume,
+    output logic                     o_c0_rst_n,
+    // Core 0 state save and restore
+    output logic                     o_c0_save_req,
+    input  logic                     i_c0_save_valid,
+    output logic                     o_c0_save_ready,
+    input  logic [             63:0] i_c0_save_data,
+    input  logic                     i_c0_save_last,
+    output logic                     o_c0_rest_valid,
+    input  logic                     i_c0_rest_ready,
+    output logic [             63:0] o_c0_rest_data,
+    output logic                     o_c0_rest_last,
+    // Core 1 AXI4 subordinate
+    input  logic                     i_c1_awvalid,
+    output logic                     o_c1_awready,
+    input  logic [     AXI_ID_W-1:0] i_c1_awid,
+    input  logic [   AXI_ADDR_W-1:0] i_c1_awaddr,
+    input  logic [    AXI_LEN_W-1:0] i_c1_awlen,
+    input  logic [              2:0] i_c1_awsize,
+    input  logic [              1:0] i_c1_awburst,
+    input  logic                     i_c1_awlock,
+    input  logic [              3:0] i_c1_awcache,
+    input  logic [              2:0] i_c1_awprot,
+    input  logic [              3:0] i_c1_awqos,
+    input  logic                     i_c1_wvalid,
+    output logic                     o_c1_wready,
+    input  logic [   AXI_DATA_W-1:0] i_c1_wdata,
+    input  logic [   AXI_STRB_W-1:0] i_c1_wstrb,
+    input  logic                     i_c1_wlast,
+    output logic                     o_c1_bvalid,
+    input  logic                     i_c1_bready,
+    output logic [     AXI_ID_W-1:0] o_c1_bid,
+    output logic [              1:0] o_c1_bresp,
+    input  logic                     i_c1_arvalid,
+    output logic                     o_c1_arready,
+    input  logic [     AXI_ID_W-1:0] i_c1_arid,
+    input  logic [   AXI_ADDR_W-1:0] i_c1_araddr,
+    input  logic [    AXI_LEN_W-1:0] i_c1_arlen,
+    input  logic [              2:0] i_c1_arsize,
+    input  logic [              1:0] i_c1_arburst,
+    input  logic                     i_c1_arlock,
+    input  logic [              3:0] i_c1_arcache,
+    input  logic [              2:0] i_c1_arprot,
+    input  logic [              3:0] i_c1_arqos,
+    output logic                     o_c1_rvalid,
+    input  logic                     i_c1_rready,
+    output logic [     AXI_ID_W-1:0] o_c1_rid,
+    output logic [   AXI_DATA_W-1:0] o_c1_rdata,
+    output logic [              1:0] o_c1_rresp,
+    output logic                     o_c1_rlast,
+    // Core 1 TCM port
+    input  logic                     i_c1_tcm_req,
+    input  logic                     i_c1_tcm_we,
+    input  logic [   TCM_ADDR_W-1:0] i_c1_tcm_addr,
+    input  logic [   TCM_DATA_W-1:0] i_c1_tcm_wdata,
+    input  logic [   TCM_STRB_W-1:0] i_c1_tcm_wstrb,
+    output logic                     o_c1_tcm_ready,
+    output logic [   TCM_DATA_W-1:0] o_c1_tcm_rdata,
+    output logic                     o_c1_tcm_err,
+    // Core 1 interrupts and control
+    input  logic [      NUM_IRQ-1:0] i_c1_irq_in,
+    output logic [      NUM_IRQ-1:0] o_c1_irq,
+    output logic                     o_c1_halt_req,
+    input  logic                     i_c1_halted,
+    output logic                     o_c1_resume,
+    output logic                     o_c1_rst_n,
+    // Core 1 state save and restore
+    output logic                     o_c1_save_req,
+    input  logic                     i_c1_save_valid,
+    output logic                     o_c1_save_ready,
+    input  logic [             63:0] i_c1_save_data,
+    input  logic                     i_c1_save_last,
+    output logic                     o_c1_rest_valid,
+    input  logic                     i_c1_rest_ready,
+    output logic [             63:0] o_c1_rest_data,
+    output logic                     o_c1_rest_last,
+    // System AXI4 manager 0
+    output logic                     o_s0_awvalid,
+    input  logic                     i_s0_awready,
+    output logic [     AXI_ID_W-1:0] o_s0_awid,
+    output logic [   AXI_ADDR_W-1:0] o_s0_awaddr,
+    output logic [    AXI_LEN_W-1:0] o_s0_awlen,
+    output logic [              2:0] o_s0_awsize,
+    output logic [              1:0] o_s0_awburst,
+    output logic                     o_s0_awlock,
+    output logic [              3:0] o_s0_awcache,
+    output logic [              2:0] o_s0_awprot,
+    output logic [              3:0] o_s0_awqos,
+    output logic                     o_s0_wvalid,
+    input  logic                     i_s0_wready,
+    output logic [   AXI_DATA_W-1:0] o_s0_wdata,
+    output logic [   AXI_STRB_W-1:0] o_s0_wstrb,
+    output logic                     o_s0_wlast,
+    input  logic                     i_s0_bvalid,
+    output logic                     o_s0_bready,
+    input  logic [     AXI_ID_W-1:0] i_s0_bid,
+    input  logic [              1:0] i_s0_bresp,
+    output logic                     o_s0_arvalid,
+    input  logic                     i_s0_arready,
+    output logic [     AXI_ID_W-1:0] o_s0_arid,
+    output logic [   AXI_ADDR_W-1:0] o_s0_araddr,
+    output logic [    AXI_LEN_W-1:0] o_s0_arlen,
+    output logic [              2:0] o_s0_arsize,
+    output logic [              1:0] o_s0_arburst,
+    output logic                     o_s0_arlock,
+    output logic [              3:0] o_s0_arcache,
+    output logic [              2:0] o_s0_arprot,
+    output logic [              3:0] o_s0_arqos,
+    input  logic                     i_s0_rvalid,
+    output logic                     o_s0_rready,
+    input  logic [     AXI_ID_W-1:0] i_s0_rid,
+    input  logic [   AXI_DATA_W-1:0] i_s0_rdata,
+    input  logic [              1:0] i_s0_rresp,
+    input  logic                     i_s0_rlast,
+    // System AXI4 manager 1
+    output logic                     o_s1_awvalid,
+    input  logic                     i_s1_awready,
+    output logic [     AXI_ID_W-1:0] o_s1_awid,
+    output logic [   AXI_ADDR_W-1:0] o_s1_awaddr,
+    output logic [    AXI_LEN_W-1:0] o_s1_awlen,
+    output logic [              2:0] o_s1_awsize,
+    output logic [              1:0] o_s1_awburst,
+    output logic                     o_s1_awlock,
+    output logic [              3:0] o_s1_awcache,
+    output logic [              2:0] o_s1_awprot,
+    output logic [              3:0] o_s1_awqos,
+    output logic                     o_s1_wvalid,
+    input  logic                     i_s1_wready,
+    output logic [   AXI_DATA_W-1:0] o_s1_wdata,
+    output logic [   AXI_STRB_W-1:0] o_s1_wstrb,
+    output logic                     o_s1_wlast,
+    input  logic                     i_s1_bvalid,
+    output logic                     o_s1_bready,
+    input  logic [     AXI_ID_W-1:0] i_s1_bid,
+    input  logic [              1:0] i_s1_bresp,
+    output logic                     o_s1_arvalid,
+    input  logic                     i_s1_arready,
+    output logic [     AXI_ID_W-1:0] o_s1_arid,
+    output logic [   AXI_ADDR_W-1:0] o_s1_araddr,
+    output logic [    AXI_LEN_W-1:0] o_s1_arlen,
+    output logic [              2:0] o_s1_arsize,
+    output logic [              1:0] o_s1_arburst,
+    output logic                     o_s1_arlock,
+    output logic [              3:0] o_s1_arcache,
+    output logic [              2:0] o_s1_arprot,
+    output logic [              3:0] o_s1_arqos,
+    input  logic                     i_s1_rvalid,
+    output logic                     o_s1_rready,
+    input  logic [     AXI_ID_W-1:0] i_s1_rid,
+    input  logic [   AXI_DATA_W-1:0] i_s1_rdata,
+    input  logic [              1:0] i_s1_rresp,
+    input  logic                     i_s1_rlast,
+    // APB4 configuration port
+    input  logic                     i_psel,
+    input  logic                     i_penable,
+    input  logic                     i_pwrite,
+    input  logic [   APB_ADDR_W-1:0] i_paddr,
+    input  logic [   APB_DATA_W-1:0] i_pwdata,
+    input  logic [              3:0] i_pstrb,
+    input  logic [              2:0] i_pprot,
+    output logic [   APB_DATA_W-1:0] o_prdata,
+    output logic                     o_pready,
+    output logic                     o_pslverr,
+    // Alarms, interrupts and fail-safe pins
+    input  logic [NUM_EXT_ALARM-1:0] i_alarm_t,
+    input  logic [NUM_EXT_ALARM-1:0] i_alarm_f,
+    output logic                     o_irq,
+    output logic                     o_nmi,
+    output logic [              1:0] o_failsafe,
+    // Force points of the fault campaign
+    input  logic [              1:0] i_tb_alarm_force,
+    input  tr_t  [              1:0] i_tb_alarm_value,
+    input  logic [              1:0] i_tb_open_force,
+    input  logic [              1:0] i_tb_open_value,
+    input  logic [              1:0] i_tb_seq_rst_force,
+    input  logic [              1:0] i_tb_seq_rst_value,
+    // Observed unit ports
+    output tr_t  [              1:0] o_tb_alarm,
+    output logic [              1:0] o_tb_open,
+    output logic [              1:0] o_tb_admit,
+    output logic                     o_tb_test_busy,
+    output logic                     o_tb_quiesce,
+    output logic                     o_tb_commit,
+    output logic                     o_tb_discard,
+    output logic [              1:0] o_tb_failstop,
+    output logic [              3:0] o_tb_seq_state
+);
+
+  hwd_dcls u_dut (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ref_clk(i_ref_clk),
+      .i_ref_rst_n(i_ref_rst_n),
+      .i_c0_awvalid(i_c0_awvalid),
+      .o_c0_awready(o_c0_awready),
+      .i_c0_awid(i_c0_awid),
+      .i_c0_awaddr(i_c0_awaddr),
+      .i_c0_awlen(i_c0_awlen),
+      .i_c0_awsize(i_c0_awsize),
+      .i_c0_awburst(i_c0_awburst),
+      .i_c0_awlock(i_c0_awlock),
+      .i_c0_awcache(i_c0_awcache),
+      .i_c0_awprot(i_c0_awprot),
+      .i_c0_awqos(i_c0_awqos),
+      .i_c0_wvalid(i_c0_wvalid),
+      .o_c0_wready(o_c0_wready),
+      .i_c0_wdata(i_c0_wdata),
+      .i_c0_wstrb(i_c0_wstrb),
+      .i_c0_wlast(i_c0_wlast),
+      .o_c0_bvalid(o_c0_bvalid),
+      .i_c0_bready(i_c0_bready),
+      .o_c0_bid(o_c0_bid),
+      .o_c0_bresp(o_c0_bresp),
+      .i_c0_arvalid(i_c0_arvalid),
+      .o_c0_arready(o_c0_arready),
+      .i_c0_arid(i_c0_arid),
+      .i_c0_araddr(i_c0_araddr),
+      .i_c0_arlen(i_c0_arlen),
+      .i_c0_arsize(i_c0_arsize),
+      .i_c0_arburst(i_c0_arburst),
+      .i_c0_arlock(i_c0_arlock),
+      .i_c0_arcache(i_c0_arcache),
+      .i_c0_arprot(i_c0_arprot),
+      .i_c0_arqos(i_c0_arqos),
+      .o_c0_rvalid(o_c0_rvalid),
+      .i_c0_rready(i_c0_rready),
+      .o_c0_rid(o_c0_rid),
+      .o_c0_rdata(o_c0_rdata),
+      .o_c0_rresp(o_c0_rresp),
+      .o_c0_rlast(o_c0_rlast),
+      .i_c0_tcm_req(i_c0_tcm_req),
+      .i_c0_tcm_we(i_c0_tcm_we),
+      .i_c0_tcm_addr(i_c0_tcm_addr),
+      .i_c0_tcm_wdata(i_c0_tcm_wdata),
+      .i_c0_tcm_wstrb(i_c0_tcm_wstrb),
+      .o_c0_tcm_ready(o_c0_tcm_ready),
+      .o_c0_tcm_rdata(o_c0_tcm_rdata),
+      .o_c0_tcm_err(o_c0_tcm_err),
+      .i_c0_irq_in(i_c0_irq_in),
+      .o_c0_irq(o_c0_irq),
+      .o_c0_halt_req(o_c0_halt_req),
+      .i_c0_halted(i_c0_halted),
+      .o_c0_resume(o_c0_resume),
+      .o_c0_rst_n(o_c0_rst_n),
+      .o_c0_save_req(o_c0_save_req),
+      .i_c0_save_valid(i_c0_save_valid),
+      .o_c0_save_ready(o_c0_save_ready),
+      .i_c0_save_data(i_c0_save_data),
+      .i_c0_save_last(i_c0_save_last),
+      .o_c0_rest_valid(o_c0_rest_valid),
+      .i_c0_rest_ready(i_c0_rest_ready),
+      .o_c0_rest_data(o_c0_rest_data),
+      .o_c0_rest_last(o_c0_rest_last),
+      .i_c1_awvalid(i_c1_awvalid),
+      .o_c1_awready(o_c1_awready),
+      .i_c1_awid(i_c1_awid),
+      .i_c1_awaddr(i_c1_awaddr),
+      .i_c1_awlen(i_c1_awlen),
+      .i_c1_awsize(i_c1_awsize),
+      .i_c1_awburst(i_c1_awburst),
+      .i_c1_awlock(i_c1_awlock),
+      .i_c1_awcache(i_c1_awcache),
+      .i_c1_awprot(i_c1_awprot),
+      .i_c1_awqos(i_c1_awqos),
+      .i_c1_wvalid(i_c1_wvalid),
+      .o_c1_wready(o_c1_wready),
+      .i_c1_wdata(i_c1_wdata),
+      .i_c1_wstrb(i_c1_wstrb),
+      .i_c1_wlast(i_c1_wlast),
+      .o_c1_bvalid(o_c1_bvalid),
+      .i_c1_bready(i_c1_bready),
+      .o_c1_bid(o_c1_bid),
+      .o_c1_bresp(o_c1_bresp),
+      .i_c1_arvalid(i_c1_arvalid),
+      .o_c1_arready(o_c1_arready),
+      .i_c1_arid(i_c1_arid),
+      .i_c1_araddr(i_c1_araddr),
+      .i_c1_arlen(i_c1_arlen),
+      .i_c1_arsize(i_c1_arsize),
+      .i_c1_arburst(i_c1_arburst),
+      .i_c1_arlock(i_c1_arlock),
+      .i_c1_arcache(i_c1_arcache),
+      .i_c1_arprot(i_c1_arprot),
+      .i_c1_arqos(i_c1_arqos),
+      .o_c1_rvalid(o_c1_rvalid),
+      .i_c1_rready(i_c1_rready),
+      .o_c1_rid(o_c1_rid),
+      .o_c1_rdata(o_c1_rdata),
+      .o_c1_rresp(o_c1_rresp),
+      .o_c1_rlast(o_c1_rlast),
+      .i_c1_tcm_req(i_c1_tcm_req),
+      .i_c1_tcm_we(i_c1_tcm_we),
+      .i_c1_tcm_addr(i_c1_tcm_addr),
+      .i_c1_tcm_wdata(i_c1_tcm_wdata),
+      .i_c1_tcm_wstrb(i_c1_tcm_wstrb),
+      .o_c1_tcm_ready(o_c1_tcm_ready),
+      .o_c1_tcm_rdata(o_c1_tcm_rdata),
+      .o_c1_tcm_err(o_c1_tcm_err),
+      .i_c1_irq_in(i_c1_irq_in),
+      .o_c1_irq(o_c1_irq),
+      .o_c1_halt_req(o_c1_halt_req),
+      .i_c1_halted(i_c1_halted),
+      .o_c1_resume(o_c1_resume),
+      .o_c1_rst_n(o_c1_rst_n),
+      .o_c1_save_req(o_c1_save_req),
+      .i_c1_save_valid(i_c1_save_valid),
+      .o_c1_save_ready(o_c1_save_ready),
+      .i_c1_save_data(i_c1_save_data),
+      .i_c1_save_last(i_c1_save_last),
+      .o_c1_rest_valid(o_c1_rest_valid),
+      .i_c1_rest_ready(i_c1_rest_ready),
+      .o_c1_rest_data(o_c1_rest_data),
+      .o_c1_rest_last(o_c1_rest_last),
+      .o_s0_awvalid(o_s0_awvalid),
+      .i_s0_awready(i_s0_awready),
+      .o_s0_awid(o_s0_awid),
+      .o_s0_awaddr(o_s0_awaddr),
+      .o_s0_awlen(o_s0_awlen),
+      .o_s0_awsize(o_s0_awsize),
+      .o_s0_awburst(o_s0_awburst),
+      .o_s0_awlock(o_s0_awlock),
+      .o_s0_awcache(o_s0_awcache),
+      .o_s0_awprot(o_s0_awprot),
+      .o_s0_awqos(o_s0_awqos),
+      .o_s0_wvalid(o_s0_wvalid),
+      .i_s0_wready(i_s0_wready),
+      .o_s0_wdata(o_s0_wdata),
+      .o_s0_wstrb(o_s0_wstrb),
+      .o_s0_wlast(o_s0_wlast),
+      .i_s0_bvalid(i_s0_bvalid),
+      .o_s0_bready(o_s0_bready),
+      .i_s0_bid(i_s0_bid),
+      .i_s0_bresp(i_s0_bresp),
+      .o_s0_arvalid(o_s0_arvalid),
+      .i_s0_arready(i_s0_arready),
+      .o_s0_arid(o_s0_arid),
+      .o_s0_araddr(o_s0_araddr),
+      .o_s0_arlen(o_s0_arlen),
+      .o_s0_arsize(o_s0_arsize),
+      .o_s0_arburst(o_s0_arburst),
+      .o_s0_arlock(o_s0_arlock),
+      .o_s0_arcache(o_s0_arcache),
+      .o_s0_arprot(o_s0_arprot),
+      .o_s0_arqos(o_s0_arqos),
+      .i_s0_rvalid(i_s0_rvalid),
+      .o_s0_rready(o_s0_rready),
+      .i_s0_rid(i_s0_rid),
+      .i_s0_rdata(i_s0_rdata),
+      .i_s0_rresp(i_s0_rresp),
+      .i_s0_rlast(i_s0_rlast),
+      .o_s1_awvalid(o_s1_awvalid),
+      .i_s1_awready(i_s1_awready),
+      .o_s1_awid(o_s1_awid),
+      .o_s1_awaddr(o_s1_awaddr),
+      .o_s1_awlen(o_s1_awlen),
+      .o_s1_awsize(o_s1_awsize),
+      .o_s1_awburst(o_s1_awburst),
+      .o_s1_awlock(o_s1_awlock),
+      .o_s1_awcache(o_s1_awcache),
+      .o_s1_awprot(o_s1_awprot),
+      .o_s1_awqos(o_s1_awqos),
+      .o_s1_wvalid(o_s1_wvalid),
+      .i_s1_wready(i_s1_wready),
+      .o_s1_wdata(o_s1_wdata),
+      .o_s1_wstrb(o_s1_wstrb),
+      .o_s1_wlast(o_s1_wlast),
+      .i_s1_bvalid(i_s1_bvalid),
+      .o_s1_bready(o_s1_bready),
+      .i_s1_bid(i_s1_bid),
+      .i_s1_bresp(i_s1_bresp),
+      .o_s1_arvalid(o_s1_arvalid),
+      .i_s1_arready(i_s1_arready),
+      .o_s1_arid(o_s1_arid),
+      .o_s1_araddr(o_s1_araddr),
+      .o_s1_arlen(o_s1_arlen),
+      .o_s1_arsize(o_s1_arsize),
+      .o_s1_arburst(o_s1_arburst),
+      .o_s1_arlock(o_s1_arlock),
+      .o_s1_arcache(o_s1_arcache),
+      .o_s1_arprot(o_s1_arprot),
+      .o_s1_arqos(o_s1_arqos),
+      .i_s1_rvalid(i_s1_rvalid),
+      .o_s1_rready(o_s1_rready),
+      .i_s1_rid(i_s1_rid),
+      .i_s1_rdata(i_s1_rdata),
+      .i_s1_rresp(i_s1_rresp),
+      .i_s1_rlast(i_s1_rlast),
+      .i_psel(i_psel),
+      .i_penable(i_penable),
+      .i_pwrite(i_pwrite),
+      .i_paddr(i_paddr),
+      .i_pwdata(i_pwdata),
+      .i_pstrb(i_pstrb),
+      .i_pprot(i_pprot),
+      .o_prdata(o_prdata),
+      .o_pready(o_pready),
+      .o_pslverr(o_pslverr),
+      .i_alarm_t(i_alarm_t),
+      .i_alarm_f(i_alarm_f),
+      .o_irq(o_irq),
+      .o_nmi(o_nmi),
+      .o_failsafe(o_failsafe)
+  );
+
+  // --------------------------------------------------------------------------
+  // Observation
+  // --------------------------------------------------------------------------
+  assign o_tb_alarm     = {u_dut.u_cmp.o_alarm[1], u_dut.u_cmp.o_alarm[0]};
+  assign o_tb_open      = {u_dut.u_fence.o_open[1], u_dut.u_fence.o_open[0]};
+  assign o_tb_admit     = {u_dut.u_fence.o_admit[1], u_dut.u_fence.o_admit[0]};
+  assign o_tb_test_busy = u_dut.u_cmp.o_test_busy;
+  assign o_tb_quiesce   = u_dut.u_rsq.o_quiesce;
+  assign o_tb_commit    = u_dut.u_rsq.o_commit;
+  assign o_tb_discard   = u_dut.u_rsq.o_discard;
+  assign o_tb_failstop  = {u_dut.u_fcu.o_failstop[1], u_dut.u_fcu.o_failstop[0]};
+  assign o_tb_seq_state = u_dut.u_rsq.o_state;
+
+  // --------------------------------------------------------------------------
+  // Stuck faults
+  // --------------------------------------------------------------------------
+  // Each point is forced on the net that its readers see, and released when
+  // the harness clears the enable.
+  always @(*) begin
+    if (i_tb_alarm_force[0]) force u_dut.u_cmp.o_alarm[0] = i_tb_alarm_value[0];
+    else release u_dut.u_cmp.o_alarm[0];
+    if (i_tb_alarm_force[1]) force u_dut.u_cmp.o_alarm[1] = i_tb_alarm_value[1];
+    else release u_dut.u_cmp.o_alarm[1];
+    if (i_tb_open_force[0]) force u_dut.u_fence.o_open[0] = i_tb_open_value[0];
+    else release u_dut.u_fence.o_open[0];
+    if (i_tb_open_force[1]) force u_dut.u_fence.o_open[1] = i_tb_open_value[1];
+    else release u_dut.u_fence.o_open[1];
+    if (i_tb_seq_rst_force[0]) force u_dut.u_rsq.u_seq0.o_core_rst_n = i_tb_seq_rst_value[0];
+    else release u_dut.u_rsq.u_seq0.o_core_rst_n;
+    if (i_tb_seq_rst_force[1]) force u_dut.u_rsq.u_seq1.o_core_rst_n = i_tb_seq_rst_value[1];
+    else release u_dut.u_rsq.u_seq1.o_core_rst_n;
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Fail-safe pins toggle in antiphase while both fence copies are open
+  property p_failsafe_antiphase;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_tb_open == 2'b11) |-> (o_failsafe[0] != o_failsafe[1]);
+  endproperty
+  a_failsafe_antiphase :
+  assert property (p_failsafe_antiphase);
+
+  // Nothing new is presented on system port 0 after fail-stop
+  property p_aw_fenced;
+    @(posedge i_clk) disable iff (!i_rst_n) ($rose(
+        o_s0_awvalid
+    ) && o_tb_failstop != 2'b00) |-> 1'b0;
+  endproperty
+  a_aw_fenced :
+  assert property (p_aw_fenced);
+
+  // Block-driven valids held with a stable payload until ready
+  property p_hold(logic valid, logic ready, logic [127:0] payload);
+    @(posedge i_clk) disable iff (!i_rst_n) (valid && !ready) |=> (valid && $stable(
+        payload
+    ));
+  endproperty
+
+  a_s0_aw :
+  assert property (p_hold(
+      o_s0_awvalid,
+      i_s0_awready,
+      128'({
+        o_s0_awid, o_s0_awaddr, o_s0_awlen, o_s0_awsize, o_s0_awburst, o_s0_awcache
+      })
+  ));
+  a_s0_w :
+  assert property (p_hold(o_s0_wvalid, i_s0_wready, 128'({o_s0_wdata, o_s0_wstrb, o_s0_wlast})));
+  a_s0_ar :
+  assert property (p_hold(
+      o_s0_arvalid,
+      i_s0_arready,
+      128'({
+        o_s0_arid, o_s0_araddr, o_s0_arlen, o_s0_arsize, o_s0_arburst, o_s0_arcache
+      })
+  ));
+  a_s1_aw :
+  assert property (p_hold(
+      o_s1_awvalid,
+      i_s1_awready,
+      128'({
+        o_s1_awid, o_s1_awaddr, o_s1_awlen, o_s1_awsize, o_s1_awburst, o_s1_awcache
+      })
+  ));
+  a_s1_w :
+  assert property (p_hold(o_s1_wvalid, i_s1_wready, 128'({o_s1_wdata, o_s1_wstrb, o_s1_wlast})));
+  a_s1_ar :
+  assert property (p_hold(
+      o_s1_arvalid,
+      i_s1_arready,
+      128'({
+        o_s1_arid, o_s1_araddr, o_s1_arlen, o_s1_arsize, o_s1_arburst, o_s1_arcache
+      })
+  ));
+  a_c0_b :
+  assert property (p_hold(o_c0_bvalid, i_c0_bready, 128'({o_c0_bid, o_c0_bresp})));
+  a_c0_r :
+  assert property (p_hold(
+      o_c0_rvalid, i_c0_rready, 128'({o_c0_rid, o_c0_rdata, o_c0_rresp, o_c0_rlast})
+  ));
+  a_c0_rest :
+  assert property (p_hold(
+      o_c0_rest_valid, i_c0_rest_ready, 128'({o_c0_rest_data, o_c0_rest_last})
+  ));
+
+  // APB completes in the access phase
+  property p_apb_ready;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> o_pready;
+  endproperty
+  a_apb_ready :
+  assert property (p_apb_ready);
+
+`endif
+
+endmodule
