@@ -1,4 +1,4 @@
-1. Register Block, Watchdog and Clock Monitor
+8. Register Block, Watchdog and Clock Monitor
 =============================================
 
 The register block (``hwd_regs``) is an APB4 subordinate on the core clock.
@@ -39,7 +39,7 @@ The function is split over the modules listed in the following table.
    * - ``hwd_sync``
      - Multi-flop synchronizer wrapper
 
-1.1 Register access
+8.1 Register access
 -------------------
 
 Every access takes exactly two cycles. The register block decodes the
@@ -66,7 +66,7 @@ refused write changes nothing and produces no pulse.
      - PSLVERR
    * - Write to an RO register
      - PSLVERR
-   * - Write to an unmapped address
+   * - Read or write of an unmapped address
      - PSLVERR
    * - Write to a register guarded by a set lock bit
      - PSLVERR
@@ -75,7 +75,7 @@ refused write changes nothing and produces no pulse.
    * - Any access to 0x180 to 0x1BC while the core domain sees the reference
        domain in reset
      - PSLVERR
-   * - Read of an unmapped address or of WDT_KICK
+   * - Read of WDT_KICK
      - Reads 0, no error
 
 CTRL holds a locked field beside open ones, so a write to CTRL under
@@ -93,7 +93,7 @@ by a lock.
 The reaction fields of FCU_REACT read back as written. Codes 5 to 7 leave on
 ``o_react`` as ``REACT_FAILSTOP``.
 
-1.2 Double storage and locks
+8.2 Double storage and locks
 ----------------------------
 
 Every field marked S in the register map is stored twice, the second copy
@@ -132,7 +132,7 @@ The stored fields and their guards are given in the following table.
 LOCK.CFG and LOCK.FCU can only be set. A zero written to a set bit is
 accepted and ignored, and only a core-domain reset clears them.
 
-1.3 Crossings into the reference domain
+8.3 Crossings into the reference domain
 ---------------------------------------
 
 The watchdog and the clock monitor each take their settings through one
@@ -159,7 +159,7 @@ Alarms cross as static two-rail pairs (t = not error, f = 0). Each rail has
 its own ``hwd_sync``, and ``hwd_refsync_alarm`` passes a non-code value on
 only after it has been seen in two consecutive core cycles.
 
-1.4 Watchdog
+8.4 Watchdog
 ------------
 
 The watchdog is armed while WDT_CTRL.ENABLE is set and the reference domain
@@ -178,7 +178,7 @@ the registers of both carry a keep attribute so that synthesis does not merge
 them. Any difference between the copies raises the alarm, and the copies
 stay apart until the watchdog is disarmed.
 
-1.5 Clock monitor
+8.5 Clock monitor
 -----------------
 
 A 24-bit counter on the core clock is kept in Gray code and sampled in the
@@ -198,7 +198,7 @@ after block reset completes. Clearing ENABLE clears the alarm and holds the
 last count. Both counter copies are compared as in the watchdog, and a
 difference also lasts until the monitor is disarmed.
 
-1.6 Reference clock and reset checks
+8.6 Reference clock and reset checks
 ------------------------------------
 
 The reference domain toggles a flop on every reference clock and holds a
@@ -219,7 +219,7 @@ core cycles after a core-domain reset, because the synchronizer restarts
 from its reset value, so an access to 0x180 to 0x1BC in those cycles ends
 with PSLVERR.
 
-1.7 Ports
+8.7 Ports
 ---------
 
 The ports of ``hwd_regs`` are given in the following table. All are on
@@ -457,7 +457,7 @@ are on ``i_clk``.
      - ``tr_t``
      - Fault source 20
 
-1.8 Verification
+8.8 Verification
 ----------------
 
 The testbench ``tb_regs`` drives ``hwd_regs``, ``hwd_wdt`` and

@@ -55,22 +55,27 @@ module hwd_chan_skew
   endclocking
 
   logic [MAX_SKEW-1:0] run_r;
+  logic [  SKEW_W-1:0] skew_seen_r;
 
-  // Cycles since reset, so that a tap is checked only once it is filled
+  // Cycles since reset or the last skew change, so that a tap is checked
+  // only once it is filled at the present skew
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_r <= '0;
+    if (!i_rst_n || i_skew != skew_seen_r) begin
+      run_r       <= '0;
+      skew_seen_r <= i_skew;
     end else begin
       run_r <= {run_r[MAX_SKEW-2:0], 1'b1};
     end
   end
 
   a_zero_delay :
-  assert property (i_skew == '0 |-> o_data === i_data);
+  assert property (disable iff (!i_rst_n) i_skew == '0 |-> o_data === i_data);
 
   for (genvar k = 1; k <= MAX_SKEW; k++) begin : g_delay
     a_delay :
-    assert property (run_r[k-1] && int'(i_skew) == k |-> o_data === $past(i_data, k));
+    assert property (disable iff (!i_rst_n) run_r[k-1] && int'(i_skew) == k |-> o_data === $past(
+        i_data, k
+    ));
   end
 `endif
 

@@ -347,8 +347,8 @@ module hwd_regs
     end
   end
 
-  assign error = (ref_window && i_ref_in_reset) ||
-                 (i_pwrite && (!mapped || read_only || locked || (i_pstrb != STRB_FULL)));
+  assign error = (ref_window && i_ref_in_reset) || !mapped ||
+                 (i_pwrite && (read_only || locked || (i_pstrb != STRB_FULL)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

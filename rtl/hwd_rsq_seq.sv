@@ -440,13 +440,18 @@ module hwd_rsq_seq
 
     // Fail-stop and recovery override every step. No checkpoint fits the
     // memory between a split request and the commit of the lock entry, so a
-    // recovery there is taken as fail-stop.
+    // recovery there is taken as fail-stop. A request that arrives while the
+    // cores are still held in reset by a recovery comes from the same event
+    // (one flip can raise both alarms and a TCM decoder error a few cycles
+    // apart), so it joins that recovery and is not counted again.
     if (state_r != ST_FAILSTOP) begin
       if (i_failstop) begin
         enter_failstop = 1'b1;
       end else if (i_recover_req && mode_change_r) begin
         enter_failstop   = 1'b1;
         failstop_req_nxt = 1'b1;
+      end else if (i_recover_req && (state_r == ST_FLUSH)) begin
+        enter_flush = 1'b0;
       end else if (i_recover_req && limit_hit) begin
         enter_failstop = 1'b1;
         limit_stop = 1'b1;

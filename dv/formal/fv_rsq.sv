@@ -336,8 +336,13 @@ module fv_rsq
     end
   end
 
+  // A request while the cores are held in reset by a recovery (the flush
+  // state, 1) joins that recovery and is not counted.
+  logic joins;
+
+  assign joins = state == 4'd1;
   assign stopped = limit_stop_r || failstop_seen_r;
-  assign limit_now = i_recover_req && !i_failstop && !stopped &&
+  assign limit_now = i_recover_req && !joins && !i_failstop && !stopped &&
       (count_now + 1'b1 >= {1'b0, i_fault_limit});
 
   always_ff @(posedge i_clk) begin
@@ -348,7 +353,7 @@ module fv_rsq
       failstop_seen_r <= 1'b0;
     end else if (!stopped) begin
       failstop_seen_r <= i_failstop;
-      if (!i_failstop && i_recover_req) begin
+      if (!i_failstop && i_recover_req && !joins) begin
         count_r      <= count_now + 1'b1;
         clean_r      <= '0;
         limit_stop_r <= limit_now;

@@ -19,7 +19,7 @@ timeout 900
 cut:       depth 12
 full:      depth 12
 bound:     depth 75
-cut_cover: depth 20
+cut_cover: depth 80
 cover:     depth 75
 
 [engines]

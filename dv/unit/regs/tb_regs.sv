@@ -705,10 +705,11 @@ module tb_regs;
     write_reg(offset_of("EPOCH_TIMER"), 32'h0000_5678, 1'b1, 4'h0);
     check_reg("EPOCH_TIMER after partial strobe", offset_of("EPOCH_TIMER"), 32'h0000_1234);
 
-    // Unmapped addresses refuse writes and read as zero
+    // Unmapped addresses refuse writes and reads
     foreach (unmapped[choice]) begin
+      logic [31:0] unmapped_data;
       write_reg(unmapped[choice], 32'hFFFF_FFFF, 1'b1);
-      check_reg("unmapped read", unmapped[choice], 0);
+      read_reg(unmapped[choice], unmapped_data, 1'b1);
     end
 
     // Status fields sit where the header puts them
