@@ -1,4 +1,4 @@
-1. Channel Port Unit
+2. Channel Port Unit
 ====================
 
 The channel port unit (``hwd_chan``) is the block's face toward both cores.
@@ -40,7 +40,7 @@ The unit contains the modules listed in the following table.
    * - ``hwd_region``
      - Non-idempotent region decode of one address
 
-1.1 Lock-mode timing
+2.1 Lock-mode timing
 --------------------
 
 Every value that the unit presents to core 0 on cycle t is packed into one
@@ -86,7 +86,7 @@ zero. When reset ends, the lines therefore hold the reset-state outputs of
 the cores, and the comparators see no difference while core 1 is still in
 reset.
 
-1.2 Readies and credits
+2.2 Readies and credits
 -----------------------
 
 The unit keeps one credit counter for each consumer, which starts at the
@@ -123,7 +123,7 @@ never waits for WVALID. The save ready does not depend on ``i_quiesce``,
 because the sequencer keeps the ports quiesced through the capture, and the
 capture window never overlaps a self-test.
 
-1.3 Presented beats and quiesce
+2.3 Presented beats and quiesce
 -------------------------------
 
 B responses, R beats and restore words reach core 0 through one-entry
@@ -140,11 +140,11 @@ presented, and at least S + 4 cycles have passed since the last core 0
 handshake of any kind. The verdict of that handshake is then out of the
 alarm register before the self-test takes over the comparator inputs.
 
-1.4 TCM
+2.4 TCM
 -------
 
 ``o_tcm_req[0]`` carries core 0's request in both modes, with ``req``
-forced low while the ready is not enabled as in section 1.2. The read
+forced low while the ready is not enabled as in section 2.2. The read
 address of each core is registered when its own read is accepted. The code
 word of ``i_tcm_code`` is taken as ``{check, data}`` (check bits in 71:64)
 and decoded with that address, because the check bits also cover the word
@@ -152,7 +152,7 @@ address. An uncorrectable word sets the error flag toward that core in the
 same cycle and turns ``o_src_tcm_rd`` non-code (0, 0) in the next cycle. A
 corrected word is passed on without a flag.
 
-1.5 Non-idempotent accesses
+2.5 Non-idempotent accesses
 ---------------------------
 
 Core 0's presented AW and AR addresses are decoded against the eight
@@ -164,7 +164,7 @@ lock mode. A pulse on ``i_ni_allow`` grants exactly one held access, and
 held, the AR takes the grant and the AW stays pending for the next epoch
 close. A grant that is not yet used is cleared while core 0 is in reset.
 
-1.6 Status
+2.6 Status
 ----------
 
 ``o_halted`` is core 0's halted bit at t + S + 3, gated by admission while
@@ -176,7 +176,7 @@ without its B, counted from the handshakes at the core. In split mode core
 1 must be idle as well. The counts restart from zero while the core is in
 reset.
 
-1.7 Split mode
+2.7 Split mode
 --------------
 
 With ``i_split`` high each core's AXI requests pass to ``o_split_req[N]``
@@ -197,7 +197,7 @@ and check bits over the same data. ``i_save_src`` must be stable while
 after the sequencer has returned to lock mode, so it reaches both cores
 through the lock-mode path. In lock mode ``i_save_src`` is ignored.
 
-1.8 Reset
+2.8 Reset
 ---------
 
 All control state is reset synchronously by ``i_rst_n``. While it is low

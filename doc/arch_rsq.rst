@@ -1,4 +1,4 @@
-7. Recovery and Resynchronization Sequencer
+6. Recovery and Resynchronization Sequencer
 ===========================================
 
 The sequencer (``hwd_rsq``) runs the start after block reset, the epoch
@@ -22,7 +22,7 @@ stops it. In particular the core resets are released only when both copies
 release them, so a copy whose ``o_core_rst_n`` is stuck at 0 keeps both
 cores in reset and ends in fail-stop through ``o_src_rsq``.
 
-7.1 States
+6.1 States
 ----------
 
 Each copy is a single state machine. The state is reported on ``o_state``
@@ -86,10 +86,10 @@ Each copy is a single state machine. The state is reported on ``o_state``
      - Cores running in split mode. No trigger is watched except the lock
        request.
 
-7.2 Sequences
+6.2 Sequences
 -------------
 
-Every sequence is a path through the states of section 7.1. The next table
+Every sequence is a path through the states of section 6.1. The next table
 gives the path of each sequence.
 
 .. list-table::
@@ -204,7 +204,7 @@ recovery. A recovery after the entry's commit is an ordinary recovery to
 the new checkpoint, and it completes the switch to lock mode in its own
 reset hold.
 
-7.3 Handshakes
+6.3 Handshakes
 --------------
 
 The following table gives the form in which each input is expected.
@@ -337,21 +337,21 @@ combined into it.
    * - ``o_drain``, ``o_irq_holdoff``
      - level
      - OR
-     - as in section 7.2
+     - as in section 6.2
    * - ``o_src_drain``, ``o_failstop_req``
      - two-rail
      - OR
-     - non-code as in section 7.2
+     - non-code as in section 6.2
    * - ``o_split``, ``o_half_swap``, ``o_save_src``
      - level
      - AND
-     - as in section 7.2
+     - as in section 6.2
    * - ``o_skew`` and the counters
      - level
      - copy 0
      - compared with copy 1
 
-7.4 Timing
+6.4 Timing
 ----------
 
 Every output of a copy comes from a register, and the combined outputs
@@ -389,7 +389,7 @@ fixed delays that verification needs are given in the following table.
    * - First copy difference to non-code ``o_src_rsq``
      - 2
 
-7.5 Counters
+6.5 Counters
 ------------
 
 The counters in the next table are kept in both copies and wrap at
@@ -404,7 +404,7 @@ The counters in the next table are kept in both copies and wrap at
    * - ``o_epoch_count``
      - commits
    * - ``o_close_count[c]``
-     - closes started, by the cause of section 7.2
+     - closes started, by the cause of section 6.2
    * - ``o_stall_cycles``
      - cycles in which core 0 is held by the epoch machinery: every close
        and periodic self-test state outside RUN, and RUN cycles with a

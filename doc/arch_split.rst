@@ -1,4 +1,4 @@
-8. Split-Lock Controller
+7. Split-Lock Controller
 ========================
 
 The split-lock controller (``hwd_split``) owns the two system ports. In lock
@@ -6,7 +6,7 @@ mode system port 0 carries the commit buffer's port and port 1 drives no
 valid and no ready. In split mode port N carries core N's AXI4 requests from
 the channel (``o_split_req[N]``) and returns the system's responses to it,
 through a registered output stage per port. The mode itself, and the
-sequences that change it, belong to the sequencer (section 7.2), whose
+sequences that change it, belong to the sequencer (section 6.2), whose
 ``o_split`` drives ``i_split``.
 
 The unit contains the modules listed in the following table.
@@ -22,7 +22,7 @@ The unit contains the modules listed in the following table.
    * - ``hwd_split_slice``
      - Two-entry register slice of one AXI4 channel
 
-8.1 Ports
+7.1 Ports
 ---------
 
 The ports of ``hwd_split`` are listed in the following table. All are
@@ -66,12 +66,12 @@ synchronous to ``i_clk``.
      - every output stage of both ports is empty and no admitted write
        burst is waiting for W beats
 
-8.2 Routing
+7.2 Routing
 -----------
 
 The connection of each port in the two modes is given in the following
 table. ``i_split`` is taken directly as the multiplexer select, so the mode
-must change only while both ports are idle (section 8.5).
+must change only while both ports are idle (section 7.5).
 
 .. list-table::
    :header-rows: 1
@@ -95,7 +95,7 @@ must change only while both ports are idle (section 8.5).
 
 In lock mode the output stages see no responses, so they stay empty.
 
-8.3 Output stages
+7.3 Output stages
 -----------------
 
 Every AXI4 channel of a split-mode port (AW, W and AR toward the system, B
@@ -115,7 +115,7 @@ system the W and AW stages run independently, so a W beat can leave ahead
 of its AW while the system holds AWREADY low. W is not held back for its
 AW, because a subordinate may wait for WVALID before it asserts AWREADY.
 
-8.4 Fail-stop
+7.4 Fail-stop
 -------------
 
 While ``i_failstop`` is high, AWREADY, WREADY and ARREADY toward both cores
@@ -129,7 +129,7 @@ them before block reset.
 
 The commit buffer's port applies its own fail-stop rule in lock mode.
 
-8.5 Mode changes
+7.5 Mode changes
 ----------------
 
 The sequencer changes ``i_split`` only while both cores are halted with no
@@ -151,7 +151,7 @@ reset. The controller asserts the following conditions at the end of
 * a W beat is admitted only while a burst is owed beats, WLAST matches the
   AW length, and the length queue never overflows.
 
-8.6 Reset and timing
+7.6 Reset and timing
 --------------------
 
 The valid bits of the slices, the owed queue pointers and the beat counts

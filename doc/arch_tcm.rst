@@ -1,4 +1,4 @@
-1. TCM controller and checkpoint engine
+5. TCM controller and checkpoint engine
 =======================================
 
 The TCM holds 16,384 words of 64 bits, each stored with 8 check bits of a
@@ -9,7 +9,7 @@ the array in idle bank cycles and keeps an undo log of the old data of the
 first write to each word in an epoch. The checkpoint engine (``hwd_ckpt``)
 keeps two buffers of 256 words with SECDED for the cores' saved state.
 
-1.1 SECDED code
+5.1 SECDED code
 ---------------
 
 The encoder (``hwd_secded_enc``) and decoder (``hwd_secded_dec``) are shared
@@ -60,7 +60,7 @@ or any even number of wrong bits is therefore always reported as
 uncorrectable. Three or more wrong bits can be miscorrected, as with any
 SECDED code.
 
-1.2 TCM organization
+5.2 TCM organization
 --------------------
 
 Word address bit 13 (byte address bit 16) selects the half, and word address
@@ -93,7 +93,7 @@ The half used by each port is given in the following table.
 Port 1 is never ready in lock mode. In split mode the two ports use different
 banks, so they never conflict.
 
-1.3 Port timing
+5.3 Port timing
 ---------------
 
 A request is taken in the cycle in which ``req`` and ``o_ready`` are both
@@ -125,7 +125,7 @@ store in the cycle after a store merges into it.
 ``o_ready`` depends on the request address and write enable but not on
 ``req``.
 
-1.4 Initialization
+5.4 Initialization
 ------------------
 
 After reset the controller writes every word with zero data and valid check
@@ -135,7 +135,7 @@ low on both ports. A word that no core has written since reset therefore reads
 as zero data with correct check bits. The macro cells themselves have no
 reset, and their contents before initialization are undefined.
 
-1.5 Scrubber
+5.5 Scrubber
 ------------
 
 While ``i_scrub_en`` is high the scrubber reads one word per cycle in
@@ -146,7 +146,7 @@ read. A core write to the same word taken from one cycle before the scrub read
 until the write-back cancels the write-back, and the core write merges into
 the corrected word. An uncorrectable word is reported and left unchanged.
 
-1.6 Undo log
+5.6 Undo log
 ------------
 
 In lock mode the first write to each word in an epoch appends an entry to a
@@ -178,7 +178,7 @@ empty and the filter banks have swapped, so writes that the cores execute
 again are logged again. An entry with a single-bit error is corrected. An
 uncorrectable entry is not written and is reported on ``o_src_undo``.
 
-1.7 Fault sources
+5.7 Fault sources
 -----------------
 
 Each fault source output is a two-rail pair that is (1, 0) when there is no
@@ -206,7 +206,7 @@ next reader sees the error. A write with all strobes set replaces the word
 with valid check bits. Reads by the cores are decoded in the channel, which
 reports its own errors.
 
-1.8 Checkpoint engine
+5.8 Checkpoint engine
 ---------------------
 
 The engine holds two buffers of 256 words of 72 bits. One is active and holds
