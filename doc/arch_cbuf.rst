@@ -5,12 +5,14 @@ The commit buffer (``hwd_cbuf``) holds the compared write bursts of the open
 epoch until the epoch closes with a clean checkpoint, then writes them to
 system port 0 in arrival order. It answers every write with an early B once
 the last beat is stored, and it merges held bytes into the data of every read
-that overlaps a held or unacknowledged burst. The unit is split into an
+that overlaps a held or unacknowledged burst. Non-idempotent accesses bypass the
+buffer and run unbuffered through a replay slot. The unit is split into an
 ingress and top level (``hwd_cbuf``), the descriptor table with the beat ring
 writes and early B (``hwd_cbuf_write``), the release engine
-(``hwd_cbuf_release``) and the read path (``hwd_cbuf_read``). The flop FIFO
+(``hwd_cbuf_release``), the read path (``hwd_cbuf_read``) and the
+non-idempotent path with its replay slot (``hwd_cbuf_ni``). The flop FIFO
 (``hwd_cbuf_fifo``) and the burst geometry functions (``hwd_cbuf_pkg``) are
-shared by the three.
+shared by all of them.
 
 4.1 Storage
 -----------
@@ -29,7 +31,10 @@ The storage of the unit is given in the following table.
      - AW and AR parity, W check bits, both from core 1's copy
    * - Burst descriptors
      - 64, flops
-     - AW parity, checked at the system port
+     - AW parity, checked when the burst is issued and at the system port
+   * - Replay slot
+     - 16 x 80 bits, 1R1W RAM, descriptor in flops
+     - SECDED per beat, AW or AR parity on the descriptor
    * - Beat ring
      - 512 x 80 bits, 1R1W RAM
      - SECDED per beat, checked at the system port and in the merge
@@ -53,7 +58,10 @@ A write address takes a descriptor and ring places for its beats as soon as it
 reaches the head of its FIFO. Its beats are written to the ring one a cycle,
 and the burst counts as stored when its last beat is written. The early B
 leaves in arrival order over all IDs, so AXI per-ID order holds without a
-per-ID search. A B that the channel has not yet taken stays stable.
+per-ID search. A B that the channel has not yet taken stays stable. While a
+non-idempotent write is waiting for its answer, every younger early B is
+held, so a buffered write never overtakes an older unbuffered write of the
+same ID.
 
 4.3 Commit, discard and release
 -------------------------------
@@ -72,7 +80,10 @@ bursts are ordered by the interconnect. The beats are read from the ring into
 a four-entry FIFO whose head is the W output register. Its check bits are
 tested there, a beat with an uncorrectable error leaves with zero strobes and
 raises ``o_src_port``, and a corrected one raises ``o_src_ce``. The AW parity
-is tested in the AW output register. A system B marks the oldest burst with
+is tested in the AW output register, where a failure raises ``o_src_port``.
+It is also tested when the burst is issued, and every beat of a burst whose
+descriptor fails leaves with zero strobes. The burst is still sent, because
+the core already has its B. A system B marks the oldest burst with
 its ID acknowledged, and the oldest burst is freed once it is acknowledged and
 no read has it pinned. An error response raises ``o_src_werr``.
 
@@ -101,10 +112,75 @@ most 16 consecutive words, modulo the wrap for WRAP bursts, so no two words of
 one read share a slot. Narrow, INCR, WRAP and FIXED bursts are handled
 byte-exactly on both sides.
 
-4.5 Ports
+4.5 Non-idempotent accesses
+---------------------------
+
+A transfer forwarded with ``ni`` set arrives as the first operation of a new
+epoch, after the close has released and acknowledged every older write. It
+runs unbuffered, and its response is kept in the replay slot
+(``hwd_cbuf_ni``). The slot serves one such access per epoch.
+
+A write is taken from the head of the AW FIFO by the slot, and its beats are
+collected whole. Its AW is sent only after the last beat has arrived, and
+only when the release engine is idle. The slot then owns the system write
+channels until its B arrives. The beats leave through a four-entry output
+queue, one a cycle, with the same SECDED check and zero-strobe rule as
+released beats. The B goes to the cores from the slot, and younger early B
+responses wait until it has been given.
+
+A read takes a merge window and runs through the read path like any other
+read, so it keeps the window number as its system ID and its place in the
+R order. Its R beats are also copied into the slot as they arrive, with
+SECDED formed on the way in.
+
+The slot stays valid until the next ``i_commit``, with one exception. The
+close that admits the held access again after a recovery commits an empty
+epoch, and the slot must survive it. A recovery that finds the slot valid,
+or its access outstanding, therefore keeps the slot through the following
+commits until the next non-idempotent access has been taken. An access
+still outstanding at the system when ``i_discard`` arrives keeps going, and
+its response is stored in the slot but not given to the cores.
+``o_drained`` stays low while it is outstanding, so the drain waits for it
+within the sequencer's timeout. A write cut short by the discard is
+dropped, and nothing of it has reached the system.
+
+When the cores repeat the access after the rollback, it is answered from
+the slot without being sent. A repeated read is taken from the AR FIFO by
+the slot instead of the read path, and younger reads wait until its beats
+have been returned. The descriptor (every AXI field) is compared with the
+slot when the access is taken, and each beat of a repeated write with the
+stored beat. Both results are registered before use. Any difference raises
+``o_src_replay``, and the answer then carries SLVERR. ``o_ni_busy`` is high
+while an access of this path is outstanding at the system.
+
+4.6 Parameters
+--------------
+
+The size parameters of the unit are given in the following table. Both must
+be powers of two. The formal proofs use 4 bursts and 16 beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``BURSTS``
+     - 64
+     - Burst descriptors
+   * - ``BEATS``
+     - 512
+     - Places in the beat ring
+
+The high-water marks must stay below both sizes by the room that accepted
+writes need (Hawea-DCLS Interface Specification, section 5.4). At 4 bursts
+and 16 beats a single epoch can hold no more than 16 beats.
+
+4.7 Ports
 ---------
 
-The ports beyond those of the unit interface table are given in the following
+The ports whose use is particular to this unit are given in the following
 table.
 
 .. list-table::
@@ -116,25 +192,33 @@ table.
      - Use in this unit
    * - ``o_sys.ar.id``
      - out
-     - Window number of the read, not the core's ID
+     - Window number of the read (0 to 7), not the core's ID
    * - ``o_sys.b_ready``, ``o_sys.r_ready``
      - out
-     - Always 1, because every burst and every window has room for its answer
+     - Always 1, because every burst, window and slot has room for its answer
    * - ``o_ni_busy``
      - out
-     - A burst or read marked non-idempotent is still in the buffer
+     - A non-idempotent access is outstanding at the system
+   * - ``o_drained``
+     - out
+     - No buffered read and no non-idempotent access is outstanding at the system
    * - ``o_src_replay``
      - out
-     - Always code, because the replay slot is not built
+     - A repeated non-idempotent access differs from the slot
 
-4.6 Limits of this version
+4.8 Limits of this version
 --------------------------
 
-Non-idempotent accesses take the buffered path, and the replay slot is not
-built. Descriptors carry AW parity, which is checked only at the system port.
-During a recovery the drain drops every read, a non-idempotent one included.
+Descriptors carry AW parity, not SECDED, so a flipped descriptor bit is
+detected but not corrected. The ring pointer and the byte range kept beside
+each descriptor are not covered. A recovery drain drops the data of every
+buffered read, and only a non-idempotent read keeps its data, in the slot.
+A second non-idempotent access in one epoch is compared with the slot, so
+the sequencer must close the epoch before each one. After a recovery the
+cores must repeat the access, or the next different one raises
+``o_src_replay``.
 
-4.7 Results
+4.9 Results
 -----------
 
 The unit testbench measured the figures in the following table.

@@ -5,7 +5,13 @@
 module hwd_cbuf
   import hwd_pkg::*;
   import hwd_cbuf_pkg::*;
-(
+#(
+    parameter  int BURSTS     = CBUF_BURSTS,
+    parameter  int BEATS      = CBUF_BEATS,
+    localparam int BURST_W    = $clog2(BURSTS),
+    localparam int BEAT_W     = $clog2(BEATS),
+    localparam int DESC_PTR_W = BURST_W + 1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -83,6 +89,11 @@ module hwd_cbuf
   logic    [           3:0] ar_count;
   logic                     flush_ar;
   logic                     read_credit;
+  logic                     ni_aw_pop;
+  logic                     ni_w_pop;
+  logic                     ni_w_own;
+  logic                     ni_ar_pop;
+  fwd_ax_t                  ar_head;
 
   hwd_cbuf_fifo #(
       .WIDTH($bits(fwd_ax_t)),
@@ -152,6 +163,7 @@ module hwd_cbuf
   );
 
   assign w_in_last = i_w_valid && i_w.w.last;
+  assign ar_head   = ar_entry[AR_ENTRY_W-1:2*WCNT_W];
   assign ar_wait   = ar_entry[WCNT_W-1:0] - w_out_r;
 
   // Bursts completed since the read arrived, which its overlap check skips
@@ -170,32 +182,32 @@ module hwd_cbuf
   end
 
   assign flush_ar = flush_r && ar_valid && !read_credit;
-  assign aw_pop = write_aw_pop || (flush_r && aw_valid);
-  assign w_pop = write_w_pop || (flush_r && w_valid);
-  assign ar_pop = read_ar_pop || flush_ar;
+  assign aw_pop = write_aw_pop || ni_aw_pop || (flush_r && aw_valid);
+  assign w_pop = write_w_pop || ni_w_pop || (flush_r && w_valid);
+  assign ar_pop = read_ar_pop || ni_ar_pop || flush_ar;
 
   assign o_aw_credit = aw_pop;
   assign o_w_credit = w_pop;
-  assign o_ar_credit = read_credit || flush_ar;
+  assign o_ar_credit = read_credit || ni_ar_pop || flush_ar;
 
   // ==========================================================================
   // Beat ring
   // ==========================================================================
-  logic                   ring_wen;
-  logic [CBUF_BEAT_W-1:0] ring_waddr;
-  logic [     RING_W-1:0] ring_wdata;
-  logic [     RING_W-1:0] ring_rdata;
-  logic                   merge_req;
-  logic [CBUF_BEAT_W-1:0] merge_raddr;
-  logic                   release_req;
-  logic [CBUF_BEAT_W-1:0] release_raddr;
-  logic                   release_gnt;
+  logic              ring_wen;
+  logic [BEAT_W-1:0] ring_waddr;
+  logic [RING_W-1:0] ring_wdata;
+  logic [RING_W-1:0] ring_rdata;
+  logic              merge_req;
+  logic [BEAT_W-1:0] merge_raddr;
+  logic              release_req;
+  logic [BEAT_W-1:0] release_raddr;
+  logic              release_gnt;
 
   // The merge engine has the read port first because reads wait on it.
   assign release_gnt = release_req && !merge_req;
 
   hwd_ram_1r1w #(
-      .DEPTH(CBUF_BEATS),
+      .DEPTH(BEATS),
       .WIDTH(RING_W)
   ) u_ring (
       .i_clk  (i_clk),
@@ -210,34 +222,38 @@ module hwd_cbuf
   // ==========================================================================
   // Descriptors and write ingress
   // ==========================================================================
-  axi_ax_t                    desc_ax            [CBUF_BURSTS];
-  logic    [ CBUF_BURSTS-1:0] desc_par;
-  logic    [ CBUF_BEAT_W-1:0] desc_ring          [CBUF_BURSTS];
-  offset_t                    desc_first         [CBUF_BURSTS];
-  offset_t                    desc_last          [CBUF_BURSTS];
-  logic    [ CBUF_BURSTS-1:0] desc_stored;
-  logic    [CBUF_BURST_W-1:0] desc_head;
-  logic    [ CBUF_BURSTS-1:0] pinned;
-  logic                       free_block;
-  logic                       cand_valid;
-  logic    [CBUF_BURST_W-1:0] cand_desc;
-  logic                       cand_take;
-  logic                       ack_valid;
-  logic    [CBUF_BURST_W-1:0] ack_desc;
-  logic                       commit_err;
-  logic                       write_release_idle;
-  logic    [       PTR_W-1:0] desc_head_ptr;
-  logic    [       PTR_W-1:0] desc_fill_ptr;
-  logic                       write_ni_busy;
-  logic                       read_ni_busy;
+  axi_ax_t                  desc_ax            [BURSTS];
+  logic    [    BURSTS-1:0] desc_par;
+  logic    [    BEAT_W-1:0] desc_ring          [BURSTS];
+  offset_t                  desc_first         [BURSTS];
+  offset_t                  desc_last          [BURSTS];
+  logic    [    BURSTS-1:0] desc_stored;
+  logic    [   BURST_W-1:0] desc_head;
+  logic    [    BURSTS-1:0] pinned;
+  logic                     free_block;
+  logic                     cand_valid;
+  logic    [   BURST_W-1:0] cand_desc;
+  logic                     cand_take;
+  logic                     ack_valid;
+  logic    [   BURST_W-1:0] ack_desc;
+  logic                     commit_err;
+  logic                     write_release_idle;
+  logic    [DESC_PTR_W-1:0] desc_head_ptr;
+  logic    [DESC_PTR_W-1:0] desc_fill_ptr;
+  logic                     write_b_valid;
+  axi_b_t                   write_b;
+  logic                     ni_b_hold;
 
-  hwd_cbuf_write u_write (
+  hwd_cbuf_write #(
+      .BURSTS(BURSTS),
+      .BEATS (BEATS)
+  ) u_write (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_aw_valid    (aw_valid && !flush_r),
+      .i_aw_valid    (aw_valid && !flush_r && !aw_head.ni),
       .i_aw          (aw_head),
       .o_aw_pop      (write_aw_pop),
-      .i_w_valid     (w_valid && !flush_r),
+      .i_w_valid     (w_valid && !flush_r && !ni_w_own),
       .i_w           (w_head),
       .o_w_pop       (write_w_pop),
       .i_commit      (i_commit),
@@ -249,9 +265,10 @@ module hwd_cbuf
       .o_ring_wen    (ring_wen),
       .o_ring_waddr  (ring_waddr),
       .o_ring_wdata  (ring_wdata),
-      .o_b_valid     (o_b_valid),
-      .o_b           (o_b),
+      .o_b_valid     (write_b_valid),
+      .o_b           (write_b),
       .i_b_ready     (i_b_ready),
+      .i_b_hold      (ni_b_hold),
       .o_cand_valid  (cand_valid),
       .o_cand_desc   (cand_desc),
       .i_cand_take   (cand_take),
@@ -268,7 +285,6 @@ module hwd_cbuf
       .o_head        (desc_head),
       .o_head_ptr    (desc_head_ptr),
       .o_fill_ptr    (desc_fill_ptr),
-      .o_ni_busy     (write_ni_busy),
       .o_empty       (o_empty),
       .o_release_idle(write_release_idle),
       .o_commit_err  (commit_err)
@@ -277,12 +293,20 @@ module hwd_cbuf
   // ==========================================================================
   // Release engine
   // ==========================================================================
-  logic release_werr;
-  logic release_port;
-  logic release_ce;
-  logic release_idle;
+  logic    release_werr;
+  logic    release_port;
+  logic    release_ce;
+  logic    release_idle;
+  logic    release_aw_valid;
+  axi_ax_t release_aw;
+  logic    release_w_valid;
+  axi_w_t  release_w;
+  logic    ni_port_own;
 
-  hwd_cbuf_release u_release (
+  hwd_cbuf_release #(
+      .BURSTS(BURSTS),
+      .BEATS (BEATS)
+  ) u_release (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cand_valid(cand_valid),
@@ -297,18 +321,19 @@ module hwd_cbuf
       .o_ring_raddr(release_raddr),
       .i_ring_gnt  (release_gnt),
       .i_ring_rdata(ring_rdata),
-      .o_aw_valid  (o_sys.aw_valid),
-      .o_aw        (o_sys.aw),
+      .o_aw_valid  (release_aw_valid),
+      .o_aw        (release_aw),
       .i_aw_ready  (i_sys.aw_ready),
-      .o_w_valid   (o_sys.w_valid),
-      .o_w         (o_sys.w),
+      .o_w_valid   (release_w_valid),
+      .o_w         (release_w),
       .i_w_ready   (i_sys.w_ready),
-      .i_b_valid   (i_sys.b_valid),
+      .i_b_valid   (i_sys.b_valid && !ni_port_own),
       .i_b         (i_sys.b),
       .o_ack_valid (ack_valid),
       .o_ack_desc  (ack_desc),
       .i_admit     (i_admit),
       .i_failstop  (i_failstop),
+      .i_block     (ni_port_own),
       .o_werr      (release_werr),
       .o_port_err  (release_port),
       .o_ce        (release_ce),
@@ -321,16 +346,26 @@ module hwd_cbuf
   // ==========================================================================
   // Reads
   // ==========================================================================
-  logic read_ce;
-  logic read_ue;
-  logic read_port;
+  logic    read_ce;
+  logic    read_ue;
+  logic    read_port;
+  logic    read_drained;
+  logic    read_r_valid;
+  axi_r_t  read_r;
+  logic    ni_r_hold;
+  logic    ni_slot_valid;
+  logic    ni_read_sent;
+  logic    [WIN_W-1:0] ni_read_win;
 
-  hwd_cbuf_read u_read (
+  hwd_cbuf_read #(
+      .BURSTS(BURSTS),
+      .BEATS (BEATS)
+  ) u_read (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_ar_valid   (ar_ripe && !flush_r),
-      .i_ar         (ar_entry[AR_ENTRY_W-1:2*WCNT_W]),
-      .i_ar_later   (PTR_W'(ar_later)),
+      .i_ar_valid   (ar_ripe && !flush_r && !(ar_head.ni && ni_slot_valid)),
+      .i_ar         (ar_head),
+      .i_ar_later   (DESC_PTR_W'(ar_later)),
       .i_head_ptr   (desc_head_ptr),
       .i_fill_ptr   (desc_fill_ptr),
       .o_ar_pop     (read_ar_pop),
@@ -351,15 +386,17 @@ module hwd_cbuf
       .i_ar_ready   (i_sys.ar_ready),
       .i_r_valid    (i_sys.r_valid),
       .i_r          (i_sys.r),
-      .o_r_valid    (o_r_valid),
-      .o_r          (o_r),
+      .o_r_valid    (read_r_valid),
+      .o_r          (read_r),
       .i_r_ready    (i_r_ready),
+      .i_r_hold     (ni_r_hold),
+      .o_ni_sent    (ni_read_sent),
+      .o_ni_win     (ni_read_win),
       .i_discard    (i_discard),
       .i_drain      (i_drain),
       .i_admit      (i_admit),
       .i_failstop   (i_failstop),
-      .o_drained    (o_drained),
-      .o_ni_busy    (read_ni_busy),
+      .o_drained    (read_drained),
       .o_ce         (read_ce),
       .o_ue         (read_ue),
       .o_port_err   (read_port)
@@ -367,9 +404,88 @@ module hwd_cbuf
 
   assign o_sys.r_ready = 1'b1;
 
-  // Non-idempotent accesses take the buffered path in this version, and
-  // o_ni_busy only reports that one is still in the buffer.
-  assign o_ni_busy = write_ni_busy || read_ni_busy;
+  // ==========================================================================
+  // Non-idempotent path
+  // ==========================================================================
+  logic    ni_aw_valid;
+  axi_ax_t ni_aw;
+  logic    ni_w_valid;
+  axi_w_t  ni_w;
+  logic    ni_b_valid;
+  axi_b_t  ni_b;
+  logic    ni_r_valid;
+  axi_r_t  ni_r;
+  logic    ni_busy;
+  logic    ni_ce;
+  logic    ni_ue;
+  logic    ni_port;
+  logic    ni_replay;
+
+  hwd_cbuf_ni u_ni (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_aw_valid  (aw_valid && !flush_r && aw_head.ni),
+      .i_aw        (aw_head),
+      .o_aw_pop    (ni_aw_pop),
+      .i_w_valid   (w_valid && !flush_r),
+      .i_w         (w_head),
+      .o_w_pop     (ni_w_pop),
+      .o_w_own     (ni_w_own),
+      .i_ar_valid  (ar_ripe && !flush_r && ar_head.ni && ni_slot_valid && !read_credit),
+      .i_ar        (ar_head),
+      .o_ar_pop    (ni_ar_pop),
+      .o_slot_valid(ni_slot_valid),
+      .i_commit    (i_commit),
+      .i_discard   (i_discard),
+      .i_drain     (i_drain),
+      .i_port_idle (release_idle),
+      .o_port_own  (ni_port_own),
+      .o_aw_valid  (ni_aw_valid),
+      .o_aw        (ni_aw),
+      .i_aw_ready  (i_sys.aw_ready),
+      .o_w_valid   (ni_w_valid),
+      .o_w         (ni_w),
+      .i_w_ready   (i_sys.w_ready),
+      .i_b_valid   (i_sys.b_valid && ni_port_own),
+      .i_b         (i_sys.b),
+      .i_read_sent (ni_read_sent),
+      .i_read_win  (ni_read_win),
+      .i_r_valid   (i_sys.r_valid),
+      .i_r         (i_sys.r),
+      .o_b_valid   (ni_b_valid),
+      .o_b         (ni_b),
+      .i_b_ready   (i_b_ready),
+      .i_b_free    (!write_b_valid),
+      .o_b_hold    (ni_b_hold),
+      .o_r_valid   (ni_r_valid),
+      .o_r         (ni_r),
+      .i_r_ready   (i_r_ready),
+      .i_r_free    (!read_r_valid),
+      .o_r_hold    (ni_r_hold),
+      .i_admit     (i_admit),
+      .i_failstop  (i_failstop),
+      .o_busy      (ni_busy),
+      .o_ce        (ni_ce),
+      .o_ue        (ni_ue),
+      .o_port_err  (ni_port),
+      .o_replay    (ni_replay)
+  );
+
+  // Port and response muxes
+  // The two sides never drive together: the path that does not own a
+  // channel holds its valid low.
+  assign o_sys.aw_valid = ni_port_own ? ni_aw_valid : release_aw_valid;
+  assign o_sys.aw       = ni_port_own ? ni_aw : release_aw;
+  assign o_sys.w_valid  = ni_port_own ? ni_w_valid : release_w_valid;
+  assign o_sys.w        = ni_port_own ? ni_w : release_w;
+
+  assign o_b_valid      = ni_b_valid || write_b_valid;
+  assign o_b            = ni_b_valid ? ni_b : write_b;
+  assign o_r_valid      = ni_r_valid || read_r_valid;
+  assign o_r            = ni_r_valid ? ni_r : read_r;
+
+  assign o_ni_busy      = ni_busy;
+  assign o_drained      = read_drained && !ni_busy;
 
   // ==========================================================================
   // Fault sources
@@ -378,18 +494,21 @@ module hwd_cbuf
   logic ue_r;
   logic port_r;
   logic werr_r;
+  logic replay_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ce_r   <= 1'b0;
-      ue_r   <= 1'b0;
+      ce_r <= 1'b0;
+      ue_r <= 1'b0;
       port_r <= 1'b0;
       werr_r <= 1'b0;
+      replay_r <= 1'b0;
     end else begin
-      ce_r   <= release_ce || read_ce;
-      ue_r   <= read_ue;
-      port_r <= release_port || read_port;
+      ce_r <= release_ce || read_ce || ni_ce;
+      ue_r <= read_ue || ni_ue;
+      port_r <= release_port || read_port || ni_port;
       werr_r <= release_werr;
+      replay_r <= ni_replay;
     end
   end
 
@@ -397,12 +516,19 @@ module hwd_cbuf
   assign o_src_ue     = '{t: ~ue_r, f: 1'b0};
   assign o_src_port   = '{t: ~port_r, f: 1'b0};
   assign o_src_werr   = '{t: ~werr_r, f: 1'b0};
-  assign o_src_replay = TR_OK;
+  assign o_src_replay = '{t: ~replay_r, f: 1'b0};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  a_one_b_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ni_b_valid && write_b_valid));
+  a_one_r_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ni_r_valid && read_r_valid));
+  a_write_port_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ni_port_own |-> !release_aw_valid && !release_w_valid);
   a_commit_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit_err);
   a_ingress_credits :

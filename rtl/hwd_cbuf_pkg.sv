@@ -14,8 +14,6 @@ package hwd_cbuf_pkg;
   localparam int PAGE_NUM_W = AXI_ADDR_W - PAGE_W;
   localparam int SLOT_W = 4;
   localparam int WIN_W = $clog2(CBUF_WINDOWS);
-  localparam int PTR_W = CBUF_BURST_W + 1;
-  localparam int BPTR_W = CBUF_BEAT_W + 1;
   localparam int BEAT_CNT_W = 4;
 
   // Ring entry: data, strobes, check bits

@@ -5,34 +5,40 @@
 module hwd_cbuf_read
   import hwd_pkg::*;
   import hwd_cbuf_pkg::*;
-(
+#(
+    parameter  int BURSTS     = CBUF_BURSTS,
+    parameter  int BEATS      = CBUF_BEATS,
+    localparam int BURST_W    = $clog2(BURSTS),
+    localparam int BEAT_W     = $clog2(BEATS),
+    localparam int DESC_PTR_W = BURST_W + 1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Read address FIFO head, eligible once older write beats are stored
     input  logic    i_ar_valid,
     input  fwd_ax_t i_ar,
-    input  logic [PTR_W-1:0] i_ar_later,
-    input  logic [PTR_W-1:0] i_head_ptr,
-    input  logic [PTR_W-1:0] i_fill_ptr,
+    input  logic [DESC_PTR_W-1:0] i_ar_later,
+    input  logic [DESC_PTR_W-1:0] i_head_ptr,
+    input  logic [DESC_PTR_W-1:0] i_fill_ptr,
     output logic    o_ar_pop,
     output logic    o_ar_credit,
 
     // Descriptor table
-    input axi_ax_t                    i_desc_ax    [CBUF_BURSTS],
-    input logic    [ CBUF_BEAT_W-1:0] i_desc_ring  [CBUF_BURSTS],
-    input offset_t                    i_desc_first [CBUF_BURSTS],
-    input offset_t                    i_desc_last  [CBUF_BURSTS],
-    input logic    [ CBUF_BURSTS-1:0] i_desc_stored,
-    input logic    [CBUF_BURST_W-1:0] i_head,
+    input axi_ax_t               i_desc_ax    [BURSTS],
+    input logic    [ BEAT_W-1:0] i_desc_ring  [BURSTS],
+    input offset_t               i_desc_first [BURSTS],
+    input offset_t               i_desc_last  [BURSTS],
+    input logic    [ BURSTS-1:0] i_desc_stored,
+    input logic    [BURST_W-1:0] i_head,
 
-    output logic [CBUF_BURSTS-1:0] o_pinned,
-    output logic                   o_free_block,
+    output logic [BURSTS-1:0] o_pinned,
+    output logic              o_free_block,
 
     // Beat ring read port, granted whenever requested
-    output logic                   o_ring_req,
-    output logic [CBUF_BEAT_W-1:0] o_ring_raddr,
-    input  logic [     RING_W-1:0] i_ring_rdata,
+    output logic              o_ring_req,
+    output logic [BEAT_W-1:0] o_ring_raddr,
+    input  logic [RING_W-1:0] i_ring_rdata,
 
     // System read channels
     output logic    o_ar_valid,
@@ -45,13 +51,17 @@ module hwd_cbuf_read
     output logic   o_r_valid,
     output axi_r_t o_r,
     input  logic   i_r_ready,
+    input  logic   i_r_hold,
+
+    // Non-idempotent read sent, and its window
+    output logic             o_ni_sent,
+    output logic [WIN_W-1:0] o_ni_win,
 
     input  logic       i_discard,
     input  logic       i_drain,
     input  logic [1:0] i_admit,
     input  logic       i_failstop,
     output logic       o_drained,
-    output logic       o_ni_busy,
 
     output logic o_ce,
     output logic o_ue,
@@ -72,22 +82,21 @@ module hwd_cbuf_read
   // ==========================================================================
   // Windows
   // ==========================================================================
-  logic    [     WPTR_W-1:0]      win_head_r;
-  logic    [     WPTR_W-1:0]      win_tail_r;
-  logic    [      WIN_W-1:0]      alloc_win;
-  logic    [      WIN_W-1:0]      out_win;
+  logic    [  WPTR_W-1:0]      win_head_r;
+  logic    [  WPTR_W-1:0]      win_tail_r;
+  logic    [   WIN_W-1:0]      alloc_win;
+  logic    [   WIN_W-1:0]      out_win;
 
-  axi_ax_t                        win_ax_r      [WINS];
-  offset_t                        win_first_r   [WINS];
-  offset_t                        win_last_r    [WINS];
-  logic    [       WINS-1:0]      win_done_r;
-  logic    [       WINS-1:0]      win_checked_r;
-  logic    [       WINS-1:0]      win_merge_r;
-  logic    [       WINS-1:0]      win_drop_r;
-  logic    [       WINS-1:0]      win_ni_r;
-  logic    [   BEAT_CNT_W:0]      win_beats_r   [WINS];
-  logic    [     WSLOTS-1:0][7:0] mask_r        [WINS];
-  logic    [CBUF_BURSTS-1:0]      pin_r         [WINS];
+  axi_ax_t                     win_ax_r      [WINS];
+  offset_t                     win_first_r   [WINS];
+  offset_t                     win_last_r    [WINS];
+  logic    [    WINS-1:0]      win_done_r;
+  logic    [    WINS-1:0]      win_checked_r;
+  logic    [    WINS-1:0]      win_merge_r;
+  logic    [    WINS-1:0]      win_drop_r;
+  logic    [BEAT_CNT_W:0]      win_beats_r   [WINS];
+  logic    [  WSLOTS-1:0][7:0] mask_r        [WINS];
+  logic    [  BURSTS-1:0]      pin_r         [WINS];
 
   assign alloc_win = win_tail_r[WIN_W-1:0];
   assign out_win   = win_head_r[WIN_W-1:0];
@@ -107,6 +116,8 @@ module hwd_cbuf_read
   assign accept = i_ar_valid && win_room && (!ar_valid_r || i_ar_ready)
                 && i_admit[0] && i_admit[1] && !i_failstop && !i_discard && !i_drain;
   assign o_ar_pop = accept;
+  assign o_ni_sent = accept && i_ar.ni;
+  assign o_ni_win = alloc_win;
 
 
   always_ff @(posedge i_clk) begin
@@ -140,13 +151,13 @@ module hwd_cbuf_read
   // ==========================================================================
   // Stage 1 compares the read against every stored burst. Freeing waits for
   // the compare, so a burst cannot leave between the compare and its pin.
-  logic                      s1_valid_r;
-  logic    [      WIN_W-1:0] s1_win_r;
-  logic    [ PAGE_NUM_W-1:0] s1_page_r;
-  offset_t                   s1_first_r;
-  offset_t                   s1_last_r;
-  logic    [      PTR_W-1:0] s1_limit_r;
-  logic    [CBUF_BURSTS-1:0] overlap;
+  logic                     s1_valid_r;
+  logic    [     WIN_W-1:0] s1_win_r;
+  logic    [PAGE_NUM_W-1:0] s1_page_r;
+  offset_t                  s1_first_r;
+  offset_t                  s1_last_r;
+  logic    [DESC_PTR_W-1:0] s1_limit_r;
+  logic    [    BURSTS-1:0] overlap;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s1_valid_r <= 1'b0;
@@ -178,9 +189,9 @@ module hwd_cbuf_read
   end
 
   always_comb begin
-    for (int d = 0; d < CBUF_BURSTS; d++) begin
+    for (int d = 0; d < BURSTS; d++) begin
       overlap[d] = i_desc_stored[d]
-                 && ({1'b0, CBUF_BURST_W'(unsigned'(d)) - i_head_ptr[CBUF_BURST_W-1:0]}
+                 && ({1'b0, BURST_W'(unsigned'(d)) - i_head_ptr[BURST_W-1:0]}
                      < (s1_limit_r - i_head_ptr))
                  && (i_desc_ax[d].addr[AXI_ADDR_W-1:PAGE_W] == s1_page_r)
                  && (i_desc_first[d] <= s1_last_r) && (s1_first_r <= i_desc_last[d]);
@@ -229,21 +240,21 @@ module hwd_cbuf_read
     M_BEATS
   } merge_state_e;
 
-  merge_state_e                    merge_state_r;
-  logic         [       WIN_W-1:0] merge_win_r;
-  logic         [CBUF_BURST_W-1:0] merge_desc_r;
-  logic         [   AXI_LEN_W-1:0] merge_len_r;
-  logic         [             2:0] merge_size_r;
-  logic         [             1:0] merge_burst_r;
-  logic         [ CBUF_BEAT_W-1:0] merge_ring_r;
-  offset_t                         merge_addr_r;
-  logic         [   AXI_LEN_W-1:0] merge_beat_r;
-  logic         [ CBUF_BURSTS-1:0] merge_pins;
-  logic         [CBUF_BURST_W-1:0] oldest_pin;
-  logic                            merge_in_range;
-  logic                            merge_issue;
-  logic                            merge_step;
-  logic                            held_busy;
+  merge_state_e                 merge_state_r;
+  logic         [    WIN_W-1:0] merge_win_r;
+  logic         [  BURST_W-1:0] merge_desc_r;
+  logic         [AXI_LEN_W-1:0] merge_len_r;
+  logic         [          2:0] merge_size_r;
+  logic         [          1:0] merge_burst_r;
+  logic         [   BEAT_W-1:0] merge_ring_r;
+  offset_t                      merge_addr_r;
+  logic         [AXI_LEN_W-1:0] merge_beat_r;
+  logic         [   BURSTS-1:0] merge_pins;
+  logic         [  BURST_W-1:0] oldest_pin;
+  logic                         merge_in_range;
+  logic                         merge_issue;
+  logic                         merge_step;
+  logic                         held_busy;
 
   assign merge_pins = pin_r[merge_win_r];
 
@@ -251,20 +262,20 @@ module hwd_cbuf_read
   always_comb begin
     logic wrapped;
     logic ahead;
-    logic [CBUF_BURST_W-1:0] wrapped_pin;
-    logic [CBUF_BURST_W-1:0] ahead_pin;
+    logic [BURST_W-1:0] wrapped_pin;
+    logic [BURST_W-1:0] ahead_pin;
     wrapped     = 1'b0;
     ahead       = 1'b0;
     wrapped_pin = '0;
     ahead_pin   = '0;
-    for (int d = 0; d < CBUF_BURSTS; d++) begin
+    for (int d = 0; d < BURSTS; d++) begin
       if (merge_pins[d] && !wrapped) begin
         wrapped     = 1'b1;
-        wrapped_pin = CBUF_BURST_W'(unsigned'(d));
+        wrapped_pin = BURST_W'(unsigned'(d));
       end
-      if (merge_pins[d] && !ahead && (CBUF_BURST_W'(unsigned'(d)) >= i_head)) begin
+      if (merge_pins[d] && !ahead && (BURST_W'(unsigned'(d)) >= i_head)) begin
         ahead     = 1'b1;
-        ahead_pin = CBUF_BURST_W'(unsigned'(d));
+        ahead_pin = BURST_W'(unsigned'(d));
       end
     end
     oldest_pin = ahead ? ahead_pin : wrapped_pin;
@@ -308,7 +319,7 @@ module hwd_cbuf_read
   end
 
   assign o_ring_req   = merge_issue;
-  assign o_ring_raddr = merge_ring_r + CBUF_BEAT_W'(merge_beat_r);
+  assign o_ring_raddr = merge_ring_r + BEAT_W'(merge_beat_r);
 
   // ==========================================================================
   // Merge write
@@ -493,7 +504,7 @@ module hwd_cbuf_read
 
   // Dropped windows retire once the system has answered them.
   assign out_retire = out_ready && win_drop_r[out_win] && win_done_r[out_win];
-  assign out_issue = out_ready && !win_drop_r[out_win]
+  assign out_issue = out_ready && !win_drop_r[out_win] && !i_r_hold
                    && (out_beat_r < AXI_LEN_W'(win_beats_r[out_win]))
                    && ((outq_count + OUTQ_CNT_W'(o1_valid_r)) < OUTQ_FULL);
 
@@ -597,7 +608,6 @@ module hwd_cbuf_read
       win_checked_r <= '0;
       win_merge_r   <= '0;
       win_drop_r    <= '0;
-      win_ni_r      <= '0;
       for (int w = 0; w < WINS; w++) begin
         win_beats_r[w] <= '0;
         pin_r[w]       <= '0;
@@ -610,7 +620,6 @@ module hwd_cbuf_read
         win_checked_r[alloc_win] <= 1'b0;
         win_merge_r[alloc_win]   <= 1'b0;
         win_drop_r[alloc_win]    <= 1'b0;
-        win_ni_r[alloc_win]      <= i_ar.ni;
         win_beats_r[alloc_win]   <= '0;
         mask_r[alloc_win]        <= '0;
       end
@@ -677,7 +686,6 @@ module hwd_cbuf_read
   end
 
   assign o_drained = (waiting == '0);
-  assign o_ni_busy = (waiting & win_ni_r) != '0;
   assign o_ce       = (m2_valid_r && ring_single) || (held_used && held_single)
                     || (o1_valid_r && (sys_single || (o1_held_r && held_single)));
   assign o_ue       = (m2_valid_r && ring_double) || (held_used && held_double)

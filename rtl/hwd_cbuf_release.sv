@@ -5,27 +5,32 @@
 module hwd_cbuf_release
   import hwd_pkg::*;
   import hwd_cbuf_pkg::*;
-(
+#(
+    parameter  int BURSTS  = CBUF_BURSTS,
+    parameter  int BEATS   = CBUF_BEATS,
+    localparam int BURST_W = $clog2(BURSTS),
+    localparam int BEAT_W  = $clog2(BEATS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Oldest released burst
-    input  logic                    i_cand_valid,
-    input  logic [CBUF_BURST_W-1:0] i_cand_desc,
-    output logic                    o_cand_take,
+    input  logic               i_cand_valid,
+    input  logic [BURST_W-1:0] i_cand_desc,
+    output logic               o_cand_take,
 
     // Descriptor table
-    input axi_ax_t                   i_desc_ax   [CBUF_BURSTS],
-    input logic    [CBUF_BURSTS-1:0] i_desc_par,
-    input logic    [CBUF_BEAT_W-1:0] i_desc_ring [CBUF_BURSTS],
-    input offset_t                   i_desc_first[CBUF_BURSTS],
-    input offset_t                   i_desc_last [CBUF_BURSTS],
+    input axi_ax_t              i_desc_ax   [BURSTS],
+    input logic    [BURSTS-1:0] i_desc_par,
+    input logic    [BEAT_W-1:0] i_desc_ring [BURSTS],
+    input offset_t              i_desc_first[BURSTS],
+    input offset_t              i_desc_last [BURSTS],
 
     // Beat ring read port, shared with the merge engine
-    output logic                   o_ring_req,
-    output logic [CBUF_BEAT_W-1:0] o_ring_raddr,
-    input  logic                   i_ring_gnt,
-    input  logic [     RING_W-1:0] i_ring_rdata,
+    output logic              o_ring_req,
+    output logic [BEAT_W-1:0] o_ring_raddr,
+    input  logic              i_ring_gnt,
+    input  logic [RING_W-1:0] i_ring_rdata,
 
     // System write channels
     output logic    o_aw_valid,
@@ -38,11 +43,12 @@ module hwd_cbuf_release
     input  axi_b_t  i_b,
 
     // Burst acknowledged by the system
-    output logic                    o_ack_valid,
-    output logic [CBUF_BURST_W-1:0] o_ack_desc,
+    output logic               o_ack_valid,
+    output logic [BURST_W-1:0] o_ack_desc,
 
     input logic [1:0] i_admit,
     input logic       i_failstop,
+    input logic       i_block,
 
     output logic o_werr,
     output logic o_port_err,
@@ -59,15 +65,15 @@ module hwd_cbuf_release
   // ==========================================================================
   // Candidate register
   // ==========================================================================
-  logic                       cand_valid_r;
-  logic    [CBUF_BURST_W-1:0] cand_desc_r;
-  axi_ax_t                    cand_ax_r;
-  logic                       cand_par_r;
-  logic    [ CBUF_BEAT_W-1:0] cand_ring_r;
-  offset_t                    cand_first_r;
-  offset_t                    cand_last_r;
-  logic                       issue;
-  logic                       cand_load;
+  logic                  cand_valid_r;
+  logic    [BURST_W-1:0] cand_desc_r;
+  axi_ax_t               cand_ax_r;
+  logic                  cand_par_r;
+  logic    [ BEAT_W-1:0] cand_ring_r;
+  offset_t               cand_first_r;
+  offset_t               cand_last_r;
+  logic                  issue;
+  logic                  cand_load;
 
   assign cand_load   = i_cand_valid && (!cand_valid_r || issue);
   assign o_cand_take = cand_load;
@@ -92,19 +98,19 @@ module hwd_cbuf_release
   // ==========================================================================
   // Outstanding writes
   // ==========================================================================
-  logic    [       SLOTS-1:0] slot_valid_r;
-  logic    [    AXI_ID_W-1:0] slot_id_r    [SLOTS];
-  logic    [  PAGE_NUM_W-1:0] slot_page_r  [SLOTS];
-  offset_t                    slot_first_r [SLOTS];
-  offset_t                    slot_last_r  [SLOTS];
-  logic    [CBUF_BURST_W-1:0] slot_desc_r  [SLOTS];
-  logic    [       SLOTS-1:0] older_r      [SLOTS];
+  logic    [     SLOTS-1:0] slot_valid_r;
+  logic    [  AXI_ID_W-1:0] slot_id_r    [SLOTS];
+  logic    [PAGE_NUM_W-1:0] slot_page_r  [SLOTS];
+  offset_t                  slot_first_r [SLOTS];
+  offset_t                  slot_last_r  [SLOTS];
+  logic    [   BURST_W-1:0] slot_desc_r  [SLOTS];
+  logic    [     SLOTS-1:0] older_r      [SLOTS];
 
   // A burst that overlaps an older one still waiting for its B under another
   // ID waits, because the interconnect may complete the two in either order.
-  logic    [       SLOTS-1:0] hazard;
-  logic    [  SLOT_IDX_W-1:0] free_slot;
-  logic                       slot_free;
+  logic    [     SLOTS-1:0] hazard;
+  logic    [SLOT_IDX_W-1:0] free_slot;
+  logic                     slot_free;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -125,13 +131,19 @@ module hwd_cbuf_release
   // ==========================================================================
   // Address issue
   // ==========================================================================
+  // A descriptor that fails its parity still goes out, because the core has
+  // its B already, but every beat of it leaves with zero strobes.
+  logic cand_bad;
+
+  assign cand_bad = (^cand_ax_r) != cand_par_r;
+
   logic    aw_valid_r;
   axi_ax_t aw_r;
   logic    aw_par_r;
   logic    wq_full;
 
   assign issue = cand_valid_r && slot_free && (hazard == '0) && i_admit[0] && i_admit[1]
-               && !i_failstop && (!aw_valid_r || i_aw_ready) && !wq_full;
+               && !i_failstop && !i_block && (!aw_valid_r || i_aw_ready) && !wq_full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -207,7 +219,7 @@ module hwd_cbuf_release
   // ==========================================================================
   // Write beat queue
   // ==========================================================================
-  localparam int WQ_W = CBUF_BEAT_W + AXI_LEN_W;
+  localparam int WQ_W = 1 + BEAT_W + AXI_LEN_W;
   localparam logic [$clog2(SLOTS+1)-1:0] WQ_FULL = ($clog2(SLOTS + 1))'(SLOTS);
 
   logic                       wq_valid;
@@ -222,7 +234,7 @@ module hwd_cbuf_release
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (issue),
-      .i_data ({cand_ring_r, cand_ax_r.len}),
+      .i_data ({cand_bad, cand_ring_r, cand_ax_r.len}),
       .i_pop  (wq_pop),
       .o_valid(wq_valid),
       .o_data (wq_head),
@@ -234,14 +246,16 @@ module hwd_cbuf_release
   // ==========================================================================
   // Beat reads
   // ==========================================================================
-  logic                   burst_active_r;
-  logic [CBUF_BEAT_W-1:0] read_addr_r;
-  logic [  AXI_LEN_W-1:0] beats_left_r;
-  logic                   read_valid_r;
-  logic                   read_last_r;
-  logic [ SKID_CNT_W-1:0] skid_count;
-  logic                   skid_room;
-  logic                   read_fire;
+  logic                  burst_active_r;
+  logic [    BEAT_W-1:0] read_addr_r;
+  logic                  read_bad_r;
+  logic                  burst_bad_r;
+  logic [ AXI_LEN_W-1:0] beats_left_r;
+  logic                  read_valid_r;
+  logic                  read_last_r;
+  logic [SKID_CNT_W-1:0] skid_count;
+  logic                  skid_room;
+  logic                  read_fire;
 
   assign skid_room    = (skid_count + SKID_CNT_W'(read_valid_r)) < SKID_FULL;
   assign o_ring_req   = burst_active_r && skid_room;
@@ -256,12 +270,15 @@ module hwd_cbuf_release
       read_last_r    <= 1'b0;
       read_addr_r    <= '0;
       beats_left_r   <= '0;
+      read_bad_r     <= 1'b0;
+      burst_bad_r    <= 1'b0;
     end else begin
       read_valid_r <= read_fire;
       read_last_r  <= read_fire && (beats_left_r == '0);
+      read_bad_r   <= burst_bad_r;
       if (wq_pop) begin
         burst_active_r <= 1'b1;
-        {read_addr_r, beats_left_r} <= wq_head;
+        {burst_bad_r, read_addr_r, beats_left_r} <= wq_head;
       end else if (read_fire) begin
         read_addr_r  <= read_addr_r + 1'b1;
         beats_left_r <= beats_left_r - 1'b1;
@@ -275,18 +292,18 @@ module hwd_cbuf_release
   // ==========================================================================
   // The FIFO head is the port's output register. Its check bits are tested
   // there, and a beat that fails leaves with zero strobes.
-  logic [RING_W:0] skid_head;
-  logic            skid_valid;
-  logic            skid_pop;
+  logic [RING_W+1:0] skid_head;
+  logic              skid_valid;
+  logic              skid_pop;
 
   hwd_cbuf_fifo #(
-      .WIDTH(RING_W + 1),
+      .WIDTH(RING_W + 2),
       .DEPTH(SKID)
   ) u_skid (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (read_valid_r),
-      .i_data ({read_last_r, i_ring_rdata}),
+      .i_data ({read_bad_r, read_last_r, i_ring_rdata}),
       .i_pop  (skid_pop),
       .o_valid(skid_valid),
       .o_data (skid_head),
@@ -316,7 +333,7 @@ module hwd_cbuf_release
   assign skid_pop = skid_valid && i_w_ready;
   assign o_w_valid = skid_valid;
   assign o_w.data = port_fixed;
-  assign o_w.strb = (port_double || i_failstop) ? '0 : port_strb;
+  assign o_w.strb = (port_double || skid_head[RING_W+1] || i_failstop) ? '0 : port_strb;
   assign o_w.last = skid_head[RING_W];
 
   assign o_port_err = (skid_pop && port_double) || (aw_valid_r && i_aw_ready && ((^aw_r) != aw_par_r));

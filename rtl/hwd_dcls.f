@@ -27,6 +27,7 @@ rtl/hwd_cbuf_fifo.sv
 rtl/hwd_cbuf_write.sv
 rtl/hwd_cbuf_read.sv
 rtl/hwd_cbuf_release.sv
+rtl/hwd_cbuf_ni.sv
 rtl/hwd_cbuf.sv
 rtl/hwd_tcm_bank.sv
 rtl/hwd_undo.sv

@@ -4,9 +4,14 @@
 
 `timescale 1ns / 1ps
 
-module tb_cbuf;
+module tb_cbuf #(
+    parameter int BURSTS = hwd_pkg::CBUF_BURSTS,
+    parameter int BEATS  = hwd_pkg::CBUF_BEATS
+);
 
   import hwd_pkg::*;
+
+  localparam int BURST_W = $clog2(BURSTS);
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -53,7 +58,10 @@ module tb_cbuf;
   tr_t            src_werr;
   tr_t            src_replay;
 
-  hwd_cbuf u_dut (
+  hwd_cbuf #(
+      .BURSTS(BURSTS),
+      .BEATS (BEATS)
+  ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_aw_valid    (aw_valid),
@@ -116,6 +124,7 @@ module tb_cbuf;
   int    ue_count = 0;
   int    port_count = 0;
   int    werr_count = 0;
+  int    replay_count = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -124,6 +133,7 @@ module tb_cbuf;
       if (src_ue != TR_OK) ue_count++;
       if (src_port != TR_OK) port_count++;
       if (src_werr != TR_OK) werr_count++;
+      if (src_replay != TR_OK) replay_count++;
     end
   end
 
@@ -190,20 +200,25 @@ module tb_cbuf;
     int beat;
   } read_t;
 
-  write_t   write_queue      [$];
-  read_t    reads_out        [int] [$];
-  int       writes_out       [int];
-  int       b_count = 0;
-  int       r_beats = 0;
-  axi_ax_t  released         [$];
-  int       sys_writes = 0;
-  int       reads_done = 0;
+  write_t         write_queue                 [$];
+  read_t          reads_out                   [int] [$];
+  int             writes_out                  [int];
+  int             b_expect                    [int] [$];
+  bit       [1:0] device_resp = AXI_RESP_OKAY;
+  bit             check_b_resp = 1;
+  bit             check_r_data = 1;
+  int             b_count = 0;
+  int             r_beats = 0;
+  axi_ax_t        released                    [$];
+  int             sys_writes = 0;
+  int             reads_done = 0;
 
-  semaphore aw_lock = new(1);
-  semaphore ar_lock = new(1);
-  write_t   w_pending        [$];
-  int       w_beats_sent = 0;
-  int       w_cycles = 0;
+  semaphore       aw_lock = new(1);
+  semaphore       ar_lock = new(1);
+  write_t         w_pending                   [$];
+  int             w_beats_sent = 0;
+  bit             w_drop = 0;
+  int             w_cycles = 0;
 
   always @(posedge clk) begin
     if (aw_credit) aw_credits++;
@@ -211,11 +226,19 @@ module tb_cbuf;
     if (ar_credit) ar_credits++;
   end
 
+  // Device region marked non-idempotent
+  localparam longint DEVICE_BASE = 'hF0000;
+  localparam longint DEVICE_END = 'hF1000;
+
+  function automatic bit is_device(longint address);
+    return address >= DEVICE_BASE && address < DEVICE_END;
+  endfunction
+
   function automatic fwd_ax_t make_fwd(axi_ax_t ax);
     fwd_ax_t f;
     f.ax  = ax;
     f.par = ^ax;
-    f.ni  = 1'b0;
+    f.ni  = is_device(longint'(ax.addr));
     return f;
   endfunction
 
@@ -253,7 +276,9 @@ module tb_cbuf;
     aw_valid = 1'b0;
     if (!writes_out.exists(ax.id)) writes_out[ax.id] = 0;
     writes_out[ax.id]++;
-    write_queue.push_back(item);
+    b_expect[ax.id].push_back(is_device(longint'(ax.addr)
+                              ) ? int'(device_resp) : int'(AXI_RESP_OKAY));
+    if (!is_device(longint'(ax.addr))) write_queue.push_back(item);
     w_pending.push_back(item);
     ticket = ++w_tickets;
     aw_lock.put();
@@ -267,16 +292,21 @@ module tb_cbuf;
       if (w_pending.size() != 0) begin
         automatic write_t item = w_pending[0];
         for (int k = 0; k <= item.ax.len; k++) begin
-          while (w_credits == 0) begin
+          while (w_credits == 0 && !w_drop) begin
             w_valid = 1'b0;
             @(negedge clk);
           end
-          w_credits--;
-          w_valid = 1'b1;
-          w_beat.data = item.data[k];
-          w_beat.strb = item.strb[k];
-          w_beat.last = (k == item.ax.len);
-          w_beats_sent++;
+          // A fenced channel forwards nothing more of the burst.
+          if (w_drop) begin
+            w_valid = 1'b0;
+          end else begin
+            w_credits--;
+            w_valid = 1'b1;
+            w_beat.data = item.data[k];
+            w_beat.strb = item.strb[k];
+            w_beat.last = (k == item.ax.len);
+            w_beats_sent++;
+          end
           if (k != item.ax.len) @(negedge clk);
         end
         // The burst counts for later reads once its last beat is in.
@@ -323,9 +353,15 @@ module tb_cbuf;
   always @(posedge clk) begin
     if (rst_n && b_valid && b_ready) begin
       b_count++;
-      if (!writes_out.exists(b.id) || writes_out[b.id] == 0)
+      if (!writes_out.exists(b.id) || writes_out[b.id] == 0) begin
         fail($sformatf("B for ID %0d with no write", b.id));
-      else writes_out[b.id]--;
+      end else begin
+        automatic int want = b_expect[b.id].pop_front();
+        writes_out[b.id]--;
+        if (check_b_resp && int'(b.resp) != want)
+          fail($sformatf("B for ID %0d out of order: response %0d, expected %0d", b.id, b.resp, want
+               ));
+      end
     end
     if (rst_n && r_valid && r_ready) begin
       r_beats++;
@@ -337,7 +373,7 @@ module tb_cbuf;
         automatic longint aligned = (address / 8) * 8;
         automatic logic [7:0] lanes = beat_lanes(item.ax, item.beat);
         for (int lane = 0; lane < 8; lane++) begin
-          if (lanes[lane] && r.data[8*lane+:8] !== item.expected[aligned+lane]) begin
+          if (check_r_data && lanes[lane] && r.data[8*lane+:8] !== item.expected[aligned+lane]) begin
             fail($sformatf(
                  "R ID %0d addr %h beat %0d byte %h: got %h expected %h",
                  r.id,
@@ -371,7 +407,7 @@ module tb_cbuf;
     logic [63:0] data[$];
     logic [7:0] strb[$];
     int due;
-    bit slverr;
+    bit [1:0] resp;
   } sys_write_t;
 
   typedef struct {
@@ -389,6 +425,9 @@ module tb_cbuf;
   int         sys_w_cycles_first = -1;
   int         sys_w_cycles_last = 0;
   int         sys_r_beats_total = 0;
+  int         device_writes = 0;
+  int         device_reads = 0;
+  bit         device_open = 1;
 
   initial begin
     sys_rsp = '0;
@@ -400,8 +439,12 @@ module tb_cbuf;
     end else begin
       // Address and data handshakes
       if (sys_req.aw_valid && sys_rsp.aw_ready) begin
-        if (released.size() == 0) fail("system write with nothing committed");
-        else begin
+        if (is_device(longint'(sys_req.aw.addr))) begin
+          device_writes++;
+          if (!device_open) fail("device write sent while the slot should answer");
+        end else if (released.size() == 0) begin
+          fail("system write with nothing committed");
+        end else begin
           automatic axi_ax_t want = released.pop_front();
           if (sys_req.aw !== want) fail($sformatf("system AW %p expected %p", sys_req.aw, want));
         end
@@ -427,8 +470,9 @@ module tb_cbuf;
         sys_w_cycles_last = cycle;
         if (sys_req.w.last) begin
           sys_w_collect.due = cycle + sys_latency + $urandom_range(0, sys_jitter);
-          sys_w_collect.slverr = sys_slverr_next;
+          sys_w_collect.resp = sys_slverr_next ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
           sys_slverr_next = 0;
+          if (is_device(longint'(sys_w_collect.ax.addr))) sys_w_collect.resp = device_resp;
           if (sys_w_collect.data.size() != sys_w_collect.ax.len + 1) fail("system W beat count");
           sys_w_done.push_back(sys_w_collect);
           sys_w_active = 0;
@@ -436,6 +480,10 @@ module tb_cbuf;
       end
       if (sys_req.ar_valid && sys_rsp.ar_ready) begin
         automatic sys_read_t item;
+        if (is_device(longint'(sys_req.ar.addr))) begin
+          device_reads++;
+          if (!device_open) fail("device read sent while the slot should answer");
+        end
         item.ax   = sys_req.ar;
         item.beat = 0;
         item.due  = cycle + sys_latency + $urandom_range(0, sys_jitter);
@@ -460,7 +508,7 @@ module tb_cbuf;
             end
             sys_rsp.b_valid <= 1'b1;
             sys_rsp.b.id <= item.ax.id;
-            sys_rsp.b.resp <= item.slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+            sys_rsp.b.resp <= item.resp;
             sys_w_done.delete(i);
             break;
           end
@@ -545,6 +593,7 @@ module tb_cbuf;
     write_queue = {};
     logical = committed;
     writes_out.delete();
+    b_expect.delete();
     reads_out.delete();
     while (!drained) @(negedge clk);
     repeat (4) @(negedge clk);
@@ -823,11 +872,14 @@ module tb_cbuf;
     // Descriptor parity
     port_count = 0;
     write_random(3, 'h8300, 0, 3, AXI_BURST_INCR, 0);
-    u_dut.u_write.desc_par_r[u_dut.u_write.tail_r[5:0]-6'd1] =
-        ~u_dut.u_write.desc_par_r[u_dut.u_write.tail_r[5:0]-6'd1];
+    u_dut.u_write.desc_par_r[u_dut.u_write.tail_r[BURST_W-1:0]-1'b1] =
+        ~u_dut.u_write.desc_par_r[u_dut.u_write.tail_r[BURST_W-1:0]-1'b1];
     do_commit();
     wait_empty();
     if (port_count == 0) fail("descriptor flip not caught at the port");
+    for (int lane = 0; lane < 8; lane++) begin
+      if (memory.exists('h8300 + lane)) fail("beat of a failed descriptor left with strobes");
+    end
   endtask
 
   // A fence closing on a stalled release, then fail-stop: the presented
@@ -982,6 +1034,225 @@ module tb_cbuf;
   endtask
 
   // ==========================================================================
+  // Non-idempotent accesses
+  // ==========================================================================
+  // Each one follows a close, so the tests commit before it.
+  int ni_busy_cycles = 0;
+
+  always @(posedge clk) if (ni_busy) ni_busy_cycles++;
+
+  task automatic write_device(int id, longint addr, int len, int seed);
+    logic [63:0] data[$];
+    logic [7:0] strb[$];
+    axi_ax_t ax = make_ax(id, addr, len, 3, AXI_BURST_INCR);
+    for (int k = 0; k <= len; k++) begin
+      data.push_back({32'(seed), 32'(k * 'h01010101)});
+      strb.push_back(8'hFF);
+    end
+    send_write(ax, data, strb);
+  endtask
+
+  // Same-ID unbuffered write, then buffered writes: per-ID B order holds.
+  task automatic test_ni_b_order();
+    sys_latency = 60;
+    sys_jitter  = 0;
+    device_resp = AXI_RESP_SLVERR;
+    do_commit();
+    write_device(3, DEVICE_BASE + 'h40, 3, 1);
+    write_random(3, 'hE000, 3, 3, AXI_BURST_INCR);
+    write_random(5, 'hE100, 0, 3, AXI_BURST_INCR);
+    write_random(3, 'hE200, 1, 3, AXI_BURST_INCR);
+    repeat (20) @(posedge clk);
+    if (!ni_busy) fail("unbuffered write not outstanding");
+    if (writes_out[3] != 3) fail("early B given ahead of an older same-ID unbuffered write");
+    wait_quiet();
+    if (device_writes != 1) fail($sformatf("%0d device writes, expected 1", device_writes));
+    do_commit();
+    wait_empty();
+    check_memory();
+  endtask
+
+  // A device write is collected whole and sent once. After a rollback, and
+  // the close that admits the held access again, the repeated write is
+  // answered from the replay slot.
+  task automatic test_ni_replay_write();
+    device_resp = AXI_RESP_EXOKAY;
+    write_random(1, 'hE000, 7, 3, AXI_BURST_INCR);
+    do_commit();
+    begin
+      int sent_before = w_beats_sent;
+      int at_send = -1;
+      fork
+        begin
+          @(posedge clk iff (sys_req.aw_valid && is_device(longint'(sys_req.aw.addr))));
+          at_send = w_beats_sent - sent_before;
+        end
+        write_device(2, DEVICE_BASE + 'h100, 15, 7);
+      join
+      if (at_send != 16) fail($sformatf("device write sent after %0d of 16 beats", at_send));
+    end
+    wait_quiet();
+    if (device_writes != 1) fail($sformatf("%0d device writes, expected 1", device_writes));
+    do_discard();
+    do_commit();
+    device_open = 0;
+    write_device(2, DEVICE_BASE + 'h100, 15, 7);
+    wait_quiet();
+    repeat (sys_latency + sys_jitter + 8) @(posedge clk);
+    if (device_writes != 1) fail($sformatf("%0d device writes after the replay", device_writes));
+    if (replay_count != 0) fail("identical repeat reported as a replay mismatch");
+    do_commit();
+    device_open = 1;
+    write_random(1, 'hE100, 3, 3, AXI_BURST_INCR);
+    do_commit();
+    wait_empty();
+    check_memory();
+  endtask
+
+  // A flip in the replay slot is corrected when the slot answers the
+  // repeated read.
+  task automatic test_ni_slot_flip();
+    do_commit();
+    fork
+      begin
+        @(posedge clk iff u_dut.u_ni.ram_wen);
+        force u_dut.u_ni.ram_wdata[7] = ~u_dut.u_ni.i_r.data[7];
+        @(posedge clk);
+        release u_dut.u_ni.ram_wdata[7];
+      end
+      read_at(3, DEVICE_BASE + 'h600, 3, 3, AXI_BURST_INCR);
+    join
+    wait_reads();
+    do_discard();
+    do_commit();
+    device_open = 0;
+    read_at(3, DEVICE_BASE + 'h600, 3, 3, AXI_BURST_INCR);
+    wait_reads();
+    if (ce_count == 0) fail("single flip in the replay slot not reported");
+    if (ue_count != 0) fail("single flip in the replay slot reported as uncorrectable");
+    if (device_reads != 1) fail($sformatf("%0d device reads, expected 1", device_reads));
+  endtask
+
+  // A mismatch after beat 3 of a device write: nothing of it reaches the
+  // device, and the repeated write is sent once.
+  task automatic test_ni_write_cut();
+    int sent_before;
+    do_commit();
+    sent_before = w_beats_sent;
+    fork
+      write_device(5, DEVICE_BASE + 'h700, 15, 9);
+      begin
+        while (w_beats_sent - sent_before < 3) @(negedge clk);
+        w_drop  = 1'b1;
+        discard = 1'b1;
+        drain   = 1'b1;
+        @(negedge clk);
+        discard = 1'b0;
+      end
+    join
+    write_queue = {};
+    logical = committed;
+    writes_out.delete();
+    b_expect.delete();
+    while (!drained) @(negedge clk);
+    repeat (sys_latency + sys_jitter + 8) @(negedge clk);
+    drain  = 1'b0;
+    w_drop = 1'b0;
+    if (device_writes != 0) fail("part of a cut device write reached the device");
+    if (ni_busy_cycles != 0) fail("cut device write went out");
+    write_device(5, DEVICE_BASE + 'h700, 15, 9);
+    wait_quiet();
+    if (device_writes != 1) fail($sformatf("%0d device writes, expected 1", device_writes));
+    do_commit();
+    wait_empty();
+    check_memory();
+  endtask
+
+  // A repeated access that differs from the slot raises the replay source
+  // and is not sent again.
+  task automatic test_ni_replay_differs();
+    do_commit();
+    write_device(4, DEVICE_BASE + 'h200, 3, 1);
+    wait_quiet();
+    do_discard();
+    device_open  = 0;
+    check_b_resp = 0;
+    write_device(4, DEVICE_BASE + 'h200, 3, 2);
+    wait_quiet();
+    check_b_resp = 1;
+    if (replay_count == 0) fail("write with other data not reported");
+    if (device_writes != 1) fail($sformatf("%0d device writes, expected 1", device_writes));
+    device_open = 1;
+    do_commit();
+
+    replay_count = 0;
+    read_at(6, DEVICE_BASE + 'h300, 1, 3, AXI_BURST_INCR);
+    wait_reads();
+    do_discard();
+    device_open  = 0;
+    check_r_data = 0;
+    read_at(6, DEVICE_BASE + 'h308, 1, 3, AXI_BURST_INCR);
+    wait_reads();
+    check_r_data = 1;
+    if (replay_count == 0) fail("read at another address not reported");
+    if (device_reads != 1) fail($sformatf("%0d device reads, expected 1", device_reads));
+  endtask
+
+  // A device read outstanding at a drain keeps its data for the replay.
+  task automatic test_ni_read_drain();
+    sys_latency = 80;
+    sys_jitter  = 0;
+    do_commit();
+    read_at(2, DEVICE_BASE + 'h400, 15, 3, AXI_BURST_INCR);
+    repeat (10) @(posedge clk);
+    if (!ni_busy) fail("device read not outstanding");
+    discard = 1'b1;
+    drain   = 1'b1;
+    @(negedge clk);
+    discard = 1'b0;
+    write_queue = {};
+    logical = committed;
+    reads_out.delete();
+    if (drained) fail("drained with a device read outstanding");
+    while (!drained) @(negedge clk);
+    if (sys_reads.size() != 0) fail("drain ended before the device answered");
+    repeat (4) @(negedge clk);
+    drain = 1'b0;
+    @(negedge clk);
+    if (r_beats != 0) fail("device data given to the cores after the discard");
+    do_commit();
+    device_open = 0;
+    read_at(2, DEVICE_BASE + 'h400, 15, 3, AXI_BURST_INCR);
+    read_at(2, 'hE000, 3, 3, AXI_BURST_INCR);
+    wait_reads();
+    if (r_beats != 20) fail($sformatf("%0d R beats, expected 20", r_beats));
+    if (device_reads != 1) fail($sformatf("%0d device reads, expected 1", device_reads));
+    if (replay_count != 0) fail("identical repeat reported as a replay mismatch");
+  endtask
+
+  // The buffer reaches high water. The close commits it, and the device
+  // write that follows is sent after the released writes.
+  task automatic test_ni_full_buffer();
+    hw_bursts = 7'd12;
+    hw_beats  = 10'd100;
+    for (int i = 0; i < 12; i++) write_random(i % 2, 'hA000 + i * 128, 7, 3, AXI_BURST_INCR);
+    repeat (4) @(posedge clk);
+    if (!aw_hold) fail("high water not signalled");
+    do_commit();
+    write_device(2, DEVICE_BASE + 'h500, 7, 3);
+    wait_quiet();
+    if (device_writes != 1) fail($sformatf("%0d device writes, expected 1", device_writes));
+    do_commit();
+    read_at(1, DEVICE_BASE + 'h500, 7, 3, AXI_BURST_INCR);
+    wait_reads();
+    if (device_reads != 1) fail($sformatf("%0d device reads, expected 1", device_reads));
+    wait_empty();
+    check_memory();
+    hw_bursts = 7'd56;
+    hw_beats  = 10'd384;
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
@@ -1024,6 +1295,13 @@ module tb_cbuf;
           "full_buffer":            test_full_buffer();
           "throughput":             test_throughput();
           "random":                 test_random();
+          "ni_b_order":             test_ni_b_order();
+          "ni_replay_write":        test_ni_replay_write();
+          "ni_replay_differs":      test_ni_replay_differs();
+          "ni_read_drain":          test_ni_read_drain();
+          "ni_full_buffer":         test_ni_full_buffer();
+          "ni_slot_flip":           test_ni_slot_flip();
+          "ni_write_cut":           test_ni_write_cut();
           default:                  fail("unknown test");
         endcase
       end
