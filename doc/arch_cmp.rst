@@ -1,5 +1,5 @@
-2. Comparator, Fence Gate and Fault Unit
-=========================================
+3. Comparator, Fence Gate and Fault Unit
+========================================
 
 The duplicated output comparator (``hwd_cmp``) checks every output bit of
 both cores, the fence gate (``hwd_fence``) decides what may leave the block,
@@ -32,7 +32,7 @@ The units contain the modules listed in the following table.
      - Leaf phases, one tree per reaction, status, first-fault log and
        fail-stop
 
-2.1 Two-rail checker tree
+3.1 Two-rail checker tree
 -------------------------
 
 A pair (t, f) is a code word when t differs from f. The cell computes
@@ -68,7 +68,7 @@ combinations once in four steps and every column stays balanced. A
 passed-through child keeps its parent's column. The columns are computed by
 ``leaf_columns()`` when the design is elaborated.
 
-2.2 Comparator
+3.2 Comparator
 --------------
 
 Each comparator copy registers both input vectors, forms the leaf pairs
@@ -103,7 +103,7 @@ the fault unit and is held at (1, 0) while ``o_test_busy`` is high. All
 registers are reset, the vector registers to equal values and the alarm
 registers to (1, 0).
 
-2.3 Comparator self-test
+3.3 Comparator self-test
 ------------------------
 
 A pulse on ``i_test_start`` runs the self-test, provided the sequencer has
@@ -142,15 +142,19 @@ output is seen by the test as the fence sees it.
    * - 3 to 6
      - Both alarms code, else the test fails
    * - 7 and 8
-     - Both alarms non-code, else the test fails
+     - Both alarms non-code, else the test fails. ``o_gate_test`` is high,
+       and both ``i_gate_probe`` must be low.
    * - 9
      - ``o_gate_test`` is high, and both ``i_gate_probe`` must be low
    * - 10
      - ``o_test_done`` is high, with ``o_test_pass`` high when no check
        failed
 
-The non-code alarms of steps 7 and 8 close both fence copies, so the gate
-probes of step 9 show whether a gating stage is stuck open. From step 9 on
+The gate test covers steps 7 to 9 and adds no cycle to the self-test. In
+step 7 the fence is still open and the alarms are non-code, so the probes
+show an admission term stuck open. The non-code alarms of steps 7 and 8
+close both fence copies, so the probes of steps 8 and 9 show a fence state
+stuck open. From step 9 on
 the alarms come from live vectors, so the pipeline is refilled when
 ``o_test_done`` is high and a fence that is reopened at once stays open.
 The ports must stay quiesced from the pulse until the fence is reopened,
@@ -158,7 +162,7 @@ because a transfer compared in between is not admitted. ``o_src_test``
 turns non-code (0, 0) after a failed test and returns to (1, 0) after the
 next passing test.
 
-2.4 Fence gate
+3.4 Fence gate
 --------------
 
 The fence holds two state copies. Both are closed after reset and open
@@ -178,8 +182,12 @@ the following table.
    * - otherwise
      - unchanged
 
-Fail-stop is either copy of ``i_failstop``, and the fence keeps its own
-sticky copy of it until block reset. Admission is
+Each fence copy decodes its own alarm, fail-stop, reopen and close terms
+from the shared inputs, so a stuck term opens one copy only. Copy 1 works
+in inverted polarity and decodes the alarm words with multiplexers, because
+synthesis would otherwise join the two sets of equal gates. Fail-stop is
+either copy of ``i_failstop``, and each fence copy keeps its own sticky copy
+of it until block reset. Admission is
 ``o_admit[k] = o_open[k]`` AND both alarms code AND NOT fail-stop, taken
 directly from the alarm registers, so the mismatching transfer is never
 admitted. A presented valid is not withdrawn, because the fence gates only
@@ -193,7 +201,7 @@ Note that the fence has no close request from the sequencer. A recovery
 that starts from a fault source other than a comparator alarm leaves the
 fence as it is.
 
-2.5 Fail-safe pins
+3.5 Fail-safe pins
 ------------------
 
 Pin k of ``o_failsafe`` belongs to fence copy k. Pin 0 leaves reset at 0
@@ -205,24 +213,36 @@ until the copy is reopened, fail-stop is seen, or an alarm arrives outside
 the window. The sequencer must therefore either reopen the fence after the
 self-test or end in fail-stop.
 
-2.6 Fault unit
+3.6 Fault unit
 --------------
 
-A two-bit phase counter runs from reset. In phase p both rails of leaf i
-are inverted when bit p of its column is 0, so a healthy source carries its
-column value and every cell of every tree sees all four code words in any
-four consecutive cycles. Inversion keeps code words and non-code words
-apart. An injection bit (``i_inject``) replaces the f rail of its source by
-the t rail before the inversion, which makes the pair non-code.
+A two-bit phase counter runs from reset. In phase p both rails of source i
+are inverted at the input when bit p of its column is 0, so a healthy
+source carries its column value and every cell of every tree sees all four
+code words in any four consecutive cycles. Inversion keeps code words and
+non-code words apart. An injection bit (``i_inject``) then replaces the f
+rail of the phased source by its t rail, which makes the pair non-code.
+Because the inversion comes first, the injection gate carries changing
+values during normal operation.
 
 There is one tree for each reaction (log, interrupt, NMI, recover,
-fail-stop). Leaf i of a tree carries source i when the source has that
-reaction, and otherwise the code word of leaf i in the current phase.
-Reaction codes 5 to 7 are taken as fail-stop. A source is flagged when its
-phased leaf is non-code. The flags, the non-code state of each root and,
+fail-stop). Leaf i of a tree carries phased source i when the source has
+that reaction. Otherwise the leaf is (NOT t, t), built from the t rail of
+phased source i alone. A healthy source then gives the inverted column, and
+a failing source stays out of the trees it is not configured for. Reaction
+codes 5 to 7 are taken as fail-stop. A source is flagged when its phased
+leaf is non-code.
+
+A code root carries the parity of the t rails of its leaves, inverted once
+for each of the 63 cells. The fault unit computes this parity for every
+tree from the phased t rails and from a second reaction decode, which
+describes the trees a source is not configured for, with OR gates where the
+select uses AND gates. A code root that differs from its parity is a column
+error, so a stuck select changes the root value and is seen within one
+cycle. The flags, the non-code state of each root, the column errors and,
 for each reaction, the OR of the flags of its sources are registered
 together. A root that is non-code while none of its sources is flagged, or
-the reverse, is a checker fault.
+the reverse, or a column error is a checker fault.
 
 The outputs and their latency from a source that turns non-code in cycle c
 are given in the following table.
@@ -261,10 +281,10 @@ are given in the following table.
        fault or a non-code ``i_failstop_req``.
 
 The two fail-stop registers, the tree roots and the fence and comparator
-copies carry the ``keep`` attribute, for the reason given in section 2.2.
+copies carry the ``keep`` attribute, for the reason given in section 3.2.
 Configuration (``i_react``, ``i_inject``) is locked by the register block.
 
-2.7 Verification
+3.7 Verification
 ----------------
 
 The unit testbench ``dv/unit/cmp/tb_cmp.sv`` drives the comparator and the
@@ -312,12 +332,15 @@ are listed in the following table.
      - Direct fail-stop request, sticky until reset
    * - ``fcu_checker_fault``
      - A rail stuck inside a reaction tree gives fail-stop with no status
+   * - ``fcu_select_stuck``
+     - A reaction select forced to the idle leaf gives fail-stop through the
+       column check with no status
    * - ``cell_cover``
      - Every cell of both comparator trees sees all four code words during
        phase 1, and every cell of all five fault unit trees does so in
        every four-cycle window with healthy sources
 
-All 13 tests pass in the simulator and under Verilator 5.052
+All 14 tests pass in the simulator and under Verilator 5.052
 (``--binary --timing --assert``). The units were also synthesized on their
 own for the ASAP7 slow corner at 2,353 ps, with 30% of the period as input
 and output delay. The results are given in the following table.
@@ -343,5 +366,8 @@ and output delay. The results are given in the following table.
      - 348
      - 610
 
-The stuck-at coverage of these units at the self-test verdict has not been
-measured yet.
+The stuck-at coverage of the comparator tree, the fence gate and the fault
+unit trees within one self-test period is measured by ``make stuckat`` and
+described in the stuck-at coverage document. It is 82.47% overall,
+below the target of 99%. The cell counts and areas above were taken before
+the fence terms and the fault unit column check were duplicated.

@@ -6,10 +6,13 @@ the rest of the block, and their own checking logic is tested while the
 block runs. The comparator self-test runs at every epoch close and
 otherwise every 4,096 cycles. It applies four equal pattern pairs, which
 give every two-rail checker cell all four code-word inputs, then two
-complementary patterns, and it presents a test valid to both fence gating
-stages while the fence is closed. The fault unit inverts both rails of
-every leaf with a two-bit leaf phase, so that every cell of its five
-reaction trees sees the same four code-word inputs every four cycles.
+complementary patterns. It presents a test valid to both fence gating
+stages in the two steps with non-code alarms and in the first step of the
+closed fence. The fault unit inverts both rails of every source with a
+two-bit leaf phase, so that every cell of its five reaction trees sees the
+same four code-word inputs every four cycles. A source not configured for a
+tree gives that tree the inverted column, and every code root is compared
+with the parity of its leaves every cycle.
 
 The requirement is that at least 99% of single stuck-at faults in the
 comparators, fence gates and alarm trees are detected within one self-test
@@ -42,20 +45,24 @@ structures are listed in the following table.
        leaves), with its pipeline register after level 5
      - Two-rail root at the input of the alarm register
    * - Fence gate
-     - Fan-in cone of ``o_gate_probe`` in ``hwd_fence``: alarm decode,
-       close and reopen terms, both state copies, fail-stop register,
-       admission and probes
+     - Fan-in cone of ``o_gate_probe`` in ``hwd_fence``: the alarm decode,
+       close, reopen and fail-stop terms and the fail-stop register of each
+       copy, both state copies, admission and probes
      - ``o_gate_probe`` of both copies
    * - Fault unit
-     - Fan-in cone of the five tree roots in ``hwd_fcu``: leaf phase
-       register and column decode, injection gate, leaf inversion,
-       reaction decode and leaf select, five trees of 64 leaves
-     - Two-rail roots at the input of ``root_error_r``
+     - Fan-in cone of the five tree roots and the column check in
+       ``hwd_fcu``: leaf phase register and column decode, leaf inversion,
+       injection gate, both reaction decodes, leaf select, five trees of 64
+       leaves and five parity trees
+     - Two-rail roots at the input of ``root_error_r`` and
+       ``column_error`` at the input of ``column_error_r``
 
 Copy 1 of the comparator has the same tree and is not measured separately.
 The fault unit is further divided into three regions. The reaction trees
-are every line after the leaf select multiplexers, the reaction select is
-the fan-in of their select pins, and the leaf region is the rest.
+are every line after the gates that form the tree leaves, the column
+compare included. The reaction select is both reaction decodes up to the
+select and idle nets. The leaf region is the rest, which holds the leaf
+phase, the injection gate and the parity trees.
 
 Registers are handled as follows. The comparator tree register is clocked
 once with each pattern held, so the two stages act as one combinational
@@ -96,13 +103,13 @@ self-test period. They are given in the following table.
    * - Fence gate
      - Ten cycles from an open fence, with the alarm words of the test
        steps: code for steps 0 to 6, 00 and 11 for steps 7 and 8, code for
-       step 9. The test valid is high in step 9 only, and reopen and
+       step 9. The test valid is high in steps 7 to 9, and reopen and
        fail-stop are low
-     - Either probe high in step 9
+     - Either probe high in steps 7 to 9
    * - Fault unit
      - Leaf phases 0 to 3, every source at ``TR_OK``, no injection, and
        the reactions at their register reset values
-     - A non-code root in any of the four cycles
+     - A non-code root or a column error in any of the four cycles
 
 The code patterns computed by the script were checked once against
 ``CODE_PATTERN`` of ``hwd_cmp`` as Yosys evaluates it, and all four match.
@@ -121,7 +128,7 @@ a simulation and not a proof.
 1.4 Results
 -----------
 
-The measured figures are given in the following table.
+The figures measured by ``make stuckat`` are given in the following table.
 
 .. list-table:: Stuck-at coverage within one self-test period
    :header-rows: 1
@@ -140,39 +147,43 @@ The measured figures are given in the following table.
      - 73
      - 0
    * - Fence gate and probe
-     - 134
-     - 22
-     - 16.42%
-     - 104
-     - 8
+     - 202
+     - 28
+     - 13.86%
+     - 173
+     - 1
    * - Fault unit, reaction trees
-     - 10,100
-     - 10,100
-     - 100.00%
+     - 10,190
+     - 10,140
+     - 99.51%
+     - 50
      - 0
-     - 0
-   * - Fault unit, leaf phase and injection
-     - 3,886
-     - 2,124
-     - 54.66%
-     - 1,432
-     - 330
+   * - Fault unit, leaf phase, injection and parity
+     - 5,292
+     - 4,160
+     - 78.61%
+     - 919
+     - 213
    * - Fault unit, reaction select
-     - 8,576
-     - 0
-     - 0.00%
-     - 7,341
-     - 1,235
+     - 7,168
+     - 2,432
+     - 33.93%
+     - 4,571
+     - 165
    * - All
-     - 35,022
-     - 24,499
-     - 69.95%
-     - 8,950
-     - 1,573
+     - 35,178
+     - 29,013
+     - 82.47%
+     - 5,786
+     - 379
 
-The target of 99% is not met. The checker trees meet it on their own, and
-the shortfall lies in the fence gate and in the leaf logic of the fault
-unit.
+The target of 99% is not met. The comparator tree and the fault unit
+reaction trees meet it on their own. The fence gate has few faults, and
+most of its undetected ones hold a copy closed or sit on inputs that stay
+idle through the test, so only the recover close stuck at 0 is unsafe. The
+shortfall lies in the reaction decodes of the fault unit, whose static nets
+cannot be fully excited in one configuration, and in the blocked data
+inputs of the leaf multiplexers.
 
 1.5 Undetected Faults
 ---------------------
@@ -196,31 +207,38 @@ faults fall into the groups below.
      - A fault that closes a copy, or keeps it closed, leaves the probe
        low. One copy admitting alone is also safe, because a transfer
        needs both copies.
-   * - Fence shared terms
-     - The alarm decode, the fail-stop term, the recover close
-       (``i_close``) and the reopen term are computed once and read by both
-       copies, and the gate test runs for one cycle with code alarms and no
-       fail-stop. Reopen stuck at 1, either admission term stuck open, and
-       fail-stop or recover close stuck at 0 open both copies and are not
-       seen.
-   * - Fault unit reaction select
-     - A healthy leaf and an idle leaf carry the same phased code word, so
-       the reaction decode and the leaf select never change a root while
-       every source is healthy. A select stuck at the idle leaf hides that
-       source from its tree. Its error then reaches fail-stop through the
-       compare of roots with source flags, not the configured reaction.
-   * - Fault unit unselected branches
-     - A phased leaf feeds the select of all five trees, and four of those
-       branches, with the idle leaf branch of the fifth, are not selected
-       in the measured configuration.
-   * - Fault unit static leaf inputs
-     - The source pins, the injection gate and the injection enable lie
-       before the leaf inversion and stay static. A rail stuck at its
-       healthy value, or an injection that no longer forces the pair, is
-       not seen.
+   * - Fence idle inputs
+     - Fail-stop, reopen and the recover close stay low through the test,
+       so a fault that holds one of these terms at its idle value is not
+       excited. Reopen stuck at 1 reopens the fence only after the test
+       window.
+   * - Fence alarm decode
+     - Both alarm words are non-code in steps 7 and 8, so either word
+       closes and blocks a copy alone, and a fault on the decode of one
+       word is masked by the other.
+   * - Fault unit static configuration
+     - The reaction codes, both reaction decodes and the select and idle
+       nets keep their values, so a fault that holds such a net at its
+       value is not excited. A stuck bit of ``i_react`` changes both
+       decodes alike and gives another valid configuration.
+   * - Fault unit blocked leaf rails
+     - The f-rail multiplexer of a tree leaf passes the f rail for the tree
+       a source is configured for and the t rail for the other four trees,
+       so the other data input of each multiplexer is never observed.
+   * - Fault unit static sources and injection
+     - The source pins and the injection enables keep their healthy values.
+       A rail stuck at its healthy value and an injection enable stuck at 0
+       are not excited, and the injection data input of the f rail is never
+       selected.
+   * - Fault unit root decode
+     - The non-code decode of each root reaches the measured cone only
+       through the gate of the column check. It is low for a healthy root,
+       and a fault on it or on its inputs leaves the roots and the column
+       check unchanged.
    * - Fault unit phase decode
-     - A stuck phase bit or column net still gives every leaf a valid code
-       word, so the roots stay code.
+     - A stuck phase bit or column net inverts both rails of a leaf, which
+       stays a code word. The tree and its parity see the same leaf, so the
+       column check agrees.
 
 1.6 Limits
 ----------
@@ -229,4 +247,7 @@ The alarm registers, the comparator input registers, the self-test verdict
 logic, the fail-safe pins and the fault unit detection stage are outside the
 measured netlists. The fault unit is measured in its reset configuration
 only, and a fault whose effect depends on the configuration is classed for
-that configuration.
+that configuration. Every static net of the reaction decodes has one
+polarity that cannot be excited in that configuration, which bounds the
+figure of the fault unit well below the target while the configuration
+logic lies inside the measured cone.

@@ -37,8 +37,12 @@ module hwd_cmp
   localparam logic [STEP_W-1:0] LIVE_FIRST = STEP_W'(TREE_PHASES + DIFF_PATTERNS);
   localparam logic [STEP_W-1:0] CODE_CHECK = STEP_W'(CHECK_DELAY);
   localparam logic [STEP_W-1:0] DIFF_CHECK = STEP_W'(TREE_PHASES + CHECK_DELAY);
-  localparam logic [STEP_W-1:0] GATE_STEP = STEP_W'(TREE_PHASES + DIFF_PATTERNS + CHECK_DELAY);
-  localparam logic [STEP_W-1:0] DONE_STEP = GATE_STEP + 1'b1;
+  // The gate test spans the two non-code alarm steps and the first step of
+  // the closed fence, so a stuck admission term reaches the probe as well as
+  // a stuck state.
+  localparam logic [STEP_W-1:0] GATE_FIRST = DIFF_CHECK;
+  localparam logic [STEP_W-1:0] GATE_LAST = STEP_W'(TREE_PHASES + DIFF_PATTERNS + CHECK_DELAY);
+  localparam logic [STEP_W-1:0] DONE_STEP = GATE_LAST + 1'b1;
 
   localparam column_table_t COLUMN = leaf_columns(CMP_W);
 
@@ -209,7 +213,7 @@ module hwd_cmp
   assign alarm_code[1] = o_alarm[1].t ^ o_alarm[1].f;
 
   assign check_code = busy_r & (step_r >= CODE_CHECK) & (step_r < DIFF_CHECK);
-  assign check_error = busy_r & (step_r >= DIFF_CHECK) & (step_r < GATE_STEP);
+  assign check_error = busy_r & (step_r >= DIFF_CHECK) & (step_r < GATE_LAST);
 
   assign miss = (check_code & ~(alarm_code[0] & alarm_code[1]))
               | (check_error & (alarm_code[0] | alarm_code[1]))
@@ -242,7 +246,7 @@ module hwd_cmp
   assign o_test_busy    = busy_r;
   assign o_test_done    = test_done;
   assign o_test_pass    = test_done & ~fail_r;
-  assign o_gate_test    = busy_r & (step_r == GATE_STEP);
+  assign o_gate_test    = busy_r & (step_r >= GATE_FIRST) & (step_r <= GATE_LAST);
   assign o_src_alarm[0] = busy_r ? TR_OK : o_alarm[0];
   assign o_src_alarm[1] = busy_r ? TR_OK : o_alarm[1];
   assign o_src_test     = '{t: ~failed_r, f: 1'b0};

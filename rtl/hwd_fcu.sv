@@ -38,31 +38,47 @@ module hwd_fcu
   // --------------------------------------------------------------------------
   // Reaction decode
   // --------------------------------------------------------------------------
-  // Codes above fail-stop are taken as fail-stop.
+  // Codes above fail-stop are taken as fail-stop. The column check decodes
+  // the reactions again, as the trees a source is not configured for, with
+  // OR gates where the select uses AND gates. Synthesis cannot join the two,
+  // so a stuck select differs from its check.
   logic [NUM_SRC-1:0] react_mask[NUM_REACT];
+  logic [NUM_SRC-1:0] idle_mask [NUM_REACT];
 
-  always_comb begin
-    for (int react = 0; react < NUM_REACT; react++) begin
-      react_mask[react] = '0;
+  for (genvar source = 0; source < NUM_SRC; source++) begin : g_decode
+    logic       stop;
+    logic [1:0] code;
+    logic [3:0] low;
+
+    assign stop   = i_react[source][2];
+    assign code   = i_react[source][1:0];
+
+    assign low[0] = ~code[1] & ~code[0];
+    assign low[1] = ~code[1] & code[0];
+    assign low[2] = code[1] & ~code[0];
+    assign low[3] = code[1] & code[0];
+
+    for (genvar react = 0; react < int'(REACT_FAILSTOP); react++) begin : g_low
+      localparam logic [1:0] CODE = 2'(react);
+
+      assign react_mask[react][source] = ~stop & low[react];
+      assign idle_mask[react][source]  = stop | (code[1] ^ CODE[1]) | (code[0] ^ CODE[0]);
     end
-    for (int source = 0; source < NUM_SRC; source++) begin
-      if (i_react[source] >= REACT_FAILSTOP) begin
-        react_mask[REACT_FAILSTOP][source] = 1'b1;
-      end else begin
-        react_mask[i_react[source]][source] = 1'b1;
-      end
-    end
+
+    assign react_mask[REACT_FAILSTOP][source] = stop;
+    assign idle_mask[REACT_FAILSTOP][source]  = ~stop;
   end
 
   // --------------------------------------------------------------------------
   // Phased leaves
   // --------------------------------------------------------------------------
-  // Both rails of every leaf are inverted where its column holds 0, so a
-  // healthy leaf carries its column value. A leaf not configured for a tree
-  // carries the same phased code word, and every cell sees all four code
-  // combinations within four cycles.
+  // Both rails of every source are inverted where its column holds 0, before
+  // the injection gate, so a healthy leaf carries its column value and the
+  // injection gate sees both values. A tree reads a source configured for
+  // another reaction as the inverted column taken from the t rail alone, so
+  // its failures stay out of that tree but the select changes the root value.
   tr_t                leaf     [  NUM_SRC];
-  tr_t                idle_leaf[  NUM_SRC];
+  logic [NUM_SRC-1:0] leaf_t;
   logic [NUM_SRC-1:0] flag;
   tr_t                tree_leaf[NUM_REACT] [NUM_SRC];
 
@@ -70,19 +86,17 @@ module hwd_fcu
 
   for (genvar source = 0; source < NUM_SRC; source++) begin : g_leaf
     logic value;
-    tr_t  armed;
+    tr_t  phased;
 
     assign value = COLUMN[source][phase_r];
-    assign armed = i_inject[source] ? '{t: i_src[source].t, f: i_src[source].t} : i_src[source];
-    assign leaf[source] = '{t: armed.t ^ ~value, f: armed.f ^ ~value};
-    assign idle_leaf[source] = '{t: value, f: ~value};
-
-    // The inversion keeps code and non-code apart, so the phased leaf is
-    // tested where the tree reads it.
+    assign phased = '{t: i_src[source].t ^ ~value, f: i_src[source].f ^ ~value};
+    assign leaf[source] = i_inject[source] ? '{t: phased.t, f: phased.t} : phased;
+    assign leaf_t[source] = leaf[source].t;
     assign flag[source] = leaf[source].t ~^ leaf[source].f;
 
     for (genvar react = 0; react < NUM_REACT; react++) begin : g_tree_leaf
-      assign tree_leaf[react][source] = react_mask[react][source] ? leaf[source] : idle_leaf[source];
+      assign tree_leaf[react][source].t = leaf[source].t ~^ react_mask[react][source];
+      assign tree_leaf[react][source].f = react_mask[react][source] ? leaf[source].f : leaf[source].t;
     end
   end
 
@@ -113,32 +127,53 @@ module hwd_fcu
   end
 
   // --------------------------------------------------------------------------
+  // Root column check
+  // --------------------------------------------------------------------------
+  // A code root carries the parity of its t inputs, inverted once for every
+  // cell. The parity is taken from the leaves and the idle decode, so it
+  // follows the sources and the phase but not a stuck select.
+  localparam logic CELL_PARITY = 1'((NUM_SRC - 1) % 2);
+
+  (* keep *)
+  logic [NUM_REACT-1:0] column_error;
+
+  for (genvar react = 0; react < NUM_REACT; react++) begin : g_column
+    logic expect_t;
+
+    assign expect_t = ^(leaf_t ^ idle_mask[react]) ^ CELL_PARITY;
+    assign column_error[react] = ~root_error[react] & (root[react].t ^ expect_t);
+  end
+
+  // --------------------------------------------------------------------------
   // Detection stage
   // --------------------------------------------------------------------------
   logic [  NUM_SRC-1:0] flag_r;
   logic [NUM_REACT-1:0] root_error_r;
   logic [NUM_REACT-1:0] react_flag_r;
+  logic [NUM_REACT-1:0] column_error_r;
   logic                 recover_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flag_r       <= '0;
-      root_error_r <= '0;
-      react_flag_r <= '0;
-      recover_r    <= 1'b0;
+      flag_r         <= '0;
+      root_error_r   <= '0;
+      react_flag_r   <= '0;
+      column_error_r <= '0;
+      recover_r      <= 1'b0;
     end else begin
-      flag_r       <= flag;
-      root_error_r <= root_error;
-      react_flag_r <= react_flag;
-      recover_r    <= |(flag & ~flag_r & react_mask[REACT_RECOVER]);
+      flag_r         <= flag;
+      root_error_r   <= root_error;
+      react_flag_r   <= react_flag;
+      column_error_r <= column_error;
+      recover_r      <= |(flag & ~flag_r & react_mask[REACT_RECOVER]);
     end
   end
 
   // --------------------------------------------------------------------------
   // Fail-stop copies
   // --------------------------------------------------------------------------
-  // A root and the flags of its sources must agree, and any difference is a
-  // checker fault. Copy 0 follows the fail-stop root and copy 1 the fail-stop
+  // A root and the flags of its sources must agree, and a code root must
+  // carry its expected column. Any difference is a checker fault. Copy 0 follows the fail-stop root and copy 1 the fail-stop
   // flags. Copy 1 is stored inverted, and both are kept so that synthesis
   // does not join them.
   logic checker_fault;
@@ -150,7 +185,7 @@ module hwd_fcu
   logic running1_r;
   logic running1_nxt;
 
-  assign checker_fault = |(root_error_r ^ react_flag_r);
+  assign checker_fault = |(root_error_r ^ react_flag_r) | |column_error_r;
   assign request_error = i_failstop_req.t ~^ i_failstop_req.f;
   assign failstop0_nxt = failstop0_r | root_error_r[REACT_FAILSTOP] | checker_fault | request_error;
   assign running1_nxt = running1_r & ~(react_flag_r[REACT_FAILSTOP] | checker_fault | request_error);
@@ -227,6 +262,9 @@ module hwd_fcu
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  a_root_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) column_error == '0);
+
   a_failstop_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       failstop0_r || !running1_r |=> failstop0_r && !running1_r);

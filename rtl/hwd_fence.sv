@@ -23,24 +23,56 @@ module hwd_fence
   // --------------------------------------------------------------------------
   // Close and reopen conditions
   // --------------------------------------------------------------------------
-  logic alarm_error;
-  logic failstop_r;
-  logic failstop;
-  logic reopen;
-  logic close;
+  // Every copy decodes its own alarm, fail-stop, reopen and close terms, so a
+  // stuck term opens one copy only. Copy 1 works in inverted polarity and
+  // decodes the alarm words with multiplexers, because synthesis would
+  // otherwise join the two sets of equal gates.
+  logic alarm_error0;
+  logic failstop0;
+  logic reopen0;
+  logic close0;
+  (* keep *)
+  logic failstop0_r;
 
-  assign alarm_error = (i_alarm[0].t == i_alarm[0].f) | (i_alarm[1].t == i_alarm[1].f);
-  assign failstop    = i_failstop[0] | i_failstop[1] | failstop_r;
-  assign reopen      = i_reopen[0] & i_reopen[1];
-  assign close       = alarm_error | failstop | i_close;
+  logic alarm_code1;
+  logic running1;
+  logic hold1;
+  logic stay1;
+  (* keep *)
+  logic running1_r;
+
+  assign alarm_error0 = (i_alarm[0].t ~^ i_alarm[0].f) | (i_alarm[1].t ~^ i_alarm[1].f);
+  assign failstop0 = i_failstop[0] | i_failstop[1] | failstop0_r;
+  assign reopen0 = i_reopen[0] & i_reopen[1];
+  assign close0 = alarm_error0 | failstop0 | i_close;
+
+  assign alarm_code1 = (i_alarm[0].t ? ~i_alarm[0].f : i_alarm[0].f)
+                     & (i_alarm[1].t ? ~i_alarm[1].f : i_alarm[1].f);
+  assign running1 = ~i_failstop[0] & ~i_failstop[1] & running1_r;
+  assign hold1 = ~i_reopen[0] | ~i_reopen[1];
+  assign stay1 = alarm_code1 & running1 & ~i_close;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      failstop_r <= 1'b0;
+      failstop0_r <= 1'b0;
+      running1_r  <= 1'b1;
     end else begin
-      failstop_r <= failstop;
+      failstop0_r <= failstop0;
+      running1_r  <= running1;
     end
   end
+
+  // Per-copy view for the pins
+  logic failstop[2];
+  logic close   [2];
+  logic reopen  [2];
+
+  assign failstop[0] = failstop0;
+  assign failstop[1] = ~running1;
+  assign close[0]    = close0;
+  assign close[1]    = ~stay1;
+  assign reopen[0]   = reopen0;
+  assign reopen[1]   = ~hold1;
 
   // --------------------------------------------------------------------------
   // Fence state copies
@@ -55,8 +87,8 @@ module hwd_fence
   logic shut1_r;
   logic shut1_nxt;
 
-  assign open0_nxt = ~close & (reopen | open0_r);
-  assign shut1_nxt = close | (~reopen & shut1_r);
+  assign open0_nxt = ~close0 & (reopen0 | open0_r);
+  assign shut1_nxt = ~stay1 | (hold1 & shut1_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -68,16 +100,18 @@ module hwd_fence
     end
   end
 
-  assign o_open[0] = open0_r;
-  assign o_open[1] = ~shut1_r;
+  assign o_open[0]  = open0_r;
+  assign o_open[1]  = ~shut1_r;
 
   // --------------------------------------------------------------------------
   // Gating stages
   // --------------------------------------------------------------------------
   // Admission and the gate probe read the o_open nets, so a gate stuck open
   // shows at the probe during the self-test.
+  assign o_admit[0] = o_open[0] & ~alarm_error0 & ~failstop0;
+  assign o_admit[1] = o_open[1] & alarm_code1 & running1;
+
   for (genvar copy = 0; copy < 2; copy++) begin : g_gate
-    assign o_admit[copy]      = o_open[copy] & ~alarm_error & ~failstop;
     assign o_gate_probe[copy] = i_gate_test & o_admit[copy];
   end
 
@@ -126,14 +160,14 @@ module hwd_fence
   for (genvar copy = 0; copy < 2; copy++) begin : g_pin
     always_comb begin
       test_hold_nxt[copy] = test_hold_r[copy];
-      if (failstop || (close && !i_test_active) || reopen) begin
+      if (failstop[copy] || (close[copy] && !i_test_active) || reopen[copy]) begin
         test_hold_nxt[copy] = 1'b0;
-      end else if (close && copy_open[copy]) begin
+      end else if (close[copy] && copy_open[copy]) begin
         test_hold_nxt[copy] = 1'b1;
       end
     end
 
-    assign pin_run[copy] = (copy_open[copy] | test_hold_r[copy]) & ~failstop;
+    assign pin_run[copy] = (copy_open[copy] | test_hold_r[copy]) & ~failstop[copy];
     assign pin_nxt[copy] = pin_r[copy] ^ pin_run[copy];
   end
 
@@ -156,20 +190,26 @@ module hwd_fence
   // ==========================================================================
 `ifndef SYNTHESIS
   a_close_next_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close |=> !open0_r && shut1_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close[0] || close[1] |=> !open0_r && shut1_r);
 
   a_reopen_only_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !open0_r && open0_nxt |-> reopen && !alarm_error && !failstop);
+      !open0_r && open0_nxt |-> reopen0 && !alarm_error0 && !failstop0);
 
   a_copies_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open0_r == !shut1_r);
 
   a_failstop_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) failstop |=> failstop && !open0_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) failstop0 |=> failstop0 && !open0_r);
 
   a_pins_stop_on_failstop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) failstop_r |=> $stable(pin_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) failstop0_r && !running1_r |=> $stable(
+      pin_r
+  ));
+
+  a_terms_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      close0 == !stay1 && reopen0 == !hold1 && failstop0 == !running1 && alarm_error0 == !alarm_code1);
 
   a_pins_antiphase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pin_r[0] != pin_r[1]);

@@ -37,12 +37,12 @@ yosys delete w:o_gate_probe %ci* %n
 gates stuckat_fence $out/fence.v
 
 # ----------------------------------------------------------------------------
-# Fault unit reaction trees, cone of the five roots
+# Fault unit reaction trees, cone of the five roots and their column check
 # ----------------------------------------------------------------------------
 yosys read_slang -D SYNTHESIS {*}$rtl rtl/hwd_fcu.sv --top hwd_fcu
 yosys rename hwd_fcu stuckat_fcu
 yosys proc
-yosys expose w:root
+yosys expose w:root w:column_error
 yosys delete -output w:o_*
-yosys delete w:root %ci* %n
+yosys delete w:root w:column_error %u %ci* %n
 gates stuckat_fcu $out/fcu.v

@@ -241,7 +241,7 @@ class Comparator(Structure):
 # ----------------------------------------------------------------------------
 # Fence gate
 # ----------------------------------------------------------------------------
-GATE_STEP = 9
+GATE_STEPS = range(7, 10)
 MISSION_CYCLES = 200
 
 
@@ -249,7 +249,7 @@ class Fence(Structure):
     def __init__(self, netlist):
         super().__init__(netlist, 'fence gate and probe')
         self.outputs = ['o_gate_probe[1]', 'o_gate_probe[0]']
-        opened = {'open0_r': 1, 'shut1_r': 0, 'failstop_r': 0}
+        opened = {'open0_r': 1, 'shut1_r': 0, 'failstop0_r': 0, 'running1_r': 1}
 
         # Alarm words per self-test step as the alarm registers show them
         alarm = [pair(1, 0)] * 3 + [pair(0, 1), pair(0, 1), pair(1, 0), pair(1, 0)]
@@ -257,7 +257,7 @@ class Fence(Structure):
         self.test = []
         for step, word in enumerate(alarm):
             values = port_bits('i_alarm', 2, 2, [[word], [word]])
-            values.update({'i_rst_n': [1], 'i_gate_test': [step == GATE_STEP]})
+            values.update({'i_rst_n': [1], 'i_gate_test': [step in GATE_STEPS]})
             if step == 0:
                 values.update({name: [bit] for name, bit in opened.items()})
             self.test.append(netlist.frame(values, 1))
@@ -285,8 +285,8 @@ class Fence(Structure):
             self.random.append(netlist.frame(values, patterns))
 
     def detected(self, line=-1, model=2):
-        probe = self.netlist.run(self.test, self.outputs, line, model)[GATE_STEP]
-        return bool(probe.any())
+        probe = self.netlist.run(self.test, self.outputs, line, model)
+        return any(bool(probe[step].any()) for step in GATE_STEPS)
 
     # A transfer leaves only when both copies admit it, so blocking is the
     # safe side and one copy alone admitting is too.
@@ -319,6 +319,7 @@ class FaultUnit(Structure):
         trees = sum(1 for name in netlist.index if name.startswith('root[')) // 2
         super().__init__(netlist, f'fault unit, {trees} trees of {sources} leaves')
         self.outputs = [f'root[{bit}]' for bit in range(2 * trees)]
+        self.checks = [f'column_error[{bit}]' for bit in range(trees)]
 
         # Phase register as pseudo input through all four values
         def frame(src, inject, phase):
@@ -349,19 +350,25 @@ class FaultUnit(Structure):
         root = self.netlist.run([frame], self.outputs, line, model)[0]
         return root[0::2] ^ root[1::2]
 
+    # A non-code root or a root off its expected column
     def detected(self, line=-1, model=2):
-        return bool(np.any(~self.root_code(self.test, line, model)))
+        check = self.netlist.run([self.test], self.checks, line, model)[0]
+        return bool(np.any(~self.root_code(self.test, line, model)) or np.any(check))
 
     def mission(self, line=-1, model=2):
         return self.root_code(self.random, line, model)
 
-    # The muxes that feed the trees split the netlist: the trees lie after
-    # them, the reaction decode before their select pins.
+    # The gates that feed the trees split the netlist: the trees and the
+    # column compare lie after them, the two reaction decodes before the
+    # select and idle nets. The rest is leaf phase, injection and parity.
     def regions(self, sites):
-        selects = [node for node in self.netlist.circuit.nodes
-                   if node.kind == 'MUX21' and node.outs[0].reader.name.startswith('g_tree[')]
-        trees = cone([node.outs[0] for node in selects], forward=True)
-        decode = cone([node.ins[2] for node in selects], forward=False)
+        entries = [node for node in self.netlist.circuit.nodes
+                   if node.kind in ('MUX21', 'XNOR2') and node.outs[0].reader.name.startswith('g_tree[')]
+        trees = cone([node.outs[0] for node in entries], forward=True)
+        masks = [net for net in self.netlist.circuit.forks.values()
+                 if net.name.startswith(('react_mask[', 'idle_mask['))]
+        decode = cone([net.ins[0] for net in masks], forward=False)
+        decode |= {line.index for net in masks for line in net.outs if line is not None}
         names = []
         for line, _ in sites:
             if line.index in trees:
@@ -369,7 +376,7 @@ class FaultUnit(Structure):
             elif line.index in decode:
                 names.append('reaction select')
             else:
-                names.append('leaf phase and injection')
+                names.append('leaf phase, injection and parity')
         return names
 
 

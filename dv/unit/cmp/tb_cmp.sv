@@ -912,6 +912,29 @@ module tb_cmp;
     $asserton(0, tb_cmp.u_fcu.g_tree[1].u_tree);
   endtask
 
+  task automatic test_fcu_select_stuck();
+    apply_reset();
+    for (int source = 0; source < NUM_SRC; source++) begin
+      react[source] = react_e'($urandom_range(0, 4));
+    end
+    react[5] = REACT_IRQ;
+    ticks(8);
+    if (failstop[0] || failstop[1]) begin
+      fail("fail-stop with healthy selects");
+    end
+    $assertoff(0, tb_cmp.u_fcu);
+    force u_fcu.react_mask[REACT_IRQ][5] = 1'b0;
+    ticks(6);
+    if (!failstop[0] || !failstop[1] || !nmi) begin
+      fail("stuck reaction select did not give fail-stop");
+    end
+    if (status != '0) begin
+      fail("stuck reaction select set a status bit");
+    end
+    release u_fcu.react_mask[REACT_IRQ][5];
+    $asserton(0, tb_cmp.u_fcu);
+  endtask
+
   // --------------------------------------------------------------------------
   // Checker cell coverage
   // --------------------------------------------------------------------------
@@ -978,6 +1001,7 @@ module tb_cmp;
       "fcu_first":            test_fcu_first();
       "fcu_failstop_req":     test_fcu_failstop_req();
       "fcu_checker_fault":    test_fcu_checker_fault();
+      "fcu_select_stuck":     test_fcu_select_stuck();
       "cell_cover":           test_cell_cover();
       default:                fail($sformatf("unknown test %s", test_name));
     endcase
