@@ -1,0 +1,148 @@
+=========================
+Hawea-DCLS Design Review
+=========================
+
+1. Findings
+===========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second time later by reading alone. Each
+finding below was shown with a concrete failing case. The table gives the
+case, its severity, the fix now in the design or the specification, and
+the test or run that covers it. A covering entry that is not built yet is
+marked "planned" and is also listed in the known issues.
+
+1.1 First review
+----------------
+
+The findings of the first review are listed in the table below.
+
+.. list-table:: First review
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A TCM load or byte store in the cycle after a store to the same word reads the array before the write lands and sees the old word. A scrub read in that cycle writes stale data back.
+     - high
+     - Per-bank pending-write register forwarded to reads and merges. A core write accepted from one cycle before the scrub read cancels the write-back.
+     - ``top.dr.dr01_tcm_rw``, ``unit.tcm.back_to_back``, ``unit.tcm.scrub_collision``
+   * - DR-02
+     - The fence drops a presented AWVALID or WVALID while the system holds ready low, which breaks AXI and can hang the release engine.
+     - high
+     - The fence gates admission into the system output stages only. Presented valids and released writes complete.
+     - ``top.dr.dr02_stalled_fence``, system-port assertions in ``hwd_split`` and ``hwd_cbuf``
+   * - DR-03
+     - An early B for a buffered write overtakes an older unbuffered write with the same ID.
+     - high
+     - B responses keep AXI per-ID order with unbuffered writes.
+     - ``top.dr.dr03_same_id_order``, ``unit.cbuf.ni_b_order``
+   * - DR-04
+     - With every merge window busy, an overlapping read waits inside the block and a younger read with the same ID returns first.
+     - high
+     - One merge window per outstanding read, reserved through the read credit. R keeps per-ID order.
+     - ``top.dr.dr04_reads_overlap``, ``unit.cbuf.reads_8_outstanding``
+   * - DR-05
+     - Between undo high water and the halt, slow reads let the core store to more fresh TCM words than the log has room for.
+     - medium
+     - Writes that need a new entry are held at their handshake once free entries are no more than the writes in flight.
+     - ``top.dr.dr05_undo_hw_capture``, ``unit.tcm.undo_hw``
+   * - DR-06
+     - A held beat waits a whole epoch, a bit flips, and the flipped beat is written to memory or merged into a read.
+     - high
+     - SECDED on beats, descriptors, merge windows and the replay slot, with check bits from core 1's copy checked at the system port. A failing beat leaves with zero strobes.
+     - ``unit.cbuf.bit_flips``, ``unit.cbuf.ni_slot_flip``, ``unit.tcm.ecc``, ``unit.tcm.ckpt``; descriptors have parity only (known issues)
+   * - DR-07
+     - A transient in beat 3 of a device write makes the replayed write reach the device twice, and a device read outstanding at an unrelated mismatch is sent again.
+     - high
+     - A non-idempotent write is sent only after its last beat has compared clean. The drain keeps the response of an outstanding non-idempotent access for the replay.
+     - ``top.dr.dr07_ni_mismatch``, ``unit.cbuf.ni_replay_write``, ``unit.cbuf.ni_write_cut``, ``unit.cbuf.ni_read_drain``
+   * - DR-08
+     - After a recovery the logged-word filter still marks a word, so its re-executed write is not logged and a second transient leaves the new value.
+     - high
+     - Recovery leaves the filter empty.
+     - ``top.dr.dr08_two_transients``, ``unit.tcm.undo``
+   * - DR-09
+     - A transient during lock entry rolls back to a pre-split checkpoint, and a lock exit lets the cores run on after the close so that epoch's writes are never released.
+     - high
+     - Lock exit halts before the close and does not resume. Lock entry commits the captured state before the reset.
+     - ``top.dr.dr09_mode_switch``
+   * - DR-10
+     - A reference-domain reset loses the watchdog settings, and the lock stops software from writing them again.
+     - medium
+     - The core-domain registers are the master copy and the reference domain reloads them after its reset.
+     - ``top.dr.dr10_ref_reset_wdt``, ``unit.regs.refrst``
+   * - DR-11
+     - The stall figure ranges from 2.8% to 3.7% because the workload is not fixed.
+     - high
+     - The workload is fixed in the specification before any measurement, and the cost of non-idempotent accesses is reported beside the target.
+     - ``top.perf.stall``
+   * - DR-12
+     - Complementary self-test patterns make every leaf non-code, which masks a checker-cell fault that turns its output into a code word.
+     - high
+     - Two-phase self-test: four equal pattern pairs, then complementary patterns.
+     - ``unit.cmp.cell_cover``, ``make stuckat``
+   * - DR-13
+     - Static external alarm pairs leave cells of the fault trees that never see all four code words, so about 5% of tree faults are undetected.
+     - high
+     - Every leaf is inverted by a leaf phase that cycles over four cycles.
+     - ``unit.cmp.cell_cover``, ``make stuckat``
+   * - DR-14
+     - The self-test closes both fence copies, so the fail-safe pins stop at every test, and a gate stuck open is missed because the quiesced valid is low.
+     - medium
+     - The pins do not stop for a self-test, and the gate test uses a test valid.
+     - ``top.dr.dr14_pins_selftest``, ``unit.cmp.fence_rules``, ``unit.cmp.selftest_gate_stuck``
+   * - DR-15
+     - Output flips inside the self-test window are not compared.
+     - medium
+     - None in logic, because the ports are quiesced and nothing can leave. The testbench reports window hits in their own row.
+     - ``top.perf.fence_s0`` to ``top.perf.fence_s3`` (window hits in their own row)
+
+1.2 Second review
+-----------------
+
+The findings of the second review are listed in the table below.
+
+.. list-table:: Second review
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-16
+     - The core halts with a gathered 16-beat store waiting at the high-water hold. The stores have executed, the burst enters the next epoch, and a rollback loses them.
+     - high
+     - The core integration contract makes executed but unaccepted stores part of the saved state, reissued after a restore. The program model keeps its gather buffer in its state.
+     - the program model keeps its gather buffer in its saved state; ``top.epoch.cbuf_high_water`` and ``top.camp.state_flip`` run it; a directed rollback of a held gathered burst is planned
+   * - DR-17
+     - A stuck row-address bit in a TCM bank returns another word with valid check bits, so both cores agree on wrong data.
+     - high
+     - Check bits cover the word address, and each core has its own decoder, core 1's fed from the delayed code word with its own address. A stuck bit in write data between the compare and the encoder is still open.
+     - ``unit.tcm.ecc`` (address-folded check bits); the write-data case is open (known issues)
+   * - DR-18
+     - A flip of core 0's RREADY inside the self-test window makes the block count a beat as taken that neither core took.
+     - high
+     - Before the alarms are masked, no new R or B is presented and every presented beat must be taken and compared clean.
+     - ``top.perf.fence_s0`` to ``top.perf.fence_s3`` (flips of any output bit inside self-test windows); a directed RREADY flip is planned
+   * - DR-19
+     - A recover reaction in split mode restores an old lockstep checkpoint into both cores.
+     - high
+     - In split mode and during a mode change until the new lock checkpoint commits, recover is taken as fail-stop.
+     - sequencer assertion ``a_split_recover_stops``; a top-level test in split mode is planned
+   * - DR-20
+     - After a block reset a late system response from before the reset answers a new read with the same ID.
+     - high
+     - Integration rule: the SoC isolates and flushes, or resets, the interconnect side of both system ports before releasing the core-domain reset.
+     - ``top.reset.core_domain`` (memory models flushed with the block, as the rule requires)
+   * - DR-21
+     - Lock entry from core 1 maps its stack, which lives in TCM half 1, onto core 0's half 0.
+     - high
+     - On lock entry from core 1 the TCM half select is inverted until the next exit to split mode.
+     - ``unit.tcm.random`` (half swap in lock mode); lock entry from core 1 at the top is planned
