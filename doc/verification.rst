@@ -31,7 +31,8 @@ every top-level test, selected on its command line.
        the observed unit ports and holds the wrapper-level assertions.
    * - ``dv/tb/harness.{h,cpp}``
      - Clocks, resets, port wiring, APB driver, flips and forces, protocol
-       monitors, release and image checks, fence latency measurement.
+       monitors, release and image checks, fence latency measurement,
+       recovery probe.
    * - ``dv/tb/axi_models.{h,cpp}``
      - System memory, idempotent device, non-idempotent device, AXI4
        subordinate with latency, backpressure and per-ID order, AXI4 and
@@ -337,6 +338,8 @@ in the table below. The harness option ``--test`` selects the test.
    * - ``fence``
      - Fence latency at one skew, injections inside and outside self-test
        windows.
+   * - ``recovery_time``
+     - Recovery time with a full undo log and a full checkpoint.
 
 4.1 Design-review cases
 -----------------------
@@ -447,6 +450,59 @@ as every cycle with halt requested, halted, ports quiesced or the
 self-test busy. Both must be at most 3% of the cycles. The close count per
 cause and the average cycles of one close, which is the cost of one
 non-idempotent access, are printed beside it.
+
+The recovery time is measured by ``recovery_time`` at skews 1 and 3. The
+footprint writes at the start of the program go to distinct TCM words. The
+first epoch closes at the default UNDO_HW and leaves a checkpoint of 256
+words. UNDO_HW is then set to 1023, above the 512 entries of the log, so the
+second epoch fills the log and its next write is held instead of closing the
+epoch. With the log full, bit 0 of core 1's TCM write data is flipped for
+one cycle. The recovery time runs from the cycle of the flip to the cycle in
+which the resume reaches core 1, S cycles after core 0. The drain is the
+number of those cycles in which a read on system port 0 was still owed its
+last beat. The undo entries are read from ``u_tcm.o_undo_count`` at the flip,
+and the checkpoint words are counted on core 0's restore stream and checked
+against STATUS.CKPT_WORDS. UNDO_HW is then set back to 480 and the program
+runs to its end, so the images are checked as in the other transient tests.
+The test passes when the time less the drain is at most 1,500 cycles, the
+log held 512 entries, the checkpoint 256 words, and the images equal those
+of the ideal run.
+
+The figures measured by ``make test`` are given in the table below. Both
+tests pass.
+
+.. list-table:: Recovery time, full undo log and 2 KiB checkpoint
+   :header-rows: 1
+   :widths: 28 8 12 10 14 14 14
+
+   * - Test
+     - Skew
+     - Total (cycles)
+     - Drain (cycles)
+     - Undo entries
+     - Checkpoint words
+     - Target
+   * - ``top.perf.recovery_s1``
+     - 1
+     - 821
+     - 0
+     - 512
+     - 256
+     - 1,500 + drain
+   * - ``top.perf.recovery_s3``
+     - 3
+     - 825
+     - 0
+     - 512
+     - 256
+     - 1,500 + drain
+
+No system read is outstanding at the flip, because the footprint writes come
+before any system access, so the drain is zero and the whole budget of 1,500
+cycles applies. At skew 1 the discard follows the flip by 5 cycles, the core
+resets are released 524 cycles after the flip, which matches a replay of 512
+entries at one per cycle, the 256 restore words take 256 cycles, and the
+self-test and resume take 20 cycles more. Each run prints these points.
 
 7. Assumptions
 ==============

@@ -17,6 +17,7 @@ namespace hwd {
 // ----------------------------------------------------------------------------
 constexpr int STATE_WORDS   = 256;
 constexpr int TCM_WORDS     = 16384;
+constexpr int UNDO_ENTRIES  = 512;
 constexpr int MAX_BEATS     = 16;
 constexpr int MAX_READS     = 8;
 constexpr int MAX_WRITES    = 8;

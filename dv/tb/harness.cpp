@@ -4,6 +4,7 @@
 
 #include "harness.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "Vhwd_tb_top.h"
@@ -334,6 +335,23 @@ void Harness::sample_and_step() {
       fail("system port 1 presents a request in lock mode");
     if (top_->o_tb_discard) release_.discard();
     if (failstop()) release_.failstop();
+  }
+
+  // Recovery probe, with the system reads still owed an RLAST
+  {
+    const AxiRsp &r0 = system_[0]->out();
+    int reads        = probe_.reads_outstanding;
+    if (sys[0].ar_valid && r0.ar_ready) reads++;
+    if (r0.r_valid && sys[0].r_ready && r0.r_last) reads--;
+    probe_.cycle             = cycle_;
+    probe_.discard           = top_->o_tb_discard;
+    probe_.replay            = top_->o_tb_replay;
+    probe_.drain             = top_->o_tb_drain;
+    probe_.resume            = top_->o_tb_resume;
+    probe_.undo_count        = top_->o_tb_undo_count;
+    probe_.reads_outstanding = in_reset ? 0 : std::max(reads, 0);
+    probe_.core_in           = core_in_;
+    probe_.core_out          = core_driven_;
   }
 
   if (!in_reset) {

@@ -59,6 +59,21 @@ struct FenceStats {
 };
 
 // ----------------------------------------------------------------------------
+// Recovery signals sampled in the last cycle
+// ----------------------------------------------------------------------------
+struct RecoveryProbe {
+  uint64_t cycle = 0;
+  bool     discard = false;
+  bool     replay  = false;
+  bool     drain   = false;
+  bool     resume  = false;
+  uint32_t undo_count = 0;
+  int      reads_outstanding = 0;
+  std::array<CoreIn, 2>  core_in;
+  std::array<CoreOut, 2> core_out;
+};
+
+// ----------------------------------------------------------------------------
 // Harness
 // ----------------------------------------------------------------------------
 class Harness {
@@ -113,6 +128,7 @@ class Harness {
   uint64_t observed_stall() const { return observed_stall_; }
   uint64_t test_windows() const { return test_window_cycles_; }
   uint64_t restores_checked() const { return restores_checked_; }
+  const RecoveryProbe &probe() const { return probe_; }
   int64_t measured_skew() const { return int64_t(core_release_cycle_[1]) - int64_t(core_release_cycle_[0]); }
   void reset_system_space();
   void clear_checkpoint() {
@@ -163,6 +179,7 @@ class Harness {
   RegisterModel regs_;
   ReleaseChecker release_;
   FenceStats fence_;
+  RecoveryProbe probe_;
   std::vector<IrqPulse> irqs_;
 
   struct Flip {

@@ -247,7 +247,11 @@ module hwd_tb_top
     output logic                     o_tb_commit,
     output logic                     o_tb_discard,
     output logic [              1:0] o_tb_failstop,
-    output logic [              3:0] o_tb_seq_state
+    output logic [              3:0] o_tb_seq_state,
+    output logic                     o_tb_replay,
+    output logic                     o_tb_drain,
+    output logic                     o_tb_resume,
+    output logic [   UNDO_PTR_W-1:0] o_tb_undo_count
 );
 
   hwd_dcls u_dut (
@@ -469,15 +473,19 @@ module hwd_tb_top
   // --------------------------------------------------------------------------
   // Observation
   // --------------------------------------------------------------------------
-  assign o_tb_alarm     = {u_dut.u_cmp.o_alarm[1], u_dut.u_cmp.o_alarm[0]};
-  assign o_tb_open      = {u_dut.u_fence.o_open[1], u_dut.u_fence.o_open[0]};
-  assign o_tb_admit     = {u_dut.u_fence.o_admit[1], u_dut.u_fence.o_admit[0]};
-  assign o_tb_test_busy = u_dut.u_cmp.o_test_busy;
-  assign o_tb_quiesce   = u_dut.u_rsq.o_quiesce;
-  assign o_tb_commit    = u_dut.u_rsq.o_commit;
-  assign o_tb_discard   = u_dut.u_rsq.o_discard;
-  assign o_tb_failstop  = {u_dut.u_fcu.o_failstop[1], u_dut.u_fcu.o_failstop[0]};
-  assign o_tb_seq_state = u_dut.u_rsq.o_state;
+  assign o_tb_alarm      = {u_dut.u_cmp.o_alarm[1], u_dut.u_cmp.o_alarm[0]};
+  assign o_tb_open       = {u_dut.u_fence.o_open[1], u_dut.u_fence.o_open[0]};
+  assign o_tb_admit      = {u_dut.u_fence.o_admit[1], u_dut.u_fence.o_admit[0]};
+  assign o_tb_test_busy  = u_dut.u_cmp.o_test_busy;
+  assign o_tb_quiesce    = u_dut.u_rsq.o_quiesce;
+  assign o_tb_commit     = u_dut.u_rsq.o_commit;
+  assign o_tb_discard    = u_dut.u_rsq.o_discard;
+  assign o_tb_failstop   = {u_dut.u_fcu.o_failstop[1], u_dut.u_fcu.o_failstop[0]};
+  assign o_tb_seq_state  = u_dut.u_rsq.o_state;
+  assign o_tb_replay     = u_dut.u_rsq.o_replay;
+  assign o_tb_drain      = u_dut.u_rsq.o_drain;
+  assign o_tb_resume     = u_dut.u_rsq.o_resume;
+  assign o_tb_undo_count = u_dut.u_tcm.o_undo_count;
 
   // --------------------------------------------------------------------------
   // Stuck faults

@@ -2,6 +2,8 @@
 // tests.cpp  Top-level tests and the harness entry point
 // ============================================================================
 
+#include <algorithm>
+#include <array>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -1067,6 +1069,101 @@ void test_fence(const Options &o, int argc, char **argv, Failures &failures) {
   adopt(h, failures);
 }
 
+// Recovery from a full undo log and a full checkpoint. The footprint
+// writes at the start of the program are distinct TCM words, so one epoch of
+// them fills the log.
+void test_recovery_time(const Options &o, int argc, char **argv, Failures &failures) {
+  constexpr uint32_t budget        = 1500;
+  constexpr uint32_t undo_mark_max = 0x3ff;
+
+  transient_run(o, argc, argv, failures, workload(o), 1, 1, {}, [&](Harness &h, int) {
+    // First epoch closes at the default mark and leaves a full checkpoint
+    if (!h.run_until([&] { return h.commits() > 0; }, 20000, "the first commit")) return h.now();
+
+    // The log never counts past 512 and holds further writes instead, so a
+    // mark above 512 keeps the epoch open with the log full.
+    h.apb_write(reg::UNDO_HW, undo_mark_max);
+    uint32_t ckpt_words = (read_reg(h, reg::STATUS) >> 16) & 0x1ff;
+
+    // Full log, or a count that stopped rising with the write held
+    uint32_t last = 0, unchanged = 0;
+    h.run_until([&] {
+      uint32_t count = h.probe().undo_count;
+      unchanged      = count == last ? unchanged + 1 : 0;
+      last           = count;
+      return count >= uint32_t(UNDO_ENTRIES) || (count > 0 && unchanged >= 200);
+    }, 20000, "a full undo log");
+    uint32_t entries = h.probe().undo_count;
+    if (!h.core(0).out().tcm_req || !h.core(0).out().tcm_we)
+      h.fail("core 0 is not held at a TCM write with the undo log full");
+
+    // Flip and trace
+    uint64_t at = flip_outside_window(h, 1, output_bit("tcm.wdata[0]"));
+    uint64_t discard = 0, replay = 0, drain_end = 0, drain = 0, drain_level = 0;
+    uint64_t restore_first = 0, restore_last = 0, seen = 0;
+    uint32_t restored = 0, undo_at_resume = 0;
+    std::array<uint64_t, 2> released{0, 0}, resumed{0, 0};
+    std::array<bool, 2> in_reset{false, false};
+    h.run_until([&] {
+      const RecoveryProbe &s = h.probe();
+      if (s.cycle == seen || s.cycle < at) return false;
+      seen = s.cycle;
+      if (s.discard && !discard) discard = s.cycle;
+      if (!discard) return false;
+      if (s.replay && !replay) replay = s.cycle;
+      if (s.drain) drain_level++;
+      else if (!drain_end) drain_end = s.cycle;
+      if (s.reads_outstanding > 0 && !resumed[1]) drain++;
+      for (int c = 0; c < 2; ++c) {
+        if (!s.core_in[c].rst_n) in_reset[c] = true;
+        else if (in_reset[c] && !released[c]) released[c] = s.cycle;
+        if (released[c] && s.core_in[c].resume && !resumed[c]) {
+          resumed[c] = s.cycle;
+          if (c == 0) undo_at_resume = s.undo_count;
+        }
+      }
+      if (s.core_in[0].rest_valid && s.core_out[0].rest_ready) {
+        if (!restored) restore_first = s.cycle;
+        restored++;
+        restore_last = s.cycle;
+      }
+      return resumed[0] && resumed[1];
+    }, 20000, "the resume of both cores after the recovery");
+
+    // Normal epochs again for the rest of the program
+    h.apb_write(reg::UNDO_HW, RegisterModel().value(reg::UNDO_HW));
+    if (!resumed[0] || !resumed[1]) return h.now();
+
+    uint64_t total = std::max(resumed[0], resumed[1]) - at;
+    auto rel       = [&](uint64_t c) { return c ? (long long)(c - at) : -1ll; };
+    std::printf("recovery: total %llu cycles, drain %llu cycles, undo entries %u, checkpoint words %u, "
+                "target %u + drain\n",
+                (unsigned long long)total, (unsigned long long)drain, entries, restored, budget);
+    std::printf("  %-28s %6s\n", "event", "cycle");
+    std::printf("  %-28s %6d\n", "flip of core 1 tcm.wdata[0]", 0);
+    std::printf("  %-28s %6lld\n", "discard pulse", rel(discard));
+    std::printf("  %-28s %6lld\n", "replay pulse", rel(replay));
+    std::printf("  %-28s %6lld\n", "sequencer drain ended", rel(drain_end));
+    std::printf("  %-28s %6lld %6lld\n", "core reset released (0, 1)", rel(released[0]), rel(released[1]));
+    std::printf("  %-28s %6lld %6lld\n", "restore first and last word", rel(restore_first), rel(restore_last));
+    std::printf("  %-28s %6lld %6lld\n", "resume (core 0, core 1)", rel(resumed[0]), rel(resumed[1]));
+    std::printf("  sequencer drain level %llu cycles, STATUS.CKPT_WORDS %u before the flip\n",
+                (unsigned long long)drain_level, ckpt_words);
+
+    if (entries != uint32_t(UNDO_ENTRIES))
+      h.fail("undo log held " + std::to_string(entries) + " entries at the flip, it holds " +
+             std::to_string(UNDO_ENTRIES));
+    if (restored != uint32_t(STATE_WORDS) || ckpt_words != uint32_t(STATE_WORDS))
+      h.fail("checkpoint of " + std::to_string(restored) + " restored words (CKPT_WORDS " + std::to_string(ckpt_words) +
+             "), " + std::to_string(STATE_WORDS) + " expected");
+    if (undo_at_resume != 0) h.fail("undo log holds " + std::to_string(undo_at_resume) + " entries at the resume");
+    if (total - drain > budget)
+      h.fail("recovery took " + std::to_string(total - drain) + " cycles without the drain, target " +
+             std::to_string(budget));
+    return h.now();
+  });
+}
+
 // ----------------------------------------------------------------------------
 // Registry
 // ----------------------------------------------------------------------------
@@ -1110,6 +1207,7 @@ struct Registrar {
     r["epoch_ni"]            = test_epoch_ni;
     r["stall"]               = test_stall;
     r["fence"]               = test_fence;
+    r["recovery_time"]       = test_recovery_time;
   }
 } registrar;
 
