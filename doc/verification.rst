@@ -88,6 +88,13 @@ does not depend on when it runs. The harness raises two lines at fixed
 fractions of the ideal run and holds them, because the block holds
 interrupts off after a recovery until the next epoch close.
 
+With ``--core-backpressure P`` the model drops RREADY, BREADY and its restore
+ready together in a fraction P of its cycles. The choice comes from a
+generator that is seeded at the core's reset release and advanced once per
+cycle of the core, and never from the harness cycle count. Core 1 therefore
+makes the same choices as core 0, S cycles later, and a beat that the block
+counts as taken while the core's ready is low changes the run.
+
 The architectural state is the 256-word save stream, laid out as shown in
 the table below.
 
@@ -293,6 +300,14 @@ in the table below. The harness option ``--test`` selects the test.
    * - ``random``
      - Bursts of every type, narrow accesses, eight reads in flight, core
        and system backpressure, SLVERR and DECERR (SYS_WERR expected).
+       ``core_bp_s0`` and ``core_bp_s2`` add core backpressure on R, B and
+       the restore stream at skews 0 and 2.
+   * - ``split_backpressure``
+     - Both cores in split mode to the end of a system-memory program with
+       random backpressure on both system ports (more than 3,000 beats on
+       each). The loads of each core and the images of both ports are
+       compared with the reference run, then lock mode is entered again
+       from core 0 and the run is finished as a lockstep run.
    * - ``reset_core``
      - Core-domain reset alone in mid-traffic, APB access in the first cycle
        after it, restart of the program.
@@ -329,7 +344,7 @@ in the table below. The harness option ``--test`` selects the test.
      - Non-idempotent access while the commit buffer is at high water.
    * - ``ckpt_double``
      - Uncorrectable checkpoint word (CKPT_UE injected), fail-stop.
-   * - ``dr01`` to ``dr14``
+   * - ``dr01`` to ``dr21``
      - The design-review cases visible at the top (section 4.1).
    * - ``epoch_timer``, ``epoch_cbuf``, ``epoch_undo``, ``epoch_sw``, ``epoch_ni``
      - An epoch close of each cause, counted in CLOSE_COUNT.
@@ -405,6 +420,25 @@ are named with the run that covers them.
    * - DR-15
      - ``fence``
      - Injections inside self-test windows reported in their own row.
+   * - DR-18
+     - ``dr18``
+     - One-cycle flip of core 0's RREADY inside a self-test window while a
+       system R beat is presented on port 0 (or, after 60 windows without
+       one, while a read is owed). No fault, no recovery, and images and
+       loads equal to the fault-free run.
+   * - DR-19
+     - ``dr19``
+     - TCM_UE set to recover through FCU_REACT before LOCK.FCU, then
+       injected through FCU_INJECT in split mode. Fail-stop with
+       ``o_nmi`` and stopped pins is expected, and RECOVERY_COUNT must not
+       change.
+   * - DR-21
+     - ``dr21``
+     - Split mode after the TCM initialization, with one interrupt line
+       raised on each core alone, then lock entry from core 1. The harness
+       keeps an image of each TCM half from the writes seen at the cores,
+       and every later read of a fully written word must return core 1's
+       split-mode data. At least one read must tell the halves apart.
 
 5. Cover Points
 ===============
@@ -579,6 +613,9 @@ The options are listed in the table below.
        ``stall``)
    * - ``--backpressure P``
      - chance that a system channel is not ready in a cycle
+   * - ``--core-backpressure P``
+     - chance that the program model drops RREADY, BREADY and its restore
+       ready in a cycle
    * - ``--errors``
      - add accesses to the SLVERR and DECERR regions
    * - ``--injections N``
@@ -631,6 +668,11 @@ are given in the table below.
    * - Cost of one non-idempotent access
      -
      - one close, about 377 cycles
+
+The tests ``core_bp_s0``, ``core_bp_s2``, ``split.backpressure``, ``dr18``,
+``dr19`` and ``dr21`` pass with their list seeds. In ``dr18`` the flip falls
+inside the window with an R beat presented on port 0, and in ``dr21`` 174
+of the checked TCM reads tell the halves apart.
 
 The failing tests and their first causes are listed in the table below.
 

@@ -329,11 +329,13 @@ void CoreModel::step(const CoreIn &in) {
   if (in_reset_) {
     in_reset_    = false;
     since_reset_ = 0;
+    ready_state_ = mix64(config_.seed ^ 0x7265616479ull);
     mode_        = in.halt_req ? Mode::HALTED : Mode::RUN;
     compute_out(in);
     return;
   }
   since_reset_++;
+  ready_state_ = mix64(ready_state_);
   run_cycles_++;
   if (mode_ != Mode::RUN) stall_cycles_++;
 
@@ -655,7 +657,10 @@ void CoreModel::compute_out(const CoreIn &in) {
     o.w.last = w_beat_ == w_ax_.len;
   }
 
-  bool ready = !config_.backpressure || (mix64(since_reset_ ^ config_.seed) & 3) != 0;
+  // Drops come from the core's own generator, so core 1 repeats core 0's
+  // choices exactly one skew later.
+  bool drop  = config_.ready_drop_pm && ready_state_ % 1000 < config_.ready_drop_pm;
+  bool ready = (!config_.backpressure || (mix64(since_reset_ ^ config_.seed) & 3) != 0) && !drop;
   o.b_ready  = ready;
   o.r_ready  = ready;
 
@@ -664,7 +669,7 @@ void CoreModel::compute_out(const CoreIn &in) {
     o.save_data  = state_[save_index_];
     o.save_last  = save_index_ == STATE_WORDS - 1;
   }
-  o.rest_ready = mode_ == Mode::HALTED && !saving_;
+  o.rest_ready = mode_ == Mode::HALTED && !saving_ && !drop;
   out_         = o;
 }
 

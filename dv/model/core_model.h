@@ -44,6 +44,8 @@ struct ProgramConfig {
   bool     single_id = false;
   // Random R and B ready from the core
   bool     backpressure = false;
+  // R, B and restore ready dropped from the core's own generator, per thousand
+  uint32_t ready_drop_pm = 0;
   // TCM words read back after the last operation, the interrupt words included
   bool     readback = true;
   // Every TCM word of the footprint written before the first operation
@@ -187,6 +189,7 @@ class CoreModel {
   int  restore_count_ = 0;
   uint64_t cycles_ = 0, run_cycles_ = 0, stall_cycles_ = 0;
   uint64_t since_reset_ = 0;
+  uint64_t ready_state_ = 0;
 
   std::vector<LoadRecord> loads_;
   std::vector<std::pair<uint64_t, uint8_t>> write_responses_;

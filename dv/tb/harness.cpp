@@ -88,6 +88,7 @@ void Harness::cycle() {
   top_->i_clk = 1;
   top_->eval();
   cycle_++;
+  if (observer_) observer_();
   if (context_->gotError()) {
     fail("assertion failed in the simulation");
     context_->gotError(false);
@@ -232,8 +233,8 @@ void Harness::drive() {
   for (const auto &p : irqs_)
     if (cycle_ >= p.cycle && cycle_ < p.cycle + p.length) irq_lines |= 1ull << p.line;
 
-  DRIVE_CORE(c0, core_driven_[0], irq_lines)
-  DRIVE_CORE(c1, core_driven_[1], irq_lines)
+  DRIVE_CORE(c0, core_driven_[0], irq_lines | core_irq_[0])
+  DRIVE_CORE(c1, core_driven_[1], irq_lines | core_irq_[1])
   DRIVE_SYSTEM(s0, system_[0]->out())
   DRIVE_SYSTEM(s1, system_[1]->out())
 
@@ -272,6 +273,20 @@ void Harness::sample_and_step() {
   SAMPLE_SYSTEM(s0, sys[0])
   SAMPLE_SYSTEM(s1, sys[1])
   bool in_reset = rst_asserted_;
+
+  // Split entry
+  // The copy is taken at every resume of both cores, because port 1 reads
+  // memory as soon as core 1 resumes in split mode, before STATUS can be
+  // polled. The first request on port 1 marks split mode.
+  if (split_entry_ && !split_) {
+    bool halted = cores_[0]->halted() && cores_[1]->halted();
+    if (entry_halted_ && !halted) split_space_ = space_;
+    entry_halted_ = halted;
+    if (sys[1].aw_valid || sys[1].w_valid || sys[1].ar_valid) {
+      split_       = true;
+      split_entry_ = false;
+    }
+  }
 
   // Protocol monitors
   for (int c = 0; c < 2; ++c) {
@@ -312,7 +327,9 @@ void Harness::sample_and_step() {
       system_monitor_[s]->reset();
       system_[s]->reset();
     } else {
-      system_monitor_[s]->observe(sys[s], system_[s]->out(), cycle_);
+      const AxiRsp &rsp = system_[s]->out();
+      system_monitor_[s]->observe(sys[s], rsp, cycle_);
+      system_beats_[s] += (rsp.r_valid && sys[s].r_ready) + (sys[s].w_valid && rsp.w_ready);
     }
   }
 
@@ -355,14 +372,16 @@ void Harness::sample_and_step() {
   }
 
   if (!in_reset) {
-    // Save words of core 0 form the capture, a commit makes it the
+    // Save words of the capture core form the capture, a commit makes it the
     // checkpoint, and every restore must stream the checkpoint back.
-    const CoreOut &o0 = core_driven_[0];
-    if (o0.save_valid && in0.save_ready) {
+    const CoreOut &o0   = core_driven_[0];
+    const CoreOut &from = core_driven_[capture_core_];
+    const CoreIn  &feed = core_in_[capture_core_];
+    if (from.save_valid && feed.save_ready) {
       if (capture_.size() >= STATE_WORDS) capture_.clear();
-      capture_.push_back(o0.save_data);
+      capture_.push_back(from.save_data);
     }
-    if (!in0.save_req && !o0.save_valid && capture_.size() < STATE_WORDS) capture_.clear();
+    if (!feed.save_req && !from.save_valid && capture_.size() < STATE_WORDS) capture_.clear();
     if (in0.rest_valid && o0.rest_ready) {
       if (checkpoint_.empty()) {
         if (!in0.rest_last) fail("restore of the empty checkpoint is longer than one word");
@@ -540,6 +559,8 @@ bool Harness::irq() const { return top_->o_irq; }
 bool Harness::nmi() const { return top_->o_nmi; }
 bool Harness::in_selftest() const { return top_->o_tb_test_busy; }
 
+bool Harness::system_r_waiting(int port) const { return system_[port]->out().r_valid; }
+
 bool Harness::system_write_stalled() const {
   return (top_->o_s0_awvalid && !system_[0]->out().aw_ready) || (top_->o_s0_wvalid && !system_[0]->out().w_ready);
 }
@@ -579,7 +600,8 @@ void Harness::check_no_corruption() { collect_errors(); }
 // Core 1's split-mode traffic goes to its own space. Lock entry starts the
 // compared records again from the state that both cores restore.
 void Harness::set_split(bool split) {
-  split_ = split;
+  split_       = split;
+  split_entry_ = false;
   if (!split) release_.resync();
 }
 

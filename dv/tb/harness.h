@@ -31,6 +31,7 @@ struct Options {
   int      skew        = 0;
   uint64_t cycles      = 0;
   double   backpressure = 0.0;
+  double   core_backpressure = 0.0;
   bool     errors      = false;
   int      injections  = 0;
   int      source      = -1;
@@ -139,6 +140,20 @@ class Harness {
   // Split mode: port 1 carries core 1 and nothing is compared
   void set_split(bool split);
   bool split() const { return split_; }
+  // Arms the split entry: port 1 gets a copy of the memory when the cores resume.
+  void expect_split_entry() {
+    split_entry_  = !split_;
+    entry_halted_ = false;
+  }
+  // Core whose save stream forms the checkpoint, core 1 for lock entry from core 1
+  void set_capture_core(int core) { capture_core_ = core; }
+  const SystemSpace &split_space() const { return split_space_; }
+  uint64_t system_beats(int port) const { return system_beats_[port]; }
+  bool system_r_waiting(int port) const;
+  // Interrupt lines of one core alone, on top of the shared pulses
+  void set_core_irq(int core, uint64_t lines) { core_irq_[core] = lines; }
+  // Called at the end of every cycle
+  void set_observer(const std::function<void()> &observer) { observer_ = observer; }
 
   // End of test: close the last epoch, drain, compare with the expected run
   void finish(const Expected &expected, bool expect_clean);
@@ -166,11 +181,17 @@ class Harness {
   SystemSpace space_;
   SystemSpace split_space_;
   bool split_ = false;
+  bool split_entry_ = false;
+  bool entry_halted_ = false;
+  std::array<uint64_t, 2> system_beats_{0, 0};
+  std::array<uint64_t, 2> core_irq_{0, 0};
+  std::function<void()> observer_;
 
   // Checkpoint reference: the compared save stream of the last commit
   std::vector<uint64_t> capture_;
   std::vector<uint64_t> checkpoint_;
   size_t restore_index_ = 0;
+  int    capture_core_ = 0;
   uint64_t restores_checked_ = 0;
   std::array<std::unique_ptr<AxiSubordinate>, 2> system_;
   std::array<std::unique_ptr<AxiMonitor>, 2> core_monitor_;

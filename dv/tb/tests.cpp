@@ -39,6 +39,7 @@ ProgramConfig workload(const Options &o) {
   ProgramConfig p;
   p.seed = o.seed;
   p.ops  = o.cycles ? uint32_t(o.cycles) : 20000;
+  p.ready_drop_pm = uint32_t(o.core_backpressure * 1000 + 0.5);
   if (o.tcm_only) {
     p.tcm_16ths = 16;
     p.device_pm = 0;
@@ -918,6 +919,272 @@ void test_dr14(const Options &o, int argc, char **argv, Failures &failures) {
   });
 }
 
+// A flip of core 0's RREADY inside a self-test window, with a read in flight
+void test_dr18(const Options &o, int argc, char **argv, Failures &failures) {
+  lockstep_run(o, argc, argv, failures, workload(o), system_config(o), {}, [](Harness &h) {
+    int  bit       = output_bit("axi.r_ready");
+    bool placed    = false;
+    bool presented = false;
+    // A beat presented on port 0 is preferred, a read still owed is taken
+    // after 60 windows without one.
+    for (int attempt = 0; attempt < 100 && !placed && !h.failed(); ++attempt) {
+      if (!h.run_until([&] { return h.in_selftest(); }, 20000, "a self-test window")) return;
+      while (h.in_selftest() && !placed) {
+        presented = h.system_r_waiting(0);
+        if (presented || (attempt >= 60 && h.probe().reads_outstanding > 0)) {
+          h.flip_output(0, bit, h.now());
+          placed = true;
+        } else {
+          h.cycle();
+        }
+      }
+    }
+    if (!placed) return h.fail("no self-test window with a system read in flight");
+    h.run(200);
+    const Injection &inj = h.fence().injections.back();
+    std::printf("RREADY flip at cycle %llu, %s the window, R beat on port 0 %s\n", (unsigned long long)inj.cycle,
+                inj.in_window ? "inside" : "outside", presented ? "presented" : "owed");
+    if (!inj.in_window) h.fail("RREADY flip at cycle " + std::to_string(inj.cycle) + " missed the self-test window");
+    if (h.failstop()) h.fail("fail-stop after an RREADY flip inside a self-test window");
+    if (recovery_count(h) != 0) h.fail("recovery after an RREADY flip inside a self-test window");
+  });
+}
+
+// ----------------------------------------------------------------------------
+// Split mode
+// ----------------------------------------------------------------------------
+// System memory only, so that neither core reads a TCM half it never wrote
+ProgramConfig split_program(const Options &o) {
+  ProgramConfig p = workload(o);
+  p.tcm_16ths     = 0;
+  p.device_pm     = 0;
+  p.init_tcm      = false;
+  p.readback      = false;
+  return p;
+}
+
+bool enter_split(Harness &h) {
+  h.expect_split_entry();
+  h.apb_write(reg::CTRL, h.regs().value(reg::CTRL) | reg::CTRL_SPLIT_REQ);
+  if (!h.run_until([&] { return read_reg(h, reg::STATUS) & reg::STATUS_MODE; }, 20000, "split mode")) return false;
+  h.set_split(true);
+  return true;
+}
+
+bool enter_lock(Harness &h, bool from_core1) {
+  uint32_t ctrl = h.regs().value(reg::CTRL) & ~(reg::CTRL_SPLIT_REQ | reg::CTRL_LOCK_SRC);
+  h.set_capture_core(from_core1 ? 1 : 0);
+  h.apb_write(reg::CTRL, ctrl | (from_core1 ? reg::CTRL_LOCK_SRC : 0));
+  if (!h.run_until([&] { return h.core(1).in_reset(); }, 20000, "the lock-entry reset")) return false;
+  h.set_split(false);
+  bool locked = h.run_until([&] {
+    return !h.core(0).in_reset() && !h.core(0).halted() && h.fence_open() &&
+           !(read_reg(h, reg::STATUS) & reg::STATUS_MODE);
+  }, 20000, "lock mode with the fence open");
+  h.set_capture_core(0);
+  return locked;
+}
+
+size_t wrong_loads(const CoreModel &core, const Expected &expected) {
+  size_t wrong = 0;
+  for (const auto &l : core.loads()) {
+    auto it = expected.loads.find(l.pc);
+    if (it == expected.loads.end() || it->second != l.value) wrong++;
+  }
+  return wrong + (core.loads().size() < expected.loads.size() ? 1 : 0);
+}
+
+void compare_memory(Harness &h, const char *port, const MemoryImage &got, const MemoryImage &expected) {
+  auto differences = got.differences(expected);
+  if (differences.empty()) return;
+  char text[160];
+  std::snprintf(text, sizeof text, "%s memory differs at 0x%llx: 0x%016llx, expected 0x%016llx (%zu words)", port,
+                (unsigned long long)differences[0], (unsigned long long)got.read(differences[0]),
+                (unsigned long long)expected.read(differences[0]), differences.size());
+  h.fail(text);
+}
+
+// Both cores run the program to its end in split mode under backpressure.
+void test_split_backpressure(const Options &o, int argc, char **argv, Failures &failures) {
+  ProgramConfig p = split_program(o);
+  p.ops           = o.cycles ? uint32_t(o.cycles) : 14000;
+  p.bload_pm      = 15;
+  p.bstore_pm     = 15;
+  Expected expected = reference_run(p, {}, failures);
+  Harness h(o, p, system_config(o), argc, argv);
+  power_up(h);
+  if (wait_running(h)) {
+    h.run(1500);
+    if (enter_split(h)) {
+      std::array<uint64_t, 2> start{h.system_beats(0), h.system_beats(1)};
+      uint64_t limit = 40 * expected.cycles + 200000;
+      h.run_until([&] { return (h.core(0).finished() && h.core(1).finished()) || h.failstop(); }, limit,
+                  "the end of the program on both cores");
+      h.run(500);
+      uint64_t beats0 = h.system_beats(0) - start[0], beats1 = h.system_beats(1) - start[1];
+      std::printf("split mode: %llu beats on port 0, %llu on port 1\n", (unsigned long long)beats0,
+                  (unsigned long long)beats1);
+      if (beats0 < 3000 || beats1 < 3000) h.fail("fewer than 3000 beats on a system port in split mode");
+      for (int c = 0; c < 2; ++c)
+        if (size_t wrong = wrong_loads(h.core(c), expected))
+          h.fail("core " + std::to_string(c) + ": " + std::to_string(wrong) + " loads differ from the reference");
+      compare_memory(h, "port 0", h.space().memory, expected.memory);
+      compare_memory(h, "port 1", h.split_space().memory, expected.memory);
+      if (h.failstop()) h.fail("fail-stop in split mode");
+      if (uint64_t status = h.fault_status())
+        h.fail("fault status 0x" + std::to_string(status) + " after the split-mode run");
+      if (enter_lock(h, false)) h.finish(expected, true);
+    }
+  }
+  h.check_no_corruption();
+  adopt(h, failures);
+}
+
+// A recover reaction in split mode must end in fail-stop.
+void test_dr19(const Options &o, int argc, char **argv, Failures &failures) {
+  ProgramConfig p = split_program(o);
+  p.ops           = 8000;
+  Harness h(o, p, system_config(o), argc, argv);
+  int source = SRC_TCM_UE;
+  power_up(h, [&] {
+    uint32_t addr  = reg::FCU_REACT + 4 * uint32_t(source / 8);
+    uint32_t shift = 4 * uint32_t(source % 8);
+    h.apb_write(addr, (h.regs().value(addr) & ~(7u << shift)) | uint32_t(REACT_RECOVER) << shift);
+  });
+  if (wait_running(h)) {
+    h.run(1000);
+    if (enter_split(h)) {
+      h.run(1500);
+      uint32_t before = recovery_count(h);
+      h.apb_write(reg::FCU_INJECT_LO, 1u << source);
+      h.run(3000);
+      uint64_t status = h.fault_status();
+      std::printf("split mode, %s injected: fail-stop %d, nmi %d, RECOVERY_COUNT %u\n", source_name(source),
+                  h.failstop(), h.nmi(), recovery_count(h));
+      if (!(status >> source & 1)) h.fail(std::string(source_name(source)) + " not in FCU_STATUS");
+      if (!h.failstop() || !h.nmi() || h.pins_toggling(8))
+        h.fail("recover reaction in split mode did not fail-stop");
+      if (recovery_count(h) != before) h.fail("recover reaction in split mode ran a recovery");
+    }
+  }
+  h.check_no_corruption();
+  adopt(h, failures);
+}
+
+// Lock entry from core 1 must map core 1's TCM half to the low addresses.
+// Shadows of both halves are built from the TCM writes seen at the cores,
+// and every later TCM read of a fully known word is checked against them.
+void test_dr21(const Options &o, int argc, char **argv, Failures &failures) {
+  ProgramConfig p = workload(o);
+  p.ops           = 12000;
+  Harness h(o, p, system_config(o), argc, argv);
+  auto configure = [&] {
+    // Core 1 reads words of its own half that it never wrote.
+    RegisterModel defaults;
+    h.apb_write(reg::FCU_REACT, defaults.value(reg::FCU_REACT) & ~(7u << (4 * (SRC_TCM_UE % 8))));
+    h.apb_write(reg::FCU_REACT + 8, defaults.value(reg::FCU_REACT + 8) & ~(7u << (4 * (SRC_TCM_RD % 8))));
+  };
+
+  struct Word {
+    uint64_t data  = 0;
+    uint8_t  known = 0;
+  };
+  using Shadow = std::map<uint16_t, Word>;
+  std::array<Shadow, 2> half;
+  Shadow lock;
+  std::map<uint16_t, bool> rewritten;
+  enum class Phase { BEFORE, LEAVING, AFTER } phase = Phase::BEFORE;
+  std::array<int, 2> pending{-1, -1};
+  uint64_t checked = 0, telling = 0, wrong = 0;
+
+  auto write = [](Shadow &shadow, uint16_t addr, uint64_t data, uint8_t strb) {
+    Word &w = shadow[addr];
+    for (int b = 0; b < 8; ++b)
+      if (strb >> b & 1) w.data = (w.data & ~(0xffull << (8 * b))) | (data & 0xffull << (8 * b));
+    w.known |= strb;
+  };
+  auto check = [&](const Shadow &shadow, int core, uint16_t addr, uint64_t data) {
+    auto it = shadow.find(addr);
+    if (it == shadow.end() || it->second.known != 0xff) return;
+    checked++;
+    if (it->second.data != data && wrong++ < 4) {
+      char text[160];
+      std::snprintf(text, sizeof text, "cycle %llu: core %d read TCM word 0x%x as 0x%016llx, expected 0x%016llx",
+                    (unsigned long long)h.now(), core, addr, (unsigned long long)data,
+                    (unsigned long long)it->second.data);
+      h.fail(text);
+    }
+    if (&shadow != &lock || rewritten.count(addr)) return;
+    auto other = half[0].find(addr);
+    if (other != half[0].end() && other->second.known == 0xff && other->second.data != it->second.data) telling++;
+  };
+
+  h.set_observer([&] {
+    const RecoveryProbe &probe = h.probe();
+    if (phase == Phase::LEAVING && h.core(0).in_reset()) {
+      lock  = half[1];
+      phase = Phase::AFTER;
+    }
+    for (int c = 0; c < 2; ++c) {
+      const CoreOut &out = probe.core_out[c];
+      const CoreIn  &in  = probe.core_in[c];
+      bool own = c == 0 || (h.split() && phase != Phase::AFTER);
+      if (pending[c] >= 0 && own) {
+        if (phase == Phase::AFTER && c == 0) check(lock, 0, uint16_t(pending[c]), in.tcm_rdata);
+        else if (phase != Phase::AFTER && h.split()) check(half[c], c, uint16_t(pending[c]), in.tcm_rdata);
+      }
+      pending[c] = -1;
+      if (!out.tcm_req || !in.tcm_ready || !own) continue;
+      if (!out.tcm_we) {
+        pending[c] = out.tcm_addr;
+      } else if (phase == Phase::AFTER) {
+        if (c == 0) {
+          write(lock, out.tcm_addr, out.tcm_wdata, out.tcm_wstrb);
+          rewritten[out.tcm_addr] = true;
+        }
+      } else {
+        write(half[c], out.tcm_addr, out.tcm_wdata, out.tcm_wstrb);
+      }
+    }
+  });
+
+  power_up(h, configure);
+  if (wait_running(h)) {
+    uint32_t init = h.core(0).readback_words();
+    h.run_until([&] { return h.core(0).pc() > init + 500; }, 200000, "the end of the TCM initialization");
+    if (enter_split(h)) {
+      // Own interrupt of each core, so the handler words of the halves differ
+      h.run(500);
+      uint64_t count0 = h.core(0).state(CoreModel::IRQ_COUNT), count1 = h.core(1).state(CoreModel::IRQ_COUNT);
+      h.set_core_irq(0, 1ull << 5);
+      h.set_core_irq(1, 1ull << 9);
+      h.run_until([&] {
+        return h.core(0).state(CoreModel::IRQ_COUNT) > count0 && h.core(1).state(CoreModel::IRQ_COUNT) > count1;
+      }, 20000, "the interrupt of each core");
+      h.set_core_irq(0, 0);
+      h.set_core_irq(1, 0);
+      h.run(3000);
+      uint64_t irqs1 = h.core(1).state(CoreModel::IRQ_COUNT);
+      phase          = Phase::LEAVING;
+      if (enter_lock(h, true)) {
+        if (h.core(0).state(CoreModel::IRQ_COUNT) != irqs1)
+          h.fail("core 0 did not take core 1's state at lock entry from core 1");
+        h.run_until([&] { return h.core(0).finished() || h.failstop(); }, 40 * 20000 + 400000,
+                    "the end of the program");
+        h.run(200);
+      }
+    }
+  }
+  h.set_observer({});
+  std::printf("lock entry from core 1: %llu TCM reads checked, %llu of them tell the halves apart\n",
+              (unsigned long long)checked, (unsigned long long)telling);
+  if (phase != Phase::AFTER) h.fail("lock entry from core 1 not seen");
+  if (h.failstop()) h.fail("fail-stop around lock entry from core 1");
+  if (telling == 0) h.fail("no TCM read after lock entry told the halves apart");
+  h.check_no_corruption();
+  adopt(h, failures);
+}
+
 // ----------------------------------------------------------------------------
 // Epoch close triggers
 // ----------------------------------------------------------------------------
@@ -1200,6 +1467,10 @@ struct Registrar {
     r["dr09"]                = test_dr09;
     r["dr10"]                = test_dr10;
     r["dr14"]                = test_dr14;
+    r["dr18"]                = test_dr18;
+    r["dr19"]                = test_dr19;
+    r["dr21"]                = test_dr21;
+    r["split_backpressure"]  = test_split_backpressure;
     r["epoch_timer"]         = test_epoch_timer;
     r["epoch_cbuf"]          = test_epoch_cbuf;
     r["epoch_undo"]          = test_epoch_undo;
@@ -1226,6 +1497,7 @@ int main(int argc, char **argv) {
     else if (a == "--skew") o.skew = std::atoi(value().c_str());
     else if (a == "--cycles") o.cycles = std::strtoull(value().c_str(), nullptr, 0);
     else if (a == "--backpressure") o.backpressure = std::atof(value().c_str());
+    else if (a == "--core-backpressure") o.core_backpressure = std::atof(value().c_str());
     else if (a == "--errors") o.errors = true;
     else if (a == "--injections") o.injections = std::atoi(value().c_str());
     else if (a == "--source") o.source = std::atoi(value().c_str());

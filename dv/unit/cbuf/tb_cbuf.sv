@@ -1252,6 +1252,89 @@ module tb_cbuf #(
     hw_beats  = 10'd384;
   endtask
 
+  // A recovery keeps the slot of an answered device write. A second device
+  // address reaches the ingress head in the cycle of the next discard, and
+  // it must be dropped with the epoch rather than compared with the slot.
+  task automatic test_ni_aw_at_discard();
+    int b_before;
+    do_commit();
+    write_device(4, DEVICE_BASE + 'h240, 3, 1);
+    wait_quiet();
+    if (device_writes != 1) fail($sformatf("%0d device writes, expected 1", device_writes));
+    do_discard();
+    do_commit();
+    device_open = 0;
+
+    // Drain rises a cycle after the discard, so only the discard keeps the
+    // address out of the slot.
+    b_before = b_count;
+    @(negedge clk);
+    aw_credits--;
+    aw_valid = 1'b1;
+    aw = make_fwd(make_ax(4, DEVICE_BASE + 'h280, 1, 3, AXI_BURST_INCR));
+    @(negedge clk);
+    aw_valid = 1'b0;
+    discard  = 1'b1;
+    if (!u_dut.u_ni.i_aw_valid) fail("device address not at the head in the discard cycle");
+    @(negedge clk);
+    discard = 1'b0;
+    drain   = 1'b1;
+    write_queue = {};
+    logical = committed;
+    writes_out.delete();
+    b_expect.delete();
+    reads_out.delete();
+    while (!drained) @(negedge clk);
+    repeat (4) @(negedge clk);
+    drain = 1'b0;
+    @(negedge clk);
+    if (replay_count != 0) fail("address dropped by the discard was compared with the slot");
+    if (b_count != b_before) fail("B given for a dropped device write");
+    if (aw_credits != CBUF_AW_CREDITS) fail("AW credit of the dropped address not returned");
+
+    // The repeat is still answered from the slot
+    do_commit();
+    write_device(4, DEVICE_BASE + 'h240, 3, 1);
+    wait_quiet();
+    repeat (sys_latency + sys_jitter + 8) @(posedge clk);
+    if (device_writes != 1) fail($sformatf("%0d device writes, expected 1", device_writes));
+    if (replay_count != 0) fail("identical repeat reported as a replay mismatch");
+    device_open = 1;
+    do_commit();
+    wait_empty();
+    check_memory();
+  endtask
+
+  // The core stalls R until the output queue is full, then takes one beat,
+  // and the discard lands in the cycle in which the next beat is issued.
+  task automatic test_r_at_discard();
+    int beats_before;
+    sys_latency   = 4;
+    sys_jitter    = 0;
+    sys_stall_pct = 0;
+    r_ready       = 1'b0;
+    read_at(2, 'hE400, 15, 3, AXI_BURST_INCR);
+    repeat (60) @(negedge clk);
+    if (!r_valid) fail("no R beat waiting");
+    r_ready = 1'b1;
+    @(negedge clk);
+    r_ready = 1'b0;
+    if (r_beats != 1) fail($sformatf("%0d R beats taken before the discard, expected 1", r_beats));
+    if (!u_dut.u_read.out_issue) fail("no R beat due to leave in the discard cycle");
+    beats_before = r_beats;
+    do_discard();
+    r_ready = 1'b1;
+    repeat (20) @(negedge clk);
+    if (r_beats != beats_before) begin
+      fail($sformatf("%0d R beats after the discard", r_beats - beats_before));
+    end
+    if (ar_credits != CBUF_AR_CREDITS) fail("read credit of the dropped read not returned");
+
+    read_at(2, 'hE400, 3, 3, AXI_BURST_INCR);
+    wait_reads();
+    if (r_beats != beats_before + 4) fail("read after the discard not answered");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1302,6 +1385,8 @@ module tb_cbuf #(
           "ni_full_buffer":         test_ni_full_buffer();
           "ni_slot_flip":           test_ni_slot_flip();
           "ni_write_cut":           test_ni_write_cut();
+          "ni_aw_at_discard":       test_ni_aw_at_discard();
+          "r_at_discard":           test_r_at_discard();
           default:                  fail("unknown test");
         endcase
       end

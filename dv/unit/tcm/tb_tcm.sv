@@ -843,6 +843,53 @@ module tb_tcm;
     end
   endtask
 
+  // Port 0 presents a read or a write, often to a logged word, in every
+  // cycle from the replay request until the done pulse. None may be taken.
+  task automatic test_replay_blocks();
+    localparam int ENTRIES = 32;
+    data_t                 snapshot[TCM_WORDS];
+    logic [TCM_ADDR_W-1:0] addr;
+    int                    base;
+    int                    cycles;
+    split     = 1'b0;
+    half_swap = 1'b0;
+    idle(FILTER_CLEAR_CYCLES);
+    pulse_commit();
+    idle(FILTER_CLEAR_CYCLES);
+    snapshot = model;
+    base = $urandom_range(TCM_WORDS - ENTRIES);
+    for (int index = 0; index < ENTRIES; index++)
+      write_word(0, TCM_ADDR_W'(base + index), {$urandom, $urandom});
+    idle(4);
+    if (undo_count != UNDO_PTR_W'(ENTRIES)) fail($sformatf("%0d entries expected", ENTRIES));
+
+    replay = 1'b1;
+    cycles = 0;
+    while (!replay_done) begin
+      addr   = TCM_ADDR_W'(base + (cycles * 5) % ENTRIES);
+      req[0] = '{
+          req: 1'b1,
+          we: cycles % 3 != 2,
+          addr: addr,
+          wdata: {$urandom, $urandom},
+          wstrb: cycles % 2 == 0 ? '1 : TCM_STRB_W'($urandom)
+      };
+      #1;
+      if (ready[0]) fail($sformatf("port 0 ready %0d cycles into the replay", cycles));
+      @(negedge clk);
+      replay = 1'b0;
+      cycles++;
+      if (cycles > ENTRIES + 6) fail("replay not done within N + 6 cycles");
+    end
+    clear_requests();
+    @(negedge clk);
+    if (undo_count != '0) fail("log not empty after replay");
+
+    model = snapshot;
+    check_image("after replay under requests");
+    read_word(0, TCM_ADDR_W'(base));
+  endtask
+
   // --------------------------------------------------------------------------
   // Checkpoint engine
   // --------------------------------------------------------------------------
@@ -999,6 +1046,7 @@ module tb_tcm;
       "undo":            test_undo();
       "undo_hw":         test_undo_hw();
       "undo_ecc":        test_undo_ecc();
+      "replay_blocks":   test_replay_blocks();
       "ckpt":            test_ckpt();
       default:           fail("unknown test");
     endcase
