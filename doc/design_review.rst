@@ -130,12 +130,12 @@ The findings of the second review are listed in the table below.
      - A flip of core 0's RREADY inside the self-test window makes the block count a beat as taken that neither core took.
      - high
      - Before the alarms are masked, no new R or B is presented and every presented beat must be taken and compared clean.
-     - ``top.perf.fence_s0`` to ``top.perf.fence_s3`` (flips of any output bit inside self-test windows); a directed RREADY flip is planned
+     - ``top.dr.dr18_rready_in_test``, ``top.perf.fence_s0`` to ``top.perf.fence_s3`` (flips inside self-test windows)
    * - DR-19
      - A recover reaction in split mode restores an old lockstep checkpoint into both cores.
      - high
      - In split mode and during a mode change until the new lock checkpoint commits, recover is taken as fail-stop.
-     - sequencer assertion ``a_split_recover_stops``; a top-level test in split mode is planned
+     - ``top.dr.dr19_split_recover``, sequencer assertion ``a_split_recover_stops``
    * - DR-20
      - After a block reset a late system response from before the reset answers a new read with the same ID.
      - high
@@ -145,4 +145,4 @@ The findings of the second review are listed in the table below.
      - Lock entry from core 1 maps its stack, which lives in TCM half 1, onto core 0's half 0.
      - high
      - On lock entry from core 1 the TCM half select is inverted until the next exit to split mode.
-     - ``unit.tcm.random`` (half swap in lock mode); lock entry from core 1 at the top is planned
+     - ``top.dr.dr21_entry_core1``, ``unit.tcm.random`` (half swap in lock mode)

@@ -50,9 +50,12 @@ below with the best figure and the make target that measured it.
      - not measured
      - ``make coverage`` is not yet enabled and fails when called.
    * - Formal proofs of the commit buffer with a 4-entry buffer
-     - not run
+     - depth 14 of 30, undecided
      - The sequencer, comparator and fence proofs pass (``make formal``).
-       The commit-buffer job does not yet pass, so ``make formal`` fails.
+       The commit-buffer job, built with 4 bursts and 16 beats, reached
+       depth 14 of its 30-step bounded check with no counterexample and
+       then hit its 600-second limit, so it is undecided and ``make formal``
+       fails.
 
 1.3 Features not yet complete
 -----------------------------
@@ -66,6 +69,10 @@ The following parts are built only in part.
   encoder gives both cores the same wrong word. The check of each stored
   code word against core 1's compared copy is not built.
 * The replay slot's SECDED has no double-bit injection test.
+* The design-review case of a gathered store burst held at the high-water
+  mark and then rolled back has no directed test. The program model keeps
+  its gather buffer in its saved state, and random tests with recoveries
+  run it, but none forces that exact order.
 * The Murphi model covers the commit buffer's messages only. The
   cycle-level model of its pipeline was not written, and its three hazards
   were found by the unit testbench instead.

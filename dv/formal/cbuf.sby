@@ -33,6 +33,7 @@ rtl/hwd_cbuf_fifo.sv
 rtl/hwd_cbuf_write.sv
 rtl/hwd_cbuf_release.sv
 rtl/hwd_cbuf_read.sv
+rtl/hwd_cbuf_ni.sv
 rtl/hwd_cbuf.sv
 dv/formal/fv_cbuf.sv
 
@@ -47,5 +48,6 @@ hwd_cbuf_fifo.sv
 hwd_cbuf_write.sv
 hwd_cbuf_release.sv
 hwd_cbuf_read.sv
+hwd_cbuf_ni.sv
 hwd_cbuf.sv
 fv_cbuf.sv

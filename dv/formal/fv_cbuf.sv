@@ -61,7 +61,10 @@ module fv_cbuf
   tr_t      src_werr;
   tr_t      src_replay;
 
-  hwd_cbuf u_dut (
+  hwd_cbuf #(
+      .BURSTS(4),
+      .BEATS (16)
+  ) u_dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_aw_valid    (i_aw_valid),
