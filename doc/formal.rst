@@ -282,41 +282,38 @@ following table.
        committed
      - bmc
      - bounded, 30
-     - not run
+     - undecided
    * - ``p_w_data``
      - that beat carries the data, strobes and last flag of the ingress beat
      - bmc
      - bounded, 30
-     - not run
+     - undecided
    * - ``p_aw_committed``
      - a system write address leaves only while the next address not
        discarded is committed
      - bmc
      - bounded, 30
-     - not run
+     - undecided
    * - ``p_aw_data``
      - that address equals the ingress address
      - bmc
      - bounded, 30
-     - not run
+     - undecided
    * - ``p_release_bound``
      - no committed beat or address waits more than 24 cycles
      - bmc
      - bounded, 30
-     - not run
+     - undecided
 
 Together these say that every released beat was an admitted ingress beat,
 that committed beats leave exactly once and in arrival order, and that
 nothing leaves before its commit or after its discard.
 
-The job does not run yet, so ``make formal`` fails on it. Yosys cannot read
-the ``$onehot`` call in the SECDED decoder, which the buffer instantiates.
-The buffer also takes its 64 descriptors and 512-beat ring from ``hwd_pkg``
-and cannot be built with 4 entries. At full size, with the decoder call
-replaced, the bounded search stalled at depth 12 of 30 after three minutes.
-The job needs module parameters for the number of descriptors and ring
-beats, with the package values as defaults, and is then run with 4
-descriptors.
+The job builds the buffer with 4 descriptors and a 16-beat ring through
+its size parameters. The bounded check reached depth 14 of 30 with no
+counterexample and then hit its 600-second limit, so it is undecided and
+``make formal`` fails on it. The cover task reached two released bursts at
+step 14 before the same limit.
 
 5. Running
 ==========
@@ -370,11 +367,11 @@ job stopping at once.
    * - ``cbuf_bmc``
      - bmc
      - 30
-     - not run
+     - undecided at depth 14 after 600 seconds
    * - ``cbuf_cover``
      - cover
      - 30
-     - not run
+     - undecided after 600 seconds
 
 6. Simulation
 =============

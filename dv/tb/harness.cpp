@@ -2,6 +2,7 @@
 // harness.cpp  Lockstep harness around the Verilated top
 // ============================================================================
 
+#include <cstdlib>
 #include "harness.h"
 
 #include <algorithm>
@@ -446,9 +447,15 @@ void Harness::sample_and_step() {
     last_progress_ = cycle_;
   }
   if (cores_[0]->finished()) last_progress_ = cycle_;
-  if (cycle_ - last_progress_ == options.watchdog)
+  // A stalled run ends here, so that a hang costs the watchdog's cycles and
+  // never the wall-clock limit of the runner.
+  if (cycle_ - last_progress_ == options.watchdog) {
     fail("no progress for " + std::to_string(options.watchdog) + " cycles (core 0 at pc " +
          std::to_string(cores_[0]->pc()) + ")");
+    std::printf("FAIL %s\n", failures_.back().c_str());
+    std::fflush(stdout);
+    std::exit(1);
+  }
 
   // APB
   if (apb_phase_ == ApbPhase::ACCESS) {
