@@ -635,12 +635,9 @@ The options are listed in the table below.
 9. Results
 ==========
 
-The full list was run on the complete top with 8 parallel jobs in about 30
-seconds. The top was built from ``rtl/hwd_dcls.f`` with
-``rtl/hwd_cbuf_ni.sv`` added, which the list does not yet name. Of the 49
-tests, 31 passed. The targets were measured with zero initial register
-values, because random initial values trip the assertion named below. They
-are given in the table below.
+The full list was run by ``make test`` on the complete top, built from
+``rtl/hwd_dcls.f``, with random initial register values, and every test
+passed. The measured targets are given in the table below.
 
 .. list-table:: Measured targets
    :header-rows: 1
@@ -674,27 +671,26 @@ The tests ``core_bp_s0``, ``core_bp_s2``, ``split.backpressure``, ``dr18``,
 inside the window with an R beat presented on port 0, and in ``dr21`` 174
 of the checked TCM reads tell the halves apart.
 
-The failing tests and their first causes are listed in the table below.
+The first runs on the complete top failed on the causes in the table
+below, and each was fixed in the design or settled in the specification.
 
-.. list-table:: Failing tests
+.. list-table:: Findings of the first top-level runs
    :header-rows: 1
    :widths: 35 65
 
-   * - Test
-     - First cause
-   * - ``smoke_s3``, ``random_err_s3``, ``fence_s2``, ``stall``,
-       ``epoch.timer``, ``epoch.software``, ``epoch.cbuf_high_water``,
-       ``dr09``, ``dr14``, ``cmp_stuck_equal``, ``ext_alarm_stuck``,
-       ``inject_recover``
-     - The assertion ``a_delay`` of ``hwd_chan_skew`` fails in the first
-       cycle after power-up when registers start from random values, which
-       depends on the simulator seed. With zero initial values these tests
-       pass. The assertion also fails in ``regs.map`` and
-       ``output_transient``.
+   * - Tests
+     - Cause and fix
+   * - ``smoke_s3`` and eleven others
+     - The assertion ``a_delay`` of ``hwd_chan_skew`` checked taps that were
+       not yet filled after power-up or a skew change. The assertion now
+       waits for a filled line.
    * - ``ni_buffer_full``, ``dr03``, ``dr07``, ``epoch_ni``
-     - A non-idempotent read leaves on system port 0 with ID 8, which is not
-       a merge window.
+     - A non-idempotent read left on system port 0 with ID 8. The replay
+       slot now sends it through a merge window.
    * - ``regs.map``
-     - A read of an unmapped address (0x2F0, 0x1BC) ends without PSLVERR.
+     - A read of an unmapped address ended without PSLVERR. It now ends
+       with PSLVERR.
    * - ``output_transient``
-     - One flip of core 1's TCM address gives RECOVERY_COUNT 2.
+     - One flip of core 1's TCM address raised two recover events and
+       counted twice. A recover request that arrives while a recovery holds
+       the cores in reset now joins that recovery.
