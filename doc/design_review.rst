@@ -5,8 +5,8 @@ Hawea-DCLS Design Review
 1. Findings
 ===========
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second time later by reading alone. Each
+The plan was reviewed before design work against the requirements and the
+plan alone, and a second time later by reading alone. Each
 finding below was shown with a concrete failing case. The table gives the
 case, its severity, the fix now in the design or the specification, and
 the test or run that covers it. A covering entry that is not built yet is
