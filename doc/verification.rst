@@ -632,6 +632,17 @@ The options are listed in the table below.
    * - ``--verbose``
      - print every injection
 
+8.1 Planted test bugs
+---------------------
+
+Thirty one-line faults, drawn once across the units by
+``dv/mutants/draw.py``, are kept in ``dv/mutants/table.tsv`` with their old
+text, new text and the test that must catch each. They are deliberate test
+bugs, applied only to a copy of the RTL by ``make mutants``. In the last run
+28 were killed and 2 were waived as equivalent, each with its reason in the
+table. A build error or a wall-clock time-out never counts as a kill, and a
+run that stalls ends at the harness's cycle watchdog.
+
 9. Results
 ==========
 

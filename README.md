@@ -80,8 +80,10 @@ CI runs `bash .ci/run`, which installs what it needs and runs
 Each figure below names the make target that measured it. Figures that miss
 the specification's target are also listed in `doc/known_issues.rst`.
 
-| Item | Specification's target | Measured | Target |
+| Item | Specification's target | Measured | Measured by |
 | --- | --- | --- | --- |
+| Unit and top-level tests | all pass | 115 passed, 0 failed | `make test` |
+| Planted test bugs (30 one-line mutants, `dv/mutants/table.tsv`) | every one killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 821 cycles at skew 1, 825 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
 | Epoch stall at the default timer on the stall workload | at most 3% | 1.85%, one non-idempotent access costs one close of about 377 cycles | `make test` (`top.perf.stall`) |
