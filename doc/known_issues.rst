@@ -77,6 +77,11 @@ The following parts are built only in part.
   cycle-level model of its pipeline was not written, and its three hazards
   were found by the unit testbench instead.
 
+* The release steps after synthesis have not been run: ``make pnr`` (place
+  and route at both corners), the equivalence check of the routed netlist
+  against the RTL, which is not yet wired to a make target, and the
+  gate-level run of the synthesized netlist from unknown values.
+
 1.4 Weaknesses
 --------------
 

@@ -60,6 +60,9 @@ make test      # unit and top-level tests
 make elab      # synthesis elaboration check for latches, loops and drivers
 make model     # protocol models of the commit buffer
 make synth     # full-size synthesis at the slow corner
+make stuckat   # stuck-at coverage of the checker trees, fence and fault unit
+make formal    # formal proofs (the commit-buffer job is still undecided)
+make mutants   # planted test bugs of the enabled units
 ```
 
 CI runs `bash .ci/run`, which installs what it needs and runs
