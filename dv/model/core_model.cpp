@@ -41,7 +41,10 @@ uint64_t rotl(uint64_t x, int n) { return n ? (x << n) | (x >> (64 - n)) : x; }
 // ----------------------------------------------------------------------------
 // Construction and reset
 // ----------------------------------------------------------------------------
-CoreModel::CoreModel(const ProgramConfig &config) : config_(config) { reset_state(); }
+CoreModel::CoreModel(const ProgramConfig &config) : config_(config) {
+  if (config_.script) engine_ = std::make_unique<ScriptEngine>(*config_.script);
+  reset_state();
+}
 
 void CoreModel::reset_state() {
   for (int i = 0; i < STATE_WORDS; ++i) state_[i] = 0;
@@ -297,7 +300,8 @@ bool CoreModel::write_pending_overlap(uint64_t first, uint64_t last) const {
 // Cycle
 // ----------------------------------------------------------------------------
 bool CoreModel::idle_bus() const {
-  return !tcm_read_pending_ && reads_.empty() && !w_active_ && writes_.empty() && !load_waiting_;
+  return !tcm_read_pending_ && reads_.empty() && !w_active_ && writes_.empty() && !load_waiting_ &&
+         (!engine_ || engine_->idle());
 }
 
 bool CoreModel::finished() const {
@@ -334,6 +338,7 @@ void CoreModel::step(const CoreIn &in) {
     restore_count_    = 0;
     writes_.clear();
     reads_.clear();
+    if (engine_) engine_->reset();
     out_ = CoreOut();
     return;
   }
@@ -351,7 +356,15 @@ void CoreModel::step(const CoreIn &in) {
   if (mode_ != Mode::RUN) stall_cycles_++;
 
   apply_hold(in);
-  handle_responses(in);
+  if (engine_) {
+    // The script owns the AXI port, so the program sees none of its handshakes.
+    engine_->handshakes(out_, in, cycles_ - 1);
+    CoreIn own   = in;
+    own.aw_ready = own.w_ready = own.ar_ready = own.b_valid = own.r_valid = false;
+    handle_responses(own);
+  } else {
+    handle_responses(in);
+  }
 
   // Halt and resume
   if (mode_ == Mode::RUN && in.halt_req) mode_ = Mode::HALTING;
@@ -724,7 +737,11 @@ void CoreModel::compute_out(const CoreIn &in) {
     o.save_last  = save_index_ == STATE_WORDS - 1;
   }
   o.rest_ready = mode_ == Mode::HALTED && !saving_ && !drop;
-  out_         = o;
+  if (engine_) {
+    engine_->present(o, mode_ == Mode::RUN);
+    if (!engine_->ready()) o.b_ready = o.r_ready = false;
+  }
+  out_ = o;
 }
 
 // ----------------------------------------------------------------------------

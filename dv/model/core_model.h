@@ -7,9 +7,11 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <memory>
 #include <string>
 #include <vector>
 
+#include "bus_script.h"
 #include "hwd_types.h"
 
 namespace hwd {
@@ -56,6 +58,9 @@ struct ProgramConfig {
   bool     sparse_strobes = false;
   // Narrow INCR bursts of several beats among burst loads and stores
   bool     narrow_bursts = false;
+  // AXI traffic from a script in place of the program's own, which then runs
+  // register operations only
+  std::shared_ptr<const BusScript> script;
 };
 
 constexpr uint32_t IRQ_TCM_BASE   = 4096;
@@ -104,6 +109,7 @@ class CoreModel {
   // First address and response of every completed write
   const std::vector<std::pair<uint64_t, uint8_t>> &write_responses() const { return write_responses_; }
   const std::vector<std::string> &errors() const { return errors_; }
+  const ScriptEngine *script_engine() const { return engine_.get(); }
 
   // Architectural state layout
   enum : int {
@@ -183,6 +189,7 @@ class CoreModel {
   void error(const std::string &text);
 
   ProgramConfig config_;
+  std::unique_ptr<ScriptEngine> engine_;
   std::array<uint64_t, STATE_WORDS> state_{};
   std::array<uint64_t, STATE_WORDS> restore_buffer_{};
   CoreOut out_;
