@@ -326,7 +326,10 @@ void ReleaseChecker::sys_beat(const AxiW &w, uint64_t cycle) {
   const WriteRecord &rec = writes_[0][sys_w_record_];
   if (sys_w_beat_ < rec.beats.size()) {
     const AxiW &e = rec.beats[sys_w_beat_];
-    if (w.strb == 0) {
+    if (w.strb == 0 && e.strb == 0) {
+      if (w.last != e.last) error(cycle, "write beat " + std::to_string(sys_w_beat_) + " of " + to_string(rec.ax) +
+                                             " differs from the compared beat");
+    } else if (w.strb == 0) {
       zero_strobe_beats_++;
       if (!failstop_ && !mismatch_seen_) error(cycle, "zero-strobe beat with no fault: " + to_string(rec.ax));
     } else if (w.strb != e.strb || ((w.data ^ e.data) & strobe_mask(e.strb)) || w.last != e.last) {
