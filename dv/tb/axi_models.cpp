@@ -150,6 +150,10 @@ void AxiSubordinate::step(const AxiReq &req) {
       uint8_t resp;
       uint64_t value = space_.read(beat_address(req.ar, n) & ~7ull, resp);
       if (config_.garble_lanes) value ^= random_.next() & ~strobe_mask(beat_lanes(req.ar, n));
+      if (config_.read_beat) {
+        config_.read_beat(req.ar, n, value, resp);
+        r.beat_resp.push_back(resp);
+      }
       r.data.push_back(value);
       if (resp > r.resp) r.resp = resp;
     }
@@ -212,7 +216,7 @@ void AxiSubordinate::compute_out() {
     o.r_valid      = true;
     o.r_id         = r.ax.id;
     o.r_data       = r.data[r.sent];
-    o.r_resp       = r.resp;
+    o.r_resp       = r.beat_resp.empty() ? r.resp : r.beat_resp[size_t(r.sent)];
     o.r_last       = r.sent == r.ax.len;
   }
   r_taken_ = false;

@@ -6,6 +6,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <string>
 #include <vector>
@@ -53,6 +54,9 @@ struct SubordinateConfig {
   bool   write_at_b     = false;
   // R bytes outside the lanes of a narrow beat carry random values
   bool   garble_lanes   = false;
+  // Changes the data and response of each read beat once the space has
+  // answered it, so that responses can differ from beat to beat
+  std::function<void(const AxiAx &ar, int beat, uint64_t &data, uint8_t &resp)> read_beat;
 };
 
 class AxiSubordinate {
@@ -79,6 +83,7 @@ class AxiSubordinate {
     std::vector<uint64_t> data;
     std::vector<Deferred> deferred;
     uint8_t  resp = RESP_OKAY;
+    std::vector<uint8_t> beat_resp;
     uint64_t due  = 0;
     int      sent = 0;
   };
