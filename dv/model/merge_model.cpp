@@ -88,8 +88,12 @@ ReadVerdict MergeModel::check(const AxiAx &ar, uint64_t ar_cycle, const std::vec
       for (uint8_t a : allowed) ok |= a == got;
       if (!ok) wrong |= uint8_t(1u << b);
       want |= uint64_t(allowed.front()) << (8 * b);
-      if (allowed.size() == 1) v.definite_bytes++;
-      else v.either_bytes++;
+      if (allowed.size() == 1) {
+        v.definite_bytes++;
+      } else {
+        v.either_bytes++;
+        if (got == allowed.front() && got != uint8_t(sys.data >> (8 * b))) v.either_newest++;
+      }
       if (held) v.held_bytes++;
     }
 

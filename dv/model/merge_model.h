@@ -24,6 +24,7 @@ struct ReadVerdict {
   uint64_t first_bad_cycle = NEVER;
   int definite_bytes = 0;   // bytes with exactly one allowed value
   int either_bytes   = 0;   // bytes that AXI leaves free between two writes
+  int either_newest  = 0;   // of those, bytes that carried the newest write
   int held_bytes     = 0;   // bytes that must come from a held write
   int error_beats    = 0;   // beats answered with SLVERR or DECERR
 };

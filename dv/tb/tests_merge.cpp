@@ -345,12 +345,13 @@ class Bench {
 // Summaries
 // ----------------------------------------------------------------------------
 struct Totals {
-  int reads = 0, definite = 0, either = 0, held = 0, error_beats = 0;
+  int reads = 0, definite = 0, either = 0, either_newest = 0, held = 0, error_beats = 0;
   uint64_t latency_sum = 0, latency_max = 0, latency_min = NEVER;
   void add(const ReadResult &r) {
     reads++;
     definite += r.verdict.definite_bytes;
     either += r.verdict.either_bytes;
+    either_newest += r.verdict.either_newest;
     held += r.verdict.held_bytes;
     error_beats += r.verdict.error_beats;
     latency_sum += r.latency;
@@ -358,8 +359,9 @@ struct Totals {
     latency_min = std::min(latency_min, r.latency);
   }
   void print(const std::string &name) const {
-    std::printf("%-28s reads %4d  bytes held %6d definite %6d either %5d  error beats %4d  latency %llu/%.1f/%llu\n",
-                name.c_str(), reads, held, definite, either, error_beats, (unsigned long long)latency_min,
+    std::printf("%-28s reads %4d  bytes held %6d definite %6d either %5d (%d newest)  error beats %4d  "
+                "latency %llu/%.1f/%llu\n",
+                name.c_str(), reads, held, definite, either, either_newest, error_beats, (unsigned long long)latency_min,
                 reads ? double(latency_sum) / reads : 0.0, (unsigned long long)latency_max);
   }
 };
@@ -455,9 +457,13 @@ void test_merge_distance(const Options &o, int argc, char **argv, Failures &fail
   if (bench.run(60000)) {
     auto results = bench.judge(0);
     check_distances(bench.h, results, true);
-    Totals t;
-    for (const auto &r : results) t.add(r);
+    Totals t, same_cycle;
+    for (const auto &r : results) {
+      t.add(r);
+      if (r.distance == 0) same_cycle.add(r);
+    }
     t.print("merge_distance");
+    same_cycle.print("merge_distance at 0");
   }
   bench.adopt(failures);
 }
@@ -634,7 +640,7 @@ void test_merge_close(const Options &o, int argc, char **argv, Failures &failure
 void test_merge_random(const Options &o, int argc, char **argv, Failures &failures) {
   Builder b;
   Random  rng(o.seed);
-  int     ops = o.cycles ? int(o.cycles) : 400;
+  int     ops = o.cycles ? int(o.cycles) : 1000;
   int     last = -1, last_write = -1;
   for (int k = 0; k < ops; ++k) {
     uint64_t base = MEM_BASE + 0x20000;
