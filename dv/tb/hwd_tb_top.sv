@@ -758,4 +758,158 @@ module hwd_tb_top
 
 `endif
 
+  // --------------------------------------------------------------------------
+  // TCM bit flips and register copy forces
+  // --------------------------------------------------------------------------
+  // Called from the C++ tests between clock edges. Each returns 1 when it was
+  // applied, and 0 in a netlist run, which has no such nets.
+  export "DPI-C" function tb_tcm_peek;
+  export "DPI-C" function tb_tcm_flip;
+  export "DPI-C" function tb_reg_force;
+
+`ifndef GATE_LEVEL
+  localparam int TCM_MACRO_W = 39;
+
+  typedef logic [TCM_MACRO_W-1:0] tcm_column_t;
+
+`define HWD_TB_TCM_MACRO(bank, col) \
+  u_dut.u_tcm.g_bank[bank].u_bank.u_ram.g_row[0].g_col[col].g_2048x39.u_macro
+
+`define HWD_TB_TCM_PEEK(bank) \
+  bank: begin \
+    low  = longint'(`HWD_TB_TCM_MACRO(bank, 0).mem[row]); \
+    high = longint'(`HWD_TB_TCM_MACRO(bank, 1).mem[row]); \
+  end
+
+`define HWD_TB_TCM_FLIP(bank) \
+  bank: begin \
+    `HWD_TB_TCM_MACRO(bank, 0).mem[row] ^= tcm_column_t'(low); \
+    `HWD_TB_TCM_MACRO(bank, 1).mem[row] ^= tcm_column_t'(high); \
+  end
+
+  // Raw macro words of one bank row, column 0 in low and column 1 in high
+  function automatic int tb_tcm_peek(input int bank, input int row, output longint low,
+                                     output longint high);
+    low  = 0;
+    high = 0;
+    if (row < 0 || row >= TCM_BANK_WORDS) return 0;
+    case (bank)
+      `HWD_TB_TCM_PEEK(0)
+      `HWD_TB_TCM_PEEK(1)
+      `HWD_TB_TCM_PEEK(2)
+      `HWD_TB_TCM_PEEK(3)
+      `HWD_TB_TCM_PEEK(4)
+      `HWD_TB_TCM_PEEK(5)
+      `HWD_TB_TCM_PEEK(6)
+      `HWD_TB_TCM_PEEK(7)
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  // Inverts the bits set in low and high in the stored row
+  function automatic int tb_tcm_flip(input int bank, input int row, input longint low,
+                                     input longint high);
+    if (row < 0 || row >= TCM_BANK_WORDS) return 0;
+    case (bank)
+      `HWD_TB_TCM_FLIP(0)
+      `HWD_TB_TCM_FLIP(1)
+      `HWD_TB_TCM_FLIP(2)
+      `HWD_TB_TCM_FLIP(3)
+      `HWD_TB_TCM_FLIP(4)
+      `HWD_TB_TCM_FLIP(5)
+      `HWD_TB_TCM_FLIP(6)
+      `HWD_TB_TCM_FLIP(7)
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+`undef HWD_TB_TCM_MACRO
+`undef HWD_TB_TCM_PEEK
+`undef HWD_TB_TCM_FLIP
+
+  // One bit of one field of one stored copy is held inverted while the force
+  // is on. Fields are numbered in the order of safe_cfg_t, and index counts
+  // the bits of the whole field, element by element for the arrays. The
+  // coverage build leaves the force out, because Verilator refuses a force on
+  // a register that the design assigns without blocking.
+`ifndef HWD_COVERAGE_BUILD
+  localparam int REG_COPIES = 2;
+
+  logic                   [REG_COPIES-1:0] reg_force_on = '0;
+  hwd_regs_pkg::safe_cfg_t                 reg_force_value[REG_COPIES];
+
+  function automatic int tb_reg_force(input int copy, input int field, input int index,
+                                      input int enable);
+    hwd_regs_pkg::safe_cfg_t mask;
+    int region_bit;
+    int react_bit;
+    region_bit = hwd_regs_pkg::REGION_W;
+    react_bit  = hwd_regs_pkg::REACT_W;
+    mask       = '0;
+    if (copy < 0 || copy >= REG_COPIES || index < 0) return 0;
+    case (field)
+      0:  mask.scrub_en = 1'b1;
+      1:  mask.skew[index] = 1'b1;
+      2:  mask.epoch_timer[index] = 1'b1;
+      3:  mask.fault_limit[index] = 1'b1;
+      4:  mask.clear_epochs[index] = 1'b1;
+      5:  mask.hw_bursts[index] = 1'b1;
+      6:  mask.hw_beats[index] = 1'b1;
+      7:  mask.undo_hw[index] = 1'b1;
+      8:  mask.selftest_period[index] = 1'b1;
+      9:  mask.region_base[index/region_bit][index%region_bit] = 1'b1;
+      10: mask.region_limit[index/region_bit][index%region_bit] = 1'b1;
+      11: mask.region_en[index] = 1'b1;
+      12: mask.react[index/react_bit][index%react_bit] = 1'b1;
+      13: mask.inject[index] = 1'b1;
+      14: mask.wdt_enable = 1'b1;
+      15: mask.wdt_min[index] = 1'b1;
+      16: mask.wdt_max[index] = 1'b1;
+      17: mask.clkmon_enable = 1'b1;
+      18: mask.clkmon_window[index] = 1'b1;
+      19: mask.clkmon_low[index] = 1'b1;
+      20: mask.clkmon_high[index] = 1'b1;
+      default: return 0;
+    endcase
+    if (mask == '0) return 0;
+    if (copy == 0) reg_force_value[0] = u_dut.u_regs.cfg_r ^ mask;
+    else reg_force_value[1] = u_dut.u_regs.cfg_inv_r ^ mask;
+    reg_force_on[copy] = enable != 0;
+    return 1;
+  endfunction
+
+  always @(*) begin
+    if (reg_force_on[0]) force u_dut.u_regs.cfg_r = reg_force_value[0];
+    else release u_dut.u_regs.cfg_r;
+    if (reg_force_on[1]) force u_dut.u_regs.cfg_inv_r = reg_force_value[1];
+    else release u_dut.u_regs.cfg_inv_r;
+  end
+`else
+  function automatic int tb_reg_force(input int copy, input int field, input int index,
+                                      input int enable);
+    return 0;
+  endfunction
+`endif
+
+`else
+  function automatic int tb_tcm_peek(input int bank, input int row, output longint low,
+                                     output longint high);
+    low  = 0;
+    high = 0;
+    return 0;
+  endfunction
+
+  function automatic int tb_tcm_flip(input int bank, input int row, input longint low,
+                                     input longint high);
+    return 0;
+  endfunction
+
+  function automatic int tb_reg_force(input int copy, input int field, input int index,
+                                      input int enable);
+    return 0;
+  endfunction
+`endif
+
 endmodule
