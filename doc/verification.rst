@@ -57,6 +57,17 @@ every top-level test, selected on its command line.
        watchdog and clock-monitor limits.
    * - ``dv/tb/tests_cbuf_check.cpp``
      - Write address fault ahead of the commit-buffer descriptor check.
+   * - ``dv/tb/tests_merge.cpp``
+     - Reads timed against held writes of the same words, driven from a
+       script of timed anchors instead of the program model.
+   * - ``dv/tb/tests_faults.cpp``
+     - TCM bit flips and register copy mismatches.
+   * - ``dv/model/merge_model.{h,cpp}``
+     - Expected bytes and responses of reads over held writes.
+   * - ``dv/model/bus_script.{h,cpp}``
+     - Scripted AXI requests of one core, each timed from an earlier event.
+   * - ``dv/model/secded.h``
+     - TCM check bits from the column table of the TCM architecture.
    * - ``dv/model/core_model.{h,cpp}``
      - Seeded program model of one core.
    * - ``dv/model/ref_model.{h,cpp}``
@@ -708,6 +719,57 @@ in the table below. The harness option ``--test`` selects the test.
        be raised, and no B under the wrong ID may reach a core. With the
        default reaction the run must end in fail-stop without a recovery,
        and with CBUF_UE set to recover the images must equal the ideal run.
+   * - ``merge_distance``
+     - Reads of the words of a held write, 0 to 8 cycles after its last W
+       beat, for full, empty, single-byte and alternating strobes, with
+       INCR, FIXED, narrow and WRAP bursts meeting the write exactly or in
+       part, at skews 0 to 3. Every byte is checked against the merge model.
+   * - ``merge_ids``
+     - Four held writes to one word under different IDs and a read placed
+       between them. The newest write whose last beat came before the read
+       must win.
+   * - ``merge_error``
+     - Held writes in the SLVERR region and at an unmapped address, and
+       reads answered OKAY, SLVERR and DECERR beat by beat. Held bytes must
+       replace the system's bytes, and each beat must keep the system's
+       response.
+   * - ``merge_close``
+     - A software close 0 to 16 cycles after the last W beat of a held
+       write, with the system answering writes after 80 cycles.
+   * - ``merge_random``
+     - Seeded mixes of overlapping reads and writes with backpressure on R
+       and B, latency jitter, interleaved R, random closes, error beats and
+       core backpressure.
+   * - ``merge_bypass``
+     - Several beats into one word merged while another read returns, with
+       RREADY dropped in four patterns, aimed at the merge's 2- and 3-cycle
+       bypasses.
+   * - ``merge_latency``
+     - Latency from AR to the last R of a read over 0 to 16 held bursts,
+       and R at one beat per cycle. The figures are in section 5.3.
+   * - ``tcm_map``
+     - Placement of each TCM word in its bank and macros, and zero data
+       with the check bits of its own address in every unwritten word.
+   * - ``tcm_read_ce``, ``tcm_rmw_ce``
+     - A single-bit error in data or check bits read by a core or merged by
+       a partial store. The data must be corrected, the merged word stored
+       with clean check bits, and no recovery may start.
+   * - ``tcm_read_ue``
+     - A double-bit error read by both cores. Both must get the error flag,
+       TCM_RD must start exactly one recovery, and the word must stay bad
+       until a full store.
+   * - ``tcm_scrub_ue``, ``tcm_scrub_collide``
+     - A double-bit error found by the scrubber (TCM_UE, one recovery), a
+       fault limit of 2 reached on the next pass, and partial stores timed
+       around the scrub read and write-back of 12 words.
+   * - ``tcm_merge_ue``, ``tcm_undo``
+     - A double-bit error merged by a partial store, with and without an
+       undo entry for the word, and single and double errors in the word
+       that an undo entry restores.
+   * - ``reg_copy_failstop``, ``reg_copy_sweep``
+     - One bit of one field of either register copy held inverted. REG must
+       raise fail-stop with NMI within a few cycles, and under the interrupt
+       reaction every field of both copies is walked.
 
 4.1 Design-review cases
 -----------------------
@@ -870,8 +932,9 @@ the line it drops, so it follows the line when the file is edited. The
 report prints each exclusion with the number of points it removed.
 
 When ``dv/coverage/skip.txt`` exists, the top tests named in it are left
-out of the run to keep it short, and the report lists them. No test is left
-out at present.
+out of the run, and the report lists them. The file gives the reason for
+each. Most of them need a force that Verilator refuses, so the coverage
+build leaves that force out.
 
 The unit testbenches run under Verilator's timing support. The commit
 buffer testbench needed one change for it, because Verilator does not take a
@@ -1070,6 +1133,33 @@ cycles applies. At skew 1 the discard follows the flip by 5 cycles, the core
 resets are released 524 cycles after the flip, which matches a replay of 512
 entries at one per cycle, the 256 restore words take 256 cycles, and the
 self-test and resume take 20 cycles more. Each run prints these points.
+
+The specification sets no bound on the latency of a read that meets held
+writes. ``top.merge.latency_s1`` measures it from AR at the core to the last
+R, with the system answering reads after 40 cycles, and the table below
+gives its figures (``make test``). At skew 3 each figure is 2 cycles longer.
+Merges into one read are made one after another, and each further 16-beat
+burst adds about 19 cycles.
+
+.. list-table:: Latency of reads over held writes, skew 1 (cycles)
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Read
+     - Held writes
+     - Latency
+   * - 16 beats
+     - none
+     - 66
+   * - 16 beats
+     - 1, 2, 4, 8, 16 bursts of 16 beats
+     - 66, 69, 107, 183, 335
+   * - 1 beat
+     - 1, 8, 32 single-beat writes
+     - 51, 51, 144
+   * - 8 reads in flight
+     - 4 bursts each
+     - 66 to 557, mean 262
 
 7. Assumptions
 ==============
