@@ -182,22 +182,44 @@ Verification
   through the program's read-back loads only.
 * The overlap check of released bursts looks at write addresses only.
 * The program of ``top.dr.dr04_reads_overlap`` runs 399,330 cycles in the
-  block against 74,038 in the reference run, which has no buffer. Where
-  the reads that wait on held writes spend those cycles has not been
-  measured, and no test bounds the latency of such a read.
-* Held bytes merged into a read that the system answers with SLVERR or
-  DECERR are not tested, because the reference run cannot model them, and
-  a differing repeat of a non-idempotent access after a rollback is tested
+  block against 74,038 in the reference run, which has no buffer. The
+  merges into one read are made one after another, so a read over 16 held
+  bursts takes 335 cycles against 66 over none (``top.merge.latency_s1``).
+  The specification sets no bound on that latency, and the share of the
+  dr04 cycles spent this way has not been measured.
+* A differing repeat of a non-idempotent access after a rollback is tested
   only in the unit testbench.
-* The double-stored register fields, TCM single and double errors and the
-  scrubber cannot be reached from the top-level harness, which has no force
-  on the register copies and cannot flip a TCM bit. They are tested in the
-  unit testbenches.
+* The merge tests accept either outcome for bytes of a write whose last
+  beat meets the read's address in the same cycle, or which the system
+  answered before the read reached the buffer, because the specification
+  does not fix the timing of the overlap check to the cycle. In the random
+  merge mixes this holds for 25% to 45% of the checked bytes.
+* The checkpoint buffers and the undo log RAM have no flip point in the
+  top-level harness. Undo entries are reached through the rule that an
+  entry holds the old word as read.
+* A single-bit TCM error that only a core read finds raises nothing and is
+  not written back. It stays until the scrubber reaches it, or for good
+  when scrubbing is off (``top.faults.read_ce_data``).
+* A full store over a word with a double-bit error raises nothing but logs
+  the bad word in the undo log, so any recovery later in that epoch ends in
+  fail-stop (``top.faults.undo_ue``). A partial store does the same after
+  TCM_UE (``top.faults.merge_ue_first``).
+* A bad TCM word that is not in the undo log survives every recovery, and
+  each scrub pass starts another recovery until the fault limit unless
+  software rewrites the word (``top.faults.scrub_ue_persist``).
+* A flipped bit in the first register copy is carried into the inverted
+  copy at the next clock edge, so the mismatch is seen only briefly, and
+  under a reaction other than fail-stop the wrong value stays in use. This
+  follows from the register architecture and was not measured.
+* The harness checks a system W beat before it tells the release checker
+  of a fail-stop in the same cycle, so the TCM and register fault tests
+  declare their fault to the checker themselves.
 * Of the 64 fault sources, 12 are tried under the fail-stop codes and 12
   under recover at the top level.
 * The merge's bypasses of two and three cycles are needed only when the
-  held RAM port is taken between two beats into one word. No directed unit
-  test covers that case, only the pipeline model's stall run.
+  held RAM port is taken between two beats into one word. The
+  ``top.merge.bypass_*`` rows aim at that case, but no cover point shows
+  that a bypass was taken, and no directed unit test covers it.
 * Strobe folding and the replay descriptor code are tested in the unit
   testbench only, because the harness has no force point on the ring or
   the slot.
