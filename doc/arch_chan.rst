@@ -160,12 +160,17 @@ corrected word is passed on without a flag.
 
 Core 0's presented AW and AR addresses are decoded against the eight
 inclusive ranges ``i_region_base`` to ``i_region_limit`` (4 KiB grain),
-each enabled by its bit of ``i_region_en``. An access that hits is held at
-its address handshake, and ``o_ni_pending`` is high while it is held in
-lock mode. A pulse on ``i_ni_allow`` grants exactly one held access, and
+each enabled by its bit of ``i_region_en``. The decode is registered, so
+that no ready depends on the address presented in the same cycle. While
+any region is enabled, AWREADY and ARREADY are given only to a request that
+was already waiting in the previous cycle, whose address AXI4 holds stable,
+and each AW and AR then takes at least two cycles. With no region enabled
+the readies do not wait. A change of the region inputs applies to the
+decode of the following cycle. An access that hits is held at its address
+handshake, and ``o_ni_pending`` is high while it is held in lock mode. A pulse on ``i_ni_allow`` grants exactly one held access, and
 ``o_ni_pending`` falls in the next cycle. When an AR and an AW are both
-held, the AR takes the grant and the AW stays pending for the next epoch
-close. A grant that is not yet used is cleared while core 0 is in reset.
+held and both were waiting in the previous cycle, the AR takes the grant
+and the AW stays pending for the next epoch close. A grant that is not yet used is cleared while core 0 is in reset.
 
 2.6 Status
 ----------
@@ -205,9 +210,11 @@ interrupt and debug request lines that drive both cores (section 2.8).
 2.8 Reset
 ---------
 
-All control state is reset synchronously by ``i_rst_n``. While it is low
-every ready and valid toward the cores is zero, including in the first
-reset cycle, and both cores are held in reset. A core that the sequencer
+All control state is reset synchronously by ``i_rst_n``, which is the
+registered copy of the block's reset input. While it is low every ready
+and valid toward the cores is zero, and both cores are held in reset. The
+top level gates the same outputs with the reset input itself, which covers
+the first cycle of a reset, before the copy has fallen. A core that the sequencer
 holds in reset is likewise given no B, R or restore valid.
 
 2.9 Request lines

@@ -49,7 +49,11 @@ so ``o_pready`` is high in the access phase and ``o_prdata`` and
 write takes effect at the clock edge that ends the access phase, and a
 configuration output changes at that edge. Address bits 1:0 are ignored and
 ``i_pprot`` does not restrict any access. While ``i_rst_n`` is low
-``o_pready`` stays low, so no transfer completes. An access phase that a
+``o_pready`` stays low, so no transfer completes. The response registers are
+reset by ``i_apb_rst_n``, which is the block's reset input, while the rest
+of the unit takes the registered copy on ``i_rst_n`` and leaves reset one
+cycle later. A setup phase in that cycle is therefore still seen, and its
+checks and read data see the reset state. An access phase that a
 core-domain reset cut off, and whose setup phase the block therefore did not
 see, ends with PSLVERR one cycle after it is first seen.
 
@@ -217,7 +221,8 @@ raises no fault. ``o_ref_in_reset`` is high whenever the core domain has
 not seen the reference domain out of reset. This includes the first three
 core cycles after a core-domain reset, because the synchronizer restarts
 from its reset value. ``o_ref_known`` is low in those three cycles, and
-``hwd_regs`` holds an access to 0x180 to 0x1BC that starts in them with
+``hwd_regs`` holds an access to 0x180 to 0x1BC that starts in them, or in
+the cycle before them while only the response registers are out of reset, with
 PREADY low until it rises, so that the access is not refused for a
 reference reset that did not happen.
 

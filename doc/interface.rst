@@ -63,6 +63,38 @@ TCM ready low, so a word never written since the reset reads as zero. While
 ``i_rst_n`` is low every ready and valid that the block drives is low, so
 no port accepts or presents a transfer.
 
+The block registers ``i_rst_n`` once, and that copy resets the core-domain
+logic, so the logic enters and leaves reset one cycle after ``i_rst_n``.
+The ports are gated by both. The table below gives the port behaviour
+around a reset, where cycle 0 is the first cycle in which ``i_rst_n`` is
+seen high.
+
+.. list-table:: Ports around a core-domain reset
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Ports
+   * - ``i_rst_n`` low
+     - every ready and valid, ``o_pready``, ``o_pslverr``, ``o_cN_tcm_err``,
+       the request lines, halt, resume, save request and ``o_cN_rst_n`` low
+       from the first cycle of the reset
+   * - 0
+     - as in reset, because the logic behind the ports is still in reset
+   * - 1 on
+     - the logic runs from its reset state, and the start-up of section 2.3
+       begins, so each port can first be ready or valid in this cycle
+       (``o_pready`` in cycle 2 for an access already presented)
+   * - 2,049
+     - first cycle in which the TCM ready can be high, after the 2,048
+       cycles of the TCM initialization
+
+The ready, valid, request and reset outputs of both cores and both system
+ports, and ``o_pready`` and ``o_pslverr``, depend on ``i_rst_n`` through
+one gate. ``i_rst_n`` must therefore arrive within the input budget of a
+data input. The core resets ``o_cN_rst_n`` are the AND of ``i_rst_n`` and
+a register of the block, and a core must sample them on ``i_clk``.
+
 The SoC must isolate and flush, or reset, the interconnect side of both
 system ports before it releases ``i_rst_n``. A response that arrives at a
 system port after the reset for a request made before it would otherwise
@@ -80,8 +112,9 @@ from the core-domain registers, which are the master copy.
 2.3 Start-up
 ------------
 
-After ``i_rst_n`` rises the sequencer holds both cores in reset for 16
-cycles with halt requested, releases them together (core 1 S cycles after
+After the core-domain logic leaves reset, one cycle after ``i_rst_n``
+rises, the sequencer holds both cores in reset for 16 cycles with halt
+requested, releases them together (core 1 S cycles after
 core 0), waits until both report halted, restores the active checkpoint
 (empty after reset, so both cores start from their reset state), runs the
 comparator self-test, opens the fence and resumes both cores.
@@ -255,7 +288,8 @@ cycle.
 In W core L keeps the lock-mode row. W is applied after the skew line, so
 when core 0 is X, core 1 sees core 0's lock-mode row of S cycles earlier,
 without the W row. In the first S
-cycles after ``i_rst_n`` rises core 1 sees the zero lines of the reset.
+cycles after the core-domain logic leaves reset core 1 sees the zero lines
+of the reset.
 While the cores are held in reset by the sequencer, or halted, the lines
 follow the table as well. The mode changes only while both cores are halted
 or in reset. From the cycle in which it changes, core 1's lines come from
@@ -329,6 +363,31 @@ fence copy is closed by a mismatch or a recovery, and for good on
 fail-stop. They keep toggling through a periodic or epoch-close comparator
 self-test. A recovery stops them from its close until the sequencer reopens
 the fence, including during the self-test that the recovery runs.
+
+3.4 Paths without a register
+----------------------------
+
+Every other output is driven from a register of the block. The outputs in
+the table below also depend on inputs of the same cycle, and each such path
+must fit in the 40% of the ``i_clk`` period that the port budgets leave
+inside the block.
+
+.. list-table:: Input-to-output paths
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Input
+     - Outputs
+   * - ``i_rst_n``
+     - the readies, valids, request lines, halt, resume, save request and
+       ``o_cN_rst_n`` of both cores, the valids and readies of both system
+       ports, ``o_cN_tcm_err``, ``o_pready``, ``o_pslverr``
+   * - ``i_cN_irq_in``, ``i_cN_dbg_req_in``
+     - ``o_cN_irq`` and ``o_cN_dbg_req`` of core 0, and of core 1 at skew 0
+       or in split mode (section 3.1)
+   * - ``i_cN_tcm_we``, ``i_cN_tcm_addr``
+     - ``o_cN_tcm_ready`` of the same core, and of core 1 at skew 0 in lock
+       mode (bank and half select, write fence)
 
 4. Core Integration Contract
 ============================
@@ -535,8 +594,12 @@ beats), so BURSTS must not exceed 56 and BEATS must not exceed 384.
 --------------------------
 
 REGION_BASE, REGION_LIMIT and REGION_EN mark up to eight address ranges
-non-idempotent (inclusive, 4 KiB grain). An access there is held at its
-address handshake while the epoch closes, and then runs compared and
+non-idempotent (inclusive, 4 KiB grain). While any region is enabled,
+``o_c0_awready`` and ``o_c0_arready`` are given no earlier than the cycle
+after ``i_c0_awvalid`` or ``i_c0_arvalid`` rises, because the region
+decode of a waiting address is registered. A changed region register
+applies from the second cycle after the access phase of its write. An
+access in a region is held at its address handshake while the epoch closes, and then runs compared and
 unbuffered as the first operation of the new epoch. A write is collected
 whole and sent only after its last beat has compared clean. Its response
 is kept for the life of that epoch, so that an access repeated after a
@@ -810,11 +873,11 @@ clock that stops for 64 core cycles raises source 20.
 Registers are 32 bits wide at byte addresses on the APB4 port. Address bits
 1:0 are ignored, so an access is made to the register of its word. PREADY is
 high in the access phase, so every access takes two cycles. The one
-exception is an access to 0x180 to 0x1BC in the first three cycles after
-the core-domain reset ends. The core domain does not yet know whether the
-reference domain is in reset, so the access waits with PREADY low until it
-does, which adds at most three wait states. The access then ends as any
-other. The access types are:
+exception is an access to 0x180 to 0x1BC whose setup phase falls in the
+first four cycles after ``i_rst_n`` rises. The core domain does not yet
+know whether the reference domain is in reset, so the access waits with
+PREADY low until it does, which adds at most four wait states. The access
+then ends as any other. The access types are:
 
 * RW: read and write,
 * RO: read only,

@@ -461,6 +461,29 @@ module hwd_dcls
   logic                                  ref_known;
 
   // ==========================================================================
+  // Reset stage
+  // ==========================================================================
+  // i_rst_n reaches only this register, the APB response registers and the
+  // port gates. Every other core-domain register is reset by the registered
+  // copy, so the reset input does not sit at the root of a tree that also
+  // feeds the outputs.
+  logic                                  block_rst_n_r;
+  logic                                  port_rst_n;
+  logic                                  apb_ready;
+  logic                                  apb_slverr;
+
+  always_ff @(posedge i_clk) begin
+    block_rst_n_r <= i_rst_n;
+  end
+
+  // The ports stay closed for one cycle after i_rst_n rises, while the logic
+  // behind them still takes the reset from the registered copy.
+  assign port_rst_n = i_rst_n & block_rst_n_r;
+
+  assign o_pready = apb_ready & port_rst_n;
+  assign o_pslverr = apb_slverr & port_rst_n;
+
+  // ==========================================================================
   // Port packing
   // ==========================================================================
 
@@ -505,29 +528,29 @@ module hwd_dcls
   assign soc_dbg_req[0] = i_c0_dbg_req_in;
 
   // Core 0 inputs
-  assign o_c0_awready = core_rsp[0].aw_ready;
-  assign o_c0_wready = core_rsp[0].w_ready;
-  assign o_c0_bvalid = core_rsp[0].b_valid;
+  assign o_c0_awready = core_rsp[0].aw_ready & port_rst_n;
+  assign o_c0_wready = core_rsp[0].w_ready & port_rst_n;
+  assign o_c0_bvalid = core_rsp[0].b_valid & port_rst_n;
   assign o_c0_bid = core_rsp[0].b.id;
   assign o_c0_bresp = core_rsp[0].b.resp;
-  assign o_c0_arready = core_rsp[0].ar_ready;
-  assign o_c0_rvalid = core_rsp[0].r_valid;
+  assign o_c0_arready = core_rsp[0].ar_ready & port_rst_n;
+  assign o_c0_rvalid = core_rsp[0].r_valid & port_rst_n;
   assign o_c0_rid = core_rsp[0].r.id;
   assign o_c0_rdata = core_rsp[0].r.data;
   assign o_c0_rresp = core_rsp[0].r.resp;
   assign o_c0_rlast = core_rsp[0].r.last;
-  assign o_c0_tcm_ready = core_tcm[0].ready;
+  assign o_c0_tcm_ready = core_tcm[0].ready & port_rst_n;
   assign o_c0_tcm_rdata = core_tcm[0].rdata;
-  assign o_c0_tcm_err = core_tcm[0].err;
-  assign o_c0_irq = core_irq[0];
-  assign o_c0_dbg_req = core_dbg_req[0];
-  assign o_c0_irq_hold = core_irq_hold[0];
-  assign o_c0_halt_req = core_halt_req[0];
-  assign o_c0_resume = core_resume[0];
-  assign o_c0_rst_n = core_rst_n[0];
-  assign o_c0_save_req = core_save_req[0];
-  assign o_c0_save_ready = core_save_ready[0];
-  assign o_c0_rest_valid = core_rest[0].valid;
+  assign o_c0_tcm_err = core_tcm[0].err & port_rst_n;
+  assign o_c0_irq = core_irq[0] & {NUM_IRQ{port_rst_n}};
+  assign o_c0_dbg_req = core_dbg_req[0] & port_rst_n;
+  assign o_c0_irq_hold = core_irq_hold[0] & port_rst_n;
+  assign o_c0_halt_req = core_halt_req[0] & port_rst_n;
+  assign o_c0_resume = core_resume[0] & port_rst_n;
+  assign o_c0_rst_n = core_rst_n[0] & port_rst_n;
+  assign o_c0_save_req = core_save_req[0] & port_rst_n;
+  assign o_c0_save_ready = core_save_ready[0] & port_rst_n;
+  assign o_c0_rest_valid = core_rest[0].valid & port_rst_n;
   assign o_c0_rest_data = core_rest[0].data;
   assign o_c0_rest_last = core_rest[0].last;
 
@@ -572,29 +595,29 @@ module hwd_dcls
   assign soc_dbg_req[1] = i_c1_dbg_req_in;
 
   // Core 1 inputs
-  assign o_c1_awready = core_rsp[1].aw_ready;
-  assign o_c1_wready = core_rsp[1].w_ready;
-  assign o_c1_bvalid = core_rsp[1].b_valid;
+  assign o_c1_awready = core_rsp[1].aw_ready & port_rst_n;
+  assign o_c1_wready = core_rsp[1].w_ready & port_rst_n;
+  assign o_c1_bvalid = core_rsp[1].b_valid & port_rst_n;
   assign o_c1_bid = core_rsp[1].b.id;
   assign o_c1_bresp = core_rsp[1].b.resp;
-  assign o_c1_arready = core_rsp[1].ar_ready;
-  assign o_c1_rvalid = core_rsp[1].r_valid;
+  assign o_c1_arready = core_rsp[1].ar_ready & port_rst_n;
+  assign o_c1_rvalid = core_rsp[1].r_valid & port_rst_n;
   assign o_c1_rid = core_rsp[1].r.id;
   assign o_c1_rdata = core_rsp[1].r.data;
   assign o_c1_rresp = core_rsp[1].r.resp;
   assign o_c1_rlast = core_rsp[1].r.last;
-  assign o_c1_tcm_ready = core_tcm[1].ready;
+  assign o_c1_tcm_ready = core_tcm[1].ready & port_rst_n;
   assign o_c1_tcm_rdata = core_tcm[1].rdata;
-  assign o_c1_tcm_err = core_tcm[1].err;
-  assign o_c1_irq = core_irq[1];
-  assign o_c1_dbg_req = core_dbg_req[1];
-  assign o_c1_irq_hold = core_irq_hold[1];
-  assign o_c1_halt_req = core_halt_req[1];
-  assign o_c1_resume = core_resume[1];
-  assign o_c1_rst_n = core_rst_n[1];
-  assign o_c1_save_req = core_save_req[1];
-  assign o_c1_save_ready = core_save_ready[1];
-  assign o_c1_rest_valid = core_rest[1].valid;
+  assign o_c1_tcm_err = core_tcm[1].err & port_rst_n;
+  assign o_c1_irq = core_irq[1] & {NUM_IRQ{port_rst_n}};
+  assign o_c1_dbg_req = core_dbg_req[1] & port_rst_n;
+  assign o_c1_irq_hold = core_irq_hold[1] & port_rst_n;
+  assign o_c1_halt_req = core_halt_req[1] & port_rst_n;
+  assign o_c1_resume = core_resume[1] & port_rst_n;
+  assign o_c1_rst_n = core_rst_n[1] & port_rst_n;
+  assign o_c1_save_req = core_save_req[1] & port_rst_n;
+  assign o_c1_save_ready = core_save_ready[1] & port_rst_n;
+  assign o_c1_rest_valid = core_rest[1].valid & port_rst_n;
   assign o_c1_rest_data = core_rest[1].data;
   assign o_c1_rest_last = core_rest[1].last;
 
@@ -608,7 +631,7 @@ module hwd_dcls
   assign o_s0_awcache = sys_req[0].aw.cache;
   assign o_s0_awprot = sys_req[0].aw.prot;
   assign o_s0_awqos = sys_req[0].aw.qos;
-  assign o_s0_awvalid = sys_req[0].aw_valid;
+  assign o_s0_awvalid = sys_req[0].aw_valid & port_rst_n;
   assign sys_rsp[0].aw_ready = i_s0_awready;
   assign o_s0_arid = sys_req[0].ar.id;
   assign o_s0_araddr = sys_req[0].ar.addr;
@@ -619,14 +642,14 @@ module hwd_dcls
   assign o_s0_arcache = sys_req[0].ar.cache;
   assign o_s0_arprot = sys_req[0].ar.prot;
   assign o_s0_arqos = sys_req[0].ar.qos;
-  assign o_s0_arvalid = sys_req[0].ar_valid;
+  assign o_s0_arvalid = sys_req[0].ar_valid & port_rst_n;
   assign sys_rsp[0].ar_ready = i_s0_arready;
-  assign o_s0_wvalid = sys_req[0].w_valid;
+  assign o_s0_wvalid = sys_req[0].w_valid & port_rst_n;
   assign o_s0_wdata = sys_req[0].w.data;
   assign o_s0_wstrb = sys_req[0].w.strb;
   assign o_s0_wlast = sys_req[0].w.last;
-  assign o_s0_bready = sys_req[0].b_ready;
-  assign o_s0_rready = sys_req[0].r_ready;
+  assign o_s0_bready = sys_req[0].b_ready & port_rst_n;
+  assign o_s0_rready = sys_req[0].r_ready & port_rst_n;
   assign sys_rsp[0].w_ready = i_s0_wready;
   assign sys_rsp[0].b_valid = i_s0_bvalid;
   assign sys_rsp[0].b.id = i_s0_bid;
@@ -647,7 +670,7 @@ module hwd_dcls
   assign o_s1_awcache = sys_req[1].aw.cache;
   assign o_s1_awprot = sys_req[1].aw.prot;
   assign o_s1_awqos = sys_req[1].aw.qos;
-  assign o_s1_awvalid = sys_req[1].aw_valid;
+  assign o_s1_awvalid = sys_req[1].aw_valid & port_rst_n;
   assign sys_rsp[1].aw_ready = i_s1_awready;
   assign o_s1_arid = sys_req[1].ar.id;
   assign o_s1_araddr = sys_req[1].ar.addr;
@@ -658,14 +681,14 @@ module hwd_dcls
   assign o_s1_arcache = sys_req[1].ar.cache;
   assign o_s1_arprot = sys_req[1].ar.prot;
   assign o_s1_arqos = sys_req[1].ar.qos;
-  assign o_s1_arvalid = sys_req[1].ar_valid;
+  assign o_s1_arvalid = sys_req[1].ar_valid & port_rst_n;
   assign sys_rsp[1].ar_ready = i_s1_arready;
-  assign o_s1_wvalid = sys_req[1].w_valid;
+  assign o_s1_wvalid = sys_req[1].w_valid & port_rst_n;
   assign o_s1_wdata = sys_req[1].w.data;
   assign o_s1_wstrb = sys_req[1].w.strb;
   assign o_s1_wlast = sys_req[1].w.last;
-  assign o_s1_bready = sys_req[1].b_ready;
-  assign o_s1_rready = sys_req[1].r_ready;
+  assign o_s1_bready = sys_req[1].b_ready & port_rst_n;
+  assign o_s1_rready = sys_req[1].r_ready & port_rst_n;
   assign sys_rsp[1].w_ready = i_s1_wready;
   assign sys_rsp[1].b_valid = i_s1_bvalid;
   assign sys_rsp[1].b.id = i_s1_bid;
@@ -682,7 +705,7 @@ module hwd_dcls
 
   hwd_chan u_chan (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (block_rst_n_r),
       .i_core_out       (core_out),
       .i_soc_irq        (soc_irq),
       .i_soc_dbg_req    (soc_dbg_req),
@@ -754,7 +777,7 @@ module hwd_dcls
 
   hwd_cmp u_cmp (
       .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
+      .i_rst_n              (block_rst_n_r),
       .i_a                  (cmp_a),
       .i_b                  (cmp_b),
       .i_test_start         (seq_test_start),
@@ -784,7 +807,7 @@ module hwd_dcls
 
   hwd_fence u_fence (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (block_rst_n_r),
       .i_alarm        (cmp_alarm),
       .i_reopen       (fence_reopen),
       .i_failstop     (fence_failstop),
@@ -810,7 +833,7 @@ module hwd_dcls
 
   hwd_cbuf u_cbuf (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (block_rst_n_r),
       .i_aw_valid    (fwd_aw_valid),
       .i_aw          (fwd_aw),
       .i_w_valid     (fwd_w_valid),
@@ -854,7 +877,7 @@ module hwd_dcls
 
   hwd_tcm u_tcm (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (block_rst_n_r),
       .i_req        (tcm_req),
       .o_ready      (tcm_ready),
       .o_code       (tcm_code),
@@ -880,7 +903,7 @@ module hwd_dcls
 
   hwd_ckpt u_ckpt (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (block_rst_n_r),
       .i_cap_start   (seq_cap_start),
       .i_save_valid  (save_valid),
       .i_save        (save_word),
@@ -904,7 +927,7 @@ module hwd_dcls
 
   hwd_rsq u_rsq (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (block_rst_n_r),
       .i_epoch_timer    (epoch_timer),
       .i_selftest_period(selftest_period),
       .i_fault_limit    (fault_limit),
@@ -969,7 +992,7 @@ module hwd_dcls
 
   hwd_split u_split (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (block_rst_n_r),
       .i_split    (split),
       .i_failstop (failstop_any),
       .i_cbuf_req (cbuf_sys_req),
@@ -991,7 +1014,7 @@ module hwd_dcls
       .RESET_VALUE({{NUM_EXT_ALARM{1'b1}}, {NUM_EXT_ALARM{1'b0}}})
   ) u_alarm_sync (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(block_rst_n_r),
       .i_d    ({i_alarm_t, i_alarm_f}),
       .o_q    ({alarm_t_sync, alarm_f_sync})
   );
@@ -1033,7 +1056,7 @@ module hwd_dcls
 
   hwd_fcu u_fcu (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (block_rst_n_r),
       .i_src         (src),
       .i_react       (react),
       .i_select      (select),
@@ -1074,7 +1097,8 @@ module hwd_dcls
 
   hwd_regs u_regs (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (block_rst_n_r),
+      .i_apb_rst_n      (i_rst_n),
       .i_psel           (i_psel),
       .i_penable        (i_penable),
       .i_pwrite         (i_pwrite),
@@ -1083,8 +1107,8 @@ module hwd_dcls
       .i_pstrb          (i_pstrb),
       .i_pprot          (i_pprot),
       .o_prdata         (o_prdata),
-      .o_pready         (o_pready),
-      .o_pslverr        (o_pslverr),
+      .o_pready         (apb_ready),
+      .o_pslverr        (apb_slverr),
       .o_skew           (skew_cfg),
       .o_epoch_timer    (epoch_timer),
       .o_fault_limit    (fault_limit),
@@ -1153,7 +1177,7 @@ module hwd_dcls
 
   hwd_wdt u_wdt (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (block_rst_n_r),
       .i_ref_clk   (i_ref_clk),
       .i_ref_rst_n (i_ref_rst_n),
       .i_enable    (wdt_enable),
@@ -1166,7 +1190,7 @@ module hwd_dcls
 
   hwd_clkmon u_clkmon (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (block_rst_n_r),
       .i_ref_clk     (i_ref_clk),
       .i_ref_rst_n   (i_ref_rst_n),
       .i_enable      (clkmon_enable),
@@ -1187,19 +1211,28 @@ module hwd_dcls
 
 `ifndef SYNTHESIS
   a_no_forward_in_test :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!block_rst_n_r)
       cmp_test_busy |-> !(fwd_aw_valid || fwd_w_valid || fwd_ar_valid || save_valid));
 
   a_split_with_empty_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!block_rst_n_r) $rose(
       split
   ) |-> cbuf_empty && !cbuf_ni_busy);
 
   a_undo_log_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(tcm_undo_count) <= UNDO_ENTRIES);
+  assert property (@(posedge i_clk) disable iff (!block_rst_n_r) int'(tcm_undo_count) <= UNDO_ENTRIES);
+
+  a_ports_closed_in_reset :
+  assert property (@(posedge i_clk) !port_rst_n |->
+      !(o_c0_awready || o_c0_wready || o_c0_arready || o_c0_tcm_ready || o_c0_save_ready ||
+        o_c1_awready || o_c1_wready || o_c1_arready || o_c1_tcm_ready || o_c1_save_ready ||
+        o_c0_bvalid || o_c0_rvalid || o_c0_rest_valid || o_c1_bvalid || o_c1_rvalid ||
+        o_c1_rest_valid || o_s0_awvalid || o_s0_wvalid || o_s0_arvalid || o_s0_bready ||
+        o_s0_rready || o_s1_awvalid || o_s1_wvalid || o_s1_arvalid || o_s1_bready || o_s1_rready ||
+        o_pready || o_c0_rst_n || o_c1_rst_n));
 
   a_failstop_holds_cores :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) failstop_any |-> ##2 !seq_core_rst_n);
+  assert property (@(posedge i_clk) disable iff (!block_rst_n_r) failstop_any |-> ##2 !seq_core_rst_n);
 `endif
 
 endmodule

@@ -9,6 +9,7 @@ module hwd_regs
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_apb_rst_n,
 
     // APB4 subordinate
     input  logic                    i_psel,
@@ -377,8 +378,11 @@ module hwd_regs
   assign hold = ref_window && !i_ref_known;
   assign respond = (setup || pending_r) && !hold;
 
+  // These registers leave reset one cycle ahead of the rest of the block, so
+  // that a setup phase in that cycle is seen and the access still takes two
+  // cycles. Its checks and read data then see the reset state.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_apb_rst_n) begin
       pending_r  <= 1'b0;
       pready_r   <= 1'b0;
       pslverr_r  <= 1'b0;

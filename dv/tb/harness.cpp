@@ -538,10 +538,10 @@ void Harness::sample_and_step() {
       apb_phase_ = ApbPhase::IDLE;
     }
   } else if (apb_phase_ == ApbPhase::SETUP) {
-    // The reference window may wait up to three cycles when its setup phase
-    // falls in the first three cycles after the core-domain reset.
+    // The reference window may wait up to four cycles when its setup phase
+    // falls in the first four cycles after the block reset.
     bool ref_window   = apb_addr_ >= 0x180 && apb_addr_ <= 0x1bc;
-    apb_wait_allowed_ = (ref_window && since_reset_ <= 3) ? 3 : 0;
+    apb_wait_allowed_ = (ref_window && since_reset_ <= 4) ? 4 : 0;
     apb_phase_        = ApbPhase::ACCESS;
     apb_wait_         = 0;
   }

@@ -490,6 +490,15 @@ module hwd_tb_top
   // registers instead, and nothing is forced.
 `ifndef GATE_LEVEL
   // --------------------------------------------------------------------------
+  // Power-up
+  // --------------------------------------------------------------------------
+  // The reset stage holds a random value until the first clock edge of the
+  // reset, and the units' assertions take their reset from it. It starts low
+  // here, so that the random state of the units in that one cycle is not
+  // checked.
+  initial u_dut.block_rst_n_r = 1'b0;
+
+  // --------------------------------------------------------------------------
   // Observation
   // --------------------------------------------------------------------------
   assign o_tb_alarm      = {u_dut.u_cmp.o_alarm[1], u_dut.u_cmp.o_alarm[0]};
@@ -749,9 +758,9 @@ module hwd_tb_top
       o_c0_rest_valid, i_c0_rest_ready, 128'({o_c0_rest_data, o_c0_rest_last})
   ));
 
-  // APB completes within three wait states
+  // APB completes within four wait states
   property p_apb_ready;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_psel && !i_penable) |-> ##[1:4] o_pready;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_psel && !i_penable) |-> ##[1:5] o_pready;
   endproperty
   a_apb_ready :
   assert property (p_apb_ready);

@@ -125,6 +125,7 @@ module tb_regs;
   hwd_regs u_regs (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
+      .i_apb_rst_n      (rst_n),
       .i_psel           (psel),
       .i_penable        (penable),
       .i_pwrite         (pwrite),
