@@ -160,17 +160,12 @@ corrected word is passed on without a flag.
 
 Core 0's presented AW and AR addresses are decoded against the eight
 inclusive ranges ``i_region_base`` to ``i_region_limit`` (4 KiB grain),
-each enabled by its bit of ``i_region_en``. The decode is registered, so
-that no ready depends on the address presented in the same cycle. While
-any region is enabled, AWREADY and ARREADY are given only to a request that
-was already waiting in the previous cycle, whose address AXI4 holds stable,
-and each AW and AR then takes at least two cycles. With no region enabled
-the readies do not wait. A change of the region inputs applies to the
-decode of the following cycle. An access that hits is held at its address
-handshake, and ``o_ni_pending`` is high while it is held in lock mode. A pulse on ``i_ni_allow`` grants exactly one held access, and
+each enabled by its bit of ``i_region_en``. An access that hits is held at
+its address handshake, and ``o_ni_pending`` is high while it is held in
+lock mode. A pulse on ``i_ni_allow`` grants exactly one held access, and
 ``o_ni_pending`` falls in the next cycle. When an AR and an AW are both
-held and both were waiting in the previous cycle, the AR takes the grant
-and the AW stays pending for the next epoch close. A grant that is not yet used is cleared while core 0 is in reset.
+held, the AR takes the grant and the AW stays pending for the next epoch
+close. A grant that is not yet used is cleared while core 0 is in reset.
 
 2.6 Status
 ----------

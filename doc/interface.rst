@@ -385,6 +385,9 @@ inside the block.
    * - ``i_cN_irq_in``, ``i_cN_dbg_req_in``
      - ``o_cN_irq`` and ``o_cN_dbg_req`` of core 0, and of core 1 at skew 0
        or in split mode (section 3.1)
+   * - ``i_c0_awaddr``, ``i_c0_araddr``, ``i_c0_arvalid``
+     - ``o_cN_awready`` and ``o_cN_arready`` of core 0, and of core 1 at
+       skew 0 (non-idempotent region decode, section 5.5)
    * - ``i_cN_tcm_we``, ``i_cN_tcm_addr``
      - ``o_cN_tcm_ready`` of the same core, and of core 1 at skew 0 in lock
        mode (bank and half select, write fence)
@@ -594,12 +597,8 @@ beats), so BURSTS must not exceed 56 and BEATS must not exceed 384.
 --------------------------
 
 REGION_BASE, REGION_LIMIT and REGION_EN mark up to eight address ranges
-non-idempotent (inclusive, 4 KiB grain). While any region is enabled,
-``o_c0_awready`` and ``o_c0_arready`` are given no earlier than the cycle
-after ``i_c0_awvalid`` or ``i_c0_arvalid`` rises, because the region
-decode of a waiting address is registered. A changed region register
-applies from the second cycle after the access phase of its write. An
-access in a region is held at its address handshake while the epoch closes, and then runs compared and
+non-idempotent (inclusive, 4 KiB grain). An access there is held at its
+address handshake while the epoch closes, and then runs compared and
 unbuffered as the first operation of the new epoch. A write is collected
 whole and sent only after its last beat has compared clean. Its response
 is kept for the life of that epoch, so that an access repeated after a

@@ -117,30 +117,13 @@ module hwd_chan_port
       .o_hit  (ar_ni_hit)
   );
 
-  // The region decode of a waiting request is registered, and its ready is
-  // given from the cycle after. AXI4 holds the address of a waiting request
-  // stable, so the registered hit still belongs to it. With no region enabled
-  // the readies do not wait.
-  logic ni_any;
-  logic aw_wait_r;
-  logic aw_wait_nxt;
-  logic ar_wait_r;
-  logic ar_wait_nxt;
-  logic aw_hit_r;
-  logic ar_hit_r;
-  logic aw_held;
-  logic ar_held;
-
-  assign ni_any = |i_region_en;
-  assign aw_held = aw_wait_r & aw_hit_r;
-  assign ar_held = ar_wait_r & ar_hit_r;
-
   // One grant admits one held access. A read takes the grant first, and a
   // write held beside it stays pending for the next close.
-  assign ar_ni_go = !ni_any | (ar_wait_r & (!ar_hit_r | ni_grant_r));
-  assign aw_ni_go = !ni_any | (aw_wait_r & (!aw_hit_r | (ni_grant_r & !ar_held)));
+  assign ar_ni_go = !ar_ni_hit | ni_grant_r;
+  assign aw_ni_go = !aw_ni_hit | (ni_grant_r & !(i_ar_valid & ar_ni_hit));
 
-  assign o_ni_pending = i_lock & !ni_grant_r & (aw_held | ar_held);
+  assign o_ni_pending = i_lock & !ni_grant_r &
+      ((i_aw_valid & aw_ni_hit) | (i_ar_valid & ar_ni_hit));
 
   // ==========================================================================
   // Credits
@@ -204,19 +187,15 @@ module hwd_chan_port
   assign w_handshake = i_w_valid & w_ready;
   assign ar_handshake = i_ar_valid & ar_ready;
 
-  assign o_aw_ni = aw_handshake & aw_held;
-  assign o_ar_ni = ar_handshake & ar_held;
+  assign o_aw_ni = aw_handshake & aw_ni_hit;
+  assign o_ar_ni = ar_handshake & ar_ni_hit;
 
   always_comb begin
     bursts_nxt   = bursts_r + BURST_CNT_W'(aw_handshake) - BURST_CNT_W'(w_handshake & i_w_last);
     ni_grant_nxt = (ni_grant_r & !o_aw_ni & !o_ar_ni) | i_ni_allow;
-    aw_wait_nxt  = i_aw_valid & !aw_handshake;
-    ar_wait_nxt  = i_ar_valid & !ar_handshake;
     if (!i_core_rst_n) begin
       bursts_nxt   = '0;
       ni_grant_nxt = 1'b0;
-      aw_wait_nxt  = 1'b0;
-      ar_wait_nxt  = 1'b0;
     end
   end
 
@@ -224,17 +203,9 @@ module hwd_chan_port
     if (!i_rst_n) begin
       bursts_r   <= '0;
       ni_grant_r <= 1'b0;
-      aw_wait_r  <= 1'b0;
-      ar_wait_r  <= 1'b0;
-      aw_hit_r   <= 1'b0;
-      ar_hit_r   <= 1'b0;
     end else begin
       bursts_r   <= bursts_nxt;
       ni_grant_r <= ni_grant_nxt;
-      aw_wait_r  <= aw_wait_nxt;
-      ar_wait_r  <= ar_wait_nxt;
-      aw_hit_r   <= aw_ni_hit;
-      ar_hit_r   <= ar_ni_hit;
     end
   end
 
@@ -406,12 +377,6 @@ module hwd_chan_port
 
   a_ni_granted :
   assert property (disable iff (!i_rst_n) o_aw_ni || o_ar_ni |-> ni_grant_r);
-
-  a_aw_decoded_before_ready :
-  assert property (disable iff (!i_rst_n) aw_handshake && ni_any |-> aw_wait_r);
-
-  a_ar_decoded_before_ready :
-  assert property (disable iff (!i_rst_n) ar_handshake && ni_any |-> ar_wait_r);
 
   a_ni_one_per_grant :
   assert property (disable iff (!i_rst_n) !(o_aw_ni && o_ar_ni));
