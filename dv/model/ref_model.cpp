@@ -358,6 +358,14 @@ void ReleaseChecker::sys_ar(const AxiAx &sys_ax, uint64_t cycle) {
   };
   size_t i = next_read_;
   while (i < list.size() && !same(list[i]) && (mismatch_seen_ || read_dropped_[0][i])) ++i;
+  // A dropped read that the restarted program makes again is matched to
+  // the new record, because a dropped read that leaves does so before the
+  // recovery ends and so before the new record exists.
+  if (i < list.size() && read_dropped_[0][i]) {
+    size_t j = i + 1;
+    while (j < list.size() && read_dropped_[0][j]) ++j;
+    if (j < list.size() && same(list[j]) && list[j] == list[i]) i = j;
+  }
   AxiAx ax = sys_ax;
   if (i < list.size()) ax.id = list[i].id;
   if (i >= list.size() || list[i] != ax) {
@@ -528,6 +536,38 @@ void LineChecker::sample(const LineSample &s, uint64_t cycle) {
       if (seen[1] != late) check(cycle, 1, seen[1], split_row[1], "lock entry");
       break;
   }
+}
+
+// ----------------------------------------------------------------------------
+// Fault count
+// ----------------------------------------------------------------------------
+void FaultPolicyModel::configure(uint32_t policy) {
+  fail_count_   = policy & 0x7;
+  clear_epochs_ = policy >> 8 & 0xff;
+}
+
+void FaultPolicyModel::reset() {
+  count_      = 0;
+  clean_      = 0;
+  recoveries_ = 0;
+  failstop_   = false;
+}
+
+bool FaultPolicyModel::recover(bool lock_mode) {
+  if (failstop_) return false;
+  if (!lock_mode || count_ + 1 >= fail_count_) {
+    failstop_ = true;
+    return false;
+  }
+  count_++;
+  clean_ = 0;
+  recoveries_++;
+  return true;
+}
+
+void FaultPolicyModel::commit() {
+  if (failstop_) return;
+  if (++clean_ >= clear_epochs_) count_ = 0;
 }
 
 }  // namespace hwd

@@ -249,4 +249,32 @@ struct FaultOutcome {
 
 FaultOutcome expected_outcome(const RegisterModel &regs, uint64_t status);
 
+// ----------------------------------------------------------------------------
+// Fault count and the recover requests that end in fail-stop
+// ----------------------------------------------------------------------------
+class FaultPolicyModel {
+ public:
+  // Fields of a FAULT_POLICY value
+  void configure(uint32_t policy);
+  void reset();
+  // A recover reaction that is not joined to a recovery in progress. Returns
+  // true for a recovery, false for fail-stop.
+  bool recover(bool lock_mode);
+  // A committed epoch, a mode change's commit included
+  void commit();
+  uint32_t count() const { return count_; }
+  uint32_t recoveries() const { return recoveries_; }
+  bool failstop() const { return failstop_; }
+  // True when the next recover request in lock mode would end in fail-stop
+  bool at_limit() const { return count_ + 1 >= fail_count_; }
+
+ private:
+  uint32_t fail_count_   = 4;
+  uint32_t clear_epochs_ = 100;
+  uint32_t count_        = 0;
+  uint32_t clean_        = 0;
+  uint32_t recoveries_   = 0;
+  bool     failstop_     = false;
+};
+
 }  // namespace hwd
