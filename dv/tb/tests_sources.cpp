@@ -20,6 +20,8 @@ using Failures = std::vector<std::string>;
 constexpr uint32_t STATUS_FAULT_SHIFT = 8;
 constexpr uint32_t STATUS_FAULT_MASK  = 7;
 constexpr uint32_t FIRST_VALID        = 1u << 31;
+constexpr uint64_t SELFTEST_BIT       = 1ull << SRC_SELFTEST;
+constexpr uint64_t CMP_BITS           = 1ull << SRC_CMP0 | 1ull << SRC_CMP1;
 
 // ----------------------------------------------------------------------------
 // Set-up
@@ -148,6 +150,13 @@ bool wait_running(Harness &h) {
   return ok;
 }
 
+// A close has been counted under a cause and has not committed
+bool close_under_way(Harness &h) {
+  uint32_t closes = 0;
+  for (uint32_t cause = 0; cause < 5; ++cause) closes += read_reg(h, reg::CLOSE_COUNT + 4 * cause);
+  return closes > read_reg(h, reg::EPOCH_COUNT);
+}
+
 bool enter_split(Harness &h) {
   h.expect_split_entry();
   h.apb_write(reg::CTRL, h.regs().value(reg::CTRL) | reg::CTRL_SPLIT_REQ);
@@ -178,14 +187,6 @@ Slice parse_slice(Harness &h, const std::string &filter) {
     slice.last = slice.first - 1;
   }
   return slice;
-}
-
-// The status holds exactly the injected source, and FCU_FIRST names it
-void check_status(Harness &h, int source, const std::string &what) {
-  uint64_t status = h.fault_status();
-  if (status != 1ull << source) h.fail(what + ": FCU_STATUS " + hex(status));
-  uint32_t first = read_reg(h, reg::FCU_FIRST);
-  if (first != (FIRST_VALID | uint32_t(source))) h.fail(what + ": FCU_FIRST " + hex(first));
 }
 
 // ----------------------------------------------------------------------------
@@ -270,12 +271,14 @@ struct RecoverySeen {
   bool     fence_closed = false;
   bool     pins_stopped = false;
   bool     hold         = false;
+  bool     window       = false;
   uint64_t start        = 0;
 };
 
 void watch_recovery(Harness &h, RecoverySeen &seen) {
   seen = RecoverySeen{};
   h.set_observer([&h, &seen] {
+    if (!seen.discard && h.in_selftest()) seen.window = true;
     if (h.probe().discard && !seen.discard) {
       seen.discard = true;
       seen.start   = h.now();
@@ -365,7 +368,15 @@ void test_src_recover(const Options &o, int argc, char **argv, Failures &failure
       if (!seen.pins_stopped) h.fail(what + ": fail-safe pins kept toggling through the recovery");
       if (!seen.hold) h.fail(what + ": no hold line during the recovery");
       if (h.restores_checked() == restores) h.fail(what + ": no checkpoint restored");
-      check_status(h, s, what);
+      // CMP0 or CMP1 from a self-test cut short by the request is left to
+      // src_window.
+      uint64_t status  = h.fault_status();
+      uint64_t allowed = 1ull << s | (seen.window ? CMP_BITS : 0);
+      if (!(status >> s & 1) || (status & ~allowed)) h.fail(what + ": FCU_STATUS " + hex(status));
+      if (status & ~(1ull << s)) std::printf("%s: FCU_STATUS %s after a request in a self-test window\n",
+                                             what.c_str(), hex(status).c_str());
+      uint32_t first = read_reg(h, reg::FCU_FIRST);
+      if (first != (FIRST_VALID | uint32_t(s))) h.fail(what + ": FCU_FIRST " + hex(first));
       if (h.irq() || h.nmi()) h.fail(what + ": o_irq or o_nmi after a recover reaction");
       uint32_t now = recovery_count(h);
       if (now != recoveries + 1)
@@ -391,6 +402,7 @@ void test_src_recover(const Options &o, int argc, char **argv, Failures &failure
 // System requests after fail-stop: a valid already up may stay until its
 // handshake, but no new one may rise.
 struct StopWatch {
+  bool     window  = false;
   bool     stopped = false;
   uint64_t at      = 0;
   bool     aw_up[2] = {false, false};
@@ -401,13 +413,14 @@ struct StopWatch {
 void watch_stop(Harness &h, StopWatch &watch) {
   watch = StopWatch{};
   h.set_observer([&h, &watch] {
+    if (!watch.stopped && h.in_selftest()) watch.window = true;
     if (!watch.stopped && h.failstop()) {
       watch.stopped = true;
       watch.at      = h.now();
     }
     for (int port = 0; port < 2; ++port) {
       const AxiReq &req = h.system_request(port);
-      if (watch.stopped && h.now() > watch.at + 1 && watch.errors.size() < 2) {
+      if (watch.stopped && h.now() > watch.at && watch.errors.size() < 2) {
         std::string where = " on system port " + std::to_string(port) + " at cycle " + std::to_string(h.now()) +
                             ", fail-stop at " + std::to_string(watch.at);
         if (req.aw_valid && !watch.aw_up[port]) watch.errors.push_back("new AW valid" + where);
@@ -434,19 +447,22 @@ void check_stopped(Harness &h, const std::string &what) {
 //   limit   recover with FAIL_COUNT 1, a pulse
 //   exit    recover while a lock exit has the cores halted, a pulse
 //   split   recover in split mode, a pulse
+//   entry   recover while a lock entry has the cores halted, a pulse
 // Every source of the slice gets its own block reset. The fail-stop must
 // hold after the injection is released and the status cleared.
 void test_src_failstop(const Options &o, int argc, char **argv, Failures &failures) {
-  bool split_case = o.filter.rfind("split", 0) == 0;
+  bool split_case = o.filter.rfind("split", 0) == 0 || o.filter.rfind("entry", 0) == 0;
   ProgramConfig p = split_case ? source_split_workload(o, 4000) : source_workload(o, 4000);
   Harness h(o, p, source_system(o), argc, argv);
   Random random(o.seed * 389 + 17);
   Slice slice = parse_slice(h, o.filter);
   int code    = std::atoi(slice.mode.c_str());
   bool coded  = code >= 4 && code <= 7;
-  if (!coded && slice.mode != "limit" && slice.mode != "exit" && slice.mode != "split")
+  if (!coded && slice.mode != "limit" && slice.mode != "exit" && slice.mode != "split" && slice.mode != "entry")
     h.fail("unknown case " + slice.mode);
-  uint64_t longest = 0;
+  uint64_t longest        = 0;
+  uint64_t selftest_added = 0;
+  uint64_t compare_added  = 0;
   StopWatch watch;
   for (int s = slice.first; s <= slice.last; ++s) {
     std::string what = slice.mode + " " + label(s);
@@ -467,17 +483,33 @@ void test_src_failstop(const Options &o, int argc, char **argv, Failures &failur
       if (s == slice.first) walk_levels(h, random, {REACT_LOG, REACT_IRQ, REACT_NMI}, "split mode");
       set_reaction(h, s, REACT_RECOVER);
       lock_mode = false;
+    } else if (slice.mode == "entry") {
+      if (!enter_split(h)) break;
+      h.run(200 + random.below(600));
+      uint64_t commits = h.commits();
+      uint32_t ctrl    = h.regs().value(reg::CTRL) & ~(reg::CTRL_SPLIT_REQ | reg::CTRL_LOCK_SRC);
+      h.apb_write(reg::CTRL, ctrl);
+      if (!h.run_until([&] { return h.core(0).halted() && h.core(1).halted(); }, 20000, "the halt of the lock entry"))
+        break;
+      h.run(random.below(4));
+      if (h.commits() != commits) h.fail(what + ": the lock entry committed before its cores were seen halted");
+      lock_mode = false;
     } else if (slice.mode == "exit") {
+      // A close already under way would hold the cores halted before the
+      // exit starts, so the request is made while none is.
+      for (int tries = 0; tries < 40 && (close_under_way(h) || !running(h)); ++tries) h.run(200);
       h.expect_split_entry();
+      uint64_t request = h.now();
       h.apb_write(reg::CTRL, h.regs().value(reg::CTRL) | reg::CTRL_SPLIT_REQ);
       if (!h.run_until([&] { return h.core(0).halted(); }, 20000, "the halt of the lock exit")) break;
+      std::printf("%s: SPLIT_REQ written at cycle %llu, core 0 halted at %llu\n", what.c_str(),
+                  (unsigned long long)request, (unsigned long long)h.now());
       h.run(random.below(6));
       lock_mode = false;
     }
 
     uint32_t recoveries = recovery_count(h);
     uint64_t raised     = h.now();
-    bool raise_in_test  = h.in_selftest();
     watch_stop(h, watch);
     if (coded) {
       set_inject(h, s, true);
@@ -485,20 +517,38 @@ void test_src_failstop(const Options &o, int argc, char **argv, Failures &failur
       pulse_inject(h, s);
       if (model.recover(lock_mode)) h.fail(what + ": the model expects a recovery");
     }
-    if (!h.run_until([&] { return h.failstop(); }, coded ? 40 : 400, "fail-stop")) {
-      h.fail(what + ": no fail-stop");
+    bool stopped = h.run_until([&] { return h.failstop(); }, coded ? 40 : 400, "fail-stop");
+    // A close that began just before SPLIT_REQ was written makes the request
+    // fall before the exit starts, where the specification gives no rule.
+    if (!stopped && slice.mode == "exit" && close_under_way(h)) {
+      std::printf("%s: a close was under way when SPLIT_REQ was written, the request ran a recovery\n",
+                  what.c_str());
+      h.set_observer({});
+      continue;
+    }
+    if (!stopped) {
+      h.fail(what + ": no fail-stop, request at cycle " + std::to_string(raised) + ", RECOVERY_COUNT " +
+             std::to_string(recovery_count(h)) + ", STATUS " + hex(read_reg(h, reg::STATUS)) + ", FCU_STATUS " +
+             hex(h.fault_status()));
       break;
     }
-    longest = std::max<uint64_t>(longest, h.now() - raised);
-    uint64_t stop_cycle = h.now();
-    bool stop_in_test   = h.in_selftest();
+    uint64_t stop = h.now();
+    longest       = std::max<uint64_t>(longest, stop - raised);
+    std::printf("%s: request at cycle %llu, fail-stop seen at %llu\n", what.c_str(), (unsigned long long)raised,
+                (unsigned long long)watch.at);
     h.run(20);
     check_stopped(h, what);
-    uint64_t status = h.fault_status();
-    if (status != 1ull << s)
-      h.fail(what + ": FCU_STATUS " + hex(status) + ", fail-stop at cycle " + std::to_string(stop_cycle) +
-             (stop_in_test ? " in a self-test window" : " outside a self-test window") + ", injection written at " +
-             std::to_string(raised) + (raise_in_test ? " in a window" : ""));
+    // A self-test that runs into the fail-stop may add SELFTEST, and one cut
+    // short by the request may add CMP0 or CMP1. Those cases are left to
+    // src_stop_selftest and src_window, so the walk counts them and goes on.
+    uint64_t status  = h.fault_status();
+    uint64_t allowed = SELFTEST_BIT | (watch.window ? CMP_BITS : 0);
+    if (status & ~(1ull << s) & CMP_BITS & allowed) compare_added++;
+    if (status & ~(1ull << s) & ~allowed)
+      h.fail(what + ": FCU_STATUS " + hex(status) + ", request at cycle " + std::to_string(raised) + ", fail-stop at " +
+             std::to_string(stop));
+    if (!(status >> s & 1)) h.fail(what + ": not in FCU_STATUS " + hex(status));
+    if (s != SRC_SELFTEST && (status & SELFTEST_BIT)) selftest_added++;
     uint32_t first = read_reg(h, reg::FCU_FIRST);
     if (first != (FIRST_VALID | uint32_t(s))) h.fail(what + ": FCU_FIRST " + hex(first));
     FaultOutcome want = expected_outcome(h.regs(), 1ull << s);
@@ -513,7 +563,9 @@ void test_src_failstop(const Options &o, int argc, char **argv, Failures &failur
     h.run(4);
     clear_status(h);
     h.run(20);
-    if (uint64_t status = h.fault_status()) h.fail(what + ": FCU_STATUS " + hex(status) + " after the W1C");
+    status = h.fault_status();
+    if (status & ~allowed) h.fail(what + ": FCU_STATUS " + hex(status) + " after the W1C");
+    if (s != SRC_SELFTEST && (status & SELFTEST_BIT)) selftest_added++;
     if (!h.failstop()) h.fail(what + ": fail-stop left after the status was cleared");
     check_stopped(h, what + " after the clear");
     h.set_observer({});
@@ -521,7 +573,100 @@ void test_src_failstop(const Options &o, int argc, char **argv, Failures &failur
   }
   std::printf("%s: sources %d to %d, fail-stop at most %llu cycles after the injection write, %llu cycles\n",
               slice.mode.c_str(), slice.first, slice.last, (unsigned long long)longest, (unsigned long long)h.now());
+  std::printf("SELFTEST found set %llu times after fail-stop, CMP0 or CMP1 %llu times\n",
+              (unsigned long long)selftest_added, (unsigned long long)compare_added);
   h.set_observer({});
+  h.check_no_corruption();
+  adopt(h, failures);
+}
+
+// ----------------------------------------------------------------------------
+// Recover request in a self-test window
+// ----------------------------------------------------------------------------
+// A recover request on an external pair lands a few cycles into a periodic
+// self-test window, alternately with FAIL_COUNT 7 (a recovery) and 1
+// (fail-stop). The test's own comparator alarms are no source, so the status
+// must hold the pair alone.
+void test_src_window(const Options &o, int argc, char **argv, Failures &failures) {
+  ProgramConfig p = source_workload(o, 6000);
+  Harness h(o, p, source_system(o), argc, argv);
+  Random random(o.seed * 97 + 41);
+  int trials = o.injections > 0 ? o.injections : 8;
+  for (int k = 0; k < trials; ++k) {
+    int s      = SRC_EXT0 + int(random.below(32));
+    bool stops = k % 2 == 1;
+    std::string what = label(s) + (stops ? " at FAIL_COUNT 1" : " at FAIL_COUNT 7") + ", trial " + std::to_string(k);
+    block_reset(h, [&] {
+      h.apb_write(reg::FAULT_POLICY, (h.regs().value(reg::FAULT_POLICY) & ~7u) | (stops ? 1u : 7u));
+      set_reaction(h, s, REACT_RECOVER);
+    }, k != 0);
+    if (!wait_running(h)) break;
+    h.run(100 + random.below(200));
+    h.run_until([&] { return !h.in_selftest(); }, 400, "the end of a self-test window");
+    if (!h.run_until([&] { return h.in_selftest() && !h.core(0).in_reset(); }, 6000, "a self-test window")) break;
+    h.run(random.below(12));
+    bool placed = h.in_selftest();
+    uint64_t raised = h.now();
+    pulse_inject(h, s);
+    if (stops) {
+      if (!h.run_until([&] { return h.failstop(); }, 400, "fail-stop")) break;
+      h.run(20);
+      check_stopped(h, what);
+    } else {
+      h.run(4);
+      if (!h.run_until([&] { return running(h) || h.failstop(); }, 8000, "the end of the recovery")) break;
+      if (h.failstop()) h.fail(what + ": fail-stop below the count limit");
+      if (uint32_t n = recovery_count(h); n != 1) h.fail(what + ": RECOVERY_COUNT " + std::to_string(n));
+    }
+    uint64_t status = h.fault_status();
+    std::printf("%s: request at cycle %llu, %s, FCU_STATUS %s\n", what.c_str(), (unsigned long long)raised,
+                placed ? "in the window" : "after the window", hex(status).c_str());
+    if (status != 1ull << s)
+      h.fail(what + ": FCU_STATUS " + hex(status) + ", request written at cycle " + std::to_string(raised) +
+             (placed ? " in a self-test window" : ""));
+    uint32_t first = read_reg(h, reg::FCU_FIRST);
+    if (first != (FIRST_VALID | uint32_t(s))) h.fail(what + ": FCU_FIRST " + hex(first));
+  }
+  h.check_no_corruption();
+  adopt(h, failures);
+}
+
+// ----------------------------------------------------------------------------
+// Self-test after fail-stop
+// ----------------------------------------------------------------------------
+// Fail-stop from an external pair, once outside a self-test window and once
+// inside one, each followed by two self-test periods. No comparator or fence
+// is faulty, so the status must hold the pair alone, and FCU_FIRST name it.
+void test_src_stop_selftest(const Options &o, int argc, char **argv, Failures &failures) {
+  ProgramConfig p = source_workload(o, 4000);
+  Harness h(o, p, source_system(o), argc, argv);
+  Random random(o.seed * 53 + 29);
+  int s = SRC_EXT0 + int(o.seed % 32);
+  for (int inside = 0; inside < 2; ++inside) {
+    std::string what = label(s) + (inside ? " in a self-test window" : " outside a self-test window");
+    block_reset(h, [&] { set_reaction(h, s, REACT_FAILSTOP); }, inside != 0);
+    if (!wait_running(h)) break;
+    h.run(200 + random.below(400));
+    if (inside) {
+      h.run_until([&] { return h.in_selftest(); }, 6000, "a self-test window");
+      h.run(random.below(4));
+    } else {
+      h.run_until([&] { return !h.in_selftest(); }, 400, "the end of a self-test window");
+    }
+    bool placed = h.in_selftest() == (inside != 0);
+    set_inject(h, s, true);
+    if (!h.run_until([&] { return h.failstop(); }, 40, "fail-stop")) break;
+    uint64_t stop = h.now();
+    h.run(2 * uint64_t(h.regs().value(reg::SELFTEST_PERIOD)) + 500);
+    check_stopped(h, what);
+    uint64_t status = h.fault_status();
+    uint32_t first  = read_reg(h, reg::FCU_FIRST);
+    std::printf("%s: fail-stop at cycle %llu, placed %d, FCU_STATUS %s, FCU_FIRST %s\n", what.c_str(),
+                (unsigned long long)stop, placed, hex(status).c_str(), hex(first).c_str());
+    if (!placed) h.fail(what + ": the injection missed its place");
+    if (status != 1ull << s) h.fail(what + ": FCU_STATUS " + hex(status) + " at cycle " + std::to_string(h.now()));
+    if (first != (FIRST_VALID | uint32_t(s))) h.fail(what + ": FCU_FIRST " + hex(first));
+  }
   h.check_no_corruption();
   adopt(h, failures);
 }
@@ -531,10 +676,12 @@ void test_src_failstop(const Options &o, int argc, char **argv, Failures &failur
 // ----------------------------------------------------------------------------
 struct SourcesRegistrar {
   SourcesRegistrar() {
-    auto &r           = test_registry();
-    r["src_levels"]   = test_src_levels;
-    r["src_recover"]  = test_src_recover;
-    r["src_failstop"] = test_src_failstop;
+    auto &r                = test_registry();
+    r["src_levels"]        = test_src_levels;
+    r["src_recover"]       = test_src_recover;
+    r["src_failstop"]      = test_src_failstop;
+    r["src_stop_selftest"] = test_src_stop_selftest;
+    r["src_window"]        = test_src_window;
   }
 } sources_registrar;
 
