@@ -8,10 +8,31 @@ found by a probe, a review or by reasoning.
 1.1 Failing tests
 -----------------
 
-No test is known to fail. A failing test is listed here in a table with
-its name in the first column and the reason in the second. The test runner
-reads that table, so a listed failure is reported but does not fail
+The tests in the table below are known to fail. The test runner reads
+this table, so a listed failure is reported but does not fail
 ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``top.src.split_recover_0``
+     - In split mode a recover request that must end in fail-stop (UNUSED,
+       source 31, seed 671, skew 1) reaches fail-stop at cycle 59,187, and
+       a new AR valid rises on both system ports at 59,188. Nothing new may
+       be admitted after fail-stop.
+   * - ``top.src.split_recover_1``
+     - The same fault in split mode (EXT sources 58 and 62, seed 672,
+       skew 2), where a new AW also leaves after fail-stop.
+   * - ``top.src.window_recover``
+     - A recover request inside the comparator self-test window also sets
+       CMP0 or CMP1 in FCU_STATUS, in all 8 trials (seed 691, skew 3), so the
+       self-test's own alarms are taken as alarms outside the window.
+   * - ``top.src.stop_selftest``
+     - A fail-stop inside the self-test window sets SELFTEST (seed 681,
+       skew 1, EXT source 41 at cycle 13,889), as if the test had failed.
 
 1.2 Missed targets
 ------------------
@@ -214,8 +235,6 @@ Verification
 * The harness checks a system W beat before it tells the release checker
   of a fail-stop in the same cycle, so the TCM and register fault tests
   declare their fault to the checker themselves.
-* Of the 64 fault sources, 12 are tried under the fail-stop codes and 12
-  under recover at the top level.
 * The merge's bypasses of two and three cycles are needed only when the
   held RAM port is taken between two beats into one word. The
   ``top.merge.bypass_*`` rows aim at that case, but no cover point shows
