@@ -62,6 +62,8 @@ every top-level test, selected on its command line.
        script of timed anchors instead of the program model.
    * - ``dv/tb/tests_faults.cpp``
      - TCM bit flips and register copy mismatches.
+   * - ``dv/tb/tests_sources.cpp``
+     - Every fault source under every reaction code.
    * - ``dv/model/merge_model.{h,cpp}``
      - Expected bytes and responses of reads over held writes.
    * - ``dv/model/bus_script.{h,cpp}``
@@ -766,6 +768,28 @@ in the table below. The harness option ``--test`` selects the test.
      - A double-bit error merged by a partial store, with and without an
        undo entry for the word, and single and double errors in the word
        that an undo entry restores.
+   * - ``src_levels``
+     - Every one of the 64 sources injected through FCU_INJECT under the
+       log, interrupt and NMI codes while a lockstep program runs. Each must
+       set its FCU_STATUS bit and FCU_FIRST, drive ``o_irq`` or ``o_nmi`` as
+       its code gives, clear on W1C and leave the pins toggling, and the
+       program must end with the reference image and no recovery.
+   * - ``src_recover``
+     - 16 sources per row under recover. Each must give one recovery with
+       the discard, both cores in reset, the fence closed, the pins stopped,
+       the hold lines, a restore and a resume, RECOVERY_COUNT one higher and
+       FAULT_COUNT as the fault-count model gives. The program must then end
+       with the reference image.
+   * - ``src_failstop``
+     - Every source under each fail-stop code (4 to 7), and under recover at
+       the fault limit, during a lock exit, in split mode and during a lock
+       entry, where recover must end in fail-stop. Each must give ``o_nmi``,
+       stopped pins, cores held, the fence closed, STATUS.FAILSTOP, no
+       recovery counted and no new AW or AR on either system port, also
+       after the injection is released and the status cleared.
+   * - ``src_window``, ``src_stop_selftest``
+     - A recover request and a fail-stop inside the comparator self-test
+       window. Neither may set SELFTEST, CMP0 or CMP1.
    * - ``reg_copy_failstop``, ``reg_copy_sweep``
      - One bit of one field of either register copy held inverted. REG must
        raise fail-stop with NMI within a few cycles, and under the interrupt
