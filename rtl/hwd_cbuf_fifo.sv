@@ -23,6 +23,7 @@ module hwd_cbuf_fifo #(
 
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [PTR_W-1:0] rd_ptr_r;
+  logic [DEPTH-1:0] rd_hot_r;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [COUNT_W-1:0] count_r;
 
@@ -33,11 +34,15 @@ module hwd_cbuf_fifo #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_ptr_r <= '0;
+      rd_hot_r <= DEPTH'(1'b1);
       wr_ptr_r <= '0;
       count_r  <= '0;
     end else begin
       if (i_push) wr_ptr_r <= step(wr_ptr_r);
-      if (i_pop) rd_ptr_r <= step(rd_ptr_r);
+      if (i_pop) begin
+        rd_ptr_r <= step(rd_ptr_r);
+        rd_hot_r <= {rd_hot_r[DEPTH-2:0], rd_hot_r[DEPTH-1]};
+      end
       count_r <= count_r + COUNT_W'(i_push) - COUNT_W'(i_pop);
     end
   end
@@ -47,8 +52,17 @@ module hwd_cbuf_fifo #(
     if (i_push) mem_r[wr_ptr_r] <= i_data;
   end
 
+  // Head read
+  // The head is selected by a one-hot copy of the read pointer, so the wide
+  // payload sees one AND-OR level instead of a binary multiplexer tree.
+  always_comb begin
+    o_data = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (rd_hot_r[e]) o_data |= mem_r[e];
+    end
+  end
+
   assign o_valid = (count_r != '0);
-  assign o_data  = mem_r[rd_ptr_r];
   assign o_count = count_r;
 
   // ==========================================================================
@@ -59,6 +73,8 @@ module hwd_cbuf_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push && !i_pop |-> count_r < FULL);
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
+  a_read_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_hot_r == (DEPTH'(1'b1) << rd_ptr_r));
 `endif
 
 endmodule

@@ -128,36 +128,47 @@ module hwd_cbuf_merge
   logic                          held_busy;
   logic                          merge_done;
 
-  assign merge_pins = pin_r[merge_win_r];
+  // Pins of the window in merge
+  // A one-hot copy of the window number selects the pins, because the
+  // binary select fans out to every pin bit ahead of the oldest-pin search.
+  logic         [      WINS-1:0] merge_win_hot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) merge_win_hot_r <= '0;
+    else if (mq_pop) merge_win_hot_r <= WINS'(1'b1) << mq_head;
+  end
+
+  always_comb begin
+    merge_pins = '0;
+    for (int w = 0; w < WINS; w++) begin
+      if (merge_win_hot_r[w]) merge_pins |= pin_r[w];
+    end
+  end
 
   // Oldest pinned burst, counted from the descriptor head
-  always_comb begin
-    logic wrapped;
-    logic ahead;
-    logic [BURST_W-1:0] wrapped_pin;
-    logic [BURST_W-1:0] ahead_pin;
-    logic [BURSTS-1:0] wrapped_hot;
-    logic [BURSTS-1:0] ahead_hot;
-    wrapped     = 1'b0;
-    ahead       = 1'b0;
-    wrapped_pin = '0;
-    ahead_pin   = '0;
-    wrapped_hot = '0;
-    ahead_hot   = '0;
-    for (int d = 0; d < BURSTS; d++) begin
-      if (merge_pins[d] && !wrapped) begin
-        wrapped        = 1'b1;
-        wrapped_pin    = BURST_W'(unsigned'(d));
-        wrapped_hot[d] = 1'b1;
-      end
-      if (merge_pins[d] && !ahead && i_head_mask[d]) begin
-        ahead        = 1'b1;
-        ahead_pin    = BURST_W'(unsigned'(d));
-        ahead_hot[d] = 1'b1;
-      end
+  // The lowest set bit is found through a prefix OR of log2(BURSTS) levels,
+  // because a bit-serial search misses the clock at 64 descriptors.
+  function automatic logic [BURSTS-1:0] lowest_hot(input logic [BURSTS-1:0] bits);
+    logic [BURSTS-1:0] seen;
+    seen = bits;
+    for (int span = 1; span < BURSTS; span = span * 2) begin
+      seen = seen | (seen << span);
     end
-    oldest_pin = ahead ? ahead_pin : wrapped_pin;
-    oldest_hot = ahead ? ahead_hot : wrapped_hot;
+    return bits & ~(seen << 1);
+  endfunction
+
+  always_comb begin
+    logic [BURSTS-1:0] ahead_pins;
+    logic [BURSTS-1:0] ahead_hot;
+    logic [BURSTS-1:0] wrapped_hot;
+    ahead_pins  = merge_pins & i_head_mask;
+    ahead_hot   = lowest_hot(ahead_pins);
+    wrapped_hot = lowest_hot(merge_pins);
+    oldest_hot  = (ahead_pins != '0) ? ahead_hot : wrapped_hot;
+    oldest_pin  = '0;
+    for (int d = 0; d < BURSTS; d++) begin
+      if (oldest_hot[d]) oldest_pin |= BURST_W'(unsigned'(d));
+    end
   end
 
   // Descriptor of the picked burst
@@ -206,7 +217,7 @@ module hwd_cbuf_merge
   );
 
   // A pin released by a drain since the pick is not merged.
-  assign select_valid = (merge_state_r == M_SELECT) && merge_pins[pick_desc_r];
+  assign select_valid = (merge_state_r == M_SELECT) && ((merge_pins & pick_hot_r) != '0);
   assign select_hit   = (select_range.page == win_page_r)
                       && (select_range.first <= win_last_r)
                       && (win_first_r <= select_range.last);
@@ -533,6 +544,9 @@ module hwd_cbuf_merge
 `ifndef SYNTHESIS
   a_merge_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mq_count <= ALL_WINS);
+  a_merge_win_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    merge_state_r != M_IDLE |-> merge_win_hot_r == (WINS'(1'b1) << merge_win_r));
   a_pick_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_state_r == M_FETCH |-> $onehot(
       pick_hot_r

@@ -70,6 +70,7 @@ module hwd_cbuf_read
   localparam int WSLOTS = 16;
   localparam int WADDR_W = WIN_W + SLOT_W;
   localparam int OUTQ = 4;
+  localparam int AX_W = $bits(axi_ax_t);
   localparam int OUTQ_CNT_W = $clog2(OUTQ + 1);
   localparam logic [WPTR_W-1:0] ALL_WINS = WPTR_W'(WINS);
   localparam logic [OUTQ_CNT_W-1:0] OUTQ_FULL = OUTQ_CNT_W'(OUTQ);
@@ -325,31 +326,68 @@ module hwd_cbuf_read
   // ==========================================================================
   // Return stage
   // ==========================================================================
-  logic                     out_ready;
-  logic                     out_fresh_r;
-  offset_t                  out_addr_r;
-  offset_t                  out_addr;
-  logic    [ AXI_LEN_W-1:0] out_beat_r;
-  logic                     out_issue;
-  logic                     out_last;
-  logic                     out_retire;
-  logic    [OUTQ_CNT_W-1:0] outq_count;
-  logic                     o1_valid_r;
-  logic                     o1_last_r;
-  logic                     o1_held_r;
-  logic    [           7:0] o1_mask_r;
-  logic    [  AXI_ID_W-1:0] o1_id_r;
-  logic    [           7:0] out_mask;
+  logic                          out_ready;
+  logic                          out_fresh_r;
+  offset_t                       out_addr_r;
+  offset_t                       out_addr;
+  logic    [ AXI_LEN_W-1:0]      out_beat_r;
+  logic                          out_issue;
+  logic                          out_last;
+  logic                          out_retire;
+  logic    [OUTQ_CNT_W-1:0]      outq_count;
+  logic                          o1_valid_r;
+  logic                          o1_last_r;
+  logic                          o1_held_r;
+  logic    [           7:0]      o1_mask_r;
+  logic    [  AXI_ID_W-1:0]      o1_id_r;
+  logic    [           7:0]      out_mask;
 
-  assign out_addr = out_fresh_r ? win_ax_r[out_win].addr[PAGE_W-1:0] : out_addr_r;
-  assign out_mask = mask[out_win][out_addr[SLOT_W+2:3]];
-  assign out_ready = (win_head_r != win_tail_r) && win_checked_r[out_win] && !win_merge[out_win];
-  assign out_last = (out_beat_r == win_ax_r[out_win].len);
+  // Head window state
+  // A one-hot copy of the head window selects its state, because the return
+  // decision feeds the held RAM arbitration of the merge in the same cycle.
+  logic    [      WINS-1:0]      win_head_hot_r;
+  logic    [      AX_W-1:0]      out_ax_bits;
+  /* verilator lint_off UNUSEDSIGNAL */
+  axi_ax_t                       out_ax;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [    WSLOTS-1:0][7:0] out_win_mask;
+  logic                          out_checked;
+  logic                          out_merge;
+  logic                          out_drop;
+  logic                          out_done;
+  logic    [  BEAT_CNT_W:0]      out_beats;
+
+  always_comb begin
+    out_ax_bits  = '0;
+    out_win_mask = '0;
+    out_checked  = 1'b0;
+    out_merge    = 1'b0;
+    out_drop     = 1'b0;
+    out_done     = 1'b0;
+    out_beats    = '0;
+    for (int w = 0; w < WINS; w++) begin
+      if (win_head_hot_r[w]) begin
+        out_ax_bits |= AX_W'(win_ax_r[w]);
+        out_win_mask |= mask[w];
+        out_checked |= win_checked_r[w];
+        out_merge |= win_merge[w];
+        out_drop |= win_drop_r[w];
+        out_done |= win_done_r[w];
+        out_beats |= win_beats_r[w];
+      end
+    end
+    out_ax = axi_ax_t'(out_ax_bits);
+  end
+
+  assign out_addr = out_fresh_r ? out_ax.addr[PAGE_W-1:0] : out_addr_r;
+  assign out_mask = out_win_mask[out_addr[SLOT_W+2:3]];
+  assign out_ready = (win_head_r != win_tail_r) && out_checked && !out_merge;
+  assign out_last = (out_beat_r == out_ax.len);
 
   // Dropped windows retire once the system has answered them.
-  assign out_retire = out_ready && win_drop_r[out_win] && win_done_r[out_win];
-  assign out_issue = out_ready && !win_drop_r[out_win] && !i_r_hold
-                   && (out_beat_r < AXI_LEN_W'(win_beats_r[out_win]))
+  assign out_retire = out_ready && out_drop && out_done;
+  assign out_issue = out_ready && !out_drop && !i_r_hold
+                   && (out_beat_r < AXI_LEN_W'(out_beats))
                    && ((outq_count + OUTQ_CNT_W'(o1_valid_r)) < OUTQ_FULL);
 
   assign data_ren = out_issue;
@@ -371,12 +409,7 @@ module hwd_cbuf_read
         out_fresh_r <= 1'b0;
         out_beat_r <= out_beat_r + 1'b1;
         out_addr_r <= next_beat(
-            '{
-                start: out_addr,
-                len: win_ax_r[out_win].len,
-                size: win_ax_r[out_win].size,
-                burst: win_ax_r[out_win].burst
-            }
+            '{start: out_addr, len: out_ax.len, size: out_ax.size, burst: out_ax.burst}
         );
       end
     end
@@ -387,7 +420,7 @@ module hwd_cbuf_read
       o1_last_r <= out_last;
       o1_held_r <= out_mask != '0;
       o1_mask_r <= out_mask;
-      o1_id_r   <= win_ax_r[out_win].id;
+      o1_id_r   <= out_ax.id;
     end
   end
 
@@ -447,6 +480,7 @@ module hwd_cbuf_read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       win_head_r    <= '0;
+      win_head_hot_r <= WINS'(1'b1);
       win_tail_r    <= '0;
       win_done_r    <= '0;
       win_checked_r <= '0;
@@ -465,7 +499,10 @@ module hwd_cbuf_read
         win_beats_r[sys_win] <= win_beats_r[sys_win] + 1'b1;
         if (i_r.last) win_done_r[sys_win] <= 1'b1;
       end
-      if (win_free) win_head_r <= win_head_r + 1'b1;
+      if (win_free) begin
+        win_head_r     <= win_head_r + 1'b1;
+        win_head_hot_r <= {win_head_hot_r[WINS-2:0], win_head_hot_r[WINS-1]};
+      end
 
       // Recovery drops every read in flight.
       if (i_discard || i_drain) begin
@@ -535,6 +572,9 @@ module hwd_cbuf_read
     i_r_valid |-> win_beats_r[sys_win] < WIN_BEATS);
   a_pins_stored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pinned & ~i_desc_stored) == '0);
+  a_head_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    win_head_hot_r == (WINS'(1'b1) << out_win));
   a_window_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (win_tail_r - win_head_r) <= ALL_WINS);
 `endif

@@ -225,21 +225,41 @@ module hwd_cbuf_write
   // Descriptor at the B pointer, both words, and the attribute word of the
   // head, of which the free takes the length
   /* verilator lint_off UNUSEDSIGNAL */
-  desc_code_t  b_code;
-  desc_range_t b_range;
-  desc_attr_t  b_attr;
-  axi_ax_t     b_ax;
-  logic        b_single;
-  logic        b_double;
-  desc_code_t  head_code;
-  desc_attr_t  head_fixed;
-  desc_attr_t  head_attr;
+  desc_code_t               b_code;
+  desc_range_t              b_range;
+  desc_attr_t               b_attr;
+  axi_ax_t                  b_ax;
+  logic                     b_single;
+  logic                     b_double;
+  desc_code_t               head_code;
+  desc_attr_t               head_fixed;
+  desc_attr_t               head_attr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        head_single;
-  logic        head_double;
+  logic                     head_single;
+  logic                     head_double;
 
-  assign b_code    = desc_r[bptr_r[BURST_W-1:0]];
-  assign head_code = desc_r[head_r[BURST_W-1:0]];
+  // The B pointer also runs as a one-hot copy, which selects its descriptor
+  // through one AND-OR level ahead of the decoder.
+  logic        [BURSTS-1:0] bptr_hot_r;
+
+  always_comb begin
+    b_code = '0;
+    for (int d = 0; d < BURSTS; d++) begin
+      if (bptr_hot_r[d]) b_code |= desc_r[d];
+    end
+  end
+
+  // The head mask gives the head slot as one hot bit at its lower edge.
+  logic [BURSTS-1:0] head_hot;
+
+  assign head_hot = head_mask_r & ~(head_mask_r << 1);
+
+  always_comb begin
+    head_code = '0;
+    for (int d = 0; d < BURSTS; d++) begin
+      if (head_hot[d]) head_code |= desc_r[d];
+    end
+  end
 
   hwd_cbuf_desc_dec u_b_dec (
       .i_code  (b_code),
@@ -276,11 +296,13 @@ module hwd_cbuf_write
   logic   b_next;
   logic   b_bad;
   logic   b_wait_done;
+  logic   b_free;
   logic   b_load;
 
   assign b_next = (bptr_r != fill_r) && !i_discard;
   assign b_bad  = b_double;
-  assign b_load = b_next && (!b_valid_r || i_b_ready) && !i_b_hold && (!b_bad || b_wait_done);
+  assign b_free = b_next && (!b_valid_r || i_b_ready) && !i_b_hold;
+  assign b_load = b_free && (!b_bad || b_wait_done);
 
   // Failed descriptor wait
   // A descriptor that failed its check or decodes as uncorrectable gets no
@@ -293,16 +315,25 @@ module hwd_cbuf_write
   localparam logic [B_WAIT_W-1:0] B_WAIT_LAST = B_WAIT_W'(B_WAIT_CYCLES);
 
   logic [B_WAIT_W-1:0] b_wait_r;
+  logic [B_WAIT_W-1:0] b_wait_good;
+  logic [B_WAIT_W-1:0] b_wait_bad;
   logic [B_WAIT_W-1:0] b_wait_nxt;
   logic                b_wait_start;
 
   assign b_wait_start = b_next && b_bad && (b_wait_r == '0);
   assign b_wait_done  = (b_wait_r == B_WAIT_LAST) && !i_failstop;
 
+  // Both outcomes are formed before the decode settles, so the late
+  // uncorrectable flag only picks one of them.
   always_comb begin
-    b_wait_nxt = b_wait_r;
-    if (i_discard || b_load) b_wait_nxt = '0;
-    else if (b_next && b_bad && (b_wait_r != B_WAIT_LAST)) b_wait_nxt = b_wait_r + 1'b1;
+    b_wait_good = b_wait_r;
+    if (i_discard || b_free) b_wait_good = '0;
+
+    b_wait_bad = b_wait_r;
+    if (i_discard || (b_free && b_wait_done)) b_wait_bad = '0;
+    else if (b_next && (b_wait_r != B_WAIT_LAST)) b_wait_bad = b_wait_r + 1'b1;
+
+    b_wait_nxt = b_bad ? b_wait_bad : b_wait_good;
   end
 
   always_ff @(posedge i_clk) begin
@@ -314,16 +345,15 @@ module hwd_cbuf_write
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
       b_r       <= '0;
-    end else if (i_discard) begin
-      b_valid_r <= 1'b0;
-    end else if (b_load && b_bad) begin
-      b_valid_r <= 1'b1;
-      b_r       <= '{id: b_code.attr.id, resp: AXI_RESP_SLVERR};
-    end else if (b_load) begin
-      b_valid_r <= 1'b1;
-      b_r       <= '{id: b_ax.id, resp: AXI_RESP_OKAY};
-    end else if (i_b_ready) begin
-      b_valid_r <= 1'b0;
+    end else begin
+      if (i_discard) b_valid_r <= 1'b0;
+      else if (b_load) b_valid_r <= 1'b1;
+      else if (i_b_ready) b_valid_r <= 1'b0;
+
+      // The B register is loaded whenever it is free, so the late
+      // uncorrectable flag selects the response but does not gate the load.
+      if (b_free && b_bad) b_r <= '{id: b_code.attr.id, resp: AXI_RESP_SLVERR};
+      else if (b_free) b_r <= '{id: b_ax.id, resp: AXI_RESP_OKAY};
     end
   end
 
@@ -337,8 +367,7 @@ module hwd_cbuf_write
   logic [BEAT_PTR_W-1:0] head_beats;
 
   assign head_beats = BEAT_PTR_W'(head_attr.len) + 1'b1;
-  assign free = (head_r != send_r) && acked_r[head_r[BURST_W-1:0]] && !i_pinned[head_r[BURST_W-1:0]]
-              && !i_free_block;
+  assign free = (head_r != send_r) && ((acked_r & ~i_pinned & head_hot) != '0) && !i_free_block;
 
   // ==========================================================================
   // Pointer updates
@@ -372,6 +401,7 @@ module hwd_cbuf_write
       fill_r      <= '0;
       tail_r      <= '0;
       bptr_r      <= '0;
+      bptr_hot_r  <= BURSTS'(1'b1);
       beat_head_r <= '0;
       beat_tail_r <= '0;
       beat_fill_r <= '0;
@@ -388,7 +418,10 @@ module hwd_cbuf_write
         beat_fill_r <= beat_fill_r + 1'b1;
         if (i_w.w.last) fill_r <= fill_r + 1'b1;
       end
-      if (b_load) bptr_r <= bptr_r + 1'b1;
+      if (b_load) begin
+        bptr_r     <= bptr_r + 1'b1;
+        bptr_hot_r <= {bptr_hot_r[BURSTS-2:0], bptr_hot_r[BURSTS-1]};
+      end
       if (i_cand_take) send_r <= send_r + 1'b1;
       if (i_ack_valid) acked_r[i_ack_desc] <= 1'b1;
       if (free) begin
@@ -407,6 +440,7 @@ module hwd_cbuf_write
         tail_r      <= rel_r;
         fill_r      <= rel_r;
         bptr_r      <= rel_r;
+        bptr_hot_r  <= BURSTS'(1'b1) << rel_r[BURST_W-1:0];
         beat_tail_r <= beat_rel_r;
         beat_fill_r <= beat_rel_r;
       end
@@ -458,6 +492,9 @@ module hwd_cbuf_write
   a_head_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_mask_r == ~((BURSTS'(1'b1) << head_r[BURST_W-1:0]) - BURSTS'(1'b1)));
+  a_bptr_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bptr_hot_r == (BURSTS'(1'b1) << bptr_r[BURST_W-1:0]));
   a_buffered_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_aw_valid |-> !i_aw.ni);
   a_ptr_order :

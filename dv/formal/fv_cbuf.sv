@@ -586,6 +586,20 @@ module fv_cbuf
         (u_dut.u_release.beats_left_r <= 8'd1);
   end
 
+  // One-hot copies of the pointers that select a queue head or a descriptor
+  logic hot_ok;
+
+  assign hot_ok =
+      (u_dut.u_aw_fifo.rd_hot_r == (AW_DEPTH'(1'b1) << u_dut.u_aw_fifo.rd_ptr_r)) &&
+      (u_dut.u_w_fifo.rd_hot_r == (W_DEPTH'(1'b1) << u_dut.u_w_fifo.rd_ptr_r)) &&
+      (u_dut.u_ar_fifo.rd_hot_r == (CBUF_AR_CREDITS'(1'b1) << u_dut.u_ar_fifo.rd_ptr_r)) &&
+      (u_dut.u_release.u_wq.rd_hot_r == (WQ_DEPTH'(1'b1) << u_dut.u_release.u_wq.rd_ptr_r)) &&
+      (u_dut.u_release.u_skid.rd_hot_r ==
+       (SKID_DEPTH'(1'b1) << u_dut.u_release.u_skid.rd_ptr_r)) &&
+      (u_dut.u_write.bptr_hot_r == (BURSTS'(1'b1) << u_dut.u_write.bptr_r[BURST_W-1:0])) &&
+      (u_dut.u_write.head_mask_r ==
+       ~((BURSTS'(1'b1) << head[BURST_W-1:0]) - BURSTS'(1'b1)));
+
   logic queues_ok;
   logic flush_ok;
   logic pointers_ok;
@@ -600,7 +614,7 @@ module fv_cbuf
       (u_dut.u_w_fifo.wr_ptr_r == 4'(u_dut.u_w_fifo.rd_ptr_r + 4'(w_count))) &&
       (u_dut.u_release.u_wq.wr_ptr_r == 3'(u_dut.u_release.u_wq.rd_ptr_r + 3'(wq_count))) &&
       (4'(skid_count) + 4'(u_dut.u_release.read_valid_r) + 4'(u_dut.u_release.data_valid_r)
-       <= 4'(SKID_DEPTH)) && (len_ok == '1) && (u_dut.u_ar_fifo.count_r == '0);
+       <= 4'(SKID_DEPTH)) && (len_ok == '1) && (u_dut.u_ar_fifo.count_r == '0) && hot_ok;
 
   assign flush_ok = (flush == flushing_r) &&
       (!flush || (tail == rel && fill == rel && beat_tail == beat_rel && beat_fill == beat_rel &&
