@@ -244,6 +244,7 @@ module hwd_cbuf
   logic                        free_block;
   logic                        cand_valid;
   logic       [   BURST_W-1:0] cand_desc;
+  logic       [    BURSTS-1:0] cand_hot;
   logic                        cand_take;
   logic                        ack_valid;
   logic       [   BURST_W-1:0] ack_desc;
@@ -285,6 +286,7 @@ module hwd_cbuf
       .i_b_hold      (ni_b_hold),
       .o_cand_valid  (cand_valid),
       .o_cand_desc   (cand_desc),
+      .o_cand_hot    (cand_hot),
       .i_cand_take   (cand_take),
       .i_ack_valid   (ack_valid),
       .i_ack_desc    (ack_desc),
@@ -324,6 +326,7 @@ module hwd_cbuf
       .i_rst_n     (i_rst_n),
       .i_cand_valid(cand_valid),
       .i_cand_desc (cand_desc),
+      .i_cand_hot  (cand_hot),
       .o_cand_take (cand_take),
       .i_desc      (desc),
       .o_ring_req  (release_req),

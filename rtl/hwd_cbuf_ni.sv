@@ -210,33 +210,48 @@ module hwd_cbuf_ni
   // ==========================================================================
   // A write keeps its beats (data, check bits, strobes); a read keeps its R
   // beats with the response in the strobe field.
-  logic                   ram_wen;
-  logic [      IDX_W-1:0] ram_waddr;
-  logic [    ENTRY_W-1:0] ram_wdata;
-  logic                   ram_ren;
-  logic [      IDX_W-1:0] ram_raddr;
-  logic [    ENTRY_W-1:0] ram_rdata;
-  logic [ECC_CHECK_W-1:0] r_check;
-  logic [ AXI_STRB_W-1:0] r_fold;
-  logic [ AXI_STRB_W-1:0] ram_fold;
+  logic                     ram_wen;
+  logic   [      IDX_W-1:0] ram_waddr;
+  logic   [    ENTRY_W-1:0] ram_wdata;
+  logic                     ram_ren;
+  logic   [      IDX_W-1:0] ram_raddr;
+  logic   [    ENTRY_W-1:0] ram_rdata;
+  logic   [ECC_CHECK_W-1:0] r_check;
+  logic   [ AXI_STRB_W-1:0] r_fold;
+  logic   [ AXI_STRB_W-1:0] ram_fold;
+
+  // R beats are copied from a register, because the check-bit encoder does
+  // not fit behind the input delay of the system port.
+  logic                     r_valid_r;
+  axi_r_t                   r_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) r_valid_r <= 1'b0;
+    else r_valid_r <= i_r_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_r_valid) r_beat_r <= i_r;
+  end
 
   // A read beat keeps its response in the strobe field, and every beat
   // folds that field into its check bits.
-  assign r_fold = AXI_STRB_W'(i_r.resp);
+  assign r_fold = AXI_STRB_W'(r_beat_r.resp);
 
   hwd_secded_enc #(
       .ADDR_W(AXI_STRB_W)
   ) u_r_enc (
-      .i_data (i_r.data),
+      .i_data (r_beat_r.data),
       .i_addr (r_fold),
       .o_check(r_check)
   );
 
-  assign r_take = i_r_valid && out_r && !write_r && (i_r.id[WIN_W-1:0] == read_win_r);
-  assign r_last = r_take && i_r.last;
+  assign r_take = r_valid_r && out_r && !write_r && (r_beat_r.id[WIN_W-1:0] == read_win_r);
+  assign r_last = r_take && r_beat_r.last;
   assign ram_wen = (w_take && !repeat_r) || r_take;
   assign ram_waddr = in_idx_r;
-  assign ram_wdata = r_take ? {r_fold, r_check, i_r.data} : {i_w.w.strb, i_w.check, i_w.w.data};
+  assign ram_wdata = r_take ? {r_fold, r_check, r_beat_r.data}
+                            : {i_w.w.strb, i_w.check, i_w.w.data};
 
   logic             cmp_ren;
   logic             stream_ren;

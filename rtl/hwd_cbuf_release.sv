@@ -17,6 +17,7 @@ module hwd_cbuf_release
     // Oldest released burst
     input  logic               i_cand_valid,
     input  logic [BURST_W-1:0] i_cand_desc,
+    input  logic [ BURSTS-1:0] i_cand_hot,
     output logic               o_cand_take,
 
     // Descriptor table
@@ -89,8 +90,18 @@ module hwd_cbuf_release
   logic        cand_single;
   logic        cand_double;
 
+  // The candidate is selected by the one-hot copy of its pointer.
+  desc_code_t  cand_code;
+
+  always_comb begin
+    cand_code = '0;
+    for (int d = 0; d < BURSTS; d++) begin
+      if (i_cand_hot[d]) cand_code |= i_desc[d];
+    end
+  end
+
   hwd_cbuf_desc_dec u_cand_dec (
-      .i_code  (i_desc[i_cand_desc]),
+      .i_code  (cand_code),
       .o_range (cand_range),
       .o_attr  (cand_attr),
       .o_single(cand_single),
@@ -376,6 +387,9 @@ module hwd_cbuf_release
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  a_cand_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cand_valid |-> i_cand_hot == (BURSTS'(1'b1) << i_cand_desc));
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(

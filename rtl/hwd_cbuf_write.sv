@@ -49,6 +49,7 @@ module hwd_cbuf_write
     // Release candidate, oldest released burst not yet sent
     output logic               o_cand_valid,
     output logic [BURST_W-1:0] o_cand_desc,
+    output logic [ BURSTS-1:0] o_cand_hot,
     input  logic               i_cand_take,
 
     // System B for a released burst
@@ -85,6 +86,7 @@ module hwd_cbuf_write
   logic       [DESC_PTR_W-1:0] head_r;
   logic       [    BURSTS-1:0] head_mask_r;
   logic       [DESC_PTR_W-1:0] send_r;
+  logic       [    BURSTS-1:0] send_hot_r;
   logic       [DESC_PTR_W-1:0] rel_r;
   logic       [DESC_PTR_W-1:0] fill_r;
   logic       [DESC_PTR_W-1:0] tail_r;
@@ -118,7 +120,12 @@ module hwd_cbuf_write
   logic aw_room;
   logic alloc;
 
-  assign aw_room = (bursts_used < ALL_BURSTS) && (beats_used + aw_beats <= ALL_BEATS);
+  // The free beat count comes from the pointers alone, so the length at the
+  // queue head meets a compare rather than an adder and a compare.
+  logic [BEAT_PTR_W-1:0] beats_free;
+
+  assign beats_free = ALL_BEATS - beats_used;
+  assign aw_room = (bursts_used < ALL_BURSTS) && (BEAT_PTR_W'(i_aw.ax.len) < beats_free);
   assign alloc = i_aw_valid && aw_room && !i_discard;
   assign o_aw_pop = alloc;
 
@@ -397,6 +404,7 @@ module hwd_cbuf_write
       head_r      <= '0;
       head_mask_r <= '1;
       send_r      <= '0;
+      send_hot_r  <= BURSTS'(1'b1);
       rel_r       <= '0;
       fill_r      <= '0;
       tail_r      <= '0;
@@ -422,7 +430,10 @@ module hwd_cbuf_write
         bptr_r     <= bptr_r + 1'b1;
         bptr_hot_r <= {bptr_hot_r[BURSTS-2:0], bptr_hot_r[BURSTS-1]};
       end
-      if (i_cand_take) send_r <= send_r + 1'b1;
+      if (i_cand_take) begin
+        send_r     <= send_r + 1'b1;
+        send_hot_r <= {send_hot_r[BURSTS-2:0], send_hot_r[BURSTS-1]};
+      end
       if (i_ack_valid) acked_r[i_ack_desc] <= 1'b1;
       if (free) begin
         head_r <= head_r + 1'b1;
@@ -471,6 +482,7 @@ module hwd_cbuf_write
   // ==========================================================================
   assign o_cand_valid = (send_r != rel_r) && stored_r[send_r[BURST_W-1:0]];
   assign o_cand_desc = send_r[BURST_W-1:0];
+  assign o_cand_hot = send_hot_r;
   assign o_desc = desc_r;
   assign o_desc_stored = stored_r;
   assign o_head_mask = head_mask_r;
@@ -492,6 +504,9 @@ module hwd_cbuf_write
   a_head_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_mask_r == ~((BURSTS'(1'b1) << head_r[BURST_W-1:0]) - BURSTS'(1'b1)));
+  a_send_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    send_hot_r == (BURSTS'(1'b1) << send_r[BURST_W-1:0]));
   a_bptr_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bptr_hot_r == (BURSTS'(1'b1) << bptr_r[BURST_W-1:0]));

@@ -597,6 +597,7 @@ module fv_cbuf
       (u_dut.u_release.u_skid.rd_hot_r ==
        (SKID_DEPTH'(1'b1) << u_dut.u_release.u_skid.rd_ptr_r)) &&
       (u_dut.u_write.bptr_hot_r == (BURSTS'(1'b1) << u_dut.u_write.bptr_r[BURST_W-1:0])) &&
+      (u_dut.u_write.send_hot_r == (BURSTS'(1'b1) << send[BURST_W-1:0])) &&
       (u_dut.u_write.head_mask_r ==
        ~((BURSTS'(1'b1) << head[BURST_W-1:0]) - BURSTS'(1'b1)));
 
