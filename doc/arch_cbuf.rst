@@ -65,6 +65,13 @@ burst, the burst taking W beats, and the next free descriptor. The beats of
 consecutive bursts take consecutive ring places, so the W ingress writes the
 ring through a running pointer.
 
+The pointers that select a wide word in the cycle they are used also run as
+one-hot copies beside their binary values. These are the read pointers of
+the flop FIFOs, the B pointer, the next burst to release, the head window
+of the read path and the window in merge. The head descriptor is selected
+through the lower edge of the head mask. Each copy selects its word through
+a single AND-OR level, and an assertion ties it to its binary pointer.
+
 The ring read port is shared by the merge engine, which has it first, and
 the release engine. The merge engine holds the port through every cycle of
 a burst's beats, stalled or not, so the release grant comes from the merge
@@ -234,8 +241,10 @@ responses wait until it has been given.
 
 A read takes a merge window and runs through the read path like any other
 read, so it keeps the window number as its system ID and its place in the
-R order. Its R beats are also copied into the slot as they arrive, with
-SECDED formed on the way in.
+R order. Its R beats are also copied into the slot, one cycle after they
+arrive, with SECDED formed from a register on the system R input. The
+access therefore counts as outstanding (``o_ni_busy``) until the cycle after
+its last R beat.
 
 The slot stays valid until the next ``i_commit``, with one exception. The
 close that admits the held access again after a recovery commits an empty

@@ -406,7 +406,9 @@ follow any change to them. They are listed in the following table.
      - the wrapper's credit counts match the ingress queue counts, the AR
        queue is empty, each queue's write pointer is its read pointer plus
        its count, the two ring read stages and the port FIFO hold at most 4
-       beats, and every burst held anywhere has one or two beats
+       beats, every burst held anywhere has one or two beats, and the
+       one-hot copies of the queue read pointers, the B and send pointers
+       and the head mask match their pointers
    * - ``h_flush``
      - the wrapper's flush flag equals the buffer's, and during a flush the
        open epoch holds no burst, no beat and no owed beat

@@ -120,12 +120,7 @@ module hwd_cbuf_write
   logic aw_room;
   logic alloc;
 
-  // The free beat count comes from the pointers alone, so the length at the
-  // queue head meets a compare rather than an adder and a compare.
-  logic [BEAT_PTR_W-1:0] beats_free;
-
-  assign beats_free = ALL_BEATS - beats_used;
-  assign aw_room = (bursts_used < ALL_BURSTS) && (BEAT_PTR_W'(i_aw.ax.len) < beats_free);
+  assign aw_room = (bursts_used < ALL_BURSTS) && (beats_used + aw_beats <= ALL_BEATS);
   assign alloc = i_aw_valid && aw_room && !i_discard;
   assign o_aw_pop = alloc;
 
