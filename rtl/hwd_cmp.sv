@@ -45,6 +45,8 @@ module hwd_cmp
   localparam logic [STEP_W-1:0] CHECK_LAST = STEP_W'(STEPS - 2);
   localparam logic [STEP_W-1:0] GATE_FIRST = STEP_W'(4);
   localparam logic [STEP_W-1:0] DONE_STEP = STEP_W'(STEPS - 1);
+  localparam int FLUSH_W = $clog2(CMP_LAT + 1);
+  localparam logic [FLUSH_W-1:0] FLUSH_CYCLES = FLUSH_W'(CMP_LAT);
 
   function automatic logic [STEP_SPAN-1:0] step_bit(int step);
     return {{(STEP_SPAN - 1) {1'b0}}, 1'b1} << step;
@@ -130,6 +132,34 @@ module hwd_cmp
       step_r <= step_nxt;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Alarm mask after an abort
+  // --------------------------------------------------------------------------
+  // The test vectors of an aborted window are still in the trees for CMP_LAT
+  // cycles, so the source mask is held that long after the abort.
+  logic [FLUSH_W-1:0] flush_r;
+  logic [FLUSH_W-1:0] flush_nxt;
+  logic               src_mask;
+
+  always_comb begin
+    flush_nxt = flush_r;
+    if (test_abort) begin
+      flush_nxt = FLUSH_CYCLES;
+    end else if (flush_r != '0) begin
+      flush_nxt = flush_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= '0;
+    end else begin
+      flush_r <= flush_nxt;
+    end
+  end
+
+  assign src_mask = busy_r | (flush_r != '0);
 
   // --------------------------------------------------------------------------
   // Input selection
@@ -294,8 +324,8 @@ module hwd_cmp
   assign o_test_pass    = test_done & ~fail_r;
   assign o_test_failed  = failed_r;
   assign o_gate_test    = busy_r & (step_r >= GATE_FIRST) & (step_r <= CHECK_LAST);
-  assign o_src_alarm[0] = busy_r ? TR_OK : o_alarm[0];
-  assign o_src_alarm[1] = busy_r ? TR_OK : o_alarm[1];
+  assign o_src_alarm[0] = src_mask ? TR_OK : o_alarm[0];
+  assign o_src_alarm[1] = src_mask ? TR_OK : o_alarm[1];
   assign o_src_test     = '{t: ~failed_r, f: 1'b0};
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_fence
@@ -346,6 +376,9 @@ module hwd_cmp
   a_masked_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       busy_r |-> o_src_alarm[0].t && !o_src_alarm[0].f && o_src_alarm[1].t && !o_src_alarm[1].f);
+
+  a_masked_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_abort |=> src_mask [* CMP_LAT]);
 
   a_abort_no_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

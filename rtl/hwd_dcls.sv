@@ -274,6 +274,7 @@ module hwd_dcls
   logic      [                CMP_W-1:0] cmp_b;
   tr_t                                   cmp_alarm               [              2];
   logic                                  cmp_test_busy;
+  logic                                  cmp_test_abort;
   logic                                  cmp_test_done;
   logic                                  cmp_test_pass;
   logic                                  cmp_gate_test;
@@ -429,6 +430,8 @@ module hwd_dcls
   logic                                  fence_close;
   logic                                  failstop                [              2];
   logic                                  failstop_any;
+  logic                                  failstop_next;
+  logic      [                      1:0] cbuf_admit;
 
   logic      [               SKEW_W-1:0] skew_cfg;
   logic      [                     31:0] epoch_timer;
@@ -781,7 +784,7 @@ module hwd_dcls
       .i_a                  (cmp_a),
       .i_b                  (cmp_b),
       .i_test_start         (seq_test_start),
-      .i_test_abort         (fcu_recover_req),
+      .i_test_abort         (cmp_test_abort),
       .o_test_busy          (cmp_test_busy),
       .o_test_done          (cmp_test_done),
       .o_test_pass          (cmp_test_pass),
@@ -796,6 +799,9 @@ module hwd_dcls
       .o_fence_close        (cmp_fence_close),
       .o_fence_failstop_test(cmp_fence_failstop_test)
   );
+
+  // A recover request or a fail-stop ends the self-test without a verdict
+  assign cmp_test_abort = fcu_recover_req | failstop_any;
 
   // The self-test drives the fence terms on the lines that the fence reads
   for (genvar copy = 0; copy < 2; copy++) begin : g_fence_term
@@ -831,6 +837,10 @@ module hwd_dcls
   // Epoch commit buffer
   // ==========================================================================
 
+  // The buffer issues nothing in the cycle before fail-stop, because its
+  // port registers would present the request in the first fail-stop cycle.
+  assign cbuf_admit = {fence_admit[1] & ~failstop_next, fence_admit[0] & ~failstop_next};
+
   hwd_cbuf u_cbuf (
       .i_clk         (i_clk),
       .i_rst_n       (block_rst_n_r),
@@ -862,7 +872,7 @@ module hwd_dcls
       .i_hw_beats    (hw_beats),
       .o_sys         (cbuf_sys_req),
       .i_sys         (cbuf_sys_rsp),
-      .i_admit       ({fence_admit[1], fence_admit[0]}),
+      .i_admit       (cbuf_admit),
       .i_failstop    (failstop_any),
       .o_src_ce      (src_cbuf_ce),
       .o_src_ue      (src_cbuf_ue),
@@ -991,17 +1001,18 @@ module hwd_dcls
   // ==========================================================================
 
   hwd_split u_split (
-      .i_clk      (i_clk),
-      .i_rst_n    (block_rst_n_r),
-      .i_split    (split),
-      .i_failstop (failstop_any),
-      .i_cbuf_req (cbuf_sys_req),
-      .o_cbuf_rsp (cbuf_sys_rsp),
-      .i_split_req(split_req),
-      .o_split_rsp(split_rsp),
-      .o_sys_req  (sys_req),
-      .i_sys_rsp  (sys_rsp),
-      .o_idle     (split_idle)
+      .i_clk          (i_clk),
+      .i_rst_n        (block_rst_n_r),
+      .i_split        (split),
+      .i_failstop     (failstop_any),
+      .i_failstop_next(failstop_next),
+      .i_cbuf_req     (cbuf_sys_req),
+      .o_cbuf_rsp     (cbuf_sys_rsp),
+      .i_split_req    (split_req),
+      .o_split_rsp    (split_rsp),
+      .o_sys_req      (sys_req),
+      .i_sys_rsp      (sys_rsp),
+      .o_idle         (split_idle)
   );
 
   // ==========================================================================
@@ -1055,38 +1066,39 @@ module hwd_dcls
   // ==========================================================================
 
   hwd_fcu u_fcu (
-      .i_clk         (i_clk),
-      .i_rst_n       (block_rst_n_r),
-      .i_src         (src),
-      .i_react       (react),
-      .i_select      (select),
-      .i_select_check(select_check),
-      .i_inject      (inject),
-      .i_stop_check  (stop_check),
-      .i_gate_inject (gate_inject),
-      .i_gate_check  (gate_check),
-      .i_sweep_period(selftest_period),
-      .o_sweep       (sweep),
-      .o_sweep_spread(sweep_spread),
-      .o_sweep_select(sweep_select),
-      .o_sweep_inject(sweep_inject),
-      .o_sweep_flip  (sweep_flip),
-      .o_sweep_walk  (sweep_walk),
-      .o_check_sweep (check_sweep),
-      .o_check_spread(check_spread),
-      .o_check_select(check_select),
-      .o_check_inject(check_inject),
-      .o_check_flip  (check_flip),
-      .o_check_walk  (check_walk),
-      .i_status_clear(status_clear),
-      .i_failstop_req(seq_failstop_req),
-      .o_status      (fcu_status),
-      .o_first_valid (fcu_first_valid),
-      .o_first_src   (fcu_first_src),
-      .o_irq         (o_irq),
-      .o_nmi         (o_nmi),
-      .o_recover_req (fcu_recover_req),
-      .o_failstop    (failstop)
+      .i_clk          (i_clk),
+      .i_rst_n        (block_rst_n_r),
+      .i_src          (src),
+      .i_react        (react),
+      .i_select       (select),
+      .i_select_check (select_check),
+      .i_inject       (inject),
+      .i_stop_check   (stop_check),
+      .i_gate_inject  (gate_inject),
+      .i_gate_check   (gate_check),
+      .i_sweep_period (selftest_period),
+      .o_sweep        (sweep),
+      .o_sweep_spread (sweep_spread),
+      .o_sweep_select (sweep_select),
+      .o_sweep_inject (sweep_inject),
+      .o_sweep_flip   (sweep_flip),
+      .o_sweep_walk   (sweep_walk),
+      .o_check_sweep  (check_sweep),
+      .o_check_spread (check_spread),
+      .o_check_select (check_select),
+      .o_check_inject (check_inject),
+      .o_check_flip   (check_flip),
+      .o_check_walk   (check_walk),
+      .i_status_clear (status_clear),
+      .i_failstop_req (seq_failstop_req),
+      .o_status       (fcu_status),
+      .o_first_valid  (fcu_first_valid),
+      .o_first_src    (fcu_first_src),
+      .o_irq          (o_irq),
+      .o_nmi          (o_nmi),
+      .o_recover_req  (fcu_recover_req),
+      .o_failstop     (failstop),
+      .o_failstop_next(failstop_next)
   );
 
   assign failstop_any = failstop[0] | failstop[1];
@@ -1233,6 +1245,53 @@ module hwd_dcls
 
   a_failstop_holds_cores :
   assert property (@(posedge i_clk) disable iff (!block_rst_n_r) failstop_any |-> ##2 !seq_core_rst_n);
+
+  // Nothing new leaves a system port in fail-stop. A W burst may still start
+  // there for an AW that was taken into the port before, because that burst
+  // must complete with zero strobes.
+  for (genvar port = 0; port < NUM_CORES; port++) begin : g_stop_check
+    logic aw_valid;
+    logic ar_valid;
+    logic aw_taken;
+    logic w_first;
+    logic w_held_q;
+    logic aw_held_q;
+    logic w_inside_q;
+    int   bursts_owed_q;
+
+    assign aw_valid = sys_req[port].aw_valid;
+    assign ar_valid = sys_req[port].ar_valid;
+    assign aw_taken = split ? split_req[port].aw_valid && split_rsp[port].aw_ready
+                            : sys_req[port].aw_valid && !aw_held_q;
+    assign w_first = sys_req[port].w_valid && !w_inside_q && !w_held_q;
+
+    always_ff @(posedge i_clk) begin
+      if (!block_rst_n_r) begin
+        w_held_q      <= 1'b0;
+        aw_held_q     <= 1'b0;
+        w_inside_q    <= 1'b0;
+        bursts_owed_q <= 0;
+      end else begin
+        w_held_q      <= sys_req[port].w_valid && !sys_rsp[port].w_ready;
+        aw_held_q     <= sys_req[port].aw_valid && !sys_rsp[port].aw_ready;
+        bursts_owed_q <= bursts_owed_q + int'(aw_taken) - int'(w_first);
+        if (sys_req[port].w_valid && sys_rsp[port].w_ready) begin
+          w_inside_q <= !sys_req[port].w.last;
+        end
+      end
+    end
+
+    a_failstop_no_new_request :
+    assert property (@(posedge i_clk) disable iff (!block_rst_n_r) failstop_any |-> !$rose(
+        aw_valid
+    ) && !$rose(
+        ar_valid
+    ));
+
+    a_failstop_no_new_write :
+    assert property (@(posedge i_clk) disable iff (!block_rst_n_r)
+        failstop_any && w_first |-> bursts_owed_q + int'(aw_taken) > 0);
+  end
 `endif
 
 endmodule

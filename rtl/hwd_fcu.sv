@@ -10,10 +10,10 @@ module hwd_fcu
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
-    input  tr_t                   i_src         [NUM_SRC],
-    input  react_e                i_react       [NUM_SRC],
-    input  logic   [SELECT_W-1:0] i_select      [NUM_SRC],
-    input  logic   [SELECT_W-1:0] i_select_check[NUM_SRC],
+    input  tr_t                   i_src          [NUM_SRC],
+    input  react_e                i_react        [NUM_SRC],
+    input  logic   [SELECT_W-1:0] i_select       [NUM_SRC],
+    input  logic   [SELECT_W-1:0] i_select_check [NUM_SRC],
     input  logic   [ NUM_SRC-1:0] i_inject,
     input  logic   [ NUM_SRC-1:0] i_stop_check,
     input  logic   [ NUM_SRC-1:0] i_gate_inject,
@@ -39,7 +39,8 @@ module hwd_fcu
     output logic                  o_irq,
     output logic                  o_nmi,
     output logic                  o_recover_req,
-    output logic                  o_failstop    [      2]
+    output logic                  o_failstop     [      2],
+    output logic                  o_failstop_next
 );
 
   // --------------------------------------------------------------------------
@@ -440,8 +441,12 @@ module hwd_fcu
     end
   end
 
-  assign o_failstop[0] = failstop0_r;
-  assign o_failstop[1] = ~running1_r;
+  assign o_failstop[0]   = failstop0_r;
+  assign o_failstop[1]   = ~running1_r;
+
+  // The system ports stop admitting one cycle ahead of the flags, because
+  // their output stages present a request one cycle after it is taken.
+  assign o_failstop_next = failstop0_nxt | ~running1_nxt;
 
   // --------------------------------------------------------------------------
   // Status and first-fault log
@@ -511,6 +516,12 @@ module hwd_fcu
 
   a_failstop_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) failstop0_r == !running1_r);
+
+  a_failstop_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      1'b1 |=> (failstop0_r || !running1_r) == $past(
+      o_failstop_next
+  ));
 
   a_status_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> ($past(

@@ -11,6 +11,7 @@ module hwd_split
     // Mode and fail-stop
     input logic i_split,
     input logic i_failstop,
+    input logic i_failstop_next,
 
     // Commit buffer, lock mode
     input  axi_req_t i_cbuf_req,
@@ -39,6 +40,10 @@ module hwd_split
   localparam int OWED_PTR_W = $clog2(OWED_BURSTS);
   localparam int OWED_CNT_W = OWED_PTR_W + 1;
   localparam logic [OWED_CNT_W-1:0] OWED_FULL = OWED_CNT_W'(OWED_BURSTS);
+
+  logic stop;
+
+  assign stop = i_failstop || i_failstop_next;
 
   // ==========================================================================
   // Split-mode ports
@@ -91,6 +96,8 @@ module hwd_split
     // Fail-stop admits nothing from the core. A started burst is completed
     // with generated beats of zero strobes, and responses are taken from the
     // system and dropped because no core will take them.
+    // Admission already stops in the cycle before fail-stop, because a request
+    // taken then would reach the system port in the first fail-stop cycle.
     logic   aw_in_valid;
     logic   aw_slice_ready;
     logic   aw_take;
@@ -104,7 +111,7 @@ module hwd_split
     logic   b_slice_ready;
     logic   r_slice_ready;
 
-    assign aw_in_valid = req.aw_valid && !i_failstop && aw_room;
+    assign aw_in_valid = req.aw_valid && !stop && aw_room;
     assign aw_take     = aw_in_valid && aw_slice_ready;
 
     always_comb begin
@@ -112,14 +119,14 @@ module hwd_split
         w_in_valid = owed;
         w_in       = '{data: '0, strb: '0, last: (beat_r == head_len)};
       end else begin
-        w_in_valid = req.w_valid && owed;
+        w_in_valid = req.w_valid && owed && !i_failstop_next;
         w_in       = req.w;
       end
     end
 
     assign w_take      = w_in_valid && w_slice_ready;
 
-    assign ar_in_valid = req.ar_valid && !i_failstop;
+    assign ar_in_valid = req.ar_valid && !stop;
     assign ar_take     = ar_in_valid && ar_slice_ready;
 
     // ------------------------------------------------------------------------
@@ -243,11 +250,11 @@ module hwd_split
 
     always_comb begin
       slice_rsp[c]          = '0;
-      slice_rsp[c].aw_ready = aw_slice_ready && !i_failstop && aw_room;
-      slice_rsp[c].w_ready  = w_slice_ready && !i_failstop && owed;
+      slice_rsp[c].aw_ready = aw_slice_ready && !stop && aw_room;
+      slice_rsp[c].w_ready  = w_slice_ready && !stop && owed;
       slice_rsp[c].b        = axi_b_t'(b_out);
       slice_rsp[c].b_valid  = b_out_valid;
-      slice_rsp[c].ar_ready = ar_slice_ready && !i_failstop;
+      slice_rsp[c].ar_ready = ar_slice_ready && !stop;
       slice_rsp[c].r        = axi_r_t'(r_out);
       slice_rsp[c].r_valid  = r_out_valid;
     end
@@ -343,8 +350,15 @@ module hwd_split
 
     a_failstop_admits_nothing :
     assert property (disable iff (!i_rst_n)
-        i_failstop |-> !g_port[c].aw_take && !g_port[c].ar_take &&
+        stop |-> !g_port[c].aw_take && !g_port[c].ar_take &&
         !(i_split_req[c].w_valid && o_split_rsp[c].w_ready));
+
+    a_failstop_no_new_address :
+    assert property (disable iff (!i_rst_n) i_failstop |-> !$rose(
+        g_port[c].aw_out_valid
+    ) && !$rose(
+        g_port[c].ar_out_valid
+    ));
 
     a_failstop_zero_strobes :
     assert property (disable iff (!i_rst_n)
