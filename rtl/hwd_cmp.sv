@@ -103,8 +103,10 @@ module hwd_cmp
   logic              test_abort;
   logic              test_done;
 
-  // A recover request inside the window ends the test without a verdict, so
-  // the recovery is not taken as a failed test and its fence stays closed.
+  // A recover request or a fail-stop inside the window ends the test without
+  // a verdict, so the recovery is not taken as a failed test and its fence
+  // stays closed. A miss found before the abort still fails the test, because
+  // the fault that the test found may itself be what raised the fail-stop.
   assign test_start = i_test_start & ~busy_r & ~i_test_abort;
   assign test_abort = busy_r & i_test_abort;
   assign test_done  = busy_r & (step_r == DONE_STEP) & ~i_test_abort;
@@ -303,6 +305,8 @@ module hwd_cmp
     end
     if (test_done) begin
       failed_nxt = fail_r;
+    end else if (test_abort && fail_r) begin
+      failed_nxt = 1'b1;
     end
   end
 
@@ -382,9 +386,13 @@ module hwd_cmp
 
   a_abort_no_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      test_abort |-> !o_test_done ##1 !busy_r && $stable(
+      test_abort && !fail_r |-> !o_test_done ##1 !busy_r && $stable(
       failed_r
   ));
+
+  a_abort_keeps_miss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      test_abort && fail_r |-> !o_test_done ##1 !busy_r && failed_r);
 
   a_step_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r <= DONE_STEP);
