@@ -99,7 +99,8 @@ one vector is given in the following table, where T is the cycle in which
 Copy 1 stores both vectors inverted, and the registers of both copies carry
 the ``keep`` attribute. Synthesis otherwise proves the copies equal and
 builds one. ``o_alarm`` is never masked. ``o_src_alarm`` repeats it toward
-the fault unit and is held at (1, 0) while ``o_test_busy`` is high. All
+the fault unit and is held at (1, 0) while ``o_test_busy`` is high, and
+for ``CMP_LAT`` (3) cycles after an abort. All
 registers are reset, the vector registers to equal values and the alarm
 registers to (1, 0).
 
@@ -224,13 +225,22 @@ of step 21 leaves the fence closed at the end, as before the change, and
 the sequencer reopens it after a passing test. A fail-stop pulse of the
 test is marked by ``o_fence_failstop_test`` and is not stored by the fence.
 
-A pulse on ``i_test_abort`` (the fault unit's recover request) while the
-test runs ends it in the same cycle. ``o_test_busy`` falls in the next
-cycle, ``o_test_done`` is not raised and ``o_test_failed`` keeps its value,
-so the abort is neither a pass nor a fail. The test drives no fence term
-after the abort cycle, and in that cycle the recover close outweighs any
-reopen term of the test. The sequencer takes the same request as a
-recovery and starts a new test later.
+``i_test_abort`` is high on the fault unit's recover request and
+throughout fail-stop. While the test runs it ends the test in the same
+cycle. ``o_test_busy`` falls in the next cycle and ``o_test_done`` is not
+raised. If no check has missed before the abort cycle, ``o_test_failed``
+keeps its value, so the abort is neither a pass nor a fail. A miss in an
+earlier cycle sets ``o_test_failed``, because a fault that the test found
+can raise the fail-stop itself (a fence copy stuck open makes the copies
+disagree, which is source 3). A miss in the abort cycle is not counted,
+because the recover close and the fail-stop change the admission in that
+cycle. The test drives no fence term after the abort cycle, and in that
+cycle the recover close or the fail-stop outweighs any reopen term of the
+test. The test vectors loaded up to the abort leave the trees over the next
+``CMP_LAT`` cycles, so ``o_src_alarm`` stays at (1, 0) for those cycles.
+Otherwise phase 2's non-code words would reach the fault unit as CMP0 or
+CMP1. After a recover request the sequencer starts a new test later. In
+fail-stop the abort stays high, so no test starts again.
 
 From step 23 on the alarms come from live vectors, so the pipeline is
 refilled when ``o_test_done`` is high and a fence that is reopened at once
@@ -438,6 +448,10 @@ are given in the following table.
      - c + 2
      - Sticky until block reset. Set by the configured fail-stop flags, a
        checker fault or a non-code ``i_failstop_req``.
+   * - ``o_failstop_next``
+     - c + 1
+     - The OR of the next values of both fail-stop registers. The system
+       ports stop admitting on it, one cycle ahead of ``o_failstop``.
 
 The two fail-stop registers, the tree roots and the fence and comparator
 copies carry the ``keep`` attribute, for the reason given in section 3.2.
@@ -532,7 +546,8 @@ are listed in the following table.
        held at 1, does the same
    * - ``selftest_recover``
      - A recover request in step 4, 12 or 21 ends the test without a
-       verdict and with no fail-stop, and the pins stay stopped through the
+       verdict and with no fail-stop, the source alarms stay masked for the
+       next 3 cycles, and the pins stay stopped through the
        recovery's own passing test until the sequencer's reopen
    * - ``sweep_copy_split``
      - With the fail-stop flag register of copy 1 held at 0, source 11

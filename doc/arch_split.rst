@@ -48,6 +48,10 @@ synchronous to ``i_clk``.
      - in
      - logic
      - fail-stop from the fault unit (either copy)
+   * - ``i_failstop_next``
+     - in
+     - logic
+     - fail-stop in the next cycle (``o_failstop_next`` of the fault unit)
    * - ``i_cbuf_req``, ``o_cbuf_rsp``
      - in, out
      - ``axi_req_t``, ``axi_rsp_t``
@@ -118,16 +122,22 @@ AW, because a subordinate may wait for WVALID before it asserts AWREADY.
 7.4 Fail-stop
 -------------
 
-While ``i_failstop`` is high, AWREADY, WREADY and ARREADY toward both cores
-are low, so nothing new is admitted. Beats already in an
-output stage are sent, because a presented valid is never withdrawn. For
-every write burst whose AW was admitted, the port generates the missing W
-beats itself with zero strobes and zero data, ending with WLAST at the
-burst's length, so the system never waits for write data. B and R beats
+While ``i_failstop`` or ``i_failstop_next`` is high, AWREADY, WREADY and
+ARREADY toward both cores are low, so nothing new is admitted. Admission
+stops in the cycle before fail-stop because an output stage presents a
+request one cycle after it takes it. A request taken in that cycle would
+otherwise rise on the system port in the first fail-stop cycle. Beats
+already in an output stage are sent, because a presented valid is never
+withdrawn. For every write burst whose AW was admitted, the port generates
+the missing W beats itself with zero strobes and zero data, ending with
+WLAST at the burst's length, so the system never waits for write data. B and R beats
 from the system are taken at once and dropped, because no core will take
 them before block reset.
 
 The commit buffer's port applies its own fail-stop rule in lock mode.
+``hwd_dcls`` holds the buffer's admission inputs low while the fault unit's
+``o_failstop_next`` is high, so the buffer also issues no request in the
+cycle before fail-stop.
 
 7.5 Mode changes
 ----------------
@@ -146,8 +156,9 @@ reset. The controller asserts the following conditions at the end of
   drives no valid and no ready,
 * on each system port in split mode a valid stays, with a stable payload,
   until its handshake,
-* in fail-stop no AW, AR or core W beat is admitted, and every admitted W
-  beat has zero strobes,
+* in fail-stop and in the cycle before it no AW, AR or core W beat is
+  admitted, no AW or AR valid rises toward the system in fail-stop, and
+  every W beat admitted in fail-stop has zero strobes,
 * a W beat is admitted only while a burst is owed beats, WLAST matches the
   AW length, and the length queue never overflows.
 

@@ -504,7 +504,15 @@ A recover request from the fault unit inside the window ends the test in
 the same cycle without a verdict. The test drives no further fence term,
 source 2 is not raised, and the request closes the fence and starts one
 recovery as it would outside the window. The recovery runs its own
-self-test before the fence is reopened.
+self-test before the fence is reopened. The comparator alarms stay masked
+towards the fault unit until the test patterns have left the comparators,
+so the abort raises neither source 0 nor source 1.
+
+A fail-stop inside the window ends the test in the same way. It raises
+neither source 2 nor sources 0 and 1, and no further self-test runs until
+the next core-domain reset. In both cases a test that has already found a
+fault in an earlier cycle of the window still fails and raises source 2,
+because that fault can be the cause of the request or the fail-stop.
 
 The fault unit's reaction select is swept every SELFTEST_PERIOD cycles,
 counted from the start of the previous sweep, in lock mode, split mode and
@@ -691,8 +699,10 @@ either field is not defined.
 
 Fail-stop keeps the fence closed, holds both cores in reset, stops both
 fail-safe pins and drives ``o_nmi`` high until the next core-domain reset.
-Nothing new is admitted or released on either system port. A burst already
-started on a system port completes with zero strobes.
+Nothing new is admitted or released on either system port. From the first
+cycle of fail-stop no AW or AR valid rises on either port, and a W burst
+starts only for an AW that the block accepted before. A burst already started on a
+system port completes with zero strobes.
 
 6. Split Mode and Mode Changes
 ==============================

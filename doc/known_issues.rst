@@ -18,21 +18,6 @@ this table, so a listed failure is reported but does not fail
 
    * - Test
      - Reason
-   * - ``top.src.split_recover_0``
-     - In split mode a recover request that must end in fail-stop (UNUSED,
-       source 31, seed 671, skew 1) reaches fail-stop at cycle 59,187, and
-       a new AR valid rises on both system ports at 59,188. Nothing new may
-       be admitted after fail-stop.
-   * - ``top.src.split_recover_1``
-     - The same fault in split mode (EXT sources 58 and 62, seed 672,
-       skew 2), where a new AW also leaves after fail-stop.
-   * - ``top.src.window_recover``
-     - A recover request inside the comparator self-test window also sets
-       CMP0 or CMP1 in FCU_STATUS, in all 8 trials (seed 691, skew 3), so the
-       self-test's own alarms are taken as alarms outside the window.
-   * - ``top.src.stop_selftest``
-     - A fail-stop inside the self-test window sets SELFTEST (seed 681,
-       skew 1, EXT source 41 at cycle 13,889), as if the test had failed.
 
 1.2 Missed targets
 ------------------
@@ -129,6 +114,22 @@ Self-test and fault unit
 * A recover request that lands in the self-test window aborts the test
   without a verdict. A second abort in every following window would leave
   the comparator untested until a window passes undisturbed.
+* After an abort the comparator alarms stay masked towards the fault unit
+  for 3 cycles. A live mismatch that reaches the alarm register in those
+  cycles closes the fence but sets neither CMP0 nor CMP1. The recovery or
+  fail-stop that caused the abort is already under way.
+
+System ports
+
+* The ports stop admitting on the next value of the fail-stop registers,
+  which adds a path from the fault unit's detection registers and the
+  sequencer's fail-stop request to AWREADY, WREADY and ARREADY of both
+  cores in split mode and to the commit buffer's issue terms. Synthesis has
+  not been run on it.
+* The commit buffer's issue is also held off in the cycle before fail-stop.
+  This was added by reasoning, because its port registers have the same
+  one-cycle latency as the split-mode stages. No test places a release in
+  that cycle, so only the top-level assertion would show the case.
 
 Commit buffer
 

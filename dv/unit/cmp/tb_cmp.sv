@@ -443,7 +443,7 @@ module tb_cmp;
                differ_history[2] ? "non-code" : "code"
                ));
         end
-        if (!test_busy && src_alarm[copy] !== alarm[copy]) begin
+        if (!u_cmp.src_mask && src_alarm[copy] !== alarm[copy]) begin
           fail($sformatf("source alarm %0d differs from alarm", copy));
         end
       end
@@ -1367,6 +1367,15 @@ module tb_cmp;
     end
     if (open[0] || open[1]) begin
       fail("fence open after a recover request");
+    end
+
+    // Test vectors still in the trees stay masked from the fault unit
+    for (int cycle = 0; cycle < CMP_LAT; cycle++) begin
+      if (src_alarm[0] !== TR_OK || src_alarm[1] !== TR_OK) begin
+        fail($sformatf("source alarm unmasked %0d cycles after an abort in step %0d", cycle + 1,
+                       at_step));
+      end
+      tick();
     end
     expect_pins_stopped(30, $sformatf("after a recover request in step %0d", at_step));
     if (test_failed || !is_code(src_test) || status[SRC_SELFTEST] || failstop[0] || failstop[1]) begin
