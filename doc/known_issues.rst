@@ -8,16 +8,10 @@ found by a probe, a review or by reasoning.
 1.1 Failing tests
 -----------------
 
-The tests in the table below are known to fail. The test runner reads
-this table, so a listed failure is reported but does not fail
+No test is known to fail. A failing test is listed here in a table with
+its name in the first column and the reason in the second. The test runner
+reads that table, so a listed failure is reported but does not fail
 ``make test``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
 
 1.2 Missed targets
 ------------------
