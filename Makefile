@@ -199,24 +199,30 @@ GLS_DIR    := $(BUILD)/gls
 PNR_RESULT := $(PNR_DIR)/results/asap7/$(TOP)/base
 
 # The routed netlist by default; EQ_NETLIST=$(SYNTH_DIR)/$(TOP).v checks the
-# synthesized one. Only a proof passes: a difference or no answer fails. The
-# proof leaves registers free, so every register bit of the RTL is then
-# looked up in the netlist by name, and only listed unread ones may be absent.
-EQ_NETLIST ?= $(PNR_RESULT)/6_final.v
+# synthesized one. Only a proof passes: a difference or no answer fails.
+# Every register bit of the RTL is first looked up in the netlist by name,
+# and only listed unread ones may be absent. With EQ_REGISTERS=free the proof
+# then matches registers as it finds them. EQ_REGISTERS=paired pairs them one
+# to one by name instead, which has not given an answer on this block.
+EQ_NETLIST   ?= $(PNR_RESULT)/6_final.v
+EQ_REGISTERS ?= free
+EQ_THREADS   ?= 4
 
 eq:
 	@test -s $(EQ_NETLIST) || { echo "eq: no netlist $(EQ_NETLIST)"; exit 1; }
 	@test -d $(SYNTH_DIR)/stages || { echo "eq: no synthesis stages in $(SYNTH_DIR)"; exit 1; }
+	@test -n "$(filter free paired,$(EQ_REGISTERS))" || { echo "eq: EQ_REGISTERS is free or paired"; exit 1; }
 	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
 	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
 	cp -al $(SYNTH_DIR)/stages $(EQ_DIR)/in/stages
 	$(EQ_REF) || { tail -n 20 $(EQ_DIR)/ref.log; exit 1; }
+	$(PYTHON) syn/check_registers.py --reference $(EQ_DIR)/in/ref.v \
+	  --netlist $(EQ_DIR)/in/net.v --unread syn/unread_registers.txt \
+	  $(if $(filter paired,$(EQ_REGISTERS)),--paired $(EQ_DIR)/in/ref_paired.v $(EQ_DIR)/in/net_paired.v)
 	$(EQ_JOB)
 	@if $(EQ_RUN); then echo "eq: $(EQ_NETLIST) is equivalent to the RTL"; \
 	else status=$$?; tail -n 20 $(EQ_DIR)/run.log; \
 	  echo "eq: FAILED with exit code $$status, see $(EQ_DIR)"; exit 1; fi
-	$(PYTHON) syn/check_registers.py --reference $(EQ_DIR)/in/ref.v \
-	  --netlist $(EQ_DIR)/in/net.v --unread syn/unread_registers.txt
 
 GLS_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v

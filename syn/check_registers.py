@@ -18,13 +18,18 @@ SLICE = re.compile(r"^(.*?)\s*\[(\d+)(?::(\d+))?\]$")
 NET_CELL = re.compile(r"^\s*(DFF\w+|SDF\w+)\s+\\?(\S+)\s*\(", re.M)
 NET_SUFFIX = re.compile(r"\$_[A-Z0-9_]+_$")
 
+# The same cells, split for renaming
+REF_NAME = re.compile(r"(\\\$\w*dff\w*\s+#\(.*?\)\s+)(\S+)(\s+\()", re.S)
+NET_NAME = re.compile(r"^([ \t]*(?:DFF\w+|SDF\w+)\s+)\\?(\S+)\s*\(", re.M)
+
 
 class Failure(Exception):
     pass
 
 
 def reference_bits(path):
-    bits = set()
+    """Map every register bit of the reference to its cell and bit index."""
+    bits = {}
     for match in REF_CELL.finditer(path.read_text()):
         params, pins = match.group(2), match.group(4)
         width = REF_WIDTH.search(params)
@@ -40,23 +45,74 @@ def reference_bits(path):
         # A part-select names the bits of a wider wire.
         low = 0
         part = SLICE.match(target)
-        if part and " " in target:
+        whole = not (part and " " in target)
+        if not whole:
             target = part.group(1).strip()
             low = int(part.group(3) if part.group(3) is not None else part.group(2))
+        cell = match.group(3)
         if width == 1 and low == 0 and not (part and " " in q.group(1)):
-            bits.add(target)
+            bits[target] = (cell, 0, target, whole)
         else:
-            bits.update(f"{target}[{low + bit}]" for bit in range(width))
+            for bit in range(width):
+                bits[f"{target}[{low + bit}]"] = (cell, bit, target, whole)
     if not bits:
         raise Failure(f"{path}: no flip-flop found")
     return bits
 
 
 def netlist_bits(path):
-    bits = {NET_SUFFIX.sub("", match.group(2)) for match in NET_CELL.finditer(path.read_text())}
+    bits = {}
+    for match in NET_CELL.finditer(path.read_text()):
+        bit = NET_SUFFIX.sub("", match.group(2))
+        if bit in bits:
+            raise Failure(f"{path}: register bit {bit} is held by two flip-flops")
+        bits[bit] = match.group(2)
     if not bits:
         raise Failure(f"{path}: no flip-flop found")
     return bits
+
+
+def escaped(name):
+    return "\\" + name.lstrip("\\") + " "
+
+
+# ----------------------------------------------------------------------------
+# Paired names
+# ----------------------------------------------------------------------------
+# The checker names bit k of a reference flip-flop cell as cell[k], and a
+# netlist flip-flop by its instance. A reference cell whose Q is a whole wire
+# takes the name of that wire, and every netlist flip-flop takes the name of
+# the reference bit it holds, so that registers pair one to one by name.
+def write_paired(reference_path, netlist_path, reference, netlist, reference_out, netlist_out):
+    renamed_cells = {}
+    for cell, _, target, whole in reference.values():
+        if whole:
+            renamed_cells[cell] = target
+    taken = set()
+    for name in renamed_cells.values():
+        if name in taken:
+            raise Failure(f"{reference_path}: two flip-flop cells drive {name}")
+        taken.add(name)
+
+    def rename_cell(match):
+        cell = match.group(2)
+        if cell not in renamed_cells:
+            return match.group(0)
+        return match.group(1) + escaped(renamed_cells[cell]) + match.group(3)
+
+    reference_out.write_text(REF_NAME.sub(rename_cell, reference_path.read_text()))
+
+    instance_names = {}
+    for bit, instance in netlist.items():
+        if bit not in reference:
+            raise Failure(f"{netlist_path}: flip-flop {instance} holds no register bit of the RTL")
+        cell, index, _, _ = reference[bit]
+        instance_names[instance] = f"{renamed_cells.get(cell, cell)}[{index}]"
+
+    def rename_instance(match):
+        return match.group(1) + escaped(instance_names[match.group(2)]) + "("
+
+    netlist_out.write_text(NET_NAME.sub(rename_instance, netlist_path.read_text()))
 
 
 def read_allowed(path):
@@ -74,6 +130,8 @@ def main():
     parser.add_argument("--netlist", required=True, type=Path)
     parser.add_argument("--unread", required=True, type=Path,
                         help="patterns of register bits that nothing reads")
+    parser.add_argument("--paired", nargs=2, type=Path, metavar=("REFERENCE", "NETLIST"),
+                        help="write copies whose flip-flops are named alike")
     args = parser.parse_args()
 
     try:
@@ -96,6 +154,14 @@ def main():
     if unexcused:
         print(f"check_registers: FAILED, {len(unexcused)} register bits missing")
         return 1
+    if args.paired:
+        try:
+            write_paired(args.reference, args.netlist, reference, netlist, *args.paired)
+        except (Failure, OSError) as error:
+            print(f"check_registers: {error}")
+            print("check_registers: FAILED")
+            return 1
+        print(f"check_registers: paired copies written to {args.paired[0]} and {args.paired[1]}")
     print("check_registers: passed")
     return 0
 
