@@ -66,7 +66,15 @@ EQ_BUDGET_S ?= 2400
 EQ_REF = gatesyn ref --top $(TOP) $(addprefix --lib ,$(MACRO_LIBS)) \
 	-o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/findings.txt -f $(RTL_F) \
 	> $(EQ_DIR)/ref.log 2>&1
-EQ_JOB = sed -e 's|@TOP@|$(TOP)|' -e 's|@THREADS@|$(JOBS)|' -e 's|@BUDGET@|$(EQ_BUDGET_S)|' \
+
+# Keys of the claim for each EQ_REGISTERS
+EQ_CLAIM_free   = -e 's|@REGISTERS@|free|' -e 's|@MODE@|settled|' -e 's|@GOLDEN_X@|dont_care|' \
+	-e 's|@POLARITY@|same|' -e 's|@CONTROLS@|any|' -e 's|@SUFFIX@||'
+EQ_CLAIM_paired = -e 's|@REGISTERS@|paired|' -e 's|@MODE@|strict|' -e 's|@GOLDEN_X@|free|' \
+	-e 's|@POLARITY@|either|' -e 's|@CONTROLS@|plain|' -e 's|@SUFFIX@|_paired|'
+
+EQ_JOB = sed -e 's|@TOP@|$(TOP)|' -e 's|@THREADS@|$(EQ_THREADS)|' -e 's|@BUDGET@|$(EQ_BUDGET_S)|' \
+	$(EQ_CLAIM_$(EQ_REGISTERS)) \
 	-e "s|@LIBS@|$(shell echo $(ASAP7_SLOW) $(MACRO_LIBS) | sed "s/[^ ]*/'&'/g; s/ /, /g")|" \
 	$(TOOLS_DIR)/eq_job.yaml.in > $(EQ_DIR)/job.yaml
 # A subshell, so that the target's failure branch still reads run.log from
