@@ -169,9 +169,9 @@ outputs is committed.
    * - ``pnr-check``
      - ``syn/check_layout.py`` on the reports of the last layout.
    * - ``eq``
-     - Equivalence of a netlist (the routed one by default, or
-       ``EQ_NETLIST``) with the RTL, macros compared at their pins, then
-       the lookup of every RTL register bit in the netlist.
+     - The lookup of every RTL register bit in the netlist, then the
+       equivalence of the netlist (the routed one by default, or
+       ``EQ_NETLIST``) with the RTL, macros compared at their pins.
    * - ``gls``
      - Reset of the synthesized netlist (or ``GLS_NETLIST``) from unknown
        values in the simulator, with the kit's cell models.
@@ -201,14 +201,22 @@ and 151 register bits of the RTL that are read were missing from the
 netlist. With it the netlist holds 27,348 register bits, for 0.3% more area
 (``make synth``).
 
-``eq`` proves every output and every macro pin of the netlist equal to the
-RTL, with registers free to be matched as the proof finds them. It passes
-only on a proof. With two clocks the check of pulses on clocks and crossings
-is off, and the crossings rest on the synchronizer wrappers. After the
-proof, ``syn/check_registers.py`` looks up every register bit of the RTL in
-the netlist by name and fails on any that is absent, except the unread bits
-listed in ``syn/unread_registers.txt``. This covers the duplicated copies
-that the proof alone would accept merged.
+``eq`` first looks up every register bit of the RTL in the netlist by name
+with ``syn/check_registers.py``, and fails on any that is absent, except the
+unread bits listed in ``syn/unread_registers.txt``. It then proves every
+output and every macro pin of the netlist equal to the RTL, with registers
+free to be matched as the proof finds them, and passes only on a proof. A
+free match may merge two registers that are equal from reset on, so the
+lookup is what shows that every duplicated copy is still present. The
+lookup checks presence only and does not prove that a copy computes what
+its RTL register computes. With two clocks the check of pulses on clocks
+and crossings is off, and the crossings rest on the synchronizer wrappers.
+
+``make eq EQ_REGISTERS=paired`` pairs the registers one to one by name
+instead, under the stricter claim that paired registers agree from any
+start state. For that run the script writes copies of the reference and the
+netlist in which every flip-flop carries the name of the RTL bit it holds.
+This claim has not been proved on this block (see 1.5).
 
 ``gls`` holds both resets for 32 reference cycles from power-up with every
 other input quiet, releases them and then requires every control output
@@ -455,19 +463,74 @@ macro halo at all sides and the platform's power grid. They left 1,309
 violations, nearly all on M4 at the pin edges of the ``fakeregfile_128x64``
 macros, and their equivalence proofs passed.
 
+The equivalence and gate-level runs of the current RTL are given in the
+following table. The routed netlist is that of the layout with the macros in
+fixed back-to-back columns, made from the synthesized netlist of the first
+rows, which was written again here byte for byte. Wall times are on 4
+threads of the checker.
+
+.. list-table:: Equivalence and gate-level runs
+   :header-rows: 1
+   :widths: 40 24 16 20
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - Synthesized netlist, register bits of the RTL found by name
+     - 32,708 of 32,808, the 100 absent ones listed as unread
+     - every read bit
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
+   * - Synthesized netlist, equivalence with free registers
+     - proved in 237 s, 1,040 outputs and 4,812 macro pins
+     - proof
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
+   * - Synthesized netlist, equivalence with paired registers
+     - no answer after 963 s, 34,824 registers left without a partner
+     - proof
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v EQ_REGISTERS=paired``
+   * - Synthesized netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls``
+   * - Synthesized netlist, ``top.lock.smoke_s1``
+     - passed, 19.7 s run, 70 s with the build
+     - pass
+     - ``gls-top``
+   * - Routed netlist, register bits of the RTL found by name
+     - 32,663 of 32,808, the 145 absent ones listed as unread
+     - every read bit
+     - ``eq EQ_NETLIST=build/routed/hwd_dcls.v``
+   * - Routed netlist, equivalence with free registers
+     - proved in 731 s on a loaded machine, 1,040 outputs and 4,812 macro
+       pins
+     - proof
+     - ``eq EQ_NETLIST=build/routed/hwd_dcls.v``
+   * - Routed netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls GLS_NETLIST=build/routed/hwd_dcls.v``
+   * - Routed netlist, ``top.lock.smoke_s1``
+     - passed, 28.2 s run
+     - pass
+     - ``gls-top GLS_NETLIST=build/routed/hwd_dcls.v``
+
+A run of ``gls`` with both resets held high from power-up was seen to fail on
+the synthesized netlist, with ``o_c0_wready`` the first unknown output.
+
 1.5 Not run
 -----------
 
-The routed netlist of this release was neither proved equal to the RTL nor
-simulated, because the layout did not reach its final stage, and the RTL
-of this release was not laid out. On its synthesized netlist only the
-reset from unknown values and ``top.lock.smoke_s1`` were run.
+No equivalence proof pairs the registers one to one. The paired run of the
+table ended without an answer, although every register carries the same
+name on both sides, so the duplicated copies are shown present only by the
+lookup by name. Whether the pairs fail on logic that agrees only on states
+reached from reset, or on the unknown defaults of the reference's unique
+cases, was not found. A proof unit by unit, with synthesis keeping the
+hierarchy of the units, was not tried, because the flat proof answered.
+
 The fault campaigns and the self-test stuck-fault tests cannot run on the
 netlist, because they force nets inside the units.
-
-The equivalence job does not pair registers one to one. A job that did so
-ended without an answer (``make eq`` with ``registers: paired``), and the
-register lookup of ``syn/check_registers.py`` stands in for it.
 
 1.6 Known issues
 ----------------
