@@ -467,7 +467,9 @@ The equivalence and gate-level runs of the current RTL are given in the
 following table. The routed netlist is that of the layout with the macros in
 fixed back-to-back columns, made from the synthesized netlist of the first
 rows, which was written again here byte for byte. Wall times are on 4
-threads of the checker.
+threads of the checker unless a row says otherwise. The earlier run that
+gave no answer within 2,400 s on 2 threads, beside a layout, was not
+reproduced on this netlist.
 
 .. list-table:: Equivalence and gate-level runs
    :header-rows: 1
@@ -485,6 +487,11 @@ threads of the checker.
      - proved in 237 s, 1,040 outputs and 4,812 macro pins
      - proof
      - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
+   * - Synthesized netlist, equivalence with free registers, 2 threads of
+       a loaded machine
+     - proved in 409 s
+     - proof
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v EQ_THREADS=2``
    * - Synthesized netlist, equivalence with paired registers
      - no answer after 963 s, 34,824 registers left without a partner
      - proof
