@@ -40,17 +40,19 @@ def reference_bits(path):
         target = q.group(1).strip()
         if target.startswith("{"):
             raise Failure(f"{path}: flip-flop {match.group(3)} drives a concatenation")
+        escaped_name = target.startswith("\\")
         target = target.lstrip("\\").strip()
 
-        # A part-select names the bits of a wider wire.
+        # A part-select names the bits of a wider wire. It follows an escaped
+        # name after a blank, and a plain name directly.
         low = 0
         part = SLICE.match(target)
-        whole = not (part and " " in target)
+        whole = not (part and (" " in target or not escaped_name))
         if not whole:
             target = part.group(1).strip()
             low = int(part.group(3) if part.group(3) is not None else part.group(2))
         cell = match.group(3)
-        if width == 1 and low == 0 and not (part and " " in q.group(1)):
+        if width == 1 and whole:
             bits[target] = (cell, 0, target, whole)
         else:
             for bit in range(width):
