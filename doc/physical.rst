@@ -463,15 +463,16 @@ macro halo at all sides and the platform's power grid. They left 1,309
 violations, nearly all on M4 at the pin edges of the ``fakeregfile_128x64``
 macros, and their equivalence proofs passed.
 
-The equivalence and gate-level runs of the current RTL are given in the
-following table. The routed netlist is that of the layout with the macros in
-fixed back-to-back columns, made from the synthesized netlist of the first
-rows, which was written again here byte for byte. Wall times are on 4
-threads of the checker unless a row says otherwise. The earlier run that
-gave no answer within 2,400 s on 2 threads, beside a layout, was not
-reproduced on this netlist.
+The equivalence and gate-level runs of the RTL that was laid out, before
+the block reset and the region decode were registered and the commit buffer
+was retimed, are given in the following table. The routed netlist is that
+of the layout with the macros in fixed back-to-back columns. It was made
+from the synthesized netlist of the first rows, which synthesis wrote again
+here byte for byte. Wall times are on 4 threads of the checker unless a row
+says otherwise. The earlier run that gave no answer within 2,400 s on 2
+threads, beside a layout, was not reproduced on this netlist.
 
-.. list-table:: Equivalence and gate-level runs
+.. list-table:: Equivalence and gate-level runs, RTL of the layout
    :header-rows: 1
    :widths: 40 24 16 20
 
@@ -493,9 +494,11 @@ reproduced on this netlist.
      - proof
      - ``eq EQ_NETLIST=build/synth/hwd_dcls.v EQ_THREADS=2``
    * - Synthesized netlist, equivalence with paired registers
-     - no answer after 963 s, 34,824 registers left without a partner
+     - no answer within the 1,500 s budget, 29,778 registers left without a
+       partner
      - proof
-     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v EQ_REGISTERS=paired``
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v EQ_REGISTERS=paired
+       EQ_BUDGET_S=1500``
    * - Synthesized netlist, reset from unknown values
      - every control output known for 256 cycles
      - pass
@@ -525,16 +528,56 @@ reproduced on this netlist.
 A run of ``gls`` with both resets held high from power-up was seen to fail on
 the synthesized netlist, with ``o_c0_wready`` the first unknown output.
 
+The following table gives the same runs on the current RTL, whose netlist
+holds 170,939 cells and 32,964 register bits (``make synth``). It has not
+been laid out here. The RTL between the two, with the registered block
+reset but before the retimed commit buffer, was also proved equal to its
+netlist (828 s on a loaded machine) and passed ``gls`` and ``gls-top``.
+
+.. list-table:: Equivalence and gate-level runs, current RTL
+   :header-rows: 1
+   :widths: 40 24 16 20
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - Synthesized netlist, register bits of the RTL found by name
+     - 32,964 of 33,065, the 101 absent ones listed as unread
+     - every read bit
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
+   * - Synthesized netlist, equivalence with free registers
+     - proved in 116 s, 1,040 outputs and 4,812 macro pins
+     - proof
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
+   * - Synthesized netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls``
+   * - Synthesized netlist, ``top.lock.smoke_s1``
+     - passed, 25.9 s run, 48 s with the build
+     - pass
+     - ``gls-top``
+
 1.5 Not run
 -----------
 
-No equivalence proof pairs the registers one to one. The paired run of the
-table ended without an answer, although every register carries the same
-name on both sides, so the duplicated copies are shown present only by the
-lookup by name. Whether the pairs fail on logic that agrees only on states
-reached from reset, or on the unknown defaults of the reference's unique
-cases, was not found. A proof unit by unit, with synthesis keeping the
-hierarchy of the units, was not tried, because the flat proof answered.
+No equivalence proof of the block pairs the registers one to one. The
+paired runs ended without an answer, although every register carries the
+same name on both sides, so the duplicated copies are shown present only by
+the lookup by name. Whether the pairs fail on the size of the search, on
+logic that agrees only on states reached from reset, or on the unknown
+defaults of the reference's unique cases, was not found.
+
+Every unit of the top but the commit buffer was synthesized alone and
+proved equal to its RTL module with paired registers, each in under 40 s.
+These runs were made by hand on the RTL of the layout. They cover netlists
+of their own, not the block's flat netlist. The commit buffer was not tried
+alone, and a proof of the block's own netlist unit by unit, which needs
+synthesis to keep the hierarchy of the units, was not set up.
+
+The routed netlist of the current RTL was neither proved nor simulated,
+because no layout of it had finished.
 
 The fault campaigns and the self-test stuck-fault tests cannot run on the
 netlist, because they force nets inside the units.
