@@ -524,9 +524,27 @@ threads, beside a layout, was not reproduced on this netlist.
      - passed, 28.2 s run
      - pass
      - ``gls-top GLS_NETLIST=build/routed/hwd_dcls.v``
+   * - Second routed netlist, 258,450 cells, register bits found by name
+     - 32,663 of 32,808, the 145 absent ones listed as unread
+     - every read bit
+     - the steps of ``eq``, by hand
+   * - Second routed netlist, equivalence with free registers
+     - proved in 502 s on a loaded machine
+     - proof
+     - the job of ``eq``, by hand
+   * - Second routed netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls GLS_NETLIST=build/routed2/hwd_dcls.v``
 
 A run of ``gls`` with both resets held high from power-up was seen to fail on
 the synthesized netlist, with ``o_c0_wready`` the first unknown output.
+
+The second routed netlist comes from a later layout of the same synthesized
+netlist. It was checked after the worktree had moved to the current RTL, so
+the reference, stages and job of the first routed run were used again by
+hand, and ``top.lock.smoke_s1`` was not run on it, because the harness now
+follows the current RTL.
 
 The following table gives the same runs on the current RTL, whose netlist
 holds 170,939 cells and 32,964 register bits (``make synth``). It has not
