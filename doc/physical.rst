@@ -169,9 +169,9 @@ outputs is committed.
    * - ``pnr-check``
      - ``syn/check_layout.py`` on the reports of the last layout.
    * - ``eq``
-     - Equivalence of a netlist (the routed one by default, or
-       ``EQ_NETLIST``) with the RTL, macros compared at their pins, then
-       the lookup of every RTL register bit in the netlist.
+     - The lookup of every RTL register bit in the netlist, then the
+       equivalence of the netlist (the routed one by default, or
+       ``EQ_NETLIST``) with the RTL, macros compared at their pins.
    * - ``gls``
      - Reset of the synthesized netlist (or ``GLS_NETLIST``) from unknown
        values in the simulator, with the kit's cell models.
@@ -201,14 +201,22 @@ and 151 register bits of the RTL that are read were missing from the
 netlist. With it the netlist holds 27,348 register bits, for 0.3% more area
 (``make synth``).
 
-``eq`` proves every output and every macro pin of the netlist equal to the
-RTL, with registers free to be matched as the proof finds them. It passes
-only on a proof. With two clocks the check of pulses on clocks and crossings
-is off, and the crossings rest on the synchronizer wrappers. After the
-proof, ``syn/check_registers.py`` looks up every register bit of the RTL in
-the netlist by name and fails on any that is absent, except the unread bits
-listed in ``syn/unread_registers.txt``. This covers the duplicated copies
-that the proof alone would accept merged.
+``eq`` first looks up every register bit of the RTL in the netlist by name
+with ``syn/check_registers.py``, and fails on any that is absent, except the
+unread bits listed in ``syn/unread_registers.txt``. It then proves every
+output and every macro pin of the netlist equal to the RTL, with registers
+free to be matched as the proof finds them, and passes only on a proof. A
+free match may merge two registers that are equal from reset on, so the
+lookup is what shows that every duplicated copy is still present. The
+lookup checks presence only and does not prove that a copy computes what
+its RTL register computes. With two clocks the check of pulses on clocks
+and crossings is off, and the crossings rest on the synchronizer wrappers.
+
+``make eq EQ_REGISTERS=paired`` pairs the registers one to one by name
+instead, under the stricter claim that paired registers agree from any
+start state. For that run the script writes copies of the reference and the
+netlist in which every flip-flop carries the name of the RTL bit it holds.
+This claim has not been proved on this block (see 1.5).
 
 ``gls`` holds both resets for 32 reference cycles from power-up with every
 other input quiet, releases them and then requires every control output
@@ -455,19 +463,142 @@ macro halo at all sides and the platform's power grid. They left 1,309
 violations, nearly all on M4 at the pin edges of the ``fakeregfile_128x64``
 macros, and their equivalence proofs passed.
 
+The equivalence and gate-level runs of the RTL that was laid out, before
+the block reset and the region decode were registered and the commit buffer
+was retimed, are given in the following table. The routed netlist is that
+of the layout with the macros in fixed back-to-back columns. It was made
+from the synthesized netlist of the first rows, which synthesis wrote again
+here byte for byte. Wall times are on 4 threads of the checker unless a row
+says otherwise. The earlier run that gave no answer within 2,400 s on 2
+threads, beside a layout, was not reproduced on this netlist.
+
+.. list-table:: Equivalence and gate-level runs, RTL of the layout
+   :header-rows: 1
+   :widths: 40 24 16 20
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - Synthesized netlist, register bits of the RTL found by name
+     - 32,708 of 32,808, the 100 absent ones listed as unread
+     - every read bit
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
+   * - Synthesized netlist, equivalence with free registers
+     - proved in 237 s, 1,040 outputs and 4,812 macro pins
+     - proof
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
+   * - Synthesized netlist, equivalence with free registers, 2 threads of
+       a loaded machine
+     - proved in 409 s
+     - proof
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v EQ_THREADS=2``
+   * - Synthesized netlist, equivalence with paired registers
+     - no answer within the 1,500 s budget, 29,778 registers left without a
+       partner
+     - proof
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v EQ_REGISTERS=paired
+       EQ_BUDGET_S=1500``
+   * - Synthesized netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls``
+   * - Synthesized netlist, ``top.lock.smoke_s1``
+     - passed, 19.7 s run, 70 s with the build
+     - pass
+     - ``gls-top``
+   * - Routed netlist, register bits of the RTL found by name
+     - 32,663 of 32,808, the 145 absent ones listed as unread
+     - every read bit
+     - ``eq EQ_NETLIST=build/routed/hwd_dcls.v``
+   * - Routed netlist, equivalence with free registers
+     - proved in 731 s on a loaded machine, 1,040 outputs and 4,812 macro
+       pins
+     - proof
+     - ``eq EQ_NETLIST=build/routed/hwd_dcls.v``
+   * - Routed netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls GLS_NETLIST=build/routed/hwd_dcls.v``
+   * - Routed netlist, ``top.lock.smoke_s1``
+     - passed, 28.2 s run
+     - pass
+     - ``gls-top GLS_NETLIST=build/routed/hwd_dcls.v``
+   * - Second routed netlist, 258,450 cells, register bits found by name
+     - 32,663 of 32,808, the 145 absent ones listed as unread
+     - every read bit
+     - the steps of ``eq``, by hand
+   * - Second routed netlist, equivalence with free registers
+     - proved in 502 s on a loaded machine
+     - proof
+     - the job of ``eq``, by hand
+   * - Second routed netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls GLS_NETLIST=build/routed2/hwd_dcls.v``
+
+A run of ``gls`` with both resets held high from power-up was seen to fail on
+the synthesized netlist, with ``o_c0_wready`` the first unknown output.
+
+The second routed netlist comes from a later layout of the same synthesized
+netlist. It was checked after the worktree had moved to the current RTL, so
+the reference, stages and job of the first routed run were used again by
+hand, and ``top.lock.smoke_s1`` was not run on it, because the harness now
+follows the current RTL.
+
+The following table gives the same runs on the current RTL, whose netlist
+holds 170,939 cells and 32,964 register bits (``make synth``). It has not
+been laid out here. The RTL between the two, with the registered block
+reset but before the retimed commit buffer, was also proved equal to its
+netlist (828 s on a loaded machine) and passed ``gls`` and ``gls-top``.
+
+.. list-table:: Equivalence and gate-level runs, current RTL
+   :header-rows: 1
+   :widths: 40 24 16 20
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - Synthesized netlist, register bits of the RTL found by name
+     - 32,964 of 33,065, the 101 absent ones listed as unread
+     - every read bit
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
+   * - Synthesized netlist, equivalence with free registers
+     - proved in 116 s, 1,040 outputs and 4,812 macro pins
+     - proof
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
+   * - Synthesized netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls``
+   * - Synthesized netlist, ``top.lock.smoke_s1``
+     - passed, 25.9 s run, 48 s with the build
+     - pass
+     - ``gls-top``
+
 1.5 Not run
 -----------
 
-The routed netlist of this release was neither proved equal to the RTL nor
-simulated, because the layout did not reach its final stage, and the RTL
-of this release was not laid out. On its synthesized netlist only the
-reset from unknown values and ``top.lock.smoke_s1`` were run.
+No equivalence proof of the block pairs the registers one to one. The
+paired runs ended without an answer, although every register carries the
+same name on both sides, so the duplicated copies are shown present only by
+the lookup by name. Whether the pairs fail on the size of the search, on
+logic that agrees only on states reached from reset, or on the unknown
+defaults of the reference's unique cases, was not found.
+
+Every unit of the top but the commit buffer was synthesized alone and
+proved equal to its RTL module with paired registers, each in under 40 s.
+These runs were made by hand on the RTL of the layout. They cover netlists
+of their own, not the block's flat netlist. The commit buffer was not tried
+alone, and a proof of the block's own netlist unit by unit, which needs
+synthesis to keep the hierarchy of the units, was not set up.
+
+The routed netlist of the current RTL was neither proved nor simulated,
+because no layout of it had finished.
+
 The fault campaigns and the self-test stuck-fault tests cannot run on the
 netlist, because they force nets inside the units.
-
-The equivalence job does not pair registers one to one. A job that did so
-ended without an answer (``make eq`` with ``registers: paired``), and the
-register lookup of ``syn/check_registers.py`` stands in for it.
 
 1.6 Known issues
 ----------------
