@@ -182,7 +182,7 @@ def main():
     if len(chosen) < options.count:
         print(f"draw.py: only {len(chosen)} candidate lines", file=sys.stderr)
 
-    next_id = len(rows) + 1
+    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
     write_header = not table.exists() or table.stat().st_size == 0
     with open(table, "a") as output:
         if write_header:
