@@ -40,8 +40,10 @@ export GDS_ALLOW_EMPTY  = fake.*
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION = 35
-export PLACE_DENSITY    = 0.60
+export CORE_UTILIZATION  = 35
+export CORE_ASPECT_RATIO = 1.2
+export PLACE_DENSITY     = 0.60
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_place.tcl
 
 # At 40% utilization and the platform's 2 um row halo, 1,309 violations were
 # left on M4 beside the pin edges of the 128x64 register files, so the rows
