@@ -12,7 +12,10 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CLOCKS = ("core_clk", "core_io", "ref_clk")
 CHECKS = ("setup", "hold")
-SECTIONS = ("slack", "nets", "size")
+SECTIONS = ("slack", "tree", "nets", "size")
+TREE_CORNER = "WC"
+TREE_CLOCK = "core_clk"
+PORT_CLOCK = "core_io"
 
 
 class Failure(Exception):
@@ -39,6 +42,8 @@ def read_final_checks(path):
             ended = True
         elif current == "slack" and words[0] == "slack" and len(words) == 5:
             sections[current][tuple(words[1:4])] = words[4]
+        elif current == "tree" and words[0] == "tree" and len(words) == 5:
+            sections[current][tuple(words[1:3])] = tuple(words[3:5])
         elif current in ("nets", "size") and words[0] == current and len(words) == 3:
             sections[current][words[1]] = words[2]
         else:
@@ -56,6 +61,21 @@ def to_number(text, where):
         return float(text)
     except ValueError:
         raise Failure(f"{where}: '{text}' is not a number") from None
+
+
+# ----------------------------------------------------------------------------
+# Insertion figure of the constraints
+# ----------------------------------------------------------------------------
+def read_port_latency(path):
+    if not path.is_file():
+        raise Failure(f"{path}: missing")
+    pattern = re.compile(
+        r"^set_clock_latency\s+-source\s+([-0-9.]+)\s+\[get_clocks\s+\{?" + PORT_CLOCK + r"\}?\]\s*$"
+    )
+    found = [m.group(1) for m in map(pattern.match, path.read_text().splitlines()) if m]
+    if len(found) != 1:
+        raise Failure(f"{path}: {len(found)} source latencies on {PORT_CLOCK}")
+    return to_number(found[0], f"{path}: {PORT_CLOCK} latency")
 
 
 # ----------------------------------------------------------------------------
@@ -88,12 +108,14 @@ def main():
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--design", default="hwd_dcls")
     parser.add_argument("--variant", default="base")
+    parser.add_argument("--final-sdc", default="6_final.sdc")
     args = parser.parse_args()
 
     tail = Path(args.platform) / args.design / args.variant
     work = Path(args.work)
     reports = work / "reports" / tail
     logs = work / "logs" / tail
+    results = work / "results" / tail
 
     failures = []
     rows = []
@@ -108,6 +130,18 @@ def main():
                         raise Failure(f"{where}: not reported")
                     slack = to_number(sections["slack"][key], where)
                     rows.append((where + " ps", f"{slack:.1f}", slack >= 0))
+        key = (TREE_CORNER, TREE_CLOCK)
+        if key not in sections["tree"]:
+            raise Failure(f"tree {TREE_CORNER} {TREE_CLOCK}: not reported")
+        early, late = (to_number(value, f"tree {TREE_CORNER} {TREE_CLOCK}") for value in sections["tree"][key])
+        latency = read_port_latency(results / f"{args.final_sdc}")
+        rows.append(
+            (
+                f"{PORT_CLOCK} latency in {TREE_CLOCK} tree",
+                f"{latency:.1f} in {early:.1f} to {late:.1f}",
+                early <= latency <= late,
+            )
+        )
         for name in ("routed", "unrouted"):
             if name not in sections["nets"]:
                 raise Failure(f"nets {name}: not reported")

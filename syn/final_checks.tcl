@@ -28,6 +28,36 @@ foreach corner $::env(CORNERS) {
 }
 
 # ----------------------------------------------------------------------------
+# Clock tree
+# ----------------------------------------------------------------------------
+# Earliest and latest arrival of each propagated clock at its register pins,
+# rising edges, as extracted. The reader compares the insertion figure of the
+# constraints with the tree at the slow corner.
+puts $report "section tree"
+foreach corner $::env(CORNERS) {
+  foreach clock [all_clocks] {
+    if {![get_property $clock is_propagated]} {
+      continue
+    }
+    set clock_name [get_name $clock]
+    sta::with_output_to_variable text {
+      report_clock_latency -corner $corner -clock $clock_name
+    }
+    set found 0
+    foreach line [split $text "\n"] {
+      if {[regexp {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency\s*$} $line -> early late]} {
+        puts $report [format "tree   %-4s %-10s %.1f %.1f" $corner $clock_name $early $late]
+        set found 1
+        break
+      }
+    }
+    if {!$found} {
+      puts $report [format "tree   %-4s %-10s none" $corner $clock_name]
+    }
+  }
+}
+
+# ----------------------------------------------------------------------------
 # Routed nets
 # ----------------------------------------------------------------------------
 # A signal net with two or more pins and no wire is unrouted.
