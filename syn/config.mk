@@ -52,6 +52,11 @@ export MACRO_ROWS_HALO_X = 8
 export MACRO_ROWS_HALO_Y = 2
 export TNS_END_PERCENT  = 100
 
+# Hold is repaired on estimated wires, and on the extracted layout the
+# fastest output paths came out about 57 ps earlier than the estimate, clock
+# and data together, which left them short of hold. The margin covers that.
+export HOLD_SLACK_MARGIN = 80
+
 # ----------------------------------------------------------------------------
 # Power grid
 # ----------------------------------------------------------------------------

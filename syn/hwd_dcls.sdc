@@ -7,7 +7,7 @@
 # ----------------------------------------------------------------------------
 set core_period    2353
 set ref_period     20000
-set core_insertion 510
+set core_insertion 387
 
 create_clock -name core_clk -period $core_period [get_ports i_clk]
 create_clock -name ref_clk  -period $ref_period  [get_ports i_ref_clk]
@@ -16,11 +16,12 @@ create_clock -name ref_clk  -period $ref_period  [get_ports i_ref_clk]
 # The registers beyond the ports hang on the SoC's tree of that clock, which
 # is taken to have the insertion delay of this block's own tree, so core_io
 # carries it as source latency. Until the tree is built, core_clk carries the
-# same figure as ideal latency. The value is the middle of the tree built
-# against 400 ps (496 ps to 524 ps), so that neither the output setup paths
-# nor the input hold paths lean on a shorter SoC tree than this block's own.
-# The tree step partly aims at this latency, and against 510 ps it built
-# 459 ps to 483 ps, so the value must be checked after each layout.
+# same figure as ideal latency. The value is the middle of the extracted tree
+# at the slow corner of the last layout (351 ps to 423 ps). The tree step
+# partly aims at this latency, so the value must be checked after each layout.
+# One figure serves both corners, so at the fast corner, where the tree is
+# near 250 ps, output hold is checked against a later SoC clock than the
+# block's own.
 create_clock -name core_io -period $core_period
 set_clock_latency -source $core_insertion [get_clocks core_io]
 set_clock_latency $core_insertion [get_clocks core_clk]
