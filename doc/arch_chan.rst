@@ -205,9 +205,11 @@ interrupt and debug request lines that drive both cores (section 2.8).
 2.8 Reset
 ---------
 
-All control state is reset synchronously by ``i_rst_n``. While it is low
-every ready and valid toward the cores is zero, including in the first
-reset cycle, and both cores are held in reset. A core that the sequencer
+All control state is reset synchronously by ``i_rst_n``, which is the
+registered copy of the block's reset input. While it is low every ready
+and valid toward the cores is zero, and both cores are held in reset. The
+top level gates the same outputs with the reset input itself, which covers
+the first cycle of a reset, before the copy has fallen. A core that the sequencer
 holds in reset is likewise given no B, R or restore valid.
 
 2.9 Request lines
