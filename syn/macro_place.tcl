@@ -26,15 +26,6 @@ set edge_margin 10.0
 set stack_gap    2.0
 set band_gap    12.0
 
-# Core M5 strap pairs of syn/pdn.tcl, as offsets from the core's left edge.
-# A strap that lands on the seam of two abutting macros gets no vias to their
-# M4 power pins, and one within a few tenths of a micron of a pin edge loses
-# its vias there, so every spine is moved until its seam and both pin edges
-# keep clear of the straps.
-set strap_pitch  5.40
-set strap_first  0.300
-set strap_last   0.612
-
 # ----------------------------------------------------------------------------
 # Helpers
 # ----------------------------------------------------------------------------
@@ -116,44 +107,6 @@ proc spread_spines {widths left right} {
   return $spines
 }
 
-# Distance from x to the nearest core M5 strap pair.
-proc strap_clearance {x} {
-  set phase [expr {fmod($x - $::core_left, $::strap_pitch)}]
-  if {$phase < 0} {
-    set phase [expr {$phase + $::strap_pitch}]
-  }
-  set clearance $::strap_pitch
-  foreach shift [list [expr {-$::strap_pitch}] 0.0 $::strap_pitch] {
-    set first [expr {$::strap_first + $shift}]
-    set last  [expr {$::strap_last + $shift}]
-    if {$phase >= $first && $phase <= $last} {
-      return 0.0
-    }
-    set clearance [expr {min($clearance, abs($phase - $first), abs($phase - $last))}]
-  }
-  return $clearance
-}
-
-# Moves a spine back by up to half a strap pitch to where the seam and the
-# pin edges, at back - west and back + east, keep the most clearance, and of
-# equal places to the nearest.
-proc snap_back {back west east} {
-  set best_back $back
-  set best_clearance -1.0
-  for {set try 0} {$try <= 300} {incr try} {
-    set step [expr {$try % 2 ? ($try + 1) / 2 : -$try / 2}]
-    set candidate [expr {$back + $step * 0.018}]
-    set clearance [expr {min([strap_clearance $candidate],
-                             [strap_clearance [expr {$candidate - $west}]],
-                             [strap_clearance [expr {$candidate + $east}]])}]
-    if {$clearance > $best_clearance + 0.001} {
-      set best_back $candidate
-      set best_clearance $clearance
-    }
-  }
-  return $best_back
-}
-
 # ----------------------------------------------------------------------------
 # TCM banks, lower band
 # ----------------------------------------------------------------------------
@@ -173,7 +126,7 @@ set tcm_bottom [expr {$core_bottom + $edge_margin}]
 set tcm_top    $tcm_bottom
 
 foreach left $tcm_spines bank {0 2 4 6} {
-  set spine [snap_back [expr {$left + $bank_width}] $bank_width $bank_width]
+  set spine [expr {$left + $bank_width}]
   set top [place_column [bank_tiles $bank] $spine $tcm_bottom west]
   place_column [bank_tiles [expr {$bank + 1}]] $spine $tcm_bottom east
   set tcm_top [expr {max($tcm_top, $top)}]
@@ -232,9 +185,7 @@ foreach spine $small_spines {
 
 foreach left [spread_spines $small_widths $core_left $core_right] spine $small_spines {
   lassign $spine west east
-  set west_width [macro_width [find_macro [lindex $west 0]]]
-  set east_width [macro_width [find_macro [lindex $east 0]]]
-  set back [snap_back [expr {$left + $west_width}] $west_width $east_width]
+  set back [expr {$left + [macro_width [find_macro [lindex $west 0]]]}]
   place_column $west $back $small_bottom west
   place_column $east $back $small_bottom east
 }
