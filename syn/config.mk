@@ -40,8 +40,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION  = 35
-export CORE_ASPECT_RATIO = 1.2
+# A fixed die, the one that 35% utilization and a height of 1.2 times the
+# width gave the first netlists. Spines moved off these positions to keep
+# clear of the core straps left 2,282 router violations at the register
+# files, where these positions routed clean.
+export DIE_AREA          = 0 0 459.440 550.928
+export CORE_AREA         = 1.026 1.080 458.406 549.720
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_place.tcl
 
