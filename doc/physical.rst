@@ -99,7 +99,7 @@ The clocks are listed in the following table.
    * - ``core_io``
      - 2,353 ps
      - virtual
-     - reference of every core-domain port delay, 510 ps source latency
+     - reference of every core-domain port delay, 387 ps source latency
    * - ``ref_clk``
      - 20,000 ps
      - ``i_ref_clk``
@@ -107,12 +107,19 @@ The clocks are listed in the following table.
 
 The registers beyond the ports are taken to hang on the SoC's tree of the
 core clock, with the same insertion delay as the block's own tree.
-``core_io`` therefore carries 510 ps of source latency, the middle of the
-tree of the previous layout (496 ps to 524 ps), and until the clock tree is
-built ``core_clk`` carries the same figure as ideal latency. The
-first layout, with port delays against an ideal clock, left every input
-path 537 ps short of hold at the fast corner behind a tree of 373 ps to
-685 ps. ``core_clk`` and ``core_io`` are asynchronous to ``ref_clk``.
+``core_io`` therefore carries 387 ps of source latency, the middle of the
+extracted tree of ``core_clk`` at the slow corner in an earlier layout
+made with 426 ps here (351 ps to 423 ps), and until the clock tree is built
+``core_clk`` carries the same figure as ideal latency. The tree step
+lengthens the tree partly towards this figure and the tree moves from run
+to run, so ``pnr-check`` fails when the figure lies outside the extracted
+tree at the slow corner. One figure serves both corners. At the fast corner
+the block's tree is 194 ps to 269 ps, so there the SoC clock of the model comes
+some 155 ps late. This makes output hold pessimistic and input hold
+optimistic by that amount, and the worst input hold slack at the fast
+corner (+272.3 ps in the last layout) covers it. The first layout, with
+port delays against an ideal clock, left every input path 537 ps short of
+hold at the fast corner behind a tree of 373 ps to 685 ps. ``core_clk`` and ``core_io`` are asynchronous to ``ref_clk``.
 
 Every port has a minimum and a maximum delay, as given in the following
 table. Each is a share of the period of its clock.
@@ -180,18 +187,56 @@ outputs is committed.
        ``GLS_NETLIST``) with ``GATE_LEVEL`` defined, then
        ``top.lock.smoke_s1`` (or ``GLS_TOP_TESTS``) on it. Not run in CI.
 
-The stock flow needs the following settings for this block: both corners
-(``CORNERS = WC BC``) with the macro libraries added to each, a macro halo
-of 8 um at the sides and 2 um above and below, rows kept 8 um from the
-macros' sides, the power grid of ``syn/pdn.tcl``, and GDS allowed to be
-empty for the ``fake*`` macros. A final report step (``syn/final_checks.tcl``) writes ``6_final_checks.rpt``, which
-holds the worst setup and hold slack of every corner and clock, the routed
-and unrouted signal nets, and the cell and macro counts.
+The stock flow takes the settings of ``syn/config.mk`` for this block, as
+listed in the following table.
 
-``pnr-check`` fails when that report or the router's DRC report or metrics
-are missing, when a section, corner or clock is absent or a line cannot be
-read, when any slack is negative, when any net is unrouted, or when the
-router left any DRC violation.
+.. list-table:: Layout settings
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Setting
+     - Value
+     - Reason
+   * - Corners
+     - ``WC BC``, macro libraries added to each
+     - sign-off corners
+   * - Die
+     - 459.440 um x 550.928 um, core from (1.026, 1.080) to
+       (458.406, 549.720)
+     - 35% utilization of the first netlists, room for both macro bands
+   * - Macro placement
+     - ``syn/macro_place.tcl``, every macro fixed
+     - pin edges face channels of cells (1.3.1)
+   * - Macro halo
+     - 8 um at the sides, 2 um above and below
+     -
+   * - Rows kept from macros
+     - 8 um at the sides, 2 um above and below
+     - room for pin escapes
+   * - Power grid
+     - ``syn/pdn.tcl``
+     - own straps over the register files
+   * - Hold repair margin
+     - 80 ps
+     - gap between estimated and extracted wires (1.6)
+   * - GDS
+     - allowed empty for the ``fake*`` macros
+     - the kit has no layout for them
+   * - Final report
+     - ``syn/final_checks.tcl``
+     - read by ``pnr-check``
+
+The final report step writes ``6_final_checks.rpt``, which holds the worst
+setup and hold slack of every corner and clock, the earliest and latest
+extracted arrival of each propagated clock at its registers in every
+corner, the routed and unrouted signal nets, and the cell and macro counts.
+
+``pnr-check`` fails when that report, the router's DRC report or metrics,
+or the constraints that the flow wrote last are missing, when a section,
+corner or clock is absent or a line cannot be read, when any slack is
+negative, when the source latency of ``core_io`` lies outside the extracted
+tree of ``core_clk`` at WC, when any net is unrouted, or when the router
+left any DRC violation.
 
 Synthesis keeps every register that is read, also where two registers are
 equal or complementary from reset on, or constant. Without that rule it
@@ -289,17 +334,72 @@ The commit probe cannot be tied off. A build with ``o_tb_commit`` held low
 failed the smoke test on the netlist, first with writes that left before
 their epoch closed and then with the closing commit missing.
 
+1.3.1 Macro placement
+~~~~~~~~~~~~~~~~~~~~~
+
+Every macro of the kit carries all its signal pins on its left M4 edge, and
+a register file holds up to 212 pins at the M4 pitch along that edge.
+``syn/macro_place.tcl`` sets the macros in spines, each a pair of columns
+placed back to back. The left column is placed as R0 with its pins to the
+west, and the right column is mirrored (MY) with its pins to the east, so
+every pin edge faces a channel of standard cells and no pin edge faces
+another macro or the die edge at close range. The spines are spread over
+the core width with equal channels between them and at both ends. Positions
+follow from the core outline, and the die is fixed, because the router
+closed these exact positions and failed on others (1.6).
+
+The TCM banks fill the lower band and the smaller macros the upper band, 12
+um above it. The channels are 58.9 um wide in the lower band and 52.3 um in
+the upper band. The spines are listed in the
+following table, from left to right in each band.
+
+.. list-table:: Macro spines
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Band
+     - West column, bottom to top
+     - East column, bottom to top
+   * - lower
+     - bank 0, tiles 0 and 1
+     - bank 1, tiles 0 and 1
+   * - lower
+     - bank 2
+     - bank 3
+   * - lower
+     - bank 4
+     - bank 5
+   * - lower
+     - bank 6
+     - bank 7
+   * - upper
+     - ``u_ckpt`` buffer 0, 3 tiles
+     - ``u_ckpt`` buffer 1, 3 tiles
+   * - upper
+     - ``u_undo.u_log`` row 0, 3 tiles
+     - ``u_undo.u_log`` row 1, 3 tiles
+   * - upper
+     - ``u_undo`` filter 0, 2 tiles
+     - ``u_undo`` filter 1, 2 tiles
+   * - upper
+     - ``u_cbuf.u_ring`` column 0, 4 tiles
+     - ``u_cbuf.u_ring`` column 1, 4 tiles
+   * - upper
+     - ``u_data_ram`` column 0, 4 tiles
+     - ``u_data_ram`` column 1, 4 tiles
+   * - upper
+     - ``u_held_ram`` column 0, 4 tiles
+     - ``u_held_ram`` column 1, 4 tiles
+
 1.4 Results
 -----------
 
 The figures in the following table were measured, with the make target
 named in each row, on the RTL before the last changes to the commit buffer
-and the register block. Those of the release RTL follow in a second table. Slack is in picoseconds and is worst over
-the endpoints of each clock. Synthesis slack is taken with ideal clocks and
-wires by fan-out alone, before any buffer repair. The layout rows come from
-one run of the whole block with the settings of this release, on the
-netlist of the synthesis rows. That run is the flow of ``make pnr``,
-continued from a floorplan made with the same settings.
+and the register block. Those of the release RTL follow in a second table,
+and the layouts in 1.4.1. Slack is in picoseconds and is worst over the
+endpoints of each clock. Synthesis slack is taken with ideal clocks and
+wires by fan-out alone, before any buffer repair.
 
 .. list-table:: Results
    :header-rows: 1
@@ -325,38 +425,6 @@ continued from a floorplan made with the same settings.
      - 173,812, 31,619, 86,481 um2 with 56 macros
      -
      - ``synth``
-   * - Clock tree of ``core_clk``
-     - 459.1 ps to 483.2 ps latency, 24.1 ps skew
-     -
-     - ``pnr``
-   * - Setup, worst of all clocks, WC, after global route
-     - -234.0 (``i_rst_n`` to ``o_c1_tcm_err``), 130 endpoints below 0
-     - 0 or more
-     - ``pnr``
-   * - Setup, ``core_clk``, WC, after global route
-     - +31.3 (commit buffer merge window to pin registers)
-     - 0 or more
-     - ``pnr``
-   * - Hold, worst of all clocks, WC, after global route
-     - +21.0 (checkpoint RAM write data)
-     - 0 or more
-     - ``pnr``
-   * - Router DRC violations
-     - 403 (98 shorts), after 4 rounds
-     - 0
-     - ``pnr``
-   * - Routed signal nets
-     - 202,939, none unrouted
-     - every net
-     - ``pnr``
-   * - Cells and macros after layout
-     - 197,549 cells, 56 macros
-     -
-     - ``pnr``
-   * - Final extraction and report
-     - stopped on 96 faults of the layout (see 1.6)
-     - report written
-     - ``pnr``, ``pnr-check``
    * - ``top.lock.smoke_s1`` on the synthesized netlist
      - passed, 43 s run, 6 min 49 s with the build
      - pass
@@ -366,41 +434,10 @@ continued from a floorplan made with the same settings.
      - proof
      - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
 
-The final report stops on the shorts, so the slack of the routed database
-was read with the commands of ``syn/final_checks.tcl``, with propagated
-clocks and wires estimated from the placement. The following table gives
-the worst slack of each corner, clock and check. Paths to the outputs are
-counted under ``core_io``.
-
-.. list-table:: Slack of the routed layout, placement-estimated wires (ps)
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - Clock
-     - Setup, WC
-     - Hold, WC
-     - Setup, BC
-     - Hold, BC
-   * - ``core_clk``
-     - +64.2
-     - +55.3
-     - +533.3
-     - +12.2
-   * - ``core_io``
-     - -329.6
-     - +310.9
-     - +221.9
-     - +15.6
-   * - ``ref_clk``
-     - +13,826.6
-     - +64.9
-     - +13,909.5
-     - +29.2
-
-The RTL of this release was synthesized again after the layout, but not
-laid out. It differs from the laid-out netlist in the commit buffer's write
-side, its merge pipeline and strobe code, and the select copies of the
-register block. The following table gives its figures.
+The RTL of this release was synthesized again later. It differs from the
+netlist of the first table in the commit buffer's write side, its merge
+pipeline and strobe code, and the select copies of the register block. The
+following table gives its figures.
 
 .. list-table:: Synthesis of the release RTL
    :header-rows: 1
@@ -453,15 +490,138 @@ The earlier layouts were made on a netlist of 132,166 cells with a 2 um
 macro halo at all sides and the platform's power grid. They left 1,309
 (40% utilization, 2 um row halo) and 315 (35%, 8 um row halo) router DRC
 violations, nearly all on M4 at the pin edges of the ``fakeregfile_128x64``
-macros, and their equivalence proofs passed.
+macros, and their equivalence proofs passed. The next layout, on the
+netlist of the first table with the macro placer's own placement, left 403
+violations (98 shorts) at the pin edges of three register files, so its
+final extraction stopped.
+
+1.4.1 Layout
+~~~~~~~~~~~~
+
+The layouts of the following table were made with the macros in the fixed
+spines of 1.3.1, each by ``make synth`` and ``make -o synth pnr`` on the
+main branch commit named in the row, and read by ``make pnr-check``. Each
+row keeps the settings of the row above and changes those named. Run time
+is the flow's own total on 4 threads of a shared machine.
+
+.. list-table:: Layouts
+   :header-rows: 1
+   :widths: 14 26 10 36 14
+
+   * - Netlist
+     - Change
+     - Router DRC
+     - Slack below zero (ps)
+     - Run time
+   * - ``968e49a``, 174,491 cells
+     - spines, ``core_io`` at 510 ps, no hold margin
+     - 0
+     - WC ``core_io`` setup -219.2, BC ``core_io`` hold -40.4
+     - 767 s
+   * - ``968e49a``
+     - ``core_io`` at 426 ps, hold margin 50 ps
+     - 0
+     - WC ``core_io`` setup -204.1, BC ``core_io`` hold -7.3
+     - 1,190 s
+   * - ``968e49a``
+     - ``core_io`` at 387 ps, hold margin 80 ps
+     - 0
+     - WC ``core_io`` setup -316.4
+     - 1,067 s
+   * - ``474043f``, 170,052 cells
+     - registered block reset
+     - not run
+     - none after global route (WC ``core_io`` setup +22.1)
+     - stopped
+   * - ``b32bb85``, 170,614 cells
+     - commit buffer retiming, spines moved clear of the core straps
+     - 2,282
+     - not reported, final extraction stopped
+     - 785 s to the stop
+   * - ``b32bb85``
+     - spines back at the positions of the first rows, die fixed
+     - 0
+     - none
+     - 920 s
+
+Every setup failure at WC in the first three rows lies on paths from
+``i_rst_n`` through logic to an output in the same cycle, the worst to
+``o_c1_tcm_err``. The registered block reset removes them. The layout on
+``474043f`` was stopped in detailed routing to lay out the newer RTL.
+The last row is the last layout, and its results are in ``build/pnr``.
+
+The figures of the last layout are given in the following table.
+
+.. list-table:: Last layout
+   :header-rows: 1
+   :widths: 40 24 16 20
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - Router DRC violations
+     - 0
+     - 0
+     - ``pnr``
+   * - Routed signal nets
+     - 254,428, none unrouted
+     - every net
+     - ``pnr``
+   * - Cells and macros
+     - 249,040 cells, 56 macros
+     -
+     - ``pnr``
+   * - Tree of ``core_clk``, extracted, WC
+     - 317.8 ps to 461.6 ps
+     - contains the ``core_io`` latency
+     - ``pnr-check``
+   * - Tree of ``core_clk``, extracted, BC
+     - 194.0 ps to 269.3 ps
+     -
+     - ``pnr-check``
+   * - Layout check
+     - passed
+     - pass
+     - ``pnr-check``
+
+The following table gives the worst slack of each corner, clock and check
+in the final report of that layout, with extracted wires. Paths to the
+outputs are counted under ``core_io``.
+
+.. list-table:: Slack of the last layout (ps)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Clock
+     - Setup, WC
+     - Hold, WC
+     - Setup, BC
+     - Hold, BC
+   * - ``core_clk``
+     - +179.7
+     - +116.4
+     - +788.3
+     - +42.5
+   * - ``core_io``
+     - +75.1
+     - +250.6
+     - +518.9
+     - +30.2
+   * - ``ref_clk``
+     - +13,731.0
+     - +167.8
+     - +13,874.4
+     - +79.1
 
 1.5 Not run
 -----------
 
-The routed netlist of this release was neither proved equal to the RTL nor
-simulated, because the layout did not reach its final stage, and the RTL
-of this release was not laid out. On its synthesized netlist only the
-reset from unknown values and ``top.lock.smoke_s1`` were run.
+The routed netlist of the last layout was neither proved equal to the RTL
+nor simulated in this work. On the synthesized netlist of the release RTL
+only the reset from unknown values and ``top.lock.smoke_s1`` were run. No
+design rule deck beyond the router's own check exists for the kit, and no
+LVS or IR drop analysis was run.
 The fault campaigns and the self-test stuck-fault tests cannot run on the
 netlist, because they force nets inside the units.
 
@@ -472,38 +632,39 @@ register lookup of ``syn/check_registers.py`` stands in for it.
 1.6 Known issues
 ----------------
 
-Every signal pin of a register file lies on one M4 edge, at a pitch of
-0.144 um in the 128 x 64 macro, with the M4 power rails 24 nm inside that
-edge. With the former 2 um halo the macro placer set these macros side by
-side, about 2.1 um from a pin edge to the back of the next macro, and put
-the pin edges of the undo filter 2.5 um from a TCM bank. Core M5 straps
-also crossed some pin edges and dropped M4-M5 vias among the pins. The
-settings of this release give the macros an 8 um halo at their sides and
-give the register files their own M5 straps 2 um in from both sides, so
-every pin edge has at least 8 um of free space in front of it and no power
-via within 0.5 um of its pins.
+Hold is repaired on wires estimated from the placement and the global
+route, and the extracted layout comes out faster. With no margin, the
+fastest outputs (``o_c0_rdata``) missed hold at the fast corner by 40.4 ps
+after extraction. On ``o_prdata[17]`` the estimate put the launch clock at
+244.8 ps and the path behind it at 113.6 ps, and extraction at 215.2 ps
+and 85.9 ps, 57 ps earlier in all. The repair therefore pads every hold
+path to 80 ps on estimated wires. At the clock tree step this inserted
+43,452 hold buffers, against 14,358 with a margin of 50 ps, which left an
+output 7.3 ps short, and 4,257 with none. A hold repair on the extracted
+layout would need far fewer buffers, but the stock flow has no such step.
 
-The router still leaves 403 violations, every one within 0.1 um of a
-register-file pin edge. 329 lie on ``u_cbuf.u_ring`` row 1 column 0, whose
-pin edge faces the pin edge of row 2 column 0 across a 16 um channel
-without rows, so about 420 pins escape into the same channel. 49 lie on
-``u_tcm.u_undo.g_filter[0]`` row 0 and 20 on ``u_cbuf.u_ring`` row 3
-column 1. A placement in which no two pin edges face each other (by
-orientation or a fixed macro placement) has not been tried. Because of the
-shorts, the final extraction does not run and ``pnr-check`` fails on the
-missing final report.
+The extracted tree of ``core_clk`` at the slow corner spreads over
+143.8 ps, where the tree step reported skews of 15 ps to 100 ps on estimated
+wires. Between layouts of one netlist its range moved by up to 43 ps, also
+where the ``core_io`` latency was lowered, so the figure in the constraints
+must be checked after every layout, which ``pnr-check`` does.
 
-After global route, 130 output endpoints miss setup at the slow corner,
-the worst by 234.0 ps. In the routed database with estimated wires 144 miss
-it, the worst by 329.6 ps. Of these paths 142 start at ``i_rst_n`` and run
-through combinational logic to an output within the same cycle, and two
-run from ``i_c0_awaddr`` and ``i_c0_araddr`` to outputs. The worst passes
-the TCM read decoder to ``o_c1_tcm_err``. In ``hwd_chan`` the input feeds
-``core0_rst_n`` (``i_rst_n & i_core_rst_n``) with no register between. With
-30% of the period for each port, such a path has 941 ps. Synthesis does
-not see these paths, because it leaves both resets untimed. Every
-register-to-register path meets the clock.
+The router closes the layout only at the macro positions of the fixed die.
+With each spine moved by up to 2.7 um, so that its seam and pin edges kept
+clear of the core M5 straps, the router left 2,282 violations (189 shorts)
+on the newest netlist, nearly all within 20 um of the pin edges of the undo
+filter spine and the east column of the ring, and the final extraction
+stopped. On the netlist of ``474043f``, whose smaller area moved the
+spines by about 0.6 um, the power grid step left out M4 to M5 vias at the seam of
+two TCM banks 868 times, and that layout was stopped before detailed routing ended.
+The cause of the violations at the moved positions was not found, so a
+change of die or macro positions must be routed before it is kept.
 
-The port delays take 510 ps of insertion delay on the SoC's core clock
-tree, the middle of the tree of the previous layout. The tree of this
-layout has 459.1 ps to 483.2 ps.
+The power grid step prints 20 warnings of M5 to M6 vias that are not
+inserted, within 0.1 um of the lower edge of a register file, where a core
+M6 strap crosses the end of the macro's own M5 strap. Every register file
+is crossed by other M6 straps, but no IR drop analysis was run.
+
+The TCM banks span the width of the lower band, so the TCM's logic reaches
+tiles up to some 340 um apart. Every register-to-register path met the
+clock in these layouts, but a tighter spine pitch was not tried.
