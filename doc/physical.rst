@@ -531,22 +531,23 @@ is the flow's own total on 4 threads of a shared machine.
    * - ``474043f``, 170,052 cells
      - registered block reset
      - not run
-     - none after global route (WC ``core_io`` setup +22.1)
+     - not read
      - stopped
    * - ``b32bb85``, 170,614 cells
      - commit buffer retiming, spines moved clear of the core straps
      - 2,282
      - not reported, final extraction stopped
-     - 785 s to the stop
+     - 1,043 s to the stop, wall clock
    * - ``b32bb85``
      - spines back at the positions of the first rows, die fixed
      - 0
      - none
      - 920 s
 
-Every setup failure at WC in the first three rows lies on paths from
-``i_rst_n`` through logic to an output in the same cycle, the worst to
-``o_c1_tcm_err``. The registered block reset removes them. The layout on
+The setup failures at WC in the first three rows lie on output paths that
+cross the block without a register, the worst from ``i_rst_n`` to
+``o_c1_tcm_err``. The registered block reset and region decode of the newer
+RTL remove them. The layout on
 ``474043f`` was stopped in detailed routing to lay out the newer RTL.
 The last row is the last layout, and its results are in ``build/pnr``.
 
