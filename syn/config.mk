@@ -40,8 +40,14 @@ export GDS_ALLOW_EMPTY  = fake.*
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION = 35
-export PLACE_DENSITY    = 0.60
+# A fixed die, the one that 35% utilization and a height of 1.2 times the
+# width gave the first netlists. Spines moved off these positions to keep
+# clear of the core straps left 2,282 router violations at the register
+# files, where these positions routed clean.
+export DIE_AREA          = 0 0 459.440 550.928
+export CORE_AREA         = 1.026 1.080 458.406 549.720
+export PLACE_DENSITY     = 0.60
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_place.tcl
 
 # At 40% utilization and the platform's 2 um row halo, 1,309 violations were
 # left on M4 beside the pin edges of the 128x64 register files, so the rows
@@ -49,6 +55,11 @@ export PLACE_DENSITY    = 0.60
 export MACRO_ROWS_HALO_X = 8
 export MACRO_ROWS_HALO_Y = 2
 export TNS_END_PERCENT  = 100
+
+# Hold is repaired on estimated wires, and on the extracted layout the
+# fastest output paths came out about 57 ps earlier than the estimate, clock
+# and data together, which left them short of hold. The margin covers that.
+export HOLD_SLACK_MARGIN = 80
 
 # ----------------------------------------------------------------------------
 # Power grid
