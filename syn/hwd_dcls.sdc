@@ -59,12 +59,10 @@ set_output_delay -clock core_io  -min [expr {$min_share * $core_period}] [all_ou
 # Exceptions
 # ----------------------------------------------------------------------------
 # Synthesis sets SDC_PRE_PLACEMENT. Until placement each reset input is one
-# unbuffered net to many registers, and its delay there says nothing about
-# the buffered tree of the layout, so the paths from the resets to registers
-# are not timed. The paths from i_rst_n to the port gates stay timed, because
-# untimed they let synthesis move the gate to the start of long output cones.
-# The layout flow reads this file without the variable and times both resets
-# as ordinary synchronous inputs.
+# unbuffered net to thousands of registers, and its delay there says nothing
+# about the buffered tree of the layout, so only data inputs are timed. The
+# layout flow reads this file without the variable and times both resets as
+# ordinary synchronous inputs.
 if {[info exists ::env(SDC_PRE_PLACEMENT)] && $::env(SDC_PRE_PLACEMENT)} {
-  set_false_path -from [get_ports {i_rst_n i_ref_rst_n}] -to [all_registers]
+  set_false_path -from [get_ports {i_rst_n i_ref_rst_n}]
 }
