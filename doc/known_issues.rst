@@ -26,28 +26,6 @@ figure and the make target that measured it.
    * - Target
      - Best figure
      - Status
-   * - 425 MHz core clock at the ASAP7 slow corner, no negative slack after
-       layout, every net routed and no router DRC violation
-     - synthesis -144.4 ps before buffer repair (``make synth``); after
-       layout, on an earlier netlist, -329.6 ps at the outputs with
-       estimated wires and 403 DRC violations (``make pnr``)
-     - Missed after three layout attempts. On the current RTL synthesis
-       misses the clock before buffer repair by 144.4 ps, from the read
-       return stage of the commit buffer into the merge's address and pin
-       registers and from the write head into the beat head. Its own layout
-       estimate misses by 8 ps, on the path from ``i_c0_awaddr`` to
-       ``o_c0_awready``, which crosses the block without a register. The last
-       layout was made on the netlist before the merge pipeline and the
-       select copies were added. There every register-to-register path met
-       the clock (+64.2 ps in the routed database with estimated wires), but
-       144 outputs missed it, 142 of them on paths from ``i_rst_n`` that
-       reach an output within the same cycle, the worst through the TCM
-       read decoder to ``o_c1_tcm_err``. Synthesis leaves the resets untimed
-       and does not see them. The router left 403 violations (98 shorts) at
-       the pin edges of three register files, 329 of them on one ring macro
-       whose pin edge faces another across a 16 um channel, so the final
-       extraction does not run and ``make pnr-check`` fails.
-       ``doc/physical.rst`` gives the layout settings that were changed.
    * - Formal proof of the commit buffer at a depth that covers the longest
        path from acceptance to release
      - order properties full on a 2-descriptor buffer, other tasks bounded
@@ -71,19 +49,16 @@ figure and the make target that measured it.
 
 The following parts are built only in part.
 
-* The layout stops before its final report, so no routed netlist was
-  proved equal to the RTL or simulated, and the current RTL has not been
-  laid out. The equivalence run on the synthesized netlist ended without an
-  answer within its 2,400 s budget on a shared machine. The synthesized
-  netlist of the current RTL leaves reset from unknown values with every
-  control output known (``make gls``) and passes ``top.lock.smoke_s1``
-  (``make gls-top``). Only fault-free smoke tests run on a netlist, because
-  the fault campaign forces nets inside the units.
-* Release 1.0 is not declared, because the layout does not pass.
 * The equivalence check pairs registers by name only through
-  ``syn/check_registers.py``. The register-matched mode of the equivalence
-  checker ended with no answer, so the proof itself does not show that each
-  duplicated copy survives.
+  ``syn/check_registers.py``. The mode of the equivalence checker that
+  pairs registers one to one ended with no answer, although every register
+  carries the same name on both sides, so the proof itself does not show
+  that each duplicated copy survives and computes what its RTL register
+  computes. Every unit but the commit buffer was proved with paired
+  registers when synthesized alone, by hand, which covers those separate
+  netlists and not the block's own.
+* Only fault-free smoke tests run on a netlist, because the fault campaign
+  forces nets inside the units.
 
 1.4 Weaknesses
 --------------
@@ -102,7 +77,7 @@ Self-test and fault unit
   94 undetected select faults are sweep codes whose effect moves an even
   number of sources per tree, which the column parity cannot see.
 * The select, check and injection copies add 512 registers to the register
-  block. The current RTL has been synthesized with them, but not laid out.
+  block.
 * The fence term joins are measured in a wrapper that repeats the joins of
   ``hwd_dcls``, not in a netlist of ``hwd_dcls`` itself.
 * A recover request that lands in the self-test window aborts the test
@@ -118,8 +93,19 @@ System ports
 * The ports stop admitting on the next value of the fail-stop registers,
   which adds a path from the fault unit's detection registers and the
   sequencer's fail-stop request to AWREADY, WREADY and ARREADY of both
-  cores in split mode and to the commit buffer's issue terms. Synthesis has
-  not been run on it.
+  cores in split mode and to the commit buffer's issue terms. It met the
+  clock in the last layout, but it is one of the longer control paths.
+* ``o_c0_awready`` and ``o_c0_arready`` still depend on the request's
+  address in the same cycle, through the region decode of core 0. A
+  registered decode broke a recovery test and was taken back, so the path
+  is listed in section 3.4 of ``doc/interface.rst``. It met the clock in the
+  last layout.
+* ``o_cN_rst_n`` is the AND of ``i_rst_n`` with a register of the block, so
+  it can pulse within a cycle when ``i_rst_n`` falls on the edge at which
+  the sequencer releases the cores. A core must sample it on ``i_clk``.
+* The reset stage register holds a random value until the first clock edge
+  of a reset. The top-level testbench starts it low, so that the units'
+  assertions do not check their random state in that cycle.
 * The commit buffer's issue is also held off in the cycle before fail-stop.
   This was added by reasoning, because its port registers have the same
   one-cycle latency as the split-mode stages. No test places a release in
@@ -176,19 +162,38 @@ Lines to the cores
 
 Layout and equivalence
 
-* The SDC takes 510 ps of clock insertion delay, the middle of the tree of
-  the previous layout. The tree of the latest layout has 459.1 ps to
-  483.2 ps (the clock tree step may lengthen the tree towards the latency
-  it is given, so the two do not settle), and the output setup and input
-  hold paths there have about 40 ps more slack than a matched tree would
-  give them.
+* Synthesis leaves the resets untimed. A layout of the RTL before the last
+  retiming missed output setup by 316.4 ps on ``i_rst_n`` to
+  ``o_c1_tcm_err``, because synthesis had moved the port gate to the start
+  of the TCM read decoder. The last layout meets every output path
+  (+75.1 ps), but that depends on how synthesis places the gate. A run that
+  times the reset paths to the ports in synthesis met the clock there
+  (+93.5 ps at the outputs), but was not laid out.
+* The synthesis slack of the core clock changes with the number of threads
+  and with small RTL edits. The RTL of the last layout gives +8.2 ps with 4
+  threads and -64.8 ps with 2, on the descriptor write of the commit buffer
+  (``make synth``). Only the layout figures are signed off.
+* Hold is repaired on estimated wires with an 80 ps margin, because the
+  extracted paths come out faster. The margin adds 43,452 hold buffers,
+  about a quarter of the cells. The stock flow has no hold repair on the
+  extracted layout.
+* The layout routes clean only with the macros at the positions of
+  ``syn/macro_place.tcl`` on the fixed die. Moving the columns clear of the
+  core power straps left 2,282 violations, for a reason not found.
+* One insertion figure (387 ps) serves both corners. At the fast corner the
+  modelled SoC clock is about 155 ps later than the block's own tree, so
+  output hold is pessimistic and input hold optimistic by that much. The
+  worst input hold slack there is +272.3 ps.
+* The power grid step reports 20 missing M5 to M6 vias near the lower edges
+  of register files. No IR drop, LVS or design rule deck beyond the
+  router's own check was run, because the kit has none for the flow.
 * The equivalence check does not cover clock-domain crossings.
 * The two synchronizers of ``hwd_refsync_alarm`` are kept only by the
   synthesis script's register rule, not by keep attributes in the RTL.
 
 Verification
 
-* Five unit tests and one top-level test run in ``make test`` but not in
+* Five unit tests and ten top-level tests run in ``make test`` but not in
   the coverage run, with their reasons in ``dv/coverage/skip.txt``.
 * Verilator gives continuous assignments no line points, so the line figure
   overstates how much of files such as ``hwd_dcls.sv`` is exercised. Toggle

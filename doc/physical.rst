@@ -402,106 +402,23 @@ following table, from left to right in each band.
 1.4 Results
 -----------
 
-The figures in the following table were measured, with the make target
-named in each row, on the RTL before the last changes to the commit buffer
-and the register block. Those of the release RTL follow in a second table,
-and the layouts in 1.4.1. Slack is in picoseconds and is worst over the
-endpoints of each clock. Synthesis slack is taken with ideal clocks and
-wires by fan-out alone, before any buffer repair.
+The figures below are those of the release RTL. Slack is in picoseconds
+and is worst over the endpoints of each clock. Synthesis slack is taken with
+ideal clocks and wires by fan-out alone, before any buffer repair, and only
+the layout figures are signed off.
 
-.. list-table:: Results
-   :header-rows: 1
-   :widths: 40 24 16 20
+The merge of the commit buffer was brought from -414.0 ps to a positive
+synthesis slack in steps, each measured with ``make synth``: the corrected
+ring beat registered before the merge, the merged word registered before
+the held RAM write, the burst select split into pick, fetch and decode
+cycles, the ring read port held by the merge through a burst, and finally
+one-hot copies of the queue, window and descriptor pointers and a prefix
+search for the oldest pin.
 
-   * - Figure
-     - Result
-     - Target
-     - Make target
-   * - Setup, ``core_clk``, synthesis
-     - -371.5 (commit buffer merge)
-     - 0 or more
-     - ``synth``
-   * - Setup, ``ref_clk``, synthesis
-     - +18,136.7
-     - 0 or more
-     - ``synth``
-   * - Setup, outputs, synthesis
-     - +198.7
-     - 0 or more
-     - ``synth``
-   * - Cells, register bits, area
-     - 173,812, 31,619, 86,481 um2 with 56 macros
-     -
-     - ``synth``
-   * - ``top.lock.smoke_s1`` on the synthesized netlist
-     - passed, 43 s run, 6 min 49 s with the build
-     - pass
-     - ``gls-top``
-   * - Equivalence, synthesized netlist
-     - no answer within the 2,400 s budget (2 threads, shared machine)
-     - proof
-     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
-
-The RTL of this release was synthesized again later. It differs from the
-netlist of the first table in the commit buffer's write side, its merge
-pipeline and strobe code, and the select copies of the register block. The
-following table gives its figures.
-
-.. list-table:: Synthesis of the release RTL
-   :header-rows: 1
-   :widths: 40 24 16 20
-
-   * - Figure
-     - Result
-     - Target
-     - Make target
-   * - Setup, ``core_clk``
-     - -144.4 (read return stage to merge address)
-     - 0 or more
-     - ``synth``
-   * - Setup, ``ref_clk``
-     - +18,164.1
-     - 0 or more
-     - ``synth``
-   * - Setup, outputs
-     - +171.8
-     - 0 or more
-     - ``synth``
-   * - Cells, register bits, area
-     - 173,708, 32,708, 86,904 um2 with 56 macros
-     -
-     - ``synth``
-   * - Reset from unknown values on this netlist
-     - every control output known for 256 cycles
-     - pass
-     - ``gls GLS_NETLIST=...``
-   * - ``top.lock.smoke_s1`` on this netlist
-     - passed, 19 s run
-     - pass
-     - ``gls-top GLS_NETLIST=...``
-
-Its own layout estimate of synthesis misses the clock by 8 ps, with the
-latest path from ``i_c0_awaddr`` to ``o_c0_awready``. The worst endpoints
-before repair are the merge's address and pin registers, reached from the
-read return stage of the commit buffer, and the beat head of the write
-side, reached from the descriptor head.
-
-The merge of the commit buffer was brought from -414.0 ps to the figures
-above in four steps, each measured with ``make synth``: the corrected ring
-beat registered before the merge, the merged word registered before the
-held RAM write with each byte's source chosen a stage earlier, the burst
-select split into pick, fetch and decode cycles, and the ring read port held
-by the merge through a burst. The merge now has four bypass registers and
-three select cycles.
-
-The earlier layouts were made on a netlist of 132,166 cells with a 2 um
-macro halo at all sides and the platform's power grid. They left 1,309
-(40% utilization, 2 um row halo) and 315 (35%, 8 um row halo) router DRC
-violations, nearly all on M4 at the pin edges of the ``fakeregfile_128x64``
-macros, and their equivalence proofs passed. The next layout, on the
-netlist of the first table with the macro placer's own placement, left 403
-violations (98 shorts) at the pin edges of three register files, so its
-final extraction stopped.
+The layouts before the macro spines were made with the macro placer's own
+placement. They left 1,309, 315 and 403 router DRC violations, nearly all
+on M4 at the pin edges of register files whose pin edge faced another
+macro or a narrow channel, so their final extraction stopped.
 
 1.4.1 Layout
 ~~~~~~~~~~~~
@@ -554,8 +471,8 @@ is the flow's own total on 4 threads of a shared machine.
 
 The setup failures at WC in the first three rows lie on output paths that
 cross the block without a register, the worst from ``i_rst_n`` to
-``o_c1_tcm_err``. The registered block reset and region decode of the newer
-RTL remove them. The layout on
+``o_c1_tcm_err``. The registered block reset of the newer RTL removes
+them. The layout on
 ``474043f`` was stopped in detailed routing to lay out the newer RTL.
 The last row is the last layout, and its results are in ``build/pnr``.
 
