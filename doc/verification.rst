@@ -1315,15 +1315,16 @@ Thirty one-line faults, drawn once across the units by
 ``dv/mutants/draw.py``, are kept in ``dv/mutants/table.tsv`` with their old
 text, new text and the test that must catch each. They are deliberate test
 bugs, applied only to a copy of the RTL by ``make mutants``. In the last run
-29 were killed and 1 was waived as equivalent, with its reason in the
-table. A build error or a wall-clock time-out never counts as a kill, and a
+28 were killed and 2 were waived as proved equivalent, each with its
+reason in the table. One row whose line was removed by a change of the
+commit buffer was replaced by the next row that the script drew. A build error or a wall-clock time-out never counts as a kill, and a
 run that stalls ends at the harness's cycle watchdog.
 
 9. Results
 ==========
 
 The full list was run by ``make test`` on the complete top, built from
-``rtl/hwd_dcls.f``, with random initial register values. All 291 tests
+``rtl/hwd_dcls.f``, with random initial register values. All 375 tests
 passed. The measured targets are given in the table below.
 
 .. list-table:: Measured targets
