@@ -653,6 +653,15 @@ netlist (828 s on a loaded machine) and passed ``gls`` and ``gls-top``.
      - passed, 25.9 s run, 48 s with the build
      - pass
      - ``gls-top``
+   * - Routed netlist of the last layout, register bits of the RTL found
+       by name
+     - 32,919 of 33,065, the 146 absent ones listed as unread
+     - every read bit
+     - ``eq EQ_NETLIST=...``
+   * - Routed netlist of the last layout, equivalence with free registers
+     - proved in 152 s, 56 macros compared at their pins
+     - proof
+     - ``eq EQ_NETLIST=...``
 
 1.5 Not run
 -----------
@@ -671,6 +680,8 @@ of their own, not the block's flat netlist. The commit buffer was not tried
 alone, and a proof of the block's own netlist unit by unit, which needs
 synthesis to keep the hierarchy of the units, was not set up.
 
+The routed netlist of the last layout was proved equal to the RTL but was
+not simulated. ``gls`` and ``gls-top`` ran on its synthesized netlist.
 No design rule deck beyond the router's own check exists for the kit, and no
 LVS or IR drop analysis was run.
 The fault campaigns and the self-test stuck-fault tests cannot run on the

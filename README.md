@@ -81,7 +81,8 @@ test elab mutants coverage formal stuckat`. A test or a missed target that
 is listed in `doc/known_issues.rst` is reported but does not fail CI.
 
 The block is laid out whole by `make pnr`, from `syn/config.mk` and
-`syn/hwd_dcls.sdc`, with no reduced sizes.
+`syn/hwd_dcls.sdc`, with no reduced sizes and the macros at the fixed
+positions of `syn/macro_place.tcl`.
 
 ## Documents
 
@@ -100,25 +101,33 @@ The block is laid out whole by `make pnr`, from `syn/config.mk` and
 
 Each figure below names the make target that measured it. Figures that miss
 the specification's target are also listed in `doc/known_issues.rst`.
-Release 1.0 is not declared, because the layout does not pass.
 
 | Item | Specification's target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests | all pass | 291 of 291 passed | `make test` |
-| Planted test bugs (30 one-line mutants) | every one killed, at most two waived | 29 killed, 1 waived as proved equivalent | `make mutants`, `make formal` |
-| Line and branch coverage of the RTL | at least 90% each, every cover point hit | lines 99.7%, branches 99.9%, 42 of 42 cover points hit; five unit tests and one top test left out, with reasons in `dv/coverage/skip.txt` | `make coverage` |
+| Unit and top-level tests | all pass | 375 of 375 passed | `make test` |
+| Planted test bugs (30 one-line mutants) | every one killed, at most two waived | 28 killed, 2 waived as proved equivalent | `make mutants`, `make formal` |
+| Line and branch coverage of the RTL | at least 90% each, every cover point hit | lines 99.7%, branches 99.9%, 42 of 42 cover points hit, on the RTL before the last retiming; the tests left out are listed with reasons in `dv/coverage/skip.txt` | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
 | Epoch stall at the default timer on the stall workload | at most 3% | 2.16% | `make test` (`top.perf.stall`) |
 | Commit-buffer throughput (W ingress, release, R) | one beat per cycle | 1.00, 1.00, 1.00 beats per cycle | `make test` (`unit.cbuf.throughput`) |
 | Single stuck-at faults detected in one self-test period | at least 99% | 99.02% of 40,846 over the comparator trees, fence gates and terms, fault-unit trees and select, and the register block's select copies | `make stuckat` |
 | Formal proofs | every proof decided | every task passes; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
-| Core clock, ASAP7 slow corner | 425 MHz (2,353 ps) | -144.4 ps before buffer repair, and 8 ps short by the synthesis layout estimate, missed | `make synth` |
-| Reference clock | 50 MHz | +18,164.1 ps | `make synth` |
-| Layout | every net routed, no router DRC violation, no negative slack | on an earlier netlist: 202,939 nets routed, 403 DRC violations (98 shorts) at the pin edges of three register files, outputs -329.6 ps from `i_rst_n`, missed; the release RTL was not laid out | `make pnr`, `make pnr-check` |
-| Equivalence of the netlists with the RTL | proved | synthesized netlist of the earlier RTL: no answer within 2,400 s; no routed netlist, missed | `make eq` |
+| Core clock, ASAP7, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +179.7 ps (WC), hold +42.5 ps (BC); outputs +75.1 ps setup, +30.2 ps hold | `make pnr`, `make pnr-check` |
+| Reference clock, after layout | 50 MHz | setup +13,731.0 ps, hold +79.1 ps | `make pnr`, `make pnr-check` |
+| Layout | every net routed, no router DRC violation | 254,428 nets routed, none unrouted, 0 DRC violations | `make pnr`, `make pnr-check` |
+| Equivalence of the netlists with the RTL | proved | synthesized netlist proved in 116 s and routed netlist in 152 s, 1,040 outputs and 4,812 macro pins each, registers matched freely and every read register bit found by name | `make eq` |
 | Gate level | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized netlist, and every control output is known after reset from unknown values | `make gls-top`, `make gls` |
-| Size | | 173,708 cells, 32,708 registers, 86,904 um2 with 56 SRAM macros | `make synth` |
+| Size | | 170,614 cells, 86,730 um2 with 56 SRAM macros after synthesis; 249,040 cells after layout | `make synth`, `make pnr` |
+
+Release 1.0. Every feature of the specification is built, `make pnr` passes
+on the whole block and its routed netlist is proved equal to the RTL. The
+targets still missed and every known weakness are listed in
+`doc/known_issues.rst`.
+
+The block is laid out whole. Synthesis of this RTL gives +8.2 ps on the
+core clock before buffer repair (`make synth` with 4 threads). That figure
+moves with the thread count, and only the layout figures are signed off.
 
 `doc/physical.rst` gives the layout settings, the cause of the remaining DRC
 violations and of the reset paths to the outputs, and the synthesis steps
