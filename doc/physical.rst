@@ -662,6 +662,14 @@ netlist (828 s on a loaded machine) and passed ``gls`` and ``gls-top``.
      - proved in 152 s, 56 macros compared at their pins
      - proof
      - ``eq EQ_NETLIST=...``
+   * - Routed netlist of the last layout, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls GLS_NETLIST=...``
+   * - Routed netlist of the last layout, ``top.lock.smoke_s1``
+     - passed, 36.9 s run
+     - pass
+     - ``gls-top GLS_NETLIST=...``
 
 1.5 Not run
 -----------
@@ -680,8 +688,6 @@ of their own, not the block's flat netlist. The commit buffer was not tried
 alone, and a proof of the block's own netlist unit by unit, which needs
 synthesis to keep the hierarchy of the units, was not set up.
 
-The routed netlist of the last layout was proved equal to the RTL but was
-not simulated. ``gls`` and ``gls-top`` ran on its synthesized netlist.
 No design rule deck beyond the router's own check exists for the kit, and no
 LVS or IR drop analysis was run.
 The fault campaigns and the self-test stuck-fault tests cannot run on the

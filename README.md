@@ -117,7 +117,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Reference clock, after layout | 50 MHz | setup +13,731.0 ps, hold +79.1 ps | `make pnr`, `make pnr-check` |
 | Layout | every net routed, no router DRC violation | 254,428 nets routed, none unrouted, 0 DRC violations | `make pnr`, `make pnr-check` |
 | Equivalence of the netlists with the RTL | proved | synthesized netlist proved in 116 s and routed netlist in 152 s, 1,040 outputs and 4,812 macro pins each, registers matched freely and every read register bit found by name | `make eq` |
-| Gate level | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized netlist, and every control output is known after reset from unknown values | `make gls-top`, `make gls` |
+| Gate level | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top`, `make gls` |
 | Size | | 170,614 cells, 86,730 um2 with 56 SRAM macros after synthesis; 249,040 cells after layout | `make synth`, `make pnr` |
 
 Release 1.0. Every feature of the specification is built, `make pnr` passes
