@@ -1046,44 +1046,36 @@ the test fails when the figure is zero. They are listed in the table below.
 5.4 Results
 -----------
 
-The figures below were measured by ``make coverage`` over every row of the
-lists, 59 top tests and 58 unit tests, and every unit testbench built under
-Verilator. Lines are 922 of 922 (100.0%) and branches 711 of 714 (99.6%).
-Every file with points reaches 95% or more. The files below 100% are given
-in the table below, with the point that was not reached.
+The figures below were measured by ``make coverage`` in a clean-clone run of
+``.ci/run``, over 360 rows of the lists and every unit testbench built under
+Verilator. The 15 rows of ``dv/coverage/skip.txt`` were left out, each for
+the reason given there. Lines are 1,110 of 1,113 (99.7%) and branches 882 of
+884 (99.8%), and all 42 cover points were hit. The files below 100% are
+given in the table below. Which points they miss was not analysed.
 
 .. list-table:: Files under 100%
    :header-rows: 1
-   :widths: 25 12 63
+   :widths: 40 30 30
 
    * - File
+     - Lines
      - Branches
-     - Point not reached
-   * - ``hwd_wdt.sv``
-     - 19 of 20
-     - The count of a copy held at its top value without a kick
-   * - ``hwd_rsq_seq.sv``
-     - 65 of 66
-     - FAULT_COUNT cleared after CLEAR_EPOCHS clean epochs (100 by
-       default)
-   * - ``hwd_cbuf_read.sv``
+   * - ``hwd_cbuf_merge.sv``
      - 79 of 80
-     - A discard in the cycle in which a read ends its overlap check
+     - 70 of 70
+   * - ``hwd_cmp.sv``
+     - 33 of 35
+     - 24 of 24
+   * - ``hwd_chan.sv``
+     - 24 of 24
+     - 25 of 26
+   * - ``hwd_wdt.sv``
+     - 8 of 8
+     - 19 of 20
 
-Every cover point of section 5.2 was hit, 42 in all. Fail-stop at skew 3
-is reached only by ``top.camp.repeated_failstop_s3``, and a non-idempotent
-access at high water only by ``top.corner.ni_full_bp``, which adds system
-backpressure so that the buffer stays at high water while the release
-drains.
-
-Two commit buffer unit tests fail from a random start, and
-``make coverage`` fails on them until they are settled. They are listed in
-section 9. Their counts are still merged. ``top.model.selftest`` builds no
-model of the design and writes no database, and the report lists it.
-
-With JOBS=3 on a shared machine the run took 9.8 minutes of wall time and
-18 minutes of CPU time. The harness build took 7.2 minutes of it, and the
-tests added up to 466 seconds.
+``top.model.selftest`` builds no model of the design and writes no
+database, and the report lists it. The harness build took 764 s and the
+tests 1,097 s of test time, and the whole target 910 s of wall time.
 
 6. Targets
 ==========

@@ -106,7 +106,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | --- | --- | --- | --- |
 | Unit and top-level tests | all pass | 375 of 375 passed | `make test` |
 | Planted test bugs (30 one-line mutants) | every one killed, at most two waived | 28 killed, 2 waived as proved equivalent | `make mutants`, `make formal` |
-| Line and branch coverage of the RTL | at least 90% each, every cover point hit | lines 99.7%, branches 99.9%, 42 of 42 cover points hit, on the RTL before the last retiming; the tests left out are listed with reasons in `dv/coverage/skip.txt` | `make coverage` |
+| Line and branch coverage of the RTL | at least 90% each, every cover point hit | lines 99.7% (1,110 of 1,113), branches 99.8% (882 of 884), 42 of 42 cover points hit; five unit tests and ten top tests left out, with reasons in `dv/coverage/skip.txt` | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
 | Epoch stall at the default timer on the stall workload | at most 3% | 2.16% | `make test` (`top.perf.stall`) |
