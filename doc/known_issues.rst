@@ -195,6 +195,9 @@ Verification
 
 * Five unit tests and ten top-level tests run in ``make test`` but not in
   the coverage run, with their reasons in ``dv/coverage/skip.txt``.
+* A clean-clone run of ``.ci/run`` took 54 minutes on a shared 8-core
+  machine (test 925 s, mutants 272 s, coverage 910 s, formal 837 s,
+  stuck-at 229 s), above the half hour aimed at.
 * Verilator gives continuous assignments no line points, so the line figure
   overstates how much of files such as ``hwd_dcls.sv`` is exercised. Toggle
   and expression coverage are not measured.
