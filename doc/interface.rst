@@ -831,7 +831,17 @@ below with their default reactions (FCU_REACT reset values).
      - TCM_RD
      - a core's TCM decoder found an uncorrectable word
      - recover
-   * - 22 to 31
+   * - 22
+     - REG_CE
+     - the two copies of a register field differed and parity named the
+       disturbed copy, which was reloaded from the other
+     - log
+   * - 23
+     - TCM_REQ
+     - the write enable, strobes or address that reached a TCM bank differ
+       from the check copy of the request
+     - recover
+   * - 24 to 31
      - (none)
      - only by injection
      - log
@@ -854,7 +864,7 @@ follows:
 
 Each source has an injection bit in FCU_INJECT that forces its pair
 non-complementary at the fault unit's input. The reaction and injection
-fields lock with LOCK.FCU until reset. An injected unused source (22 to 31)
+fields lock with LOCK.FCU until reset. An injected unused source (24 to 31)
 sets its status bit and takes its reaction like any other source.
 
 A recover reaction starts a recovery as described in section 5.7, which

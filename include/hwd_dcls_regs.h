@@ -126,7 +126,7 @@
 #define HWD_FCU_REACT_SRC_MASK              0x00000007u
 #define HWD_FCU_REACT0_RESET                0x43044433u
 #define HWD_FCU_REACT1_RESET                0x14444040u
-#define HWD_FCU_REACT2_RESET                0x00341424u
+#define HWD_FCU_REACT2_RESET                0x30341424u
 #define HWD_FCU_REACT3_RESET                0x00000000u
 #define HWD_FCU_REACT4_RESET                0x11111111u
 #define HWD_FCU_REACT5_RESET                0x11111111u

@@ -264,6 +264,8 @@ package hwd_pkg;
   localparam int SRC_REF_RST = 19;
   localparam int SRC_REF_STOP = 20;
   localparam int SRC_TCM_RD = 21;
+  localparam int SRC_REG_CE = 22;
+  localparam int SRC_TCM_REQ = 23;
   localparam int SRC_EXT0 = 32;
 
   typedef enum logic [2:0] {

@@ -129,7 +129,9 @@ package hwd_regs_pkg;
   // Sources 63 down to 0
   localparam react_table_t REACT_RESET = react_table_t'({
     {NUM_EXT_ALARM{R_IRQ}},
-    {10{R_LOG}},
+    {8{R_LOG}},
+    R_REC,  // TCM_REQ
+    R_LOG,  // REG_CE
     R_REC,  // TCM_RD
     R_STOP,  // REF_STOP
     R_IRQ,  // REF_RST

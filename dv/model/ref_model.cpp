@@ -12,21 +12,21 @@ namespace hwd {
 // Fault sources
 // ----------------------------------------------------------------------------
 const char *source_name(int source) {
-  static const char *names[22] = {"CMP0",    "CMP1",    "SELFTEST", "FENCE",    "RSQ",     "TCM_CE",
+  static const char *names[24] = {"CMP0",    "CMP1",    "SELFTEST", "FENCE",    "RSQ",     "TCM_CE",
                                   "TCM_UE",  "UNDO_UE", "CKPT_CE",  "CKPT_UE",  "CBUF_CE", "CBUF_UE",
                                   "PORT_CHK", "DRAIN",  "REPLAY",   "SYS_WERR", "REG",     "WDT",
-                                  "CLKMON",  "REF_RST", "REF_STOP", "TCM_RD"};
-  if (source < 22) return names[source];
+                                  "CLKMON",  "REF_RST", "REF_STOP", "TCM_RD",   "REG_CE",  "TCM_REQ"};
+  if (source < 24) return names[source];
   return source < SRC_EXT0 ? "UNUSED" : "EXT";
 }
 
 Reaction default_reaction(int source) {
-  static const Reaction table[22] = {
+  static const Reaction table[24] = {
       REACT_RECOVER,  REACT_RECOVER,  REACT_FAILSTOP, REACT_FAILSTOP, REACT_FAILSTOP, REACT_LOG,
       REACT_RECOVER,  REACT_FAILSTOP, REACT_LOG,      REACT_FAILSTOP, REACT_LOG,      REACT_FAILSTOP,
       REACT_FAILSTOP, REACT_FAILSTOP, REACT_FAILSTOP, REACT_IRQ,      REACT_FAILSTOP, REACT_NMI,
-      REACT_FAILSTOP, REACT_IRQ,      REACT_FAILSTOP, REACT_RECOVER};
-  if (source < 22) return table[source];
+      REACT_FAILSTOP, REACT_IRQ,      REACT_FAILSTOP, REACT_RECOVER,  REACT_LOG,      REACT_RECOVER};
+  if (source < 24) return table[source];
   return source < SRC_EXT0 ? REACT_LOG : REACT_IRQ;
 }
 

@@ -803,8 +803,8 @@ const std::vector<CfgField> &cfg_fields() {
 constexpr int REACT_FIELD  = 12;
 constexpr int INJECT_FIELD = 13;
 // Unused sources, whose reaction is log
-constexpr int SPARE_SOURCE_FIRST = 22;
-constexpr int SPARE_SOURCES      = 10;
+constexpr int SPARE_SOURCE_FIRST = 24;
+constexpr int SPARE_SOURCES      = 8;
 
 bool force_copy(Harness &h, int copy, int field, int index, bool enable) {
   svScope scope = svGetScopeFromName("TOP.hwd_tb_top");
