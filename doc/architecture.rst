@@ -61,6 +61,16 @@ lines of logic. Shared types, widths and fault-source numbers are in
      - ``hwd_wdt``, ``hwd_clkmon``
      - ``u_wdt``, ``u_clkmon``
      - reference-domain counters and crossings
+   * - Triple-core voting (``CORES`` = 3, section 9)
+     - generate blocks in the units above (section 9.1)
+     - in the instances above
+     - third core's ports, majority instances, per-core comparators and
+       verdict, masks, forward recovery and retirement
+
+The top takes a parameter ``CORES``, 2 by default or 3. The triple-core
+configuration adds no unit of its own. It adds a third core's ports, voting
+and forward recovery to the units above, and is described in section 9
+(``arch_tmr.rst``). No RTL of it is built yet.
 
 RAMs sit behind ``hwd_ram_sp`` and ``hwd_ram_1r1w``, which tile the ASAP7
 ``fakeram7`` and ``fakeregfile`` macros. Synchronizers sit behind
@@ -140,3 +150,5 @@ below. Each is the net that its consumers read.
 .. include:: arch_split.rst
 
 .. include:: arch_regs.rst
+
+.. include:: arch_tmr.rst

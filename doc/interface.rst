@@ -1178,3 +1178,506 @@ address and the device 20 cycles after. Stall counts every cycle in which
 a core is held by the epoch machinery (closes for any cause, high-water
 holds, self-test quiesce). The cost of non-idempotent accesses, one close
 each, is reported beside the target.
+
+11. Triple-Core Configuration
+=============================
+
+The top module ``hwd_dcls`` has a parameter ``CORES``, which is 2 (the
+default) or 3. With 2 the block behaves as sections 1 to 10 describe. With 3
+three cores run in lockstep at skew 0, and every output that can take effect
+is voted 2 of 3 before it does. A core that alone differs from the other two
+is masked, the outputs stay open and the block brings the core back by a
+forward recovery, which loads a fresh checkpoint into all three cores
+without discarding the epoch. A difference that leaves no majority fences
+the outputs and rolls back as in section 5.7.
+
+11.1 Ports of core 2
+--------------------
+
+Core 2 has the ports of section 3.1 with N = 2 in both builds. The table
+below lists them with the value that the 2-core build drives on each
+output. The inputs of core 2 are unused in the 2-core build.
+
+.. list-table:: Ports of core 2
+   :header-rows: 1
+   :widths: 36 10 12 42
+
+   * - Port
+     - Dir
+     - Width
+     - Output with CORES = 2
+   * - ``i_c2_aw*``, ``i_c2_w*``, ``i_c2_bready``, ``i_c2_ar*``, ``i_c2_rready``
+     - in
+     - AXI4
+     - unused
+   * - ``o_c2_awready``, ``o_c2_wready``, ``o_c2_b*``, ``o_c2_arready``, ``o_c2_r*``
+     - out
+     - AXI4
+     - 0
+   * - ``i_c2_tcm_req``, ``i_c2_tcm_we``, ``i_c2_tcm_addr``, ``i_c2_tcm_wdata``, ``i_c2_tcm_wstrb``
+     - in
+     - 1, 1, 14, 64, 8
+     - unused
+   * - ``o_c2_tcm_ready``, ``o_c2_tcm_rdata``, ``o_c2_tcm_err``
+     - out
+     - 1, 64, 1
+     - 0
+   * - ``i_c2_irq_in``, ``i_c2_dbg_req_in``
+     - in
+     - 64, 1
+     - unused
+   * - ``o_c2_irq``, ``o_c2_dbg_req``, ``o_c2_irq_hold``
+     - out
+     - 64, 1, 1
+     - 0
+   * - ``o_c2_halt_req``, ``o_c2_resume``, ``o_c2_rst_n``, ``o_c2_save_req``
+     - out
+     - 1 each
+     - 0 (core 2 held in reset)
+   * - ``i_c2_halted``
+     - in
+     - 1
+     - unused
+   * - ``i_c2_save_valid``, ``i_c2_save_data``, ``i_c2_save_last``, ``o_c2_save_ready``
+     - in, in, in, out
+     - 1, 64, 1, 1
+     - ``o_c2_save_ready`` 0
+   * - ``o_c2_rest_valid``, ``o_c2_rest_data``, ``o_c2_rest_last``, ``i_c2_rest_ready``
+     - out, out, out, in
+     - 1, 64, 1, 1
+     - 0 on every output
+
+With three cores every value presented to one core in a cycle is presented
+to the other two in the same cycle, each from its own register after the
+last register that the cores share. A core held in reset by the sequencer is
+given no B, R or restore valid, as in section 3.1.
+
+In lock mode the request lines of all three cores are core 0's lines of the
+table in section 3.1, in the same cycle. Core 2's lines are low in split
+mode and in the clear window W, and the lines of a retired core (section
+11.6) are low. The lock-mode source L is core 0 or core 1 only.
+
+The paths without a register of section 3.4 change as given in the table
+below. Each output named there is the same for all three cores and is
+computed from the bitwise majority of the three cores' inputs, which adds
+one majority gate to the path.
+
+.. list-table:: Input-to-output paths with three cores
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Input
+     - Outputs
+   * - ``i_rst_n``
+     - as in section 3.4, and the same outputs of core 2
+   * - ``i_cL_irq_in``, ``i_cL_dbg_req_in``
+     - ``o_cN_irq`` and ``o_cN_dbg_req`` of all three cores in lock mode
+   * - ``i_cN_awaddr``, ``i_cN_araddr``, ``i_cN_arvalid`` of the three cores
+     - ``o_cN_awready`` and ``o_cN_arready`` of all three cores
+   * - ``i_cN_tcm_req``, ``i_cN_tcm_we``, ``i_cN_tcm_addr`` of the three cores
+     - ``o_cN_tcm_ready`` of all three cores
+
+11.2 Voting
+-----------
+
+The skew is 0 with three cores, because a TCM request must be voted in the
+cycle it is made. The voted values are formed by the majority instances in
+the table below. Each instance forms the bitwise majority of the three
+cores' values. The first and second instances of a pair take separate
+copies of the inputs and share no gate.
+
+.. list-table:: Majority instances
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Instance
+     - Input
+     - Use
+   * - TCM first
+     - the three TCM requests (valid, write enable, address, strobes, data)
+       in the request cycle
+     - the request that reaches the TCM controller, the ready, the undo log
+       and the data bits of a write
+   * - TCM second
+     - the same requests, registered
+     - the check bits of a write, and the compare with the first request in
+       the next cycle
+   * - System first
+     - the three registered output vectors at the compare stage
+     - every transfer forwarded to the commit buffer, the system read path,
+       the non-idempotent path and the checkpoint capture
+   * - System second
+     - the same vectors, from a separate register
+     - the check bits of write data and save words, and the parity of
+       addresses, IDs and control fields
+   * - Comparator copy 0, copy 1
+     - the three vectors registered by that copy
+     - the reference of the copy's three comparators (section 11.3)
+
+The first TCM request reaches the controller in the request cycle, as core
+0's request does in the 2-core build. The two voted requests are compared in
+the next cycle. A difference cancels the write slot of a write, returns the
+read data of a read with ``o_cN_tcm_err`` high to all three cores, and
+raises source 23 (TCM_REQ). A write's data bits come from the first request
+and its check bits from the second, merged and encoded on separate paths,
+so a single fault in either is stored as an uncorrectable word and raises
+source 6 as in section 5.6.
+
+A transfer that the three cores made in cycle t is forwarded with the
+majority of the system first instance in cycle t + 3, together with its
+verdict. The check bits and parities from the system second instance are
+tested where the data leaves the block, as core 1's copy is in the 2-core
+build (sections 5.4 and 5.6). The TCM read data and the restore stream
+travel as code words and are decoded in each core's own decoder after the
+last shared register.
+
+The readies and responses given to the cores depend only on credit and on
+voted values. A core that differs therefore sees the same inputs as the
+other two.
+
+11.3 Verdicts
+-------------
+
+Each core has a comparator, and each comparator has two copies. Copy k
+(0 or 1) registers the three output vectors, forms its own majority of
+them and compares each core's vector with that majority. Core N is named by
+copy k when its vector differs from copy k's majority in any bit. A vector
+made in cycle t is registered in t + 1, reduced in t + 2, and its verdict is
+registered in t + 3. The verdict of a cycle is given by the first matching
+row of the table below.
+
+.. list-table:: Verdict per cycle
+   :header-rows: 1
+   :widths: 45 15 40
+
+   * - Condition
+     - Verdict
+     - Effect
+   * - the two copies name different cores
+     - no majority
+     - section 11.5
+   * - a core is masked or retired, and another core is named
+     - no majority
+     - section 11.5
+   * - two or three cores are named
+     - no majority
+     - section 11.5
+   * - one core is named, and it is not masked or retired
+     - minority
+     - the core is masked from t + 3, and the transfer is forwarded
+   * - no core is named, or only the masked or retired core
+     - pass
+     - the transfer is forwarded
+
+A minority and a pass both admit the transfer with the voted value, and the
+fence stays open. A no-majority verdict blocks the admission of the transfer
+in t + 3 and closes both fence copies in t + 4, so the fence closes within
+3 cycles of the first mismatching output.
+
+The self-test of section 5.2 runs on all six comparator copies and both
+comparator majorities. With three cores it takes 27 cycles, and a core
+output that reaches the comparators in steps 0 to 22 is not compared.
+
+Note that identical errors in two cores make the third, correct core the
+minority, and the wrong value is forwarded. Such errors are outside the
+fault model of section 11.9.
+
+11.4 Forward recovery
+---------------------
+
+A minority verdict that names core M masks core M in the verdict cycle.
+From then on the alarms of core M are ignored, its halted status and save
+stream are ignored, and the two other cores are checked as a pair. The
+sequencer then runs the forward recovery in the steps of the table below,
+whose cycle counts are the bounds that verification checks. Each count
+excludes the wait for transfers accepted before the halt, as in section 5.3.
+
+.. list-table:: Forward recovery
+   :header-rows: 1
+   :widths: 6 64 15 15
+
+   * - Step
+     - Action
+     - Cycles
+     - From the first mismatching output
+   * - 1
+     - Verdict registered, core M masked, source 24 + M raised, close with
+       cause 5 (RESYNC) started
+     - 5
+     - 5
+   * - 2
+     - Halt requested from all three cores, wait until the two others
+       report halted
+     - 17
+     - 22
+   * - 3
+     - Core ports quiesced
+     - 3
+     - 25
+   * - 4
+     - Self-test of all six comparator copies, both comparator majorities
+       and every fence close term
+     - 27
+     - 52
+   * - 5
+     - Reopen
+     - 2
+     - 54
+   * - 6
+     - Capture of 256 save words, each compared between the two other cores
+     - 262
+     - 316
+   * - 7
+     - Commit (release, undo log cleared, filter switched)
+     - 1
+     - 317
+   * - 8
+     - All three cores held in reset with halt requested
+     - 17
+     - 334
+   * - 9
+     - Cores released together, wait until all three report halted
+     - 17
+     - 351
+   * - 10
+     - Restore of the new checkpoint into all three cores
+     - 262
+     - 613
+   * - 11
+     - Quiesce, self-test, reopen, mask cleared, resume
+     - 33
+     - 646
+
+A forward recovery must end within 1,500 cycles of the first mismatching
+output, plus the wait for transfers accepted before the halt. The end is the
+cycle in which the resume reaches the cores.
+
+No epoch is discarded and the undo log is not replayed. Every transfer
+admitted before and during the forward recovery leaves the block exactly
+once, in the order of section 9, and a held write is released by the commit
+of step 7. The fence stays open and the fail-safe pins keep toggling
+throughout. The hold-off H is not raised, because no instruction is
+executed twice. A pending non-idempotent access runs after the resume as
+after any close.
+
+A forward recovery is counted in RESYNC_COUNT when it starts, and its close
+is counted in no CLOSE_COUNT register. Its commit counts in EPOCH_COUNT and
+as a clean close for the fault count of section 5.7. Every cycle from step 2
+to step 11 counts in STALL_CYCLES.
+
+11.5 No majority
+----------------
+
+A no-majority verdict raises source 0 or 1 (CMP0, CMP1) for each copy that
+gives it, closes both fence copies and starts the recovery of section 5.7,
+which holds all three cores in reset, discards the open epoch, replays the
+undo log, restores the active checkpoint into all three cores and clears the
+mask. A retired core stays in reset. The recovery counts in the fault count
+with the fail-stop rule of section 5.7.
+
+During a forward recovery a no-majority verdict, or a recover reaction of
+any source, starts this recovery at once. Before the commit of step 7 it
+rolls back to the checkpoint from before the forward recovery and discards
+the capture. From step 7 on it rolls back to the checkpoint just committed,
+with an empty undo log. The count of the masked core keeps the step of
+section 11.6.
+
+11.6 Counting and retirement
+----------------------------
+
+Each core has its own forward-recovery count. The count of core M adds one
+when a forward recovery of core M starts, and clears once
+FAULT_POLICY.CLEAR_EPOCHS commits have followed the commit of that forward
+recovery. A minority of core M that would make its count reach
+FAULT_POLICY.FAIL_COUNT retires core M instead of starting a forward
+recovery. The count then shows the limit.
+
+A retired core is held in reset with halt requested and is left out of every
+verdict until the next core-domain reset. Its reset is asserted within 3
+cycles of the verdict, source 27 + M (RETIRE0 to RETIRE2) stays raised and
+CORE_STATUS.RETIRED shows it. No epoch closes for a retirement, and the two
+other cores run on as a pair at skew 0. Any difference between them is a
+no-majority verdict, which fences and rolls back (section 11.5). A second
+core is never retired, because two cores cannot name a minority.
+
+The masks, the three counts and the retirement are held in both sequencer
+copies and compared with the rest of the sequencer state (source 4).
+
+11.7 Split mode and mode changes
+--------------------------------
+
+Split mode runs cores 0 and 1 as in section 6 and holds core 2 in reset
+with halt requested. A lock entry captures core CTRL.LOCK_SRC, commits,
+holds all three cores in reset and restores the captured state into all
+three. A retired core stays in reset in split mode, and its system port and
+TCM half stay idle. A lock entry whose CTRL.LOCK_SRC names a retired core
+takes the other core of the pair as the source, with its TCM half and
+request lines.
+
+A minority that registers during a lock exit before its commit masks the
+core as in section 11.4. The exit commits as the close of a forward
+recovery, runs steps 8 to 11 with halt kept requested, and then goes on to
+release the writes and resume in split mode. From the commit of a lock exit
+to the commit of the next lock entry a minority is taken as a no-majority,
+which is fail-stop there as a recover reaction is.
+
+11.8 Faults and registers
+-------------------------
+
+With three cores the fault sources in the table below replace the rows of
+the same numbers in section 7.1. Sources 30 and 31 stay unused. In the
+2-core build sources 24 to 29 are raised only by injection, and their
+default reaction is log.
+
+.. list-table:: Fault sources with three cores
+   :header-rows: 1
+   :widths: 10 14 56 20
+
+   * - Number
+     - Name
+     - Raised when
+     - Default
+   * - 0, 1
+     - CMP0, CMP1
+     - comparator copy 0 or 1 gives a no-majority verdict outside the
+       self-test window
+     - recover
+   * - 21
+     - TCM_RD
+     - the decoders of at least two cores found an uncorrectable word in
+       the same read
+     - recover
+   * - 23
+     - TCM_REQ
+     - the first and second voted TCM requests differ
+     - recover
+   * - 24 to 26
+     - MINOR0 to MINOR2
+     - a minority verdict names core 0, 1 or 2
+     - log
+   * - 27 to 29
+     - RETIRE0 to RETIRE2
+     - core 0, 1 or 2 is retired, until the next core-domain reset
+     - interrupt
+
+The forward recovery is not a reaction and follows every minority whatever
+the reaction of sources 24 to 26. A recover reaction configured on one of
+them starts the recovery of section 5.7 in addition, which takes precedence.
+An uncorrectable word found by the decoder of one core alone names that core
+as a minority and does not raise source 21.
+
+The registers in the next table are added to the map of section 8 in both
+builds.
+
+.. list-table:: Registers of the core configuration
+   :header-rows: 1
+   :widths: 10 16 46 10 18
+
+   * - Address
+     - Name
+     - Fields
+     - Access
+     - Reset
+   * - 0x02C
+     - CONFIG
+     - 1:0 CORES
+     - RO
+     - CORES (2 or 3)
+   * - 0x030
+     - CORE_STATUS
+     - 2:0 MASK (bit N core N), 6:4 RETIRED, 10:8 FWD_COUNT0, 14:12
+       FWD_COUNT1, 18:16 FWD_COUNT2
+     - RO
+     - 0
+   * - 0x164
+     - RESYNC_COUNT
+     - 31:0 forward recoveries started
+     - RO
+     - 0
+
+With three cores the SKEW field reads 0, and a write that the rules of
+section 8 allow ends without PSLVERR and changes nothing. The reset value of
+FCU_REACT 3 is 0x00111000, which gives sources 27 to 29 the interrupt
+reaction. STATUS.SEQ_STATE shows the states of the existing sequences
+during a forward recovery. In the 2-core build CORE_STATUS and RESYNC_COUNT
+read 0.
+
+11.9 Fault model
+----------------
+
+The three-core build tolerates any single fault in the list below without a
+wrong value leaving the block.
+
+* A transient or permanent error in the outputs or the state of one core.
+  It gives a minority and a forward recovery, and a permanent one ends in
+  retirement.
+* Errors in two cores in the same cycle that differ in at least one bit.
+  They give a no-majority verdict and a rollback.
+* A fault in one comparator copy, one majority instance, one fence copy or
+  one sequencer copy. It is found by the copy compare, the check bits, the
+  voted-request compare or the self-test.
+* The faults of the 2-core build in the TCM, the commit buffer, the
+  checkpoint store and the fault unit, with the same detection.
+
+Identical errors in two cores in the same cycle are outside the model,
+because they form the majority and the correct core is masked. Errors that
+reach all three cores alike, for example through an input before the last
+shared register, are outside the model as they are in the 2-core build.
+
+11.10 Ordering and collisions
+-----------------------------
+
+Where a minority meets another sequence the outcome is the one given in the
+table below.
+
+.. list-table:: Collision rules with three cores
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests
+     - Outcome
+   * - minority during an epoch close, before its commit
+     - the close goes on as the close of the forward recovery and keeps its
+       counted cause, and steps 8 to 11 follow its commit
+   * - minority during a periodic self-test
+     - the test goes on, and the forward recovery starts after its reopen.
+       A failed test raises source 2 as in section 5.2
+   * - minority in steps 0 to 22 of a self-test window
+     - cannot occur, because outputs are not compared there
+   * - minority from a reset hold to the resume of a start, a recovery, a
+       lock entry or a forward recovery
+     - taken as a no-majority, which starts the recovery of section 5.7
+   * - no majority or recover reaction during a forward recovery
+     - section 11.5
+   * - minority of the masked core again
+     - ignored
+   * - software close request or SELFTEST_REQ during a forward recovery
+     - remembered and served after the resume, as during a close
+   * - minority that reaches the count limit during a close
+     - the core is retired and the close ends as an ordinary close
+   * - minority and a recover reaction of another source in one cycle
+     - the recovery of section 5.7, and the count of the core still adds one
+   * - minority during a lock exit
+     - section 11.7
+
+11.11 Targets
+-------------
+
+The targets of section 10 apply to the 3-core build with S = 0, together
+with those in the table below.
+
+.. list-table:: Targets with three cores
+   :header-rows: 1
+
+   * - Item
+     - Target
+   * - Fence after the first mismatching output with no majority
+     - within 3 core cycles
+   * - Fence after a minority
+     - never closed, fail-safe pins toggling
+   * - Forward recovery with a 2 KiB checkpoint
+     - within 1,500 cycles plus the wait for transfers accepted before the
+       halt
+   * - Single stuck-at faults in comparators, majority instances, fence
+       gates and alarm trees
+     - at least 99% detected within one self-test period

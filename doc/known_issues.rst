@@ -59,6 +59,10 @@ The following parts are built only in part.
   netlists and not the block's own.
 * Only fault-free smoke tests run on a netlist, because the fault campaign
   forces nets inside the units.
+* The triple-core configuration (interface specification section 11) has
+  its specification and reference model only. Its RTL, including the
+  CONFIG, CORE_STATUS and RESYNC_COUNT registers and the core 2 ports of
+  the 2-core build, is not yet built.
 
 1.4 Weaknesses
 --------------

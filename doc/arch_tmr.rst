@@ -1,0 +1,319 @@
+9. Triple-Core Configuration
+============================
+
+With ``CORES`` = 3 the block serves three cores in lockstep at skew 0 and
+votes every output 2 of 3 before it takes effect. The build is the 2-core
+design with generate blocks in the units that face the cores, compare their
+outputs or sequence them. No unit is duplicated for the third core as a
+whole, and every path of the 2-core build that leads from the compare tap to
+the TCM, the system ports or the checkpoint store is kept, with the voted
+values in place of core 0's and the second majority in place of core 1's
+copy. The ports, registers, verdicts and sequences seen from outside are
+specified in section 11 of the interface specification.
+
+9.1 Units
+---------
+
+Each unit changes with three cores as listed in the table below. With two
+cores every generate block listed here is left out, and the units are as in
+sections 2 to 8.
+
+.. list-table:: Changes per unit with three cores
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Change
+   * - ``hwd_chan``
+     - Three input registers after the last shared register, one per core,
+       so a flip in one copy reaches one core only. Three output staging
+       registers, no skew line, the system first and second majority
+       instances, and the three per-core TCM and restore decoders.
+   * - ``hwd_cmp``
+     - Each copy registers three vectors, forms its own majority and
+       reduces three two-rail trees, one per core. The verdict stage of
+       each copy reads the tree outputs of both copies.
+   * - ``hwd_fence``
+     - Each copy closes on its own copy's no-majority word. A minority
+       verdict is not a close term.
+   * - ``hwd_tcm``
+     - The TCM first instance feeds the banks, the undo log and the data
+       path. The second instance feeds the check-bit path, and a register
+       compare of both requests cancels the write slot and flags the read.
+   * - ``hwd_ckpt``
+     - Capture check bits come from the system second instance.
+   * - ``hwd_rsq``
+     - Masks, forward-recovery counts and retirement in both copies, the
+       forward recovery sequence and one reset output per core.
+   * - ``hwd_split``
+     - Core 2 is held in reset with halt requested in split mode.
+   * - ``hwd_fcu``
+     - Sources 24 to 29 are driven, and source 21 takes the voted decoder
+       flags.
+   * - ``hwd_regs``
+     - CONFIG, CORE_STATUS and RESYNC_COUNT. SKEW reads 0, and the reset
+       value of FCU_REACT 3 follows ``CORES``.
+
+The package ``hwd_pkg`` gains the close cause ``CLOSE_RESYNC`` (code 5), the
+sequence ``SEQ_RESYNC`` (code 6), the constant ``MAX_CORES`` (3) and the
+source numbers ``SRC_MINOR0`` (24) to ``SRC_RETIRE2`` (29). The cause code
+is carried with the close to the statistics block, which counts it in
+RESYNC_COUNT and not in a CLOSE_COUNT register.
+
+9.2 Core 2 in the 2-core build
+------------------------------
+
+The ports of core 2 are present in both builds so that one SoC netlist can
+take either. With two cores each output is tied to a constant and each input
+ends at a lint waiver. The waivers are grouped as in the table below, and
+each carries the reason given there.
+
+.. list-table:: Core 2 ports with two cores
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Ports
+     - Driven
+     - Waiver reason
+   * - every ``o_c2_*`` output
+     - 0
+     - core 2 is held in reset, and a held core gets no valid or ready
+   * - every ``i_c2_*`` input
+     - unused
+     - the third core exists only with ``CORES`` = 3
+
+The ties are made at the top, so that no unit carries logic of a core it
+does not serve and the 2-core netlist is the release 1.0 netlist with
+constant ports added.
+
+9.3 Majority instances
+----------------------
+
+Every majority is the bitwise function (a AND b) OR (a AND c) OR (b AND c)
+of three registered values. The first and second instance of each pair
+read separate registers, are kept apart by the ``keep`` attribute, and have
+no gate in common. The instances and their timing for a transfer made in
+cycle t are given in the table below.
+
+.. list-table:: Majority instances and timing
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Instance
+     - Formed in
+     - Checked by
+   * - TCM first
+     - t, from the core inputs
+     - the compare with the TCM second instance in t + 1
+   * - TCM second
+     - t + 1, from registered requests
+     - the same compare, and the check bits of the stored word
+   * - System first
+     - t + 1
+     - the check bits and parities of the system second instance at the
+       system port and at the descriptor
+   * - System second
+     - t + 1
+     - as above
+   * - Comparator copy 0, copy 1
+     - t + 1
+     - the cross-copy name compare and the self-test
+
+The TCM first instance is the only logic between the core inputs and the
+TCM bank request, and adds one majority gate to the request path of the
+2-core build. The two voted requests are compared in t + 1, before the write
+slot in t + 2, so a cancelled write never reaches the array. A read whose
+voted requests differ has its data returned in t + 1 with the error flag
+set, which each core takes as an uncorrectable word.
+
+With a core masked or retired the instances keep all three inputs. Where
+the two other cores agree the majority equals their value, whatever the
+third core presents. Where they differ, the verdict is no majority and
+nothing of that cycle is admitted, so the third core never decides a value
+that leaves the block. A TCM write made in that cycle is undone by the
+rollback's replay.
+
+9.4 Comparators and verdict
+---------------------------
+
+Each comparator copy k holds a register for each core's vector, its own
+majority of the three, and three two-rail trees that reduce the pairs
+(vector N, not majority). The tree of core N gives the alarm word of core N
+in copy k. The verdict stage of copy k reads the six alarm words of both
+copies and the mask bits, and registers one two-rail no-majority word and a
+3-bit name. The no-majority word is non-code in the cases of the verdict
+table of interface section 11.3. The name holds the core of a minority, or
+is 0 for a pass and a no majority. Reading both copies' alarm words in the
+verdict stage lets a disagreement close the fence in the same cycle as any
+other no majority, at the cost of a cross-copy wire per core.
+
+The sequencer takes the names of both copies, each into its own sequencer
+copy, and the fence copies take the no-majority words. A minority reaches
+the sequencer in t + 4, one cycle after the mask takes effect in the verdict
+stage, which registers the mask it derived from the name until the
+sequencer's mask follows.
+
+The self-test grows to 27 steps with three cores. Its phase 1 loads equal
+patterns into all three vector registers of both copies. Three steps are
+inserted after step 16, in which copy 0 inverts the vector of core s and
+copy 1 that of core s + 1 (mod 3), for s = 0, 1 and 2. Each copy must then
+name exactly its inverted core, and both no-majority words must be non-code
+because the copies disagree. Across the three steps each majority sees every
+input in both the deciding and the outvoted position, and every verdict
+output takes both values. The fence steps of section 3.3 that follow step 16
+move by three, and the live vectors are loaded from step 23.
+
+9.5 Sequencer
+-------------
+
+Each sequencer copy holds a 3-bit mask, a 3-bit retirement field and a 3-bit
+forward-recovery count per core, all within the chunks of the copy compare.
+The forward recovery is a new sequence that reuses the states of the
+existing ones. Its path is given in the table below, with the paths that
+change with three cores.
+
+.. list-table:: Sequences with three cores
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Sequence
+     - States
+   * - Forward recovery
+     - RUN, HALT, QUIESCE, TEST, REOPEN, CAPTURE, COMMIT, RESET, HALT,
+       RESTORE, QUIESCE, TEST, REOPEN, RESUME, RUN
+   * - Lock exit with a minority before its commit
+     - RUN, HALT, QUIESCE, TEST, REOPEN, CAPTURE, COMMIT, RESET, HALT,
+       RESTORE, QUIESCE, TEST, REOPEN, RELEASE, SPLIT
+
+The mask of core M is set by the name of a minority and cleared at the end
+of REOPEN in the second half of a forward recovery, and by the first cycle
+of a recovery. The HALT of a forward recovery waits for the halted status of
+the unmasked cores only, and ``o_save_req`` goes to all three cores while
+the capture takes the system first instance, whose value is the two
+unmasked cores' value whenever they agree. The reset hold of the second half
+is that of a lock entry, without the skew update, so all three cores leave
+reset in the same cycle and start halted.
+
+A minority that would make the count of core M reach ``i_fault_limit``
+sets the retirement bit of core M and starts no sequence. Core M's reset
+output is low while either copy holds the core in reset or has retired it,
+so it falls two cycles after the sequencer sees the name. The retirement bits are
+cleared only by block reset.
+
+The control outputs with three cores are combined from the copies as in
+section 6.3. The masks, the counts and the retirement bits are compared
+with copy 1, and ``o_core_rst_n`` becomes a 3-bit output that is the AND of
+both copies per core.
+
+9.6 Forward-recovery budget
+---------------------------
+
+The budget of interface section 11.4 is built from the fixed delays of
+section 6.4 and the self-test of section 9.4, with the capture and restore
+of 256 words at one word per cycle. The table below lists each delay and
+its source, for a transfer made in cycle 0.
+
+.. list-table:: Forward-recovery budget
+   :header-rows: 1
+   :widths: 50 12 38
+
+   * - Delay
+     - Cycles
+     - Source
+   * - Output to registered verdict, verdict to sequencer, start of HALT
+     - 5
+     - compare pipeline of section 9.4
+   * - ``i_halted`` ignored after entering HALT
+     - 17
+     - section 6.4, plus the cycle of the change
+   * - QUIESCE, TEST, REOPEN
+     - 32
+     - sections 6.4 and 9.4
+   * - Capture, 256 words and the compare pipeline
+     - 262
+     - one word per cycle
+   * - COMMIT
+     - 1
+     - section 6.4
+   * - Reset hold, and HALT after the release
+     - 34
+     - section 6.4
+   * - Restore, 256 words and the decoders
+     - 262
+     - one word per cycle
+   * - QUIESCE, TEST, REOPEN, RESUME
+     - 33
+     - sections 6.4 and 9.4
+   * - Total
+     - 646
+     - against the target of 1,500
+
+The 2-core recovery was measured at 834 cycles at skew 1 with a full undo
+log, of which the replay of 512 entries is the largest part. The forward
+recovery replays nothing and adds a capture of the same size as the
+restore, so the two sums are of the same order. A transfer accepted before
+the halt adds its own latency to step 2, which the target leaves out as the
+2-core target leaves out the drain.
+
+9.7 Verification
+----------------
+
+The C++ reference model takes a ``cores`` setting. With 3 it forms the
+bitwise majority and the verdict of three output vectors, keeps the masks,
+the forward-recovery counts, the retirement and the fault count, predicts
+the sources raised and the registers of interface section 11.8, and runs
+three program models in the model self-test ``top.model.selftest_tmr``. The
+checks that the 3-core tests must make are listed in the table below. Each
+is run on the 3-core build, with expected images from the reference model's
+fault-free run.
+
+.. list-table:: Checks of the 3-core build
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Injection or run
+     - Expected outcome
+   * - A transient in each core in turn, on an output field of each group
+       (AXI, TCM request, save stream) and on a state word
+     - Minority of that core, no fence, pins toggling, one forward
+       recovery within 1,500 cycles plus the wait, MINOR bit, count 1,
+       RESYNC_COUNT 1, images equal to the fault-free run
+   * - Different bits flipped in two cores in one cycle
+     - No majority, fence within 3 cycles, rollback, fault count 1, images
+       equal to the fault-free run
+   * - A second core's transient in each step of a forward recovery
+     - Rollback to the older checkpoint before the commit and to the new
+       one from the commit on, masks cleared, images equal
+   * - A permanent fault in one core
+     - Forward recoveries up to the limit, then retirement (RETIRE bit,
+       CORE_STATUS, interrupt), the pair runs on, and transients in the
+       pair roll back up to fail-stop at the fault-count limit
+   * - Each of the six comparator copies stuck at equal
+     - The next self-test fails (source 2). A minority of that core before
+       the test is a no majority because the copies disagree
+   * - A forced bit on each majority instance
+     - TCM instances raise source 23 with no silent write, system instances
+       raise source 11 or 12 with no corrupted write, comparator majorities
+       give a no majority or a failed self-test
+   * - An uncorrectable word in one core's TCM decoder
+     - Minority of that core, source 21 not raised
+   * - Each corner case of the requirements once (mismatch during capture,
+       second mismatch during recovery, overlapping read under another ID,
+       device access with the buffer full, double-bit checkpoint error)
+     - As in the 2-core build, with a minority in place of a mismatch
+       where the corner case allows both
+   * - Split-mode round trip from each source core
+     - Core 2 held in reset in split mode, lock entry loads the source state
+       into all three, images equal
+   * - Stall workload at the default timer
+     - At most 3% of cycles
+   * - Register map
+     - CONFIG gives 3 (2 in the 2-core build), SKEW reads 0 and ignores
+       writes, FCU_REACT 3 reset value
+   * - The 2-core build, every existing test
+     - Unchanged results, core 2's outputs at 0 throughout
+
+Formal proofs on the 3-core build leave one core's outputs free and show
+that nothing admitted differs from the other two cores' common value and
+that the fence never closes. With two cores' outputs free they show that
+nothing is admitted unless two cores agree.
