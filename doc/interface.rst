@@ -1487,8 +1487,8 @@ section 11.6.
 
 Each core has its own forward-recovery count. The count of core M adds one
 when a forward recovery of core M starts, and clears once
-FAULT_POLICY.CLEAR_EPOCHS commits have followed the commit of that forward
-recovery. A minority of core M that would make its count reach
+FAULT_POLICY.CLEAR_EPOCHS commits have followed that start, not counting the
+commit of the forward recovery itself. A minority of core M that would make its count reach
 FAULT_POLICY.FAIL_COUNT retires core M instead of starting a forward
 recovery. The count then shows the limit.
 

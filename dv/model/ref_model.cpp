@@ -11,7 +11,9 @@ namespace hwd {
 // ----------------------------------------------------------------------------
 // Fault sources
 // ----------------------------------------------------------------------------
-const char *source_name(int source) {
+const char *source_name(int source, int cores) {
+  static const char *voting[6] = {"MINOR0", "MINOR1", "MINOR2", "RETIRE0", "RETIRE1", "RETIRE2"};
+  if (cores == 3 && source >= SRC_MINOR0 && source <= SRC_RETIRE2) return voting[source - SRC_MINOR0];
   static const char *names[24] = {"CMP0",    "CMP1",    "SELFTEST", "FENCE",    "RSQ",     "TCM_CE",
                                   "TCM_UE",  "UNDO_UE", "CKPT_CE",  "CKPT_UE",  "CBUF_CE", "CBUF_UE",
                                   "PORT_CHK", "DRAIN",  "REPLAY",   "SYS_WERR", "REG",     "WDT",
@@ -20,7 +22,8 @@ const char *source_name(int source) {
   return source < SRC_EXT0 ? "UNUSED" : "EXT";
 }
 
-Reaction default_reaction(int source) {
+Reaction default_reaction(int source, int cores) {
+  if (cores == 3 && source >= SRC_RETIRE0 && source <= SRC_RETIRE2) return REACT_IRQ;
   static const Reaction table[24] = {
       REACT_RECOVER,  REACT_RECOVER,  REACT_FAILSTOP, REACT_FAILSTOP, REACT_FAILSTOP, REACT_LOG,
       REACT_RECOVER,  REACT_FAILSTOP, REACT_LOG,      REACT_FAILSTOP, REACT_LOG,      REACT_FAILSTOP,
@@ -53,11 +56,13 @@ void RegisterModel::reset() {
   add(UNDO_HW, 0x3ff, 480, 'L');
   add(SELFTEST_PERIOD, 0xffff, 4096, 'L');
   add(LOCK, 0x3, 0, 0);
+  add(CONFIG, 0, uint32_t(cores_), 0);
+  add(CORE_STATUS, 0, 0, 0);
   for (uint32_t n = 0; n < 8; ++n) {
     add(REGION_BASE + 4 * n, 0x0fffffff, 0, 'L');
     add(REGION_LIMIT + 4 * n, 0x0fffffff, 0, 'L');
     uint32_t react = 0;
-    for (uint32_t k = 0; k < 8; ++k) react |= uint32_t(default_reaction(int(8 * n + k))) << (4 * k);
+    for (uint32_t k = 0; k < 8; ++k) react |= uint32_t(default_reaction(int(8 * n + k), cores_)) << (4 * k);
     add(FCU_REACT + 4 * n, 0x77777777, react, 'F');
   }
   add(REGION_EN, 0xff, 0, 'L');
@@ -71,6 +76,7 @@ void RegisterModel::reset() {
   for (uint32_t c = 0; c < 5; ++c) add(CLOSE_COUNT + 4 * c, 0, 0, 0);
   add(SELFTEST_COUNT, 0, 0, 0);
   add(RECOVERY_COUNT, 0, 0, 0);
+  add(RESYNC_COUNT, 0, 0, 0);
   add(WDT_CTRL, 0x1, 0, 'L', true);
   add(WDT_WINDOW_MIN, 0xffffff, 0, 'L', true);
   add(WDT_WINDOW_MAX, 0xffffff, 0xffffff, 'L', true);
@@ -94,7 +100,7 @@ uint32_t RegisterModel::value(uint32_t addr) const {
 
 static bool predicted_read(uint32_t addr) {
   using namespace reg;
-  if (addr == ID || addr == VERSION || addr == CTRL || addr == LOCK) return true;
+  if (addr == ID || addr == VERSION || addr == CTRL || addr == LOCK || addr == CONFIG) return true;
   if (addr >= SKEW && addr <= SELFTEST_PERIOD) return true;
   if (addr >= REGION_BASE && addr <= REGION_EN) return true;
   if (addr >= FCU_REACT && addr <= FCU_INJECT_HI) return true;
@@ -153,6 +159,8 @@ ApbResult RegisterModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
     r.slverr = true;
     return r;
   }
+  // Three cores run at skew 0, so the field keeps 0 and the write ends cleanly
+  if (addr == SKEW && cores_ == 3) return r;
   values_[addr] = data & f->mask;
   return r;
 }

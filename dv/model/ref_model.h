@@ -30,6 +30,8 @@ constexpr uint32_t CBUF_HW         = 0x01c;
 constexpr uint32_t UNDO_HW         = 0x020;
 constexpr uint32_t SELFTEST_PERIOD = 0x024;
 constexpr uint32_t LOCK            = 0x028;
+constexpr uint32_t CONFIG          = 0x02c;
+constexpr uint32_t CORE_STATUS     = 0x030;
 constexpr uint32_t REGION_BASE     = 0x040;
 constexpr uint32_t REGION_LIMIT    = 0x060;
 constexpr uint32_t REGION_EN       = 0x080;
@@ -44,6 +46,7 @@ constexpr uint32_t STALL_CYCLES    = 0x144;
 constexpr uint32_t CLOSE_COUNT     = 0x148;
 constexpr uint32_t SELFTEST_COUNT  = 0x15c;
 constexpr uint32_t RECOVERY_COUNT  = 0x160;
+constexpr uint32_t RESYNC_COUNT    = 0x164;
 constexpr uint32_t WDT_CTRL        = 0x180;
 constexpr uint32_t WDT_WINDOW_MIN  = 0x184;
 constexpr uint32_t WDT_WINDOW_MAX  = 0x188;
@@ -63,6 +66,11 @@ constexpr uint32_t CTRL_SELFTEST_REQ = 1u << 4;
 constexpr uint32_t STATUS_MODE       = 1u << 0;
 constexpr uint32_t STATUS_FAILSTOP   = 1u << 1;
 constexpr uint32_t STATUS_FENCE_OPEN = 1u << 2;
+
+constexpr uint32_t CORE_STATUS_MASK_SHIFT    = 0;
+constexpr uint32_t CORE_STATUS_RETIRED_SHIFT = 4;
+constexpr uint32_t CORE_STATUS_COUNT_SHIFT   = 8;
+constexpr uint32_t CORE_STATUS_COUNT_STRIDE  = 4;
 }  // namespace reg
 
 enum Reaction : uint8_t { REACT_LOG = 0, REACT_IRQ = 1, REACT_NMI = 2, REACT_RECOVER = 3, REACT_FAILSTOP = 4 };
@@ -71,11 +79,13 @@ enum Source : int {
   SRC_CMP0 = 0, SRC_CMP1, SRC_SELFTEST, SRC_FENCE, SRC_RSQ, SRC_TCM_CE, SRC_TCM_UE, SRC_UNDO_UE,
   SRC_CKPT_CE, SRC_CKPT_UE, SRC_CBUF_CE, SRC_CBUF_UE, SRC_PORT_CHK, SRC_DRAIN, SRC_REPLAY,
   SRC_SYS_WERR, SRC_REG, SRC_WDT, SRC_CLKMON, SRC_REF_RST, SRC_REF_STOP, SRC_TCM_RD, SRC_REG_CE, SRC_TCM_REQ,
+  SRC_MINOR0, SRC_MINOR1, SRC_MINOR2, SRC_RETIRE0, SRC_RETIRE1, SRC_RETIRE2,
   SRC_EXT0 = 32
 };
 
-const char *source_name(int source);
-Reaction default_reaction(int source);
+// Sources 24 to 29 have names and reactions only with three cores
+const char *source_name(int source, int cores = 2);
+Reaction default_reaction(int source, int cores = 2);
 
 struct ApbResult {
   bool     checked = true;   // false where the value is not predicted
@@ -86,8 +96,9 @@ struct ApbResult {
 
 class RegisterModel {
  public:
-  RegisterModel() { reset(); }
+  explicit RegisterModel(int cores = 2) : cores_(cores) { reset(); }
   void reset();
+  int cores() const { return cores_; }
 
   // Expected outcome of an access, and the state update of a write
   ApbResult read(uint32_t addr) const;
@@ -110,6 +121,7 @@ class RegisterModel {
   std::map<uint32_t, Field> fields_;
   std::map<uint32_t, uint32_t> values_;
   uint32_t lock_ = 0;
+  int cores_ = 2;
 };
 
 // ----------------------------------------------------------------------------
