@@ -16,7 +16,7 @@ specified in section 11 of the interface specification.
 
 Each unit changes with three cores as listed in the table below. With two
 cores every generate block listed here is left out, and the units are as in
-sections 2 to 8.
+sections 2 to 8 with the registers of ``hwd_regs`` added.
 
 .. list-table:: Changes per unit with three cores
    :header-rows: 1
@@ -83,8 +83,8 @@ each carries the reason given there.
      - the third core exists only with ``CORES`` = 3
 
 The ties are made at the top, so that no unit carries logic of a core it
-does not serve and the 2-core netlist is the release 1.0 netlist with
-constant ports added.
+does not serve. The 2-core netlist then differs from that of release 1.0
+only by the constant ports and the three new registers.
 
 9.3 Majority instances
 ----------------------
@@ -119,9 +119,8 @@ cycle t are given in the table below.
      - t + 1
      - the cross-copy name compare and the self-test
 
-The TCM first instance is the only logic between the core inputs and the
-TCM bank request, and adds one majority gate to the request path of the
-2-core build. The two voted requests are compared in t + 1, before the write
+The TCM first instance adds one majority gate to the request path of the
+2-core build, between the core inputs and the bank request. The two voted requests are compared in t + 1, before the write
 slot in t + 2, so a cancelled write never reaches the array. A read whose
 voted requests differ has its data returned in t + 1 with the error flag
 set, which each core takes as an uncorrectable word.
@@ -149,9 +148,9 @@ other no majority, at the cost of a cross-copy wire per core.
 
 The sequencer takes the names of both copies, each into its own sequencer
 copy, and the fence copies take the no-majority words. A minority reaches
-the sequencer in t + 4, one cycle after the mask takes effect in the verdict
-stage, which registers the mask it derived from the name until the
-sequencer's mask follows.
+the sequencer in t + 4. The verdict stage therefore masks the named core
+itself from t + 3 and holds that mask until the sequencer's mask takes over
+in t + 4.
 
 The self-test grows to 27 steps with three cores. Its phase 1 loads equal
 patterns into all three vector registers of both copies. Three steps are
@@ -197,8 +196,8 @@ reset in the same cycle and start halted.
 A minority that would make the count of core M reach ``i_fault_limit``
 sets the retirement bit of core M and starts no sequence. Core M's reset
 output is low while either copy holds the core in reset or has retired it,
-so it falls two cycles after the sequencer sees the name. The retirement bits are
-cleared only by block reset.
+so it falls two cycles after the sequencer sees the name. The retirement
+bits are cleared only by block reset.
 
 The control outputs with three cores are combined from the copies as in
 section 6.3. The masks, the counts and the retirement bits are compared
@@ -307,6 +306,9 @@ fault-free run.
        into all three, images equal
    * - Stall workload at the default timer
      - At most 3% of cycles
+   * - Stuck-at faults of the comparators, majority instances, fence gates
+       and alarm trees, one self-test period
+     - At least 99% detected
    * - Register map
      - CONFIG gives 3 (2 in the 2-core build), SKEW reads 0 and ignores
        writes, FCU_REACT 3 reset value

@@ -1469,10 +1469,10 @@ to step 11 counts in STALL_CYCLES.
 ----------------
 
 A no-majority verdict raises source 0 or 1 (CMP0, CMP1) for each copy that
-gives it, closes both fence copies and starts the recovery of section 5.7,
-which holds all three cores in reset, discards the open epoch, replays the
-undo log, restores the active checkpoint into all three cores and clears the
-mask. A retired core stays in reset. The recovery counts in the fault count
+gives it and closes both fence copies. The default reaction of these
+sources starts the recovery of section 5.7, which holds all three cores in
+reset, discards the open epoch, replays the undo log, restores the active
+checkpoint into all three cores and clears the mask. A retired core stays in reset. The recovery counts in the fault count
 with the fail-stop rule of section 5.7.
 
 During a forward recovery a no-majority verdict, or a recover reaction of

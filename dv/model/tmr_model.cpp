@@ -236,10 +236,12 @@ TmrOutcome TmrModel::step(const VerdictResult &v, bool recover_request, const Re
     else if (!ignored)
       minority(v.core, o);
   }
+  // Without a register model the comparator sources keep their default
+  // recover reaction
   if (seen == Verdict::NO_MAJORITY) {
     o.sources |= 1ull << SRC_CMP0 | 1ull << SRC_CMP1;
     o.fence = true;
-    recover = true;
+    recover = recover || !regs;
   }
   for (int n = 0; n < MAX_CORES; ++n)
     if (retired_ >> n & 1) o.sources |= 1ull << (SRC_RETIRE0 + n);

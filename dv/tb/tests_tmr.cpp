@@ -484,6 +484,14 @@ void check_policy(Failures &failures) {
   if (o.action != TmrAction::ROLLBACK || m.count(0) != 1) fail("MINOR0 with a recover reaction");
   if (m.step(minority(0), false, &regs).action != TmrAction::NONE) fail("minority in the reset hold not joined");
 
+  // A no majority with the comparator sources set to log fences without a
+  // recovery
+  RegisterModel quiet(3);
+  quiet.write(reg::FCU_REACT, quiet.value(reg::FCU_REACT) & ~0x77u, 0xf);
+  running(m);
+  o = m.step(none, false, &quiet);
+  if (o.action != TmrAction::NONE || !o.fence || m.fault_count() != 0) fail("no majority with CMP0 and CMP1 at log");
+
   // The 2-core build
   TmrModel dual(2);
   running(dual);
