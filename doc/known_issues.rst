@@ -62,7 +62,9 @@ The following parts are built only in part.
 * The triple-core configuration (interface specification section 11) has
   its specification and reference model only. Its RTL, including the
   CONFIG, CORE_STATUS and RESYNC_COUNT registers and the core 2 ports of
-  the 2-core build, is not yet built.
+  the 2-core build, is not yet built. The reference model therefore keeps
+  the release 1.0 register map with two cores, where these three registers
+  end with PSLVERR, and maps them only with three.
 
 1.4 Weaknesses
 --------------
