@@ -5,7 +5,7 @@ With ``CORES`` = 3 the block serves three cores in lockstep at skew 0 and
 votes every output 2 of 3 before it takes effect. The build is the 2-core
 design with generate blocks in the units that face the cores, compare their
 outputs or sequence them. No unit is duplicated for the third core as a
-whole, and every path of the 2-core build that leads from the compare tap to
+whole, and the paths of the 2-core build that leads from the compare tap to
 the TCM, the system ports or the checkpoint store is kept, with the voted
 values in place of core 0's and the second majority in place of core 1's
 copy. The ports, registers, verdicts and sequences seen from outside are
@@ -15,7 +15,7 @@ specified in section 11 of the interface specification.
 ---------
 
 Each unit changes with three cores as listed in the table below. With two
-cores every generate block listed here is left out, and the units are as in
+cores the generate blocks listed here are left out, and the units are as in
 sections 2 to 8 with the registers of ``hwd_regs`` added.
 
 .. list-table:: Changes per unit with three cores
@@ -34,8 +34,8 @@ sections 2 to 8 with the registers of ``hwd_regs`` added.
        reduces three two-rail trees, one per core. The verdict stage of
        each copy reads the tree outputs of both copies.
    * - ``hwd_fence``
-     - Each copy closes on its own copy's no-majority word. A minority
-       verdict is not a close term.
+     - Fence copy k closes on the no-majority word of comparator copy k.
+       A minority verdict is not a close term.
    * - ``hwd_tcm``
      - The TCM first instance feeds the banks, the undo log and the data
        path. The second instance feeds the check-bit path, and a register
@@ -75,10 +75,10 @@ each carries the reason given there.
    * - Ports
      - Driven
      - Waiver reason
-   * - every ``o_c2_*`` output
+   * - ``o_c2_*`` outputs
      - 0
      - core 2 is held in reset, and a held core gets no valid or ready
-   * - every ``i_c2_*`` input
+   * - ``i_c2_*`` inputs
      - unused
      - the third core exists only with ``CORES`` = 3
 
@@ -120,15 +120,16 @@ cycle t are given in the table below.
      - the cross-copy name compare and the self-test
 
 The TCM first instance adds one majority gate to the request path of the
-2-core build, between the core inputs and the bank request. The two voted requests are compared in t + 1, before the write
-slot in t + 2, so a cancelled write never reaches the array. A read whose
-voted requests differ has its data returned in t + 1 with the error flag
-set, which each core takes as an uncorrectable word.
+2-core build, between the core inputs and the bank request. The two voted
+requests are compared in t + 1, before the write slot in t + 2, so a
+cancelled write never reaches the array. A read whose voted requests differ
+has its data returned in t + 1 with the error flag set, which each core
+takes as an uncorrectable word.
 
 With a core masked or retired the instances keep all three inputs. Where
 the two other cores agree the majority equals their value, whatever the
 third core presents. Where they differ, the verdict is no majority and
-nothing of that cycle is admitted, so the third core never decides a value
+nothing of that cycle is admitted, so the third core cannot decide a value
 that leaves the block. A TCM write made in that cycle is undone by the
 rollback's replay.
 
@@ -146,7 +147,7 @@ is 0 for a pass and a no majority. Reading both copies' alarm words in the
 verdict stage lets a disagreement close the fence in the same cycle as any
 other no majority, at the cost of a cross-copy wire per core.
 
-The sequencer takes the names of both copies, each into its own sequencer
+The sequencer takes the names of both copies, each into one sequencer
 copy, and the fence copies take the no-majority words. A minority reaches
 the sequencer in t + 4. The verdict stage therefore masks the named core
 itself from t + 3 and holds that mask until the sequencer's mask takes over
@@ -158,7 +159,7 @@ inserted after step 16, in which copy 0 inverts the vector of core s and
 copy 1 that of core s + 1 (mod 3), for s = 0, 1 and 2. Each copy must then
 name exactly its inverted core, and both no-majority words must be non-code
 because the copies disagree. Across the three steps each majority sees every
-input in both the deciding and the outvoted position, and every verdict
+input in both the deciding and the outvoted position, and each verdict
 output takes both values. The fence steps of section 3.3 that follow step 16
 move by three, and the live vectors are loaded from step 23.
 
@@ -251,7 +252,7 @@ The 2-core recovery was measured at 834 cycles at skew 1 with a full undo
 log, of which the replay of 512 entries is the largest part. The forward
 recovery replays nothing and adds a capture of the same size as the
 restore, so the two sums are of the same order. A transfer accepted before
-the halt adds its own latency to step 2, which the target leaves out as the
+the halt adds its latency to step 2, which the target leaves out as the
 2-core target leaves out the drain.
 
 9.7 Verification

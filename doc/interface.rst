@@ -1184,7 +1184,7 @@ each, is reported beside the target.
 
 The top module ``hwd_dcls`` has a parameter ``CORES``, which is 2 (the
 default) or 3. With 2 the block behaves as sections 1 to 10 describe. With 3
-three cores run in lockstep at skew 0, and every output that can take effect
+three cores run in lockstep at skew 0, and each output that can take effect
 is voted 2 of 3 before it does. A core that alone differs from the other two
 is masked, the outputs stay open and the block brings the core back by a
 forward recovery, which loads a fresh checkpoint into all three cores
@@ -1245,7 +1245,7 @@ output. The inputs of core 2 are unused in the 2-core build.
    * - ``o_c2_rest_valid``, ``o_c2_rest_data``, ``o_c2_rest_last``, ``i_c2_rest_ready``
      - out, out, out, in
      - 1, 64, 1, 1
-     - 0 on every output
+     - 0 on the outputs
 
 With three cores every value presented to one core in a cycle is presented
 to the other two in the same cycle, each from its own register after the
@@ -1304,7 +1304,7 @@ copies of the inputs and share no gate.
        the next cycle
    * - System first
      - the three registered output vectors at the compare stage
-     - every transfer forwarded to the commit buffer, the system read path,
+     - the transfers forwarded to the commit buffer, the system read path,
        the non-idempotent path and the checkpoint capture
    * - System second
      - the same vectors, from a separate register
@@ -1472,8 +1472,9 @@ A no-majority verdict raises source 0 or 1 (CMP0, CMP1) for each copy that
 gives it and closes both fence copies. The default reaction of these
 sources starts the recovery of section 5.7, which holds all three cores in
 reset, discards the open epoch, replays the undo log, restores the active
-checkpoint into all three cores and clears the mask. A retired core stays in reset. The recovery counts in the fault count
-with the fail-stop rule of section 5.7.
+checkpoint into all three cores and clears the mask. A retired core stays
+in reset. The recovery counts in the fault count with the fail-stop rule of
+section 5.7.
 
 During a forward recovery a no-majority verdict, or a recover reaction of
 any source, starts this recovery at once. Before the commit of step 7 it
@@ -1485,15 +1486,15 @@ section 11.6.
 11.6 Counting and retirement
 ----------------------------
 
-Each core has its own forward-recovery count. The count of core M adds one
+Each core has a forward-recovery count. The count of core M adds one
 when a forward recovery of core M starts, and clears once
-FAULT_POLICY.CLEAR_EPOCHS commits have followed that start, not counting the
-commit of the forward recovery itself. A minority of core M that would make its count reach
-FAULT_POLICY.FAIL_COUNT retires core M instead of starting a forward
-recovery. The count then shows the limit.
+FAULT_POLICY.CLEAR_EPOCHS commits have followed that start, not counting
+the commit of the forward recovery itself. A minority of core M that would
+make its count reach FAULT_POLICY.FAIL_COUNT retires core M instead of
+starting a forward recovery. The count then shows the limit.
 
-A retired core is held in reset with halt requested and is left out of every
-verdict until the next core-domain reset. Its reset is asserted within 3
+A retired core is held in reset with halt requested and is left out of the
+verdicts until the next core-domain reset. Its reset is asserted within 3
 cycles of the verdict, source 27 + M (RETIRE0 to RETIRE2) stays raised and
 CORE_STATUS.RETIRED shows it. No epoch closes for a retirement, and the two
 other cores run on as a pair at skew 0. Any difference between them is a
@@ -1560,7 +1561,7 @@ default reaction is log.
      - core 0, 1 or 2 is retired, until the next core-domain reset
      - interrupt
 
-The forward recovery is not a reaction and follows every minority whatever
+The forward recovery is not a reaction and follows each minority whatever
 the reaction of sources 24 to 26. A recover reaction configured on one of
 them starts the recovery of section 5.7 in addition, which takes precedence.
 An uncorrectable word found by the decoder of one core alone names that core
