@@ -255,6 +255,70 @@ restore, so the two sums are of the same order. A transfer accepted before
 the halt adds its latency to step 2, which the target leaves out as the
 2-core target leaves out the drain.
 
+9.6a Unit interfaces
+-------------------
+
+The parameter ``CORES`` (2 or 3) is passed from ``hwd_dcls`` to every unit
+that has a generate block for the third core. Core-side arrays of those
+units are sized ``[CORES]``, and the system-side arrays keep ``NUM_CORES``
+(2), because split mode and the system ports serve two cores in both builds.
+With 2 every new port below is tied at the top and every 2-core interface
+keeps its meaning, so that the 2-core netlist is unchanged. The signals
+that cross units with three cores are given in the table below.
+
+.. list-table:: Signals between units with three cores
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``o_cmp_a``, ``o_cmp_b``, ``o_cmp_c`` (``CMP_W`` each)
+     - ``hwd_chan``, ``hwd_cmp``
+     - the output vectors of cores 0, 1 and 2 at skew 0 (``o_cmp_c`` is 0
+       with two cores, where ``o_cmp_a`` is core 0's staged vector as now)
+   * - ``o_alarm[k]`` (``tr_t``)
+     - ``hwd_cmp``, ``hwd_fence``, fault unit
+     - the no-majority word of copy k. With two cores it is the mismatch
+       alarm of copy k as now, so the fence and sources 0 and 1 are the
+       same units in both builds
+   * - ``o_minor[k]`` (3 bits, one-hot)
+     - ``hwd_cmp``, ``hwd_rsq`` copy k
+     - the core that copy k names as a minority, registered with the
+       verdict, 0 for a pass or a no majority
+   * - ``i_mask[k]`` (3 bits)
+     - ``hwd_rsq`` copy k, ``hwd_cmp`` copy k
+     - the cores that copy k sets aside (masked or retired)
+   * - ``o_core_hold`` (3 bits)
+     - ``hwd_rsq``, ``hwd_chan``
+     - core N held in reset beyond the common reset (retired), OR of both
+       sequencer copies
+   * - ``o_mask`` (3 bits)
+     - ``hwd_rsq``, ``hwd_chan``
+     - cores whose halted status and save stream are ignored, OR of both
+       copies
+   * - ``o_src_minor[N]``, ``o_src_retire[N]`` (``tr_t``)
+     - ``hwd_rsq``, fault unit
+     - sources 24 + N and 27 + N
+   * - ``o_fwd_count[N]``, ``o_resync_count``
+     - ``hwd_rsq``, ``hwd_regs``
+     - CORE_STATUS count fields and RESYNC_COUNT
+   * - ``i_copy`` (``tcm_req_t``)
+     - ``hwd_chan``, ``hwd_tcm``
+     - the check copy of the TCM request: core 1's request with two cores,
+       the TCM second majority with three; ``i_req[0]`` is the TCM first
+       majority with three
+   * - ``o_save.check``
+     - ``hwd_chan``, ``hwd_ckpt``
+     - check bits of a captured word from core 1's copy with two cores,
+       from the system second majority with three
+
+The sequencer's single ``o_core_rst_n`` stays the common reset of the
+channel. The channel drives core N's reset low while the common reset is
+low or ``o_core_hold[N]`` is set, and core 2's halt request, reset and
+request lines are held in split mode as section 11.7 of the interface
+specification states.
+
 9.7 Verification
 ----------------
 
