@@ -255,7 +255,7 @@ restore, so the two sums are of the same order. A transfer accepted before
 the halt adds its latency to step 2, which the target leaves out as the
 2-core target leaves out the drain.
 
-9.6a Unit interfaces
+9.7 Unit interfaces
 -------------------
 
 The parameter ``CORES`` (2 or 3) is passed from ``hwd_dcls`` to every unit
@@ -319,7 +319,7 @@ low or ``o_core_hold[N]`` is set, and core 2's halt request, reset and
 request lines are held in split mode as section 11.7 of the interface
 specification states.
 
-9.7 Verification
+9.8 Verification
 ----------------
 
 The C++ reference model takes a ``cores`` setting. With 3 it forms the
