@@ -73,12 +73,12 @@ module hwd_chan
     input  tcm_code_t i_tcm_code [NUM_CORES],
 
     // Checkpoint engine
-    output logic      o_save_valid,
-    output fwd_save_t o_save,
-    input  logic      i_save_enable,
-    input  logic      i_save_src,
-    input  stream_t   i_rest,
-    output logic      o_rest_ready,
+    output logic       o_save_valid,
+    output fwd_save_t  o_save,
+    input  logic       i_save_enable,
+    input  logic       i_save_src,
+    input  rest_code_t i_rest,
+    output logic       o_rest_ready,
 
     // Status
     output logic o_halted,
@@ -88,8 +88,10 @@ module hwd_chan
     output axi_req_t o_split_req[NUM_CORES],
     input  axi_rsp_t i_split_rsp[NUM_CORES],
 
-    // Fault source
-    output tr_t o_src_tcm_rd
+    // Fault sources
+    output tr_t o_src_tcm_rd,
+    output tr_t o_src_rest_ce,
+    output tr_t o_src_rest_ue
 );
 
   localparam int NI_W = 2;
@@ -113,15 +115,15 @@ module hwd_chan
   // ==========================================================================
   // Core 0 port
   // ==========================================================================
-  axi_rsp_t port_rsp;
-  logic     port_aw_ni;
-  logic     port_ar_ni;
-  logic     port_tcm_ready;
-  logic     port_save_ready;
-  stream_t  port_rest;
-  logic     aw_drop;
-  logic     w_drop;
-  logic     ar_drop;
+  axi_rsp_t   port_rsp;
+  logic       port_aw_ni;
+  logic       port_ar_ni;
+  logic       port_tcm_ready;
+  logic       port_save_ready;
+  rest_code_t port_rest;
+  logic       aw_drop;
+  logic       w_drop;
+  logic       ar_drop;
 
   hwd_chan_port u_port (
       .i_clk         (i_clk),
@@ -306,6 +308,40 @@ module hwd_chan
   assign o_src_tcm_rd = '{t: ~tcm_err_r, f: 1'b0};
 
   // ==========================================================================
+  // Restore decode
+  // ==========================================================================
+  stream_t rest_word [NUM_CORES];
+  logic    rest_ce   [NUM_CORES];
+  logic    rest_ue   [NUM_CORES];
+  logic    rest_ce_r;
+  logic    rest_ue_r;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_rest
+    hwd_chan_rest u_rest (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_rest (core_in[c].rest),
+        .i_ready(i_core_out[c].rest_ready),
+        .o_rest (rest_word[c]),
+        .o_ce   (rest_ce[c]),
+        .o_ue   (rest_ue[c])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rest_ce_r <= 1'b0;
+      rest_ue_r <= 1'b0;
+    end else begin
+      rest_ce_r <= rest_ce[0] | rest_ce[1];
+      rest_ue_r <= rest_ue[0] | rest_ue[1];
+    end
+  end
+
+  assign o_src_rest_ce = '{t: ~rest_ce_r, f: 1'b0};
+  assign o_src_rest_ue = '{t: ~rest_ue_r, f: 1'b0};
+
+  // ==========================================================================
   // Core outputs
   // ==========================================================================
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
@@ -319,7 +355,7 @@ module hwd_chan
     assign o_core_rst_n[c] = core_in[c].rst_n;
     assign o_core_save_req[c] = core_in[c].save_req;
     assign o_core_save_ready[c] = core_in[c].save_ready;
-    assign o_core_rest[c] = core_in[c].rest;
+    assign o_core_rest[c] = rest_word[c];
     assign o_split_req[c] = i_split ? i_core_out[c].axi : '0;
   end
 
@@ -396,39 +432,40 @@ module hwd_chan
   assign halted = i_split ? i_core_out[0].halted & i_core_out[1].halted : staged_out.halted;
 
   hwd_chan_stage u_stage (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_aw_fire   (lock & staged_out.axi.aw_valid & staged_given.aw_ready),
-      .i_aw        (staged_out.axi.aw),
-      .i_aw_copy   (copy_out.axi.aw),
-      .i_aw_ni     (staged_ni[1]),
-      .i_w_fire    (lock & staged_out.axi.w_valid & staged_given.w_ready),
-      .i_w         (staged_out.axi.w),
-      .i_w_copy    (copy_out.axi.w.data),
-      .i_strb_copy (copy_out.axi.w.strb),
-      .i_ar_fire   (lock & staged_out.axi.ar_valid & staged_given.ar_ready),
-      .i_ar        (staged_out.axi.ar),
-      .i_ar_copy   (copy_out.axi.ar),
-      .i_ar_ni     (staged_ni[0]),
-      .i_save_fire (staged_out.save.valid & staged_given.save_ready),
-      .i_save_data (staged_out.save.data),
-      .i_save_last (staged_out.save.last),
-      .i_save_copy (copy_out.save.data),
-      .i_halted    (halted),
-      .i_admit     (i_admit),
-      .i_fence_open(i_fence_open),
-      .o_aw_valid  (o_fwd_aw_valid),
-      .o_aw        (o_fwd_aw),
-      .o_w_valid   (o_fwd_w_valid),
-      .o_w         (o_fwd_w),
-      .o_ar_valid  (o_fwd_ar_valid),
-      .o_ar        (o_fwd_ar),
-      .o_save_valid(o_save_valid),
-      .o_save      (o_save),
-      .o_aw_drop   (aw_drop),
-      .o_w_drop    (w_drop),
-      .o_ar_drop   (ar_drop),
-      .o_halted    (o_halted)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_aw_fire       (lock & staged_out.axi.aw_valid & staged_given.aw_ready),
+      .i_aw            (staged_out.axi.aw),
+      .i_aw_copy       (copy_out.axi.aw),
+      .i_aw_ni         (staged_ni[1]),
+      .i_w_fire        (lock & staged_out.axi.w_valid & staged_given.w_ready),
+      .i_w             (staged_out.axi.w),
+      .i_w_copy        (copy_out.axi.w.data),
+      .i_strb_copy     (copy_out.axi.w.strb),
+      .i_ar_fire       (lock & staged_out.axi.ar_valid & staged_given.ar_ready),
+      .i_ar            (staged_out.axi.ar),
+      .i_ar_copy       (copy_out.axi.ar),
+      .i_ar_ni         (staged_ni[0]),
+      .i_save_fire     (staged_out.save.valid & staged_given.save_ready),
+      .i_save_data     (staged_out.save.data),
+      .i_save_last     (staged_out.save.last),
+      .i_save_copy     (copy_out.save.data),
+      .i_save_last_copy(copy_out.save.last),
+      .i_halted        (halted),
+      .i_admit         (i_admit),
+      .i_fence_open    (i_fence_open),
+      .o_aw_valid      (o_fwd_aw_valid),
+      .o_aw            (o_fwd_aw),
+      .o_w_valid       (o_fwd_w_valid),
+      .o_w             (o_fwd_w),
+      .o_ar_valid      (o_fwd_ar_valid),
+      .o_ar            (o_fwd_ar),
+      .o_save_valid    (o_save_valid),
+      .o_save          (o_save),
+      .o_aw_drop       (aw_drop),
+      .o_w_drop        (w_drop),
+      .o_ar_drop       (ar_drop),
+      .o_halted        (o_halted)
   );
 
   // ==========================================================================
@@ -502,6 +539,12 @@ module hwd_chan
     a_flag_clear_lines :
     assert property (i_rst_n && flag_clear[c] |->
         o_core_irq[c] == '0 && !o_core_dbg_req[c] && o_core_irq_hold[c]);
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_rest_lines
+    a_rest_handshake_kept :
+    assert property (o_core_rest[c].valid == core_in[c].rest.valid &&
+                     o_core_rest[c].last == core_in[c].rest.last);
   end
 
   a_save_source_only :

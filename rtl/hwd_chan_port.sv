@@ -66,9 +66,9 @@ module hwd_chan_port
     // Save and restore
     input  logic    i_save_enable,
     output logic    o_save_ready,
-    input  stream_t i_rest,
+    input  rest_code_t i_rest,
     output logic    o_rest_ready,
-    output stream_t o_rest
+    output rest_code_t o_rest
 );
 
   localparam int BURST_CNT_W = 4;
@@ -78,7 +78,7 @@ module hwd_chan_port
   localparam logic [QUIET_W-1:0] QUIET_LAT = QUIET_W'(CMP_LAT);
   localparam int B_W = $bits(axi_b_t);
   localparam int R_W = $bits(axi_r_t);
-  localparam int REST_W = $bits(stream_t) - 1;
+  localparam int REST_W = $bits(rest_code_t) - 1;
 
   // ==========================================================================
   // Port enables

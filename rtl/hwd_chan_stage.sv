@@ -25,6 +25,7 @@ module hwd_chan_stage
     input logic    [          63:0] i_save_data,
     input logic                     i_save_last,
     input logic    [          63:0] i_save_copy,
+    input logic                     i_save_last_copy,
     input logic                     i_halted,
 
     // Verdict
@@ -73,6 +74,7 @@ module hwd_chan_stage
   logic    [          63:0] s1_save_data_r;
   logic                     s1_save_last_r;
   logic    [          63:0] s1_save_copy_r;
+  logic                     s1_save_last_copy_r;
   logic                     s1_halted_r;
 
   always_ff @(posedge i_clk) begin
@@ -111,6 +113,7 @@ module hwd_chan_stage
       s1_save_data_r <= i_save_data;
       s1_save_last_r <= i_save_last;
       s1_save_copy_r <= i_save_copy;
+      s1_save_last_copy_r <= i_save_last_copy;
     end
   end
 
@@ -119,6 +122,9 @@ module hwd_chan_stage
   // ==========================================================================
   logic [ECC_CHECK_W-1:0] w_check;
   logic [ECC_CHECK_W-1:0] save_check;
+  logic [ECC_CHECK_W-1:0] save_copy_check;
+  logic [ECC_CHECK_W-1:0] save_own_check;
+  logic                   save_differ;
 
   // Core 1's strobes are folded into the W check bits, so a strobe that
   // differs at a decoder reads as an uncorrectable beat.
@@ -130,13 +136,29 @@ module hwd_chan_stage
       .o_check(w_check)
   );
 
+  // The last flag is folded in as address bit 0, so a word restored with
+  // the wrong last flag decodes as uncorrectable.
   hwd_secded_enc #(
       .ADDR_W(1)
   ) u_save_enc (
       .i_data (s1_save_copy_r),
-      .i_addr (1'b0),
-      .o_check(save_check)
+      .i_addr (s1_save_last_copy_r),
+      .o_check(save_copy_check)
   );
+
+  hwd_secded_enc #(
+      .ADDR_W(1)
+  ) u_save_own_enc (
+      .i_data (s1_save_data_r),
+      .i_addr (s1_save_last_r),
+      .o_check(save_own_check)
+  );
+
+  // A word whose two paths give different check bits would be corrected
+  // towards one of them at the restore. It is stored uncorrectable instead,
+  // with two of its own check bits inverted, which gives an even syndrome.
+  assign save_differ = save_copy_check != save_own_check;
+  assign save_check  = save_differ ? save_own_check ^ ECC_CHECK_W'(2'b11) : save_copy_check;
 
   logic      s2_aw_valid_r;
   fwd_ax_t   s2_aw_r;
@@ -278,6 +300,20 @@ module hwd_chan_stage
 
   a_w_payload :
   assert property (disable iff (!i_rst_n) o_w_valid |-> o_w.w == $past(i_w, CMP_LAT));
+
+  a_save_check_from_copy :
+  assert property (disable iff (!i_rst_n) s1_save_valid_r && !save_differ |=>
+                   s2_save_r.check == $past(
+      save_copy_check
+  ));
+
+  a_save_differ_marked :
+  assert property (disable iff (!i_rst_n) s1_save_valid_r && save_differ |=>
+                   s2_save_r.check != $past(
+      save_copy_check
+  ) && s2_save_r.check != $past(
+      save_own_check
+  ));
 `endif
 
 endmodule

@@ -5,26 +5,26 @@
 module hwd_ckpt
   import hwd_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
     // Capture
-    input  logic                        i_cap_start,
-    input  logic                        i_save_valid,
-    input  fwd_save_t                   i_save,
-    output logic                        o_cap_open,
-    output logic                        o_cap_done,
-    input  logic                        i_commit,
-    input  logic                        i_abort,
+    input  logic                         i_cap_start,
+    input  logic                         i_save_valid,
+    input  fwd_save_t                    i_save,
+    output logic                         o_cap_open,
+    output logic                         o_cap_done,
+    input  logic                         i_commit,
+    input  logic                         i_abort,
     // Restore
-    input  logic                        i_rest_start,
-    output stream_t                     o_rest,
-    input  logic                        i_rest_ready,
-    output logic                        o_rest_done,
+    input  logic                         i_rest_start,
+    output rest_code_t                   o_rest,
+    input  logic                         i_rest_ready,
+    output logic                         o_rest_done,
     // Status
-    output logic                        o_active,
-    output logic      [STATE_CNT_W-1:0] o_active_words,
-    output tr_t                         o_src_ce,
-    output tr_t                         o_src_ue
+    output logic                         o_active,
+    output logic       [STATE_CNT_W-1:0] o_active_words,
+    output tr_t                          o_src_ce,
+    output tr_t                          o_src_ue
 );
 
   localparam int INDEX_W = $clog2(STATE_WORDS);
@@ -163,12 +163,17 @@ module hwd_ckpt
   // --------------------------------------------------------------------------
   // Check and output queue
   // --------------------------------------------------------------------------
+  // Words leave with their stored check bits and each core decodes its own
+  // copy. A data bit is corrected here as well, so that a buffer error and a
+  // later one on the way to the cores do not add up to a double error. The
+  // check bits are never formed again from the corrected word.
   logic [ ECC_CODE_W-1:0] read_code;
-  logic [ TCM_DATA_W-1:0] read_data;
+  logic                   read_last;
+  logic [ ECC_DATA_W-1:0] read_corrected;
   logic                   read_single;
   logic                   read_double;
-  logic [ TCM_DATA_W-1:0] fifo_data_r   [FIFO_DEPTH];
-  logic                   fifo_last_r   [FIFO_DEPTH];
+  logic [ ECC_CODE_W-1:0] fifo_code_r    [FIFO_DEPTH];
+  logic                   fifo_last_r    [FIFO_DEPTH];
   logic                   ce_r;
   logic                   ue_r;
   logic                   rest_buffer_r;
@@ -182,14 +187,15 @@ module hwd_ckpt
   end
 
   assign read_code = buffer_rdata[rest_buffer_r];
+  assign read_last = read_index_r + 1'b1 == words_r[rest_buffer_r];
 
   hwd_secded_dec #(
       .ADDR_W(1)
   ) u_dec (
-      .i_data  (read_code[TCM_DATA_W-1:0]),
-      .i_check (read_code[ECC_CODE_W-1:TCM_DATA_W]),
-      .i_addr  (1'b0),
-      .o_data  (read_data),
+      .i_data  (read_code[ECC_DATA_W-1:0]),
+      .i_check (read_code[ECC_CODE_W-1:ECC_DATA_W]),
+      .i_addr  (read_last),
+      .o_data  (read_corrected),
       .o_single(read_single),
       .o_double(read_double)
   );
@@ -210,22 +216,22 @@ module hwd_ckpt
   // Two-entry queue, the head is always entry 0
   always_ff @(posedge i_clk) begin
     if (pop) begin
-      fifo_data_r[0] <= fifo_data_r[1];
+      fifo_code_r[0] <= fifo_code_r[1];
       fifo_last_r[0] <= fifo_last_r[1];
     end
     if (read_valid_r) begin
       if (fifo_count_r == '0 || (fifo_count_r == FIFO_ONE && pop)) begin
-        fifo_data_r[0] <= read_data;
-        fifo_last_r[0] <= read_index_r + 1'b1 == words_r[rest_buffer_r];
+        fifo_code_r[0] <= {read_code[ECC_CODE_W-1:ECC_DATA_W], read_corrected};
+        fifo_last_r[0] <= read_last;
       end else begin
-        fifo_data_r[1] <= read_data;
-        fifo_last_r[1] <= read_index_r + 1'b1 == words_r[rest_buffer_r];
+        fifo_code_r[1] <= {read_code[ECC_CODE_W-1:ECC_DATA_W], read_corrected};
+        fifo_last_r[1] <= read_last;
       end
     end
   end
 
   assign o_rest.valid = fifo_count_r != '0;
-  assign o_rest.data = fifo_data_r[0];
+  assign o_rest.data = fifo_code_r[0];
   assign o_rest.last = fifo_last_r[0];
 
   assign o_src_ce = '{t: !ce_r, f: 1'b0};

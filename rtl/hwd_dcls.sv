@@ -244,224 +244,228 @@ module hwd_dcls
   // Core-side bundles
   // ==========================================================================
 
-  core_out_t                             core_out                [      NUM_CORES];
-  axi_rsp_t                              core_rsp                [      NUM_CORES];
-  tcm_rsp_t                              core_tcm                [      NUM_CORES];
-  logic      [              NUM_IRQ-1:0] soc_irq                 [      NUM_CORES];
-  logic      [              NUM_IRQ-1:0] core_irq                [      NUM_CORES];
-  logic                                  soc_dbg_req             [      NUM_CORES];
-  logic                                  core_dbg_req            [      NUM_CORES];
-  logic                                  core_irq_hold           [      NUM_CORES];
-  logic                                  core_halt_req           [      NUM_CORES];
-  logic                                  core_resume             [      NUM_CORES];
-  logic                                  core_rst_n              [      NUM_CORES];
-  logic                                  core_save_req           [      NUM_CORES];
-  logic                                  core_save_ready         [      NUM_CORES];
-  stream_t                               core_rest               [      NUM_CORES];
+  core_out_t                              core_out                [      NUM_CORES];
+  axi_rsp_t                               core_rsp                [      NUM_CORES];
+  tcm_rsp_t                               core_tcm                [      NUM_CORES];
+  logic       [              NUM_IRQ-1:0] soc_irq                 [      NUM_CORES];
+  logic       [              NUM_IRQ-1:0] core_irq                [      NUM_CORES];
+  logic                                   soc_dbg_req             [      NUM_CORES];
+  logic                                   core_dbg_req            [      NUM_CORES];
+  logic                                   core_irq_hold           [      NUM_CORES];
+  logic                                   core_halt_req           [      NUM_CORES];
+  logic                                   core_resume             [      NUM_CORES];
+  logic                                   core_rst_n              [      NUM_CORES];
+  logic                                   core_save_req           [      NUM_CORES];
+  logic                                   core_save_ready         [      NUM_CORES];
+  stream_t                                core_rest               [      NUM_CORES];
 
-  axi_req_t                              sys_req                 [      NUM_CORES];
-  axi_rsp_t                              sys_rsp                 [      NUM_CORES];
-  axi_req_t                              split_req               [      NUM_CORES];
-  axi_rsp_t                              split_rsp               [      NUM_CORES];
-  axi_req_t                              cbuf_sys_req;
-  axi_rsp_t                              cbuf_sys_rsp;
+  axi_req_t                               sys_req                 [      NUM_CORES];
+  axi_rsp_t                               sys_rsp                 [      NUM_CORES];
+  axi_req_t                               split_req               [      NUM_CORES];
+  axi_rsp_t                               split_rsp               [      NUM_CORES];
+  axi_req_t                               cbuf_sys_req;
+  axi_rsp_t                               cbuf_sys_rsp;
 
   // ==========================================================================
   // Lockstep path
   // ==========================================================================
 
-  logic      [                CMP_W-1:0] cmp_a;
-  logic      [                CMP_W-1:0] cmp_b;
-  tr_t                                   cmp_alarm               [              2];
-  logic                                  cmp_test_busy;
-  logic                                  cmp_test_abort;
-  logic                                  cmp_test_done;
-  logic                                  cmp_test_pass;
-  logic                                  cmp_gate_test;
-  logic                                  fence_open              [              2];
-  logic                                  fence_admit             [              2];
-  logic                                  fence_gate_probe        [              2];
-  logic                                  fence_open_all;
-  logic                                  chan_quiet;
-  logic                                  chan_halted;
-  logic                                  chan_idle;
-  logic                                  split_idle;
-  logic                                  chan_b_ready;
-  logic                                  chan_r_ready;
-  logic                                  chan_rest_ready;
-  logic                                  ni_pending;
+  logic       [                CMP_W-1:0] cmp_a;
+  logic       [                CMP_W-1:0] cmp_b;
+  tr_t                                    cmp_alarm               [              2];
+  logic                                   cmp_test_busy;
+  logic                                   cmp_test_abort;
+  logic                                   cmp_test_done;
+  logic                                   cmp_test_pass;
+  logic                                   cmp_gate_test;
+  logic                                   fence_open              [              2];
+  logic                                   fence_admit             [              2];
+  logic                                   fence_gate_probe        [              2];
+  logic                                   fence_open_all;
+  logic                                   chan_quiet;
+  logic                                   chan_halted;
+  logic                                   chan_idle;
+  logic                                   split_idle;
+  logic                                   chan_b_ready;
+  logic                                   chan_r_ready;
+  logic                                   chan_rest_ready;
+  logic                                   ni_pending;
 
-  logic                                  fwd_aw_valid;
-  fwd_ax_t                               fwd_aw;
-  logic                                  fwd_w_valid;
-  fwd_w_t                                fwd_w;
-  logic                                  fwd_ar_valid;
-  fwd_ax_t                               fwd_ar;
-  logic                                  save_valid;
-  fwd_save_t                             save_word;
+  logic                                   fwd_aw_valid;
+  fwd_ax_t                                fwd_aw;
+  logic                                   fwd_w_valid;
+  fwd_w_t                                 fwd_w;
+  logic                                   fwd_ar_valid;
+  fwd_ax_t                                fwd_ar;
+  logic                                   save_valid;
+  fwd_save_t                              save_word;
 
   // ==========================================================================
   // Commit buffer, TCM and checkpoint
   // ==========================================================================
 
-  logic                                  cbuf_aw_credit;
-  logic                                  cbuf_w_credit;
-  logic                                  cbuf_ar_credit;
-  logic                                  cbuf_aw_hold;
-  logic                                  cbuf_b_valid;
-  axi_b_t                                cbuf_b;
-  logic                                  cbuf_r_valid;
-  axi_r_t                                cbuf_r;
-  logic                                  cbuf_drained;
-  logic                                  cbuf_hw_close;
-  logic                                  cbuf_release_idle;
-  logic                                  cbuf_empty;
-  logic                                  cbuf_ni_busy;
+  logic                                   cbuf_aw_credit;
+  logic                                   cbuf_w_credit;
+  logic                                   cbuf_ar_credit;
+  logic                                   cbuf_aw_hold;
+  logic                                   cbuf_b_valid;
+  axi_b_t                                 cbuf_b;
+  logic                                   cbuf_r_valid;
+  axi_r_t                                 cbuf_r;
+  logic                                   cbuf_drained;
+  logic                                   cbuf_hw_close;
+  logic                                   cbuf_release_idle;
+  logic                                   cbuf_empty;
+  logic                                   cbuf_ni_busy;
 
-  tcm_req_t                              tcm_req                 [      NUM_CORES];
-  logic                                  tcm_ready               [      NUM_CORES];
-  tcm_code_t                             tcm_code                [      NUM_CORES];
-  logic                                  tcm_wr_block;
-  logic                                  tcm_replay_done;
-  logic                                  tcm_undo_hw;
-  logic      [                      9:0] tcm_undo_count;
+  tcm_req_t                               tcm_req                 [      NUM_CORES];
+  logic                                   tcm_ready               [      NUM_CORES];
+  tcm_code_t                              tcm_code                [      NUM_CORES];
+  logic                                   tcm_wr_block;
+  logic                                   tcm_replay_done;
+  logic                                   tcm_undo_hw;
+  logic       [                      9:0] tcm_undo_count;
 
-  logic                                  ckpt_cap_open;
-  logic                                  ckpt_cap_done;
-  stream_t                               ckpt_rest;
-  logic                                  ckpt_rest_done;
-  logic                                  ckpt_active;
-  logic      [          STATE_CNT_W-1:0] ckpt_words;
+  logic                                   ckpt_cap_open;
+  logic                                   ckpt_cap_done;
+  rest_code_t                             ckpt_rest;
+  logic                                   ckpt_rest_done;
+  logic                                   ckpt_active;
+  logic       [          STATE_CNT_W-1:0] ckpt_words;
 
   // ==========================================================================
   // Sequencer
   // ==========================================================================
 
-  logic                                  seq_halt_req;
-  logic                                  seq_resume;
-  logic                                  seq_core_rst_n;
-  logic                                  seq_save_req;
-  logic                                  seq_quiesce;
-  logic                                  seq_irq_holdoff;
-  logic                                  seq_flag_clear;
-  logic                                  seq_ni_allow;
-  logic                                  seq_test_start;
-  logic                                  seq_test_active;
-  logic                                  seq_reopen              [              2];
-  logic                                  seq_cap_start;
-  logic                                  seq_commit;
-  logic                                  seq_abort;
-  logic                                  seq_rest_start;
-  logic                                  seq_discard;
-  logic                                  seq_drain;
-  logic                                  seq_replay;
-  tr_t                                   seq_failstop_req;
-  logic      [               SKEW_W-1:0] skew;
-  logic                                  split;
-  logic                                  half_swap;
-  logic                                  save_src;
-  logic      [                      2:0] fault_count;
-  logic      [                     31:0] epoch_count;
-  logic      [                     31:0] stall_cycles;
-  logic      [                     31:0] close_count             [NUM_CLOSE_CAUSE];
-  logic      [                     31:0] selftest_count;
-  logic      [                      3:0] seq_state;
+  logic                                   seq_halt_req;
+  logic                                   seq_resume;
+  logic                                   seq_core_rst_n;
+  logic                                   seq_save_req;
+  logic                                   seq_quiesce;
+  logic                                   seq_irq_holdoff;
+  logic                                   seq_flag_clear;
+  logic                                   seq_ni_allow;
+  logic                                   seq_test_start;
+  logic                                   seq_test_active;
+  logic                                   seq_reopen              [              2];
+  logic                                   seq_cap_start;
+  logic                                   seq_commit;
+  logic                                   seq_abort;
+  logic                                   seq_rest_start;
+  logic                                   seq_discard;
+  logic                                   seq_drain;
+  logic                                   seq_replay;
+  tr_t                                    seq_failstop_req;
+  logic       [               SKEW_W-1:0] skew;
+  logic                                   split;
+  logic                                   half_swap;
+  logic                                   save_src;
+  logic       [                      2:0] fault_count;
+  logic       [                     31:0] epoch_count;
+  logic       [                     31:0] stall_cycles;
+  logic       [                     31:0] close_count             [NUM_CLOSE_CAUSE];
+  logic       [                     31:0] selftest_count;
+  logic       [                      3:0] seq_state;
 
   // ==========================================================================
   // Faults and configuration
   // ==========================================================================
 
-  tr_t                                   src                     [        NUM_SRC];
-  tr_t                                   src_cmp_alarm           [              2];
-  tr_t                                   src_selftest;
-  tr_t                                   src_fence;
-  tr_t                                   src_rsq;
-  tr_t                                   src_tcm_ce;
-  tr_t                                   src_tcm_ue;
-  tr_t                                   src_undo_ue;
-  tr_t                                   src_ckpt_ce;
-  tr_t                                   src_ckpt_ue;
-  tr_t                                   src_cbuf_ce;
-  tr_t                                   src_cbuf_ue;
-  tr_t                                   src_port_chk;
-  tr_t                                   src_drain;
-  tr_t                                   src_replay;
-  tr_t                                   src_sys_werr;
-  tr_t                                   src_reg;
-  tr_t                                   src_wdt;
-  tr_t                                   src_clkmon;
-  tr_t                                   src_ref_rst;
-  tr_t                                   src_ref_stop;
-  tr_t                                   src_tcm_rd;
-  logic      [        NUM_EXT_ALARM-1:0] alarm_t_sync;
-  logic      [        NUM_EXT_ALARM-1:0] alarm_f_sync;
+  tr_t                                    src                     [        NUM_SRC];
+  tr_t                                    src_cmp_alarm           [              2];
+  tr_t                                    src_selftest;
+  tr_t                                    src_fence;
+  tr_t                                    src_rsq;
+  tr_t                                    src_tcm_ce;
+  tr_t                                    src_tcm_ue;
+  tr_t                                    src_undo_ue;
+  tr_t                                    src_ckpt_ce;
+  tr_t                                    src_ckpt_ue;
+  tr_t                                    src_buffer_ce;
+  tr_t                                    src_buffer_ue;
+  tr_t                                    src_rest_ce;
+  tr_t                                    src_rest_ue;
+  tr_t                                    src_cbuf_ce;
+  tr_t                                    src_cbuf_ue;
+  tr_t                                    src_port_chk;
+  tr_t                                    src_drain;
+  tr_t                                    src_replay;
+  tr_t                                    src_sys_werr;
+  tr_t                                    src_reg;
+  tr_t                                    src_wdt;
+  tr_t                                    src_clkmon;
+  tr_t                                    src_ref_rst;
+  tr_t                                    src_ref_stop;
+  tr_t                                    src_tcm_rd;
+  logic       [        NUM_EXT_ALARM-1:0] alarm_t_sync;
+  logic       [        NUM_EXT_ALARM-1:0] alarm_f_sync;
 
-  react_e                                react                   [        NUM_SRC];
-  logic      [              NUM_SRC-1:0] inject;
-  logic      [              NUM_SRC-1:0] status_clear;
-  logic      [              NUM_SRC-1:0] fcu_status;
-  logic                                  fcu_first_valid;
-  logic      [                SRC_W-1:0] fcu_first_src;
-  logic                                  fcu_recover_req;
-  logic      [             SELECT_W-1:0] select                  [        NUM_SRC];
-  logic      [             SELECT_W-1:0] select_check            [        NUM_SRC];
-  logic      [              NUM_SRC-1:0] gate_inject;
-  logic      [              NUM_SRC-1:0] gate_check;
-  logic                                  sweep;
-  logic      [             SELECT_W-1:0] sweep_flip;
-  logic                                  check_sweep;
-  logic                                  check_spread;
-  logic      [             SELECT_W-1:0] check_select;
-  logic      [              NUM_SRC-1:0] check_inject;
-  logic      [             SELECT_W-1:0] check_flip;
-  logic      [              NUM_SRC-1:0] check_walk;
-  logic      [              NUM_SRC-1:0] sweep_walk;
-  logic                                  sweep_spread;
-  logic      [             SELECT_W-1:0] sweep_select;
-  logic      [              NUM_SRC-1:0] sweep_inject;
-  logic      [              NUM_SRC-1:0] stop_check;
-  logic                                  cmp_test_failed;
-  logic                                  cmp_fence_reopen        [              2];
-  logic                                  cmp_fence_failstop      [              2];
-  logic                                  cmp_fence_close;
-  logic                                  cmp_fence_failstop_test;
-  logic                                  fence_reopen            [              2];
-  logic                                  fence_failstop          [              2];
-  logic                                  fence_close;
-  logic                                  failstop                [              2];
-  logic                                  failstop_any;
-  logic                                  failstop_next;
-  logic      [                      1:0] cbuf_admit;
+  react_e                                 react                   [        NUM_SRC];
+  logic       [              NUM_SRC-1:0] inject;
+  logic       [              NUM_SRC-1:0] status_clear;
+  logic       [              NUM_SRC-1:0] fcu_status;
+  logic                                   fcu_first_valid;
+  logic       [                SRC_W-1:0] fcu_first_src;
+  logic                                   fcu_recover_req;
+  logic       [             SELECT_W-1:0] select                  [        NUM_SRC];
+  logic       [             SELECT_W-1:0] select_check            [        NUM_SRC];
+  logic       [              NUM_SRC-1:0] gate_inject;
+  logic       [              NUM_SRC-1:0] gate_check;
+  logic                                   sweep;
+  logic       [             SELECT_W-1:0] sweep_flip;
+  logic                                   check_sweep;
+  logic                                   check_spread;
+  logic       [             SELECT_W-1:0] check_select;
+  logic       [              NUM_SRC-1:0] check_inject;
+  logic       [             SELECT_W-1:0] check_flip;
+  logic       [              NUM_SRC-1:0] check_walk;
+  logic       [              NUM_SRC-1:0] sweep_walk;
+  logic                                   sweep_spread;
+  logic       [             SELECT_W-1:0] sweep_select;
+  logic       [              NUM_SRC-1:0] sweep_inject;
+  logic       [              NUM_SRC-1:0] stop_check;
+  logic                                   cmp_test_failed;
+  logic                                   cmp_fence_reopen        [              2];
+  logic                                   cmp_fence_failstop      [              2];
+  logic                                   cmp_fence_close;
+  logic                                   cmp_fence_failstop_test;
+  logic                                   fence_reopen            [              2];
+  logic                                   fence_failstop          [              2];
+  logic                                   fence_close;
+  logic                                   failstop                [              2];
+  logic                                   failstop_any;
+  logic                                   failstop_next;
+  logic       [                      1:0] cbuf_admit;
 
-  logic      [               SKEW_W-1:0] skew_cfg;
-  logic      [                     31:0] epoch_timer;
-  logic      [                     15:0] selftest_period;
-  logic      [                      2:0] fault_limit;
-  logic      [                      7:0] clear_epochs;
-  logic      [                      6:0] hw_bursts;
-  logic      [                      9:0] hw_beats;
-  logic      [                      9:0] undo_hw_mark;
-  logic                                  scrub_en;
-  logic                                  sw_close;
-  logic                                  selftest_req;
-  logic                                  split_req_cfg;
-  logic                                  lock_src_cfg;
-  logic      [AXI_ADDR_W-1:REGION_GRAIN] region_base             [    NUM_REGIONS];
-  logic      [AXI_ADDR_W-1:REGION_GRAIN] region_limit            [    NUM_REGIONS];
-  logic      [          NUM_REGIONS-1:0] region_en;
-  logic      [                     31:0] recovery_count;
-  logic                                  wdt_enable;
-  logic      [                     23:0] wdt_min;
-  logic      [                     23:0] wdt_max;
-  logic                                  wdt_kick;
-  logic                                  wdt_bad_kick;
-  logic                                  clkmon_enable;
-  logic      [                     15:0] clkmon_window;
-  logic      [                     23:0] clkmon_low;
-  logic      [                     23:0] clkmon_high;
-  logic      [                     23:0] clkmon_count;
-  logic                                  ref_in_reset;
-  logic                                  ref_known;
+  logic       [               SKEW_W-1:0] skew_cfg;
+  logic       [                     31:0] epoch_timer;
+  logic       [                     15:0] selftest_period;
+  logic       [                      2:0] fault_limit;
+  logic       [                      7:0] clear_epochs;
+  logic       [                      6:0] hw_bursts;
+  logic       [                      9:0] hw_beats;
+  logic       [                      9:0] undo_hw_mark;
+  logic                                   scrub_en;
+  logic                                   sw_close;
+  logic                                   selftest_req;
+  logic                                   split_req_cfg;
+  logic                                   lock_src_cfg;
+  logic       [AXI_ADDR_W-1:REGION_GRAIN] region_base             [    NUM_REGIONS];
+  logic       [AXI_ADDR_W-1:REGION_GRAIN] region_limit            [    NUM_REGIONS];
+  logic       [          NUM_REGIONS-1:0] region_en;
+  logic       [                     31:0] recovery_count;
+  logic                                   wdt_enable;
+  logic       [                     23:0] wdt_min;
+  logic       [                     23:0] wdt_max;
+  logic                                   wdt_kick;
+  logic                                   wdt_bad_kick;
+  logic                                   clkmon_enable;
+  logic       [                     15:0] clkmon_window;
+  logic       [                     23:0] clkmon_low;
+  logic       [                     23:0] clkmon_high;
+  logic       [                     23:0] clkmon_count;
+  logic                                   ref_in_reset;
+  logic                                   ref_known;
 
   // ==========================================================================
   // Reset stage
@@ -470,10 +474,10 @@ module hwd_dcls
   // port gates. Every other core-domain register is reset by the registered
   // copy, so the reset input does not sit at the root of a tree that also
   // feeds the outputs.
-  logic                                  block_rst_n_r;
-  logic                                  port_rst_n;
-  logic                                  apb_ready;
-  logic                                  apb_slverr;
+  logic                                   block_rst_n_r;
+  logic                                   port_rst_n;
+  logic                                   apb_ready;
+  logic                                   apb_slverr;
 
   always_ff @(posedge i_clk) begin
     block_rst_n_r <= i_rst_n;
@@ -771,7 +775,9 @@ module hwd_dcls
       .o_idle           (chan_idle),
       .o_split_req      (split_req),
       .i_split_rsp      (split_rsp),
-      .o_src_tcm_rd     (src_tcm_rd)
+      .o_src_tcm_rd     (src_tcm_rd),
+      .o_src_rest_ce    (src_rest_ce),
+      .o_src_rest_ue    (src_rest_ue)
   );
 
   // ==========================================================================
@@ -927,8 +933,21 @@ module hwd_dcls
       .o_rest_done   (ckpt_rest_done),
       .o_active      (ckpt_active),
       .o_active_words(ckpt_words),
-      .o_src_ce      (src_ckpt_ce),
-      .o_src_ue      (src_ckpt_ue)
+      .o_src_ce      (src_buffer_ce),
+      .o_src_ue      (src_buffer_ue)
+  );
+
+  // Checkpoint sources from the buffer and the per-core decoders
+  hwd_tr_cell u_ckpt_ce_cell (
+      .i_a(src_buffer_ce),
+      .i_b(src_rest_ce),
+      .o_z(src_ckpt_ce)
+  );
+
+  hwd_tr_cell u_ckpt_ue_cell (
+      .i_a(src_buffer_ue),
+      .i_b(src_rest_ue),
+      .o_z(src_ckpt_ue)
   );
 
   // ==========================================================================

@@ -135,6 +135,14 @@ package hwd_pkg;
     logic        last;
   } stream_t;
 
+  // Restore words travel as code words, check bits above the data bits, and
+  // are decoded in each core's own copy after the skew line.
+  typedef struct packed {
+    logic                  valid;
+    logic [ECC_CODE_W-1:0] data;
+    logic                  last;
+  } rest_code_t;
+
   // --------------------------------------------------------------------------
   // Core interface
   // --------------------------------------------------------------------------
@@ -177,7 +185,7 @@ package hwd_pkg;
     logic               rst_n;
     logic               save_req;
     logic               save_ready;
-    stream_t            rest;
+    rest_code_t         rest;
   } core_in_t;
 
   localparam int CORE_OUT_W = $bits(core_out_t);

@@ -88,7 +88,7 @@ module tb_tcm;
   logic                        ckpt_commit = 1'b0;
   logic                        ckpt_abort = 1'b0;
   logic                        rest_start = 1'b0;
-  stream_t                     rest;
+  rest_code_t                  rest;
   logic                        rest_ready = 1'b0;
   logic                        rest_done;
   logic                        active;
@@ -966,7 +966,11 @@ module tb_tcm;
       end
       save_valid = $urandom_range(2) != 0;
       data       = {$urandom, $urandom};
-      save       = '{data: data, check: ref_check(data, '0), last: sent == words - 1};
+      save = '{
+          data: data,
+          check: ref_check(data, TCM_ADDR_W'(sent == words - 1)),
+          last: sent == words - 1
+      };
       if (save_valid) begin
         ckpt_model[buffer][sent] = data;
         sent++;
@@ -999,15 +1003,17 @@ module tb_tcm;
       #1;
       if (rest.valid && rest_ready) begin
         if (received >= ckpt_words[buffer]) fail("restore beat beyond the word count");
-        if (rest.data != ckpt_model[buffer][received]) begin
+        if (rest.data[63:0] != ckpt_model[buffer][received]) begin
           fail($sformatf(
                "restore word %0d is %h, expected %h",
                received,
-               rest.data,
+               rest.data[63:0],
                ckpt_model[buffer][received]
                ));
         end
         if (rest.last != (received == ckpt_words[buffer] - 1)) fail("last flag wrong");
+        if (rest.data[71:64] != ref_check(ckpt_model[buffer][received], TCM_ADDR_W'(rest.last)))
+          fail($sformatf("restore word %0d has check bits %h", received, rest.data[71:64]));
         received++;
       end
       if (rest_done) done = 1'b1;
