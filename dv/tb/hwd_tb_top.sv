@@ -670,6 +670,35 @@ module hwd_tb_top
 `endif
   end
 
+  // --------------------------------------------------------------------------
+  // Checkpoint path faults
+  // --------------------------------------------------------------------------
+  // Data bits set in the mask are held inverted at one point while the force
+  // is on: core 0's save word behind the compare tap (0), core 1's copy of it
+  // (1), or the restore stream where it fans out to both cores (2). Only the
+  // low 64 bits of the restore stream are touched, which are the data bits.
+  localparam int CKPT_POINTS = 3;
+
+  logic          [CKPT_POINTS-1:0] ckpt_force_on = '0;
+  logic          [           63:0] ckpt_mask = '0;
+  hwd_pkg::core_out_t              ckpt_staged_view;
+  hwd_pkg::core_out_t              ckpt_copy_view;
+
+  assign ckpt_staged_view = u_dut.u_chan.o_cmp_a[hwd_pkg::CMP_W-1:hwd_pkg::CORE_GIVEN_W];
+  assign ckpt_copy_view   = u_dut.u_chan.o_cmp_b[hwd_pkg::CMP_W-1:hwd_pkg::CORE_GIVEN_W];
+
+  always @(*) begin
+    if (ckpt_force_on[0])
+      force u_dut.u_chan.staged_out.save.data = ckpt_staged_view.save.data ^ ckpt_mask;
+    else release u_dut.u_chan.staged_out.save.data;
+    if (ckpt_force_on[1])
+      force u_dut.u_chan.copy_out.save.data = ckpt_copy_view.save.data ^ ckpt_mask;
+    else release u_dut.u_chan.copy_out.save.data;
+    if (ckpt_force_on[2])
+      force u_dut.u_chan.port_rest.data[63:0] = u_dut.u_chan.u_port.rest_data[64:1] ^ ckpt_mask;
+    else release u_dut.u_chan.port_rest.data[63:0];
+  end
+
 `else
   `include "hwd_gls_probes.svh"
 `endif
@@ -775,6 +804,7 @@ module hwd_tb_top
   export "DPI-C" function tb_tcm_peek;
   export "DPI-C" function tb_tcm_flip;
   export "DPI-C" function tb_reg_force;
+  export "DPI-C" function tb_ckpt_force;
 
 `ifndef GATE_LEVEL
   localparam int TCM_MACRO_W = 39;
@@ -902,7 +932,19 @@ module hwd_tb_top
   endfunction
 `endif
 
+  // Sets the mask and the force of one checkpoint point
+  function automatic int tb_ckpt_force(input int point, input longint mask, input int enable);
+    if (point < 0 || point >= CKPT_POINTS) return 0;
+    ckpt_mask = mask;
+    ckpt_force_on[point] = enable != 0;
+    return 1;
+  endfunction
+
 `else
+  function automatic int tb_ckpt_force(input int point, input longint mask, input int enable);
+    return 0;
+  endfunction
+
   function automatic int tb_tcm_peek(input int bank, input int row, output longint low,
                                      output longint high);
     low  = 0;
