@@ -797,7 +797,7 @@ module hwd_tb_top
 `endif
 
   // --------------------------------------------------------------------------
-  // TCM bit flips and register copy forces
+  // TCM and checkpoint bit flips, register copy forces
   // --------------------------------------------------------------------------
   // Called from the C++ tests between clock edges. Each returns 1 when it was
   // applied, and 0 in a netlist run, which has no such nets.
@@ -805,6 +805,7 @@ module hwd_tb_top
   export "DPI-C" function tb_tcm_flip;
   export "DPI-C" function tb_reg_force;
   export "DPI-C" function tb_ckpt_force;
+  export "DPI-C" function tb_ckpt_flip;
 
 `ifndef GATE_LEVEL
   localparam int TCM_MACRO_W = 39;
@@ -940,8 +941,45 @@ module hwd_tb_top
     return 1;
   endfunction
 
+  // Checkpoint buffer macros, 32 bits each, check bits in the low byte of
+  // column 2
+  localparam int CKPT_MACRO_W = 32;
+
+  typedef logic [CKPT_MACRO_W-1:0] ckpt_column_t;
+
+`define HWD_TB_CKPT_MACRO(buffer, col) \
+  u_dut.u_ckpt.g_buffer[buffer].u_ram.g_row[0].g_col[col].g_256x32.u_macro.mem
+
+  // Inverts the data and check bits set in the masks in one word of the
+  // active checkpoint buffer
+  function automatic int tb_ckpt_flip(input int index, input longint data_mask,
+                                      input int check_mask);
+    ckpt_column_t column[3];
+    if (index < 0 || index >= STATE_WORDS) return 0;
+    column[0] = ckpt_column_t'(data_mask);
+    column[1] = ckpt_column_t'(data_mask >> CKPT_MACRO_W);
+    column[2] = ckpt_column_t'(check_mask & 'hff);
+    if (!u_dut.u_ckpt.o_active) begin
+      `HWD_TB_CKPT_MACRO(0, 0)[index] ^= column[0];
+      `HWD_TB_CKPT_MACRO(0, 1)[index] ^= column[1];
+      `HWD_TB_CKPT_MACRO(0, 2)[index] ^= column[2];
+    end else begin
+      `HWD_TB_CKPT_MACRO(1, 0)[index] ^= column[0];
+      `HWD_TB_CKPT_MACRO(1, 1)[index] ^= column[1];
+      `HWD_TB_CKPT_MACRO(1, 2)[index] ^= column[2];
+    end
+    return 1;
+  endfunction
+
+`undef HWD_TB_CKPT_MACRO
+
 `else
   function automatic int tb_ckpt_force(input int point, input longint mask, input int enable);
+    return 0;
+  endfunction
+
+  function automatic int tb_ckpt_flip(input int index, input longint data_mask,
+                                      input int check_mask);
     return 0;
   endfunction
 

@@ -22,6 +22,10 @@ using Failures = std::vector<std::string>;
 constexpr int POINT_CAPTURE_DATA = 0;
 constexpr int POINT_CAPTURE_COPY = 1;
 constexpr int POINT_RESTORE      = 2;
+// Bit flips in the active checkpoint buffer, one data bit or a data and a
+// check bit
+constexpr int BUFFER_SINGLE = 3;
+constexpr int BUFFER_DOUBLE = 4;
 
 // A wrong restore word is flagged when fail-stop follows within this many
 // cycles of its handshake.
@@ -72,6 +76,20 @@ bool set_force(Harness &h, int point, uint64_t mask, bool enable) {
   svSetScope(scope);
   if (!tb_ckpt_force(point, (long long)mask, enable ? 1 : 0)) {
     h.fail("checkpoint force point " + std::to_string(point) + " refused");
+    return false;
+  }
+  return true;
+}
+
+bool flip_buffer(Harness &h, int index, uint64_t data_mask, uint32_t check_mask) {
+  svScope scope = svGetScopeFromName("TOP.hwd_tb_top");
+  if (!scope) {
+    h.fail("no DPI scope TOP.hwd_tb_top, the checkpoint buffers cannot be reached");
+    return false;
+  }
+  svSetScope(scope);
+  if (!tb_ckpt_flip(index, (long long)data_mask, int(check_mask))) {
+    h.fail("checkpoint buffer flip refused for word " + std::to_string(index));
     return false;
   }
   return true;
@@ -140,8 +158,8 @@ struct RestoreTracker {
 // ----------------------------------------------------------------------------
 // Fault run
 // ----------------------------------------------------------------------------
-// A stuck data bit on one checkpoint path, then a recovery that restores the
-// checkpoint. The fault must be reported as CKPT_CE or CKPT_UE, and a core may
+// A stuck data bit on one checkpoint path, or a flip in the active buffer,
+// then a recovery that restores the checkpoint. The fault must be reported as CKPT_CE or CKPT_UE, and a core may
 // take a wrong word only if fail-stop follows at once.
 void ckpt_fault_run(const Options &o, int argc, char **argv, Failures &failures, int point) {
   ProgramConfig program = ckpt_workload(o);
@@ -162,7 +180,7 @@ void ckpt_fault_run(const Options &o, int argc, char **argv, Failures &failures,
     h.run(1000 + o.seed * 97 % 1000);
 
     // Capture under the fault, then the commit
-    if (point != POINT_RESTORE) {
+    if (point == POINT_CAPTURE_DATA || point == POINT_CAPTURE_COPY) {
       ok = h.run_until([&] { return !h.core(0).out().save_valid; }, 4000, "the end of a save stream") &&
            h.run_until([&] { return h.core(0).out().save_valid; }, 30000, "a checkpoint capture");
       uint64_t before = h.commits();
@@ -172,6 +190,16 @@ void ckpt_fault_run(const Options &o, int argc, char **argv, Failures &failures,
       set_force(h, point, mask, false);
       if (ok && tracker.checkpoint.size() != STATE_WORDS) h.fail("the tracked checkpoint is incomplete");
       if (ok) ok = h.run_until([&] { return h.fence_open() && !h.in_selftest(); }, 4000, "the resume");
+    }
+
+    // A committed checkpoint, then the flip in its buffer
+    if (ok && (point == BUFFER_SINGLE || point == BUFFER_DOUBLE)) {
+      uint64_t before = h.commits();
+      ok = h.run_until([&] { return h.commits() > before; }, 30000, "a commit") &&
+           h.run_until([&] { return h.fence_open() && !h.in_selftest(); }, 4000, "the resume");
+      int word = int(o.seed * 29 % STATE_WORDS);
+      if (ok) ok = flip_buffer(h, word, mask, point == BUFFER_DOUBLE ? 1u << (o.seed % 8) : 0);
+      if (ok && point == BUFFER_DOUBLE) h.release().mismatch(h.now());
     }
 
     // Recovery from a core 1 transient, and the restore
@@ -236,6 +264,14 @@ void test_restore_shared(const Options &o, int argc, char **argv, Failures &fail
   ckpt_fault_run(o, argc, argv, failures, POINT_RESTORE);
 }
 
+void test_buffer_single(const Options &o, int argc, char **argv, Failures &failures) {
+  ckpt_fault_run(o, argc, argv, failures, BUFFER_SINGLE);
+}
+
+void test_buffer_double(const Options &o, int argc, char **argv, Failures &failures) {
+  ckpt_fault_run(o, argc, argv, failures, BUFFER_DOUBLE);
+}
+
 // ----------------------------------------------------------------------------
 // Registry
 // ----------------------------------------------------------------------------
@@ -244,6 +280,8 @@ struct CkptRegistrar {
     test_registry()["ckpt_capture_data"]   = test_capture_data;
     test_registry()["ckpt_capture_copy"]   = test_capture_copy;
     test_registry()["ckpt_restore_shared"] = test_restore_shared;
+    test_registry()["ckpt_buffer_single"]  = test_buffer_single;
+    test_registry()["ckpt_buffer_double"]  = test_buffer_double;
   }
 } ckpt_registrar;
 
