@@ -35,6 +35,8 @@ The unit contains the modules listed in the following table.
      - One-entry presentation register for a beat to core 0
    * - ``hwd_chan_tcm``
      - Read address register and SECDED decoder of one core
+   * - ``hwd_chan_rest``
+     - Restore word SECDED decoder of one core
    * - ``hwd_chan_outstanding``
      - Outstanding AXI read and write count of one core
    * - ``hwd_region``
@@ -47,9 +49,8 @@ Every value that the unit presents to core 0 on cycle t is packed into one
 ``core_in_t`` vector (AXI responses and readies, TCM ready and code word,
 interrupts, debug request, request hold, halt request, resume, reset, save
 request, save ready and the restore stream) and reaches core 1 on cycle
-t + S. Each core decodes its TCM
-read data with its own decoder, so a fault in one decoder shows as a
-mismatch. Core 1's requests never reach the system. Of core 1's TCM
+t + S. Each core decodes its TCM read data and its restore words with its
+own decoders, so a fault in one decoder shows as a mismatch. Core 1's requests never reach the system. Of core 1's TCM
 request only the address, write data and strobes reach the TCM, where they
 give the check bits of core 0's writes.
 
@@ -72,15 +73,17 @@ transfer that core 0 makes on cycle t are given in the following table.
    * - t + S + 1
      - Core 0's copy and core 1's copy are registered
    * - t + S + 2
-     - Check bits and parity from core 1's copy are registered
+     - Check bits and parity from core 1's copy are registered. Save words
+       also get check bits from core 0's copy (section 2.10).
    * - t + S + 3
      - The transfer leaves on ``o_fwd_aw``, ``o_fwd_w``, ``o_fwd_ar`` or
        ``o_save`` if ``i_admit[0]`` and ``i_admit[1]`` are both high, and
        is dropped otherwise
 
-Forwarded payloads are core 0's copy. Write data and save words carry the
-eight Hsiao check bits of core 1's data (``hwd_secded_enc`` with the address
-input tied to 0), and AW and AR carry an even parity bit over core 1's
+Forwarded payloads are core 0's copy. Write data carries the eight Hsiao
+check bits of core 1's data with core 1's strobes folded in as address
+bits, save words carry those of core 1's data with its last flag folded in
+(section 2.10), and AW and AR carry an even parity bit over core 1's
 ``axi_ax_t``. The ``ni`` flag marks the one non-idempotent access that a
 grant let through.
 
@@ -239,3 +242,47 @@ core 0's lines and hold of S cycles earlier and keeps its flags.
 None of these lines is part of ``core_given_t``, so they are not compared
 themselves, and a fault on one core's line shows as a mismatch only once
 that core's accesses differ.
+
+2.10 Save and restore streams
+-----------------------------
+
+A save word is encoded twice at t + S + 1, once from core 1's copy of the
+data and last flag and once from core 0's. The last flag is folded in as
+address bit 0. When both sets agree, the word leaves on ``o_save`` with
+core 1's check bits. When they differ, the fault lies between the compare
+tap and the encoders, and correcting towards either copy could give both
+cores a wrong word. The word then leaves with core 0's check bits and bits
+0 and 1 inverted, which gives the even syndrome 8'h03, and it decodes as
+uncorrectable at every later read. A word that core 0 and core 1 presented
+differently is a mismatch and never reaches the checkpoint buffer.
+
+The restore stream arrives on ``i_rest`` as ``rest_code_t`` words, whose
+72-bit ``data`` field is a code word with the check bits in 71:64. It passes
+core 0's presentation register and the skew line as a code word. After the
+skew line each core has its own ``hwd_chan_rest``, which decodes the word
+with the core's own last flag as the address bit and drives the corrected
+data to ``o_core_rest``. Valid and last pass unchanged. The decoder is
+combinational behind the presentation register or a skew stage, as the TCM
+read decoder is, so the restore stream keeps its port timing.
+
+A decoder reports only in a cycle in which its core takes the word. The
+reports of both decoders are ORed and registered, and they leave as two
+two-rail outputs, given in the following table, which the top level joins
+with the checkpoint buffer's own reports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Output
+     - Raised for
+   * - ``o_src_rest_ce``
+     - A restore word that a core took was corrected by its decoder
+   * - ``o_src_rest_ue``
+     - A restore word that a core took was uncorrectable in its decoder
+
+A core is given an uncorrectable word as it arrived. Under the default
+fail-stop reaction of CKPT_UE the cores are held in reset before they leave
+halt. A word with the wrong last flag, from a cut capture or a flipped flag
+on the restore path, decodes as uncorrectable.
+

@@ -312,7 +312,9 @@ buffer 0 is active and holds no words.
 
 ``i_cap_start`` opens a capture into the inactive buffer and ``o_cap_open``
 stays high until the word with ``last`` is stored. Each word is stored with
-the check bits that come with it from the channel, unchecked. Words beyond 256
+the check bits that come with it from the channel, unchecked. Those check
+bits cover the word's last flag as address bit 0, and the flag itself is not
+stored. Words beyond 256
 are dropped. ``o_cap_done`` pulses in the cycle after the last word.
 ``i_commit`` makes the captured buffer active if a capture has completed since
 the last ``i_cap_start`` or ``i_abort``, and sets ``o_active_words`` to its
@@ -323,6 +325,11 @@ older buffer active.
 word per cycle while ``i_rest_ready`` is high, with ``last`` on the final word.
 ``o_rest_done`` is asserted in the cycle of the final handshake. An empty
 buffer gives no beat and ``o_rest_done`` is asserted in the cycle after
-``i_rest_start``. Each word is decoded on the way out. A single-bit error is
-corrected and reported on ``o_src_ce``, and a double-bit error is reported on
-``o_src_ue`` while the word is still delivered.
+``i_rest_start``. Each word leaves as a code word (``rest_code_t``) with its
+stored check bits, to be decoded again in each core's own decoder in the
+channel. On the way out it is also decoded here with the last flag that the
+word count gives. A data bit in error is corrected in the word that leaves,
+and the event is reported on ``o_src_ce``. A check bit in error is reported
+the same way but left in place, because check bits formed again from the
+corrected data would let a fault in this decoder through unseen. An
+uncorrectable word is reported on ``o_src_ue`` and leaves as read.

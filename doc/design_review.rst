@@ -214,3 +214,24 @@ findings are listed in the table below.
      - medium
      - The answer has the len+1 beats of the repeated request, each SLVERR with zero data, and slot beats past the stored length are not checked. Write beats are compared after correction. Both rules are stated in the interface specification (section 5.5) and the commit buffer architecture (section 4.5).
      - ``unit.cbuf.ni_repeat_length``, ``unit.cbuf.ni_slot_flip_write``
+
+1.4 Review of the corrections
+-----------------------------
+
+The corrections made after the third review were reviewed once more. The
+findings are listed in the table below.
+
+.. list-table:: Review of the corrections
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-02
+     - During a close a transient on core 1's copy of save word 40 (the stack pointer), behind the compare tap, changes the check bits formed from it. The checkpoint commits, and the next restore corrects the stored word towards the flipped copy, raises only CKPT_CE and loads the same wrong value into both cores, so nothing mismatches. The restore stream, decoded once and then fanned out to both cores, lets a transient behind the decoder do the same on every rollback.
+     - high
+     - Captured words get check bits from core 1's copy and their last flag at the compare stage. Check bits from core 0's copy are formed beside them, and a word whose two sets differ is stored uncorrectable. The restore stream is carried as code words through the presentation register and the skew line and decoded in each core's own decoder, which corrects a single-bit error in that core's copy (CKPT_CE) and reports an uncorrectable word (CKPT_UE, fail-stop by default).
+     - ``top.ckpt.capture_data_s1``, ``top.ckpt.capture_copy_s1``, ``top.ckpt.restore_shared_s0``, ``top.ckpt.restore_shared_s3``; channel assertions ``a_save_check_from_copy``, ``a_save_differ_marked`` and ``a_rest_handshake_kept``

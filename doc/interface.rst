@@ -573,6 +573,15 @@ the epoch's held writes released, clears the undo log and switches the
 logged-word filter. The cores are resumed at once. Released writes drain
 to the system while the next epoch runs.
 
+The check bits of each captured word are formed from core 1's copy of the
+word and its last flag at the compare stage. They are formed from core 0's
+copy as well, and a word whose two sets differ after a clean compare is
+stored as uncorrectable. A restore word travels to the cores as a code word
+and is decoded in each core's own decoder after the skew line. A single-bit
+error is corrected in that core's copy and raises source 8 (CKPT_CE). An
+uncorrectable word is given to the core as it arrived and raises source 9
+(CKPT_UE). The decoders add no cycle to the restore stream.
+
 5.4 Commit buffer
 -----------------
 
@@ -777,11 +786,14 @@ below with their default reactions (FCU_REACT reset values).
      - fail-stop
    * - 8
      - CKPT_CE
-     - checkpoint word corrected
+     - a checkpoint word was corrected as it was read from its buffer, or
+       by a core's restore decoder as the core took it
      - log
    * - 9
      - CKPT_UE
-     - uncorrectable checkpoint word
+     - a checkpoint word was uncorrectable as it was read from its buffer,
+       or in a core's restore decoder as the core took it, including a word
+       whose two copies disagreed at capture
      - fail-stop
    * - 10
      - CBUF_CE

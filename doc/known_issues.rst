@@ -152,6 +152,30 @@ TCM
   can make the scrubber write back, because the harness cannot flip a TCM
   bit.
 
+Checkpoint
+
+* A captured word whose two check-bit sets disagree is stored uncorrectable
+  and reported only when a restore reads it, as CKPT_UE (fail-stop by
+  default). The capture is not retried, so one transient behind the compare
+  tap turns the next rollback into fail-stop, and a checkpoint that is
+  replaced before any rollback hides the transient altogether.
+* Only the last flag is folded into a checkpoint word's check bits, not its
+  index. A stuck address bit of a checkpoint buffer, or a fault in the
+  capture or restore counters, moves words with valid check bits and is not
+  found by the decoders.
+* During a lock entry the source core's save stream takes core 0's place in
+  the staged vector and ``o_cmp_b`` repeats ``o_cmp_a``, so both check-bit
+  sets are formed from one path. A fault behind the tap in that capture is
+  stored with valid check bits.
+* A core is given an uncorrectable restore word as it arrived. Under a
+  CKPT_UE reaction other than fail-stop or recover the cores resume with it.
+* The checkpoint path tests hold the bit inverted for a whole save or
+  restore stream. A fault on a single word is covered only by the buffer
+  flip tests.
+* The per-core restore decoders and the second save encoder have not been
+  through synthesis or layout. They sit behind a register, as the TCM read
+  decoders do, but their slack was not measured.
+
 Lines to the cores
 
 * The interrupt and debug request lines are not compared. A stuck line on
@@ -218,9 +242,9 @@ Verification
   answered before the read reached the buffer, because the specification
   does not fix the timing of the overlap check to the cycle. In the random
   merge mixes this holds for 25% to 45% of the checked bytes.
-* The checkpoint buffers and the undo log RAM have no flip point in the
-  top-level harness. Undo entries are reached through the rule that an
-  entry holds the old word as read.
+* The undo log RAM has no flip point in the top-level harness. Undo
+  entries are reached through the rule that an entry holds the old word as
+  read.
 * A single-bit TCM error that only a core read finds raises nothing and is
   not written back. It stays until the scrubber reaches it, or for good
   when scrubbing is off (``top.faults.read_ce_data``).

@@ -64,6 +64,9 @@ every top-level test, selected on its command line.
      - TCM bit flips and register copy mismatches.
    * - ``dv/tb/tests_sources.cpp``
      - Every fault source under every reaction code.
+   * - ``dv/tb/tests_ckpt.cpp``
+     - Forced bits on the checkpoint capture and restore paths, and bit
+       flips in the active checkpoint buffer.
    * - ``dv/model/merge_model.{h,cpp}``
      - Expected bytes and responses of reads over held writes.
    * - ``dv/model/bus_script.{h,cpp}``
@@ -384,6 +387,14 @@ Faults are injected by the means listed in the table below.
      - A pair held at 00 or 11.
    * - Fault sources
      - The FCU_INJECT bit of the source.
+   * - Checkpoint paths
+     - ``force`` of data bits under a mask on core 0's save word behind the
+       compare tap (``u_chan.staged_out``), on core 1's copy of it
+       (``u_chan.copy_out``), or on the restore stream where it fans out to
+       both cores (``u_chan.port_rest``), through ``tb_ckpt_force``.
+   * - Checkpoint buffer
+     - Data and check bits of one word of the active buffer inverted in the
+       macro array, through ``tb_ckpt_flip``.
 
 The assertions of the design state fault-free behaviour, and several of them
 watch the nets that the campaign forces. They are switched off from the
@@ -455,6 +466,16 @@ in the table below. The harness option ``--test`` selects the test.
      - Non-idempotent access while the commit buffer is at high water.
    * - ``ckpt_double``
      - Uncorrectable checkpoint word (CKPT_UE injected), fail-stop.
+   * - ``ckpt_capture_data``, ``ckpt_capture_copy``, ``ckpt_restore_shared``,
+       ``ckpt_buffer_single``, ``ckpt_buffer_double``
+     - One data bit held inverted on a checkpoint path through a whole
+       capture or restore, or flipped in the active buffer, and then a
+       recovery (``dv/tests/cases/top_ckpt.list``). The test keeps its own
+       copy of the committed checkpoint and checks every restore word that
+       either core takes. The fault must raise CKPT_CE or CKPT_UE. A wrong
+       word is accepted only when fail-stop follows its handshake within 16
+       cycles and CKPT_UE is set. A run without fail-stop must raise
+       CKPT_CE and end with the images of the fault-free run.
    * - ``dr01`` to ``dr21``
      - The design-review cases visible at the top (section 4.1).
    * - ``epoch_timer``, ``epoch_cbuf``, ``epoch_undo``, ``epoch_sw``, ``epoch_ni``
@@ -888,6 +909,12 @@ are named with the run that covers them.
      - Lock exit with core 1's own line high since lock mode, then lock
        entry from core 1 with that line still high. The lines of the lock
        source drive lock mode.
+   * - TR-02
+     - ``ckpt_capture_data``, ``ckpt_capture_copy``, ``ckpt_restore_shared``
+     - A data bit held inverted on core 0's or core 1's capture path behind
+       the compare tap, or on the restore path shared by both cores, is
+       reported, and no core takes a wrong restore word unless fail-stop
+       follows.
 
 4.2 Unit tests of the descriptor check
 --------------------------------------
@@ -1200,10 +1227,8 @@ listed below.
    accepted and incomplete.
 7. A zero-strobe beat on the system port is accepted only after fail-stop or
    a mismatch.
-8. A double-bit error in the checkpoint store cannot be made from the top
-   level, so the top-level case injects CKPT_UE through FCU_INJECT. The
-   checkpoint store itself is covered by its own ECC path in the unit
-   testbenches.
+8. ``ckpt_double`` injects CKPT_UE through FCU_INJECT. A double-bit error
+   in the checkpoint buffer itself is made by ``ckpt_buffer_double``.
 9. In the core-domain reset test the memory and device models are restored
    to their initial contents with the block, so that the rerun program reads
    what the ideal run read.
