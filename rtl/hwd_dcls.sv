@@ -393,6 +393,7 @@ module hwd_dcls
   tr_t                                   src_ref_rst;
   tr_t                                   src_ref_stop;
   tr_t                                   src_tcm_rd;
+  tr_t                                   src_tcm_req;
   logic      [        NUM_EXT_ALARM-1:0] alarm_t_sync;
   logic      [        NUM_EXT_ALARM-1:0] alarm_f_sync;
 
@@ -906,7 +907,8 @@ module hwd_dcls
       .i_alarm      (src_cmp_alarm),
       .o_src_ce     (src_tcm_ce),
       .o_src_ue     (src_tcm_ue),
-      .o_src_undo   (src_undo_ue)
+      .o_src_undo   (src_undo_ue),
+      .o_src_req    (src_tcm_req)
   );
 
   assign tcm_wr_block = ~fence_open_all | failstop_any;
@@ -1056,6 +1058,7 @@ module hwd_dcls
     src[SRC_REF_RST]  = src_ref_rst;
     src[SRC_REF_STOP] = src_ref_stop;
     src[SRC_TCM_RD]   = src_tcm_rd;
+    src[SRC_TCM_REQ]  = src_tcm_req;
     for (int alarm = 0; alarm < NUM_EXT_ALARM; alarm++) begin
       src[SRC_EXT0+alarm] = '{t: alarm_t_sync[alarm], f: alarm_f_sync[alarm]};
     end

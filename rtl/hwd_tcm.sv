@@ -11,10 +11,8 @@ module hwd_tcm
     input  tcm_req_t                   i_req        [NUM_CORES],
     output logic                       o_ready      [NUM_CORES],
     output tcm_code_t                  o_code       [NUM_CORES],
-    // Core 1's compared request in lock mode, its handshake bits unused
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Core 1's compared request in lock mode
     input  tcm_req_t                   i_copy,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Mode
     input  logic                       i_split,
     input  logic      [    SKEW_W-1:0] i_skew,
@@ -34,7 +32,8 @@ module hwd_tcm
     // Faults
     output tr_t                        o_src_ce,
     output tr_t                        o_src_ue,
-    output tr_t                        o_src_undo
+    output tr_t                        o_src_undo,
+    output tr_t                        o_src_req
 );
 
   localparam int BANK_W = $clog2(TCM_BANKS);
@@ -93,6 +92,27 @@ module hwd_tcm
   assign blocked = init_r || undo_init || replay_busy;
 
   // --------------------------------------------------------------------------
+  // Core requests
+  // --------------------------------------------------------------------------
+  // Forcing points of the fault campaign. Everything after this point sees
+  // core 0's request through these nets.
+  tcm_req_t                  request    [NUM_CORES];
+  logic                      lead_we;
+  logic     [TCM_ADDR_W-1:0] lead_addr;
+  logic     [TCM_STRB_W-1:0] lead_wstrb;
+
+  assign lead_we    = i_req[0].we;
+  assign lead_addr  = i_req[0].addr;
+  assign lead_wstrb = i_req[0].wstrb;
+
+  always_comb begin
+    request          = i_req;
+    request[0].we    = lead_we;
+    request[0].addr  = lead_addr;
+    request[0].wstrb = lead_wstrb;
+  end
+
+  // --------------------------------------------------------------------------
   // Port decode
   // --------------------------------------------------------------------------
   logic [ TCM_BANKS-1:0] bank_busy;
@@ -117,15 +137,15 @@ module hwd_tcm
     logic write_ok;
     logic read_ok;
 
-    assign half = i_split ? PORT_ID : i_req[port].addr[TCM_HALF_BIT] ^ i_half_swap;
+    assign half = i_split ? PORT_ID : request[port].addr[TCM_HALF_BIT] ^ i_half_swap;
     assign enabled = PORT_ID == 1'b0 || i_split;
     assign write_ok = !i_wr_block && !(undo_hold && !i_split) && slot_free[port];
     assign read_ok = !bank_busy[port_bank[port]] && !(PORT_ID == 1'b0 && queue_block);
-    assign port_addr[port] = {half, i_req[port].addr[TCM_HALF_BIT-1:0]};
-    assign port_bank[port] = {half, i_req[port].addr[1:0]};
-    assign port_delta[port] = half ^ i_req[port].addr[TCM_HALF_BIT];
-    assign o_ready[port] = enabled && !blocked && (i_req[port].we ? write_ok : read_ok);
-    assign port_accept[port] = i_req[port].req && o_ready[port];
+    assign port_addr[port] = {half, request[port].addr[TCM_HALF_BIT-1:0]};
+    assign port_bank[port] = {half, request[port].addr[1:0]};
+    assign port_delta[port] = half ^ request[port].addr[TCM_HALF_BIT];
+    assign o_ready[port] = enabled && !blocked && (request[port].we ? write_ok : read_ok);
+    assign port_accept[port] = request[port].req && o_ready[port];
   end
 
   // --------------------------------------------------------------------------
@@ -147,7 +167,7 @@ module hwd_tcm
   logic [    BANK_W-1:0] issue_bank;
   logic [      SKEW_W:0] queue_count;
 
-  assign take_write = port_accept[0] && i_req[0].we;
+  assign take_write = port_accept[0] && request[0].we;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -163,8 +183,8 @@ module hwd_tcm
   always_ff @(posedge i_clk) begin
     if (take_write) begin
       queue_addr_r[0]  <= port_addr[0];
-      queue_wdata_r[0] <= i_req[0].wdata;
-      queue_wstrb_r[0] <= i_req[0].wstrb;
+      queue_wdata_r[0] <= request[0].wdata;
+      queue_wstrb_r[0] <= request[0].wstrb;
     end
     for (int stage = 1; stage < MAX_SKEW; stage++) begin
       if (queue_valid_r[stage-1]) begin
@@ -185,8 +205,8 @@ module hwd_tcm
   always_comb begin
     issue_valid = take_write;
     issue_addr  = port_addr[0];
-    issue_word  = i_req[0].wdata;
-    issue_wstrb = i_req[0].wstrb;
+    issue_word  = request[0].wdata;
+    issue_wstrb = request[0].wstrb;
     for (int stage = 0; stage < MAX_SKEW; stage++) begin
       if (int'(skew) == stage + 1) begin
         issue_valid = queue_issue;
@@ -235,8 +255,8 @@ module hwd_tcm
   always_comb begin
     for (int port = 0; port < NUM_CORES; port++) begin
       check_addr[port]  = port_addr[port];
-      check_wdata[port] = i_req[port].wdata;
-      check_wstrb[port] = i_req[port].wstrb;
+      check_wdata[port] = request[port].wdata;
+      check_wstrb[port] = request[port].wstrb;
     end
     if (!i_split) begin
       check_addr[0]  = {check_half, i_copy.addr[TCM_HALF_BIT-1:0]};
@@ -246,9 +266,184 @@ module hwd_tcm
   end
 
   // --------------------------------------------------------------------------
+  // Request check
+  // --------------------------------------------------------------------------
+  // Core 1 takes its copy of a request S cycles after core 0, on the same
+  // ready delayed by the skew line, so a lock-mode write issues in the cycle
+  // in which core 1 hands over its copy. The write enables are compared here
+  // one cycle later, and the address and strobes in the bank.
+  logic accept_r[MAX_SKEW];
+  logic copy_take;
+  logic copy_write;
+  logic lead_write_r;
+  logic copy_write_r;
+  logic enable_differ;
+  logic write_cancel;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < MAX_SKEW; stage++) accept_r[stage] <= 1'b0;
+      lead_write_r <= 1'b0;
+      copy_write_r <= 1'b0;
+    end else begin
+      accept_r[0] <= port_accept[0];
+      for (int stage = 1; stage < MAX_SKEW; stage++) accept_r[stage] <= accept_r[stage-1];
+      lead_write_r <= issue_valid && !i_split;
+      copy_write_r <= copy_write;
+    end
+  end
+
+  always_comb begin
+    copy_take = port_accept[0];
+    for (int stage = 0; stage < MAX_SKEW; stage++) begin
+      if (int'(skew) == stage + 1) copy_take = accept_r[stage];
+    end
+  end
+
+  assign copy_write    = !i_split && copy_take && i_copy.req && i_copy.we;
+  assign enable_differ = lead_write_r != copy_write_r;
+  assign write_cancel  = lead_write_r && !copy_write_r;
+
+  // --------------------------------------------------------------------------
+  // Read check
+  // --------------------------------------------------------------------------
+  // Every core read is decoded here a second time, beside the cores' own
+  // decoders, only to find words that need a write-back.
+  logic                  read_valid_r   [NUM_CORES];
+  logic [    BANK_W-1:0] read_bank_r    [NUM_CORES];
+  logic                  read_delta_r   [NUM_CORES];
+  logic [TCM_ADDR_W-1:0] read_addr_r    [NUM_CORES];
+  logic                  read_fix_r     [NUM_CORES];
+  logic [TCM_ADDR_W-1:0] read_fix_addr_r[NUM_CORES];
+  logic [ECC_CODE_W-1:0] bank_code      [TCM_BANKS];
+
+  for (genvar port = 0; port < NUM_CORES; port++) begin : g_read_check
+    logic [ECC_CODE_W-1:0] code;
+    logic [TCM_DATA_W-1:0] data;
+    logic                  single;
+    logic                  double;
+
+    assign code = bank_code[read_bank_r[port]];
+
+    hwd_secded_dec #(
+        .ADDR_W(TCM_ADDR_W)
+    ) u_dec (
+        .i_data  (code[TCM_DATA_W-1:0]),
+        .i_check (code[ECC_CODE_W-1:TCM_DATA_W]),
+        .i_addr  (read_addr_r[port]),
+        .o_data  (data),
+        .o_single(single),
+        .o_double(double)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) read_fix_r[port] <= 1'b0;
+      else read_fix_r[port] <= read_valid_r[port] && single;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (read_valid_r[port]) read_fix_addr_r[port] <= read_addr_r[port];
+    end
+
+`ifndef SYNTHESIS
+    a_read_check_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(single && double));
+
+    a_read_check_clean :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        read_valid_r[port] && !single && !double |-> data == code[TCM_DATA_W-1:0]);
+`endif
+  end
+
+  // --------------------------------------------------------------------------
+  // Write-back queue
+  // --------------------------------------------------------------------------
+  // A corrected core read leaves only the word address here. The scrubber
+  // reads the word again before its own idle-bank walk and writes it back
+  // through the merge stage, so the queue never holds data. Any write to a
+  // queued word drops the entry, and a full queue drops the new address,
+  // which the walk finds later.
+  localparam int REPAIR_SLOTS = 2;
+  localparam int REPAIR_ALL = REPAIR_SLOTS * NUM_CORES;
+
+  logic                  repair_valid_r [REPAIR_ALL];
+  logic [TCM_ADDR_W-1:0] repair_addr_r  [REPAIR_ALL];
+  logic                  repair_pending;
+  logic [TCM_ADDR_W-1:0] repair_addr;
+  logic [REPAIR_ALL-1:0] repair_pick;
+  logic [REPAIR_ALL-1:0] repair_hit;
+  logic [REPAIR_ALL-1:0] repair_load;
+  logic                  repair_taken;
+
+  // Writes that reach the array in this cycle or later
+  function automatic logic written(input logic [TCM_ADDR_W-1:0] addr);
+    return (issue_valid && issue_addr == addr) ||
+        (port_accept[1] && request[1].we && port_addr[1] == addr) ||
+        (replay_valid && replay_addr == addr);
+  endfunction
+
+  always_comb begin
+    repair_pending = 1'b0;
+    repair_addr    = repair_addr_r[0];
+    repair_pick    = '0;
+    for (int slot = REPAIR_ALL - 1; slot >= 0; slot--) begin
+      if (repair_valid_r[slot]) begin
+        repair_pending = 1'b1;
+        repair_addr    = repair_addr_r[slot];
+        repair_pick    = '0;
+        repair_pick[slot] = 1'b1;
+      end
+    end
+  end
+
+  // Each port fills its own slots, the first free one, once per word
+  always_comb begin
+    repair_hit  = '0;
+    repair_load = '0;
+    for (int port = 0; port < NUM_CORES; port++) begin
+      logic known;
+      logic placed;
+      known  = 1'b0;
+      placed = 1'b0;
+      for (int slot = 0; slot < REPAIR_ALL; slot++) begin
+        if (repair_valid_r[slot] && repair_addr_r[slot] == read_fix_addr_r[port]) known = 1'b1;
+      end
+      for (int slot = port * REPAIR_SLOTS; slot < (port + 1) * REPAIR_SLOTS; slot++) begin
+        if (!repair_valid_r[slot] && !placed) begin
+          repair_load[slot] = read_fix_r[port] && !known && !written(read_fix_addr_r[port]);
+          placed = 1'b1;
+        end
+      end
+    end
+    for (int slot = 0; slot < REPAIR_ALL; slot++) begin
+      repair_hit[slot] = repair_valid_r[slot] && written(repair_addr_r[slot]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || init_r) begin
+      for (int slot = 0; slot < REPAIR_ALL; slot++) repair_valid_r[slot] <= 1'b0;
+    end else begin
+      for (int slot = 0; slot < REPAIR_ALL; slot++) begin
+        if (repair_load[slot]) repair_valid_r[slot] <= 1'b1;
+        else if (repair_hit[slot] || (repair_taken && repair_pick[slot]))
+          repair_valid_r[slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < REPAIR_ALL; slot++) begin
+      if (repair_load[slot]) repair_addr_r[slot] <= read_fix_addr_r[slot/REPAIR_SLOTS];
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Scrubber
   // --------------------------------------------------------------------------
+  // A queued write-back goes ahead of the walk, and runs with the walk off.
   logic [TCM_ADDR_W-1:0] scrub_addr_r;
+  logic [TCM_ADDR_W-1:0] scrub_addr;
   logic [    BANK_W-1:0] scrub_bank;
   logic [ TCM_BANKS-1:0] core_op;
   logic                  scrub_issue;
@@ -267,13 +462,15 @@ module hwd_tcm
     end
   end
 
-  assign scrub_bank = {scrub_addr_r[TCM_HALF_BIT], scrub_addr_r[1:0]};
-  assign scrub_issue = i_scrub_en && !blocked && !bank_busy[scrub_bank] &&
+  assign scrub_addr = repair_pending ? repair_addr : scrub_addr_r;
+  assign scrub_bank = {scrub_addr[TCM_HALF_BIT], scrub_addr[1:0]};
+  assign scrub_issue = (i_scrub_en || repair_pending) && !blocked && !bank_busy[scrub_bank] &&
       !core_op[scrub_bank] && !(issue_ahead && ahead_bank == scrub_bank);
+  assign repair_taken = scrub_issue && repair_pending;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) scrub_addr_r <= '0;
-    else if (scrub_issue) scrub_addr_r <= scrub_addr_r + 1'b1;
+    else if (scrub_issue && !repair_pending) scrub_addr_r <= scrub_addr_r + 1'b1;
   end
 
   // --------------------------------------------------------------------------
@@ -282,8 +479,13 @@ module hwd_tcm
   logic [TCM_BANKS-1:0] bank_ce;
   logic [TCM_BANKS-1:0] bank_ue;
   logic [TCM_BANKS-1:0] bank_differ;
-  logic [ECC_CODE_W-1:0] bank_code[TCM_BANKS];
+  logic [TCM_BANKS-1:0] bank_req_differ;
+  logic [TCM_BANKS-1:0] bank_writeback;
   logic [ECC_CODE_W-1:0] bank_old_code[TCM_BANKS];
+  logic writeback_busy;
+
+  // A scrub or repair read whose write-back has not yet reached the array
+  assign writeback_busy = |bank_writeback;
 
   // Forcing points of the fault campaign
   logic [TCM_DATA_W-1:0] issue_wdata;
@@ -322,17 +524,17 @@ module hwd_tcm
       op_copy_wdata = copy_wdata;
       op_copy_wstrb = check_wstrb[0];
       if (i_split && PORT != 0) begin
-        write_here    = port_accept[PORT] && i_req[PORT].we && port_bank[PORT] == BANK_ID;
-        read_here     = port_accept[PORT] && !i_req[PORT].we && port_bank[PORT] == BANK_ID;
-        op_wdata      = i_req[PORT].wdata;
-        op_wstrb      = i_req[PORT].wstrb;
+        write_here    = port_accept[PORT] && request[PORT].we && port_bank[PORT] == BANK_ID;
+        read_here     = port_accept[PORT] && !request[PORT].we && port_bank[PORT] == BANK_ID;
+        op_wdata      = request[PORT].wdata;
+        op_wstrb      = request[PORT].wstrb;
         op_addr       = port_addr[PORT];
         op_copy_addr  = check_addr[PORT];
         op_copy_wdata = check_wdata[PORT];
         op_copy_wstrb = check_wstrb[PORT];
       end else begin
         write_here = issue_valid && issue_bank == BANK_ID;
-        read_here  = port_accept[0] && !i_req[0].we && port_bank[0] == BANK_ID;
+        read_here  = port_accept[0] && !request[0].we && port_bank[0] == BANK_ID;
         op_wdata   = issue_wdata;
         op_wstrb   = issue_wstrb;
         op_addr    = write_here ? issue_addr : port_addr[0];
@@ -366,12 +568,14 @@ module hwd_tcm
         .i_op_valid    (op_valid),
         .i_op_write    (write_here),
         .i_op_scrub    (op_scrub),
-        .i_op_addr     (op_scrub ? scrub_addr_r : op_addr),
+        .i_op_repair   (op_scrub && repair_pending),
+        .i_op_addr     (op_scrub ? scrub_addr : op_addr),
         .i_op_wdata    (op_wdata),
         .i_op_wstrb    (op_wstrb),
         .i_copy_addr   (op_copy_addr),
         .i_copy_wdata  (op_copy_wdata),
         .i_copy_wstrb  (op_copy_wstrb),
+        .i_cancel      (write_cancel),
         .i_direct_valid(direct_valid),
         .i_direct_row  (direct_row),
         .i_direct_data (direct_data),
@@ -382,27 +586,26 @@ module hwd_tcm
         .o_old_code    (bank_old_code[bank]),
         .o_ce          (bank_ce[bank]),
         .o_ue          (bank_ue[bank]),
-        .o_differ      (bank_differ[bank])
+        .o_differ      (bank_differ[bank]),
+        .o_req_differ  (bank_req_differ[bank]),
+        .o_writeback   (bank_writeback[bank])
     );
   end
 
   // --------------------------------------------------------------------------
   // Read return
   // --------------------------------------------------------------------------
-  logic              read_valid_r[NUM_CORES];
-  logic [BANK_W-1:0] read_bank_r [NUM_CORES];
-  logic              read_delta_r[NUM_CORES];
-
   for (genvar port = 0; port < NUM_CORES; port++) begin : g_return
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) read_valid_r[port] <= 1'b0;
-      else read_valid_r[port] <= port_accept[port] && !i_req[port].we;
+      else read_valid_r[port] <= port_accept[port] && !request[port].we;
     end
 
     always_ff @(posedge i_clk) begin
       if (port_accept[port]) begin
         read_bank_r[port]  <= port_bank[port];
         read_delta_r[port] <= port_delta[port];
+        read_addr_r[port]  <= port_addr[port];
       end
     end
 
@@ -460,29 +663,43 @@ module hwd_tcm
 
   logic ce_r;
   logic ue_r;
+  logic req_r;
   logic differ_r[VERDICT_DELAY];
+  logic request_r[VERDICT_DELAY];
   logic compare_clean;
   logic differ_report;
+  logic request_report;
 
-  assign compare_clean = (i_alarm[0].t ^ i_alarm[0].f) && (i_alarm[1].t ^ i_alarm[1].f);
-  assign differ_report = differ_r[VERDICT_DELAY-1] && compare_clean;
+  assign compare_clean  = (i_alarm[0].t ^ i_alarm[0].f) && (i_alarm[1].t ^ i_alarm[1].f);
+  assign differ_report  = differ_r[VERDICT_DELAY-1] && compare_clean;
+  assign request_report = request_r[VERDICT_DELAY-1] && compare_clean;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ce_r <= 1'b0;
-      ue_r <= 1'b0;
-      for (int stage = 0; stage < VERDICT_DELAY; stage++) differ_r[stage] <= 1'b0;
+      ce_r  <= 1'b0;
+      ue_r  <= 1'b0;
+      req_r <= 1'b0;
+      for (int stage = 0; stage < VERDICT_DELAY; stage++) begin
+        differ_r[stage]  <= 1'b0;
+        request_r[stage] <= 1'b0;
+      end
     end else begin
-      ce_r        <= |bank_ce || undo_ce;
-      ue_r        <= |bank_ue || differ_report;
-      differ_r[0] <= |bank_differ;
-      for (int stage = 1; stage < VERDICT_DELAY; stage++) differ_r[stage] <= differ_r[stage-1];
+      ce_r         <= |bank_ce || undo_ce || read_fix_r[0] || read_fix_r[1];
+      ue_r         <= |bank_ue || differ_report;
+      req_r        <= request_report;
+      differ_r[0]  <= |bank_differ;
+      request_r[0] <= |bank_req_differ || enable_differ;
+      for (int stage = 1; stage < VERDICT_DELAY; stage++) begin
+        differ_r[stage]  <= differ_r[stage-1];
+        request_r[stage] <= request_r[stage-1];
+      end
     end
   end
 
   assign o_src_ce   = '{t: !ce_r, f: 1'b0};
   assign o_src_ue   = '{t: !ue_r, f: 1'b0};
   assign o_src_undo = '{t: !undo_ue, f: 1'b0};
+  assign o_src_req  = '{t: !req_r, f: 1'b0};
 
 `ifndef SYNTHESIS
   // --------------------------------------------------------------------------
@@ -490,11 +707,11 @@ module hwd_tcm
   // --------------------------------------------------------------------------
   a_code_valid_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      port_accept[0] && !i_req[0].we |=> o_code[0].valid);
+      port_accept[0] && !request[0].we |=> o_code[0].valid);
 
   a_no_write_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_block && i_req[0].we |-> !o_ready[0]);
+      i_wr_block && request[0].we |-> !o_ready[0]);
 
   a_port1_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_split |-> !o_ready[1]);
@@ -512,8 +729,27 @@ module hwd_tcm
   a_no_issue_in_write_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid |-> !bank_busy[issue_bank]);
 
-  a_differ_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |bank_differ |-> $past(|core_op));
+  a_replay_clear_of_writeback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_valid |-> !writeback_busy);
+
+  a_differ_after_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |bank_differ |-> $past(
+      |core_op || scrub_issue
+  ));
+
+  a_repair_slot_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      repair_valid_r[0] && repair_valid_r[1] |-> repair_addr_r[0] != repair_addr_r[1]);
+
+  a_repair_after_ce :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      repair_load != '0 |-> read_fix_r[0] || read_fix_r[1]);
+
+  for (genvar slot = 0; slot < REPAIR_ALL; slot++) begin : g_repair_check
+    a_repair_dropped_on_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        repair_hit[slot] |=> !repair_valid_r[slot]);
+  end
 
   a_no_report_on_mismatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !compare_clean && !(|bank_ue) |=> !ue_r);

@@ -11,6 +11,7 @@ module hwd_tcm_bank
     input  logic                       i_op_valid,
     input  logic                       i_op_write,
     input  logic                       i_op_scrub,
+    input  logic                       i_op_repair,
     input  logic [     TCM_ADDR_W-1:0] i_op_addr,
     input  logic [     TCM_DATA_W-1:0] i_op_wdata,
     input  logic [     TCM_STRB_W-1:0] i_op_wstrb,
@@ -18,6 +19,8 @@ module hwd_tcm_bank
     input  logic [     TCM_ADDR_W-1:0] i_copy_addr,
     input  logic [     TCM_DATA_W-1:0] i_copy_wdata,
     input  logic [     TCM_STRB_W-1:0] i_copy_wstrb,
+    // Drops the write in the merge stage, for a write enable that differed
+    input  logic                       i_cancel,
     // Whole-word write without a read
     input  logic                       i_direct_valid,
     input  logic [TCM_BANK_ADDR_W-1:0] i_direct_row,
@@ -30,7 +33,9 @@ module hwd_tcm_bank
     output logic [     ECC_CODE_W-1:0] o_old_code,
     output logic                       o_ce,
     output logic                       o_ue,
-    output logic                       o_differ
+    output logic                       o_differ,
+    output logic                       o_req_differ,
+    output logic                       o_writeback
 );
 
   localparam int BYTE_W = 8;
@@ -40,6 +45,7 @@ module hwd_tcm_bank
   // --------------------------------------------------------------------------
   logic                       rmw_valid_r;
   logic                       rmw_scrub_r;
+  logic                       rmw_repair_r;
   logic [     TCM_ADDR_W-1:0] rmw_addr_r;
   logic [     TCM_DATA_W-1:0] rmw_wdata_r;
   logic [     TCM_STRB_W-1:0] rmw_wstrb_r;
@@ -50,6 +56,7 @@ module hwd_tcm_bank
   logic [     TCM_STRB_W-1:0] copy_wstrb_r;
   logic                       read_forward_r;
   logic                       pend_write_r;
+  logic                       pend_scrub_r;
   logic [TCM_BANK_ADDR_W-1:0] pend_row_r;
   logic [     TCM_DATA_W-1:0] pend_data_r;
   logic [    ECC_CHECK_W-1:0] pend_check_r;
@@ -58,11 +65,15 @@ module hwd_tcm_bank
   logic                       same_word;
   logic                       pend_write_nxt;
   logic [     ECC_CODE_W-1:0] ram_rdata;
+  logic [     ECC_CODE_W-1:0] pend_code;
 
   assign rmw_op    = i_op_valid && (i_op_write || i_op_scrub);
   assign same_word = rmw_valid_r && rmw_addr_r == i_op_addr;
   assign o_busy    = pend_write_r;
   assign o_merging = rmw_valid_r;
+
+  // Forcing point of the fault campaign
+  assign pend_code = {pend_check_r, pend_data_r};
 
   // --------------------------------------------------------------------------
   // Array
@@ -79,7 +90,7 @@ module hwd_tcm_bank
     ram_wdata = {i_direct_check, i_direct_data};
     if (pend_write_r) begin
       ram_addr  = pend_row_r;
-      ram_wdata = {pend_check_r, pend_data_r};
+      ram_wdata = pend_code;
     end else if (i_direct_valid) begin
       ram_addr = i_direct_row;
     end
@@ -102,13 +113,20 @@ module hwd_tcm_bank
   // --------------------------------------------------------------------------
   // A read issued while the word is being merged takes the merge result,
   // because the array still holds the old word.
-  assign o_code     = read_forward_r ? {pend_check_r, pend_data_r} : ram_rdata;
-  assign o_old_code = rmw_forward_r ? {pend_check_r, pend_data_r} : ram_rdata;
+  assign o_code     = read_forward_r ? pend_code : ram_rdata;
+  assign o_old_code = rmw_forward_r ? pend_code : ram_rdata;
 
   // --------------------------------------------------------------------------
   // Merge stage
   // --------------------------------------------------------------------------
+  logic [ TCM_DATA_W-1:0] data_decoded;
+  logic [ TCM_DATA_W-1:0] copy_decoded;
   logic [ TCM_DATA_W-1:0] old_data;
+  logic [ TCM_DATA_W-1:0] copy_old_data;
+  logic                   data_single;
+  logic                   data_double;
+  logic                   copy_single;
+  logic                   copy_double;
   logic                   old_single;
   logic                   old_double;
   logic [ TCM_DATA_W-1:0] merged;
@@ -117,20 +135,44 @@ module hwd_tcm_bank
   logic [ECC_CHECK_W-1:0] copy_check;
   logic [ECC_CHECK_W-1:0] new_check;
   logic                   paths_differ;
+  logic                   request_differ;
+  logic                   request_drop;
+  logic                   write_drop;
+  logic                   forward;
   logic                   mark;
   logic                   partial;
   logic                   cancel;
 
+  // Each path decodes the old word in its own decoder, so that no decoded
+  // word is shared by the data bits and the check bits.
   hwd_secded_dec #(
       .ADDR_W(TCM_ADDR_W)
   ) u_dec (
       .i_data  (o_old_code[TCM_DATA_W-1:0]),
       .i_check (o_old_code[ECC_CODE_W-1:TCM_DATA_W]),
       .i_addr  (rmw_addr_r),
-      .o_data  (old_data),
-      .o_single(old_single),
-      .o_double(old_double)
+      .o_data  (data_decoded),
+      .o_single(data_single),
+      .o_double(data_double)
   );
+
+  hwd_secded_dec #(
+      .ADDR_W(TCM_ADDR_W)
+  ) u_copy_dec (
+      .i_data  (o_old_code[TCM_DATA_W-1:0]),
+      .i_check (o_old_code[ECC_CODE_W-1:TCM_DATA_W]),
+      .i_addr  (copy_addr_r),
+      .o_data  (copy_decoded),
+      .o_single(copy_single),
+      .o_double(copy_double)
+  );
+
+  // Forcing points of the fault campaign
+  assign old_data      = data_decoded;
+  assign copy_old_data = copy_decoded;
+
+  assign old_single    = data_single || copy_single;
+  assign old_double    = data_double || copy_double;
 
   // Data bits
   always_comb begin
@@ -152,7 +194,7 @@ module hwd_tcm_bank
 
   // Check bits, merged a second time from the copy
   always_comb begin
-    copy_merged = old_data;
+    copy_merged = copy_old_data;
     for (int byte_index = 0; byte_index < TCM_STRB_W; byte_index++) begin
       if (copy_wstrb_r[byte_index]) begin
         copy_merged[byte_index*BYTE_W+:BYTE_W] = copy_wdata_r[byte_index*BYTE_W+:BYTE_W];
@@ -180,13 +222,29 @@ module hwd_tcm_bank
   assign new_check = (paths_differ ? merged_check : copy_check) ^
       {{(ECC_CHECK_W - 2) {1'b0}}, {2{mark}}};
 
-  // A core write to the scrubbed word cancels the write-back
-  assign cancel = rmw_cancel_r || (i_op_valid && i_op_write && same_word);
+  // Core 0's address and strobes against the copy
+  assign request_differ = rmw_valid_r && !rmw_scrub_r &&
+      (rmw_addr_r != copy_addr_r || rmw_wstrb_r != copy_wstrb_r);
 
-  assign pend_write_nxt = rmw_valid_r && (!rmw_scrub_r || (old_single && !cancel));
-  assign o_ce = rmw_valid_r && old_single;
-  assign o_ue = rmw_valid_r && old_double && (rmw_scrub_r || partial);
-  assign o_differ = rmw_valid_r && paths_differ;
+  // A write whose request differs from the copy is dropped. A write-back
+  // whose two decoders disagree is dropped as well, because the word in the
+  // array is still correctable and a marked word would lose it.
+  assign request_drop = request_differ || (i_cancel && !rmw_scrub_r);
+  assign write_drop = request_drop || (rmw_scrub_r && paths_differ);
+
+  // Any write to the scrubbed word cancels the write-back, the replay included
+  assign cancel = rmw_cancel_r || (i_op_valid && i_op_write && same_word) ||
+      (i_direct_valid && i_direct_row == rmw_addr_r[TCM_HALF_BIT-1:2]);
+
+  // A dropped word is not forwarded, and the next access reads the array
+  assign forward = same_word && !write_drop;
+
+  assign pend_write_nxt = rmw_valid_r && !write_drop && (!rmw_scrub_r || (old_single && !cancel));
+  assign o_ce = rmw_valid_r && old_single && !rmw_repair_r;
+  assign o_ue = rmw_valid_r && old_double && (rmw_scrub_r || partial) && !request_drop;
+  assign o_differ = rmw_valid_r && paths_differ && !request_drop;
+  assign o_req_differ = request_differ;
+  assign o_writeback = (rmw_valid_r && rmw_scrub_r) || (pend_write_r && pend_scrub_r);
 
   // --------------------------------------------------------------------------
   // Control state
@@ -198,7 +256,7 @@ module hwd_tcm_bank
       pend_write_r   <= 1'b0;
     end else begin
       rmw_valid_r    <= rmw_op;
-      read_forward_r <= i_op_valid && !i_op_write && !i_op_scrub && same_word;
+      read_forward_r <= i_op_valid && !i_op_write && !i_op_scrub && forward;
       pend_write_r   <= pend_write_nxt;
     end
   end
@@ -209,11 +267,12 @@ module hwd_tcm_bank
   always_ff @(posedge i_clk) begin
     if (rmw_op) begin
       rmw_scrub_r   <= i_op_scrub;
+      rmw_repair_r  <= i_op_repair;
       rmw_addr_r    <= i_op_addr;
       rmw_wdata_r   <= i_op_wdata;
       rmw_wstrb_r   <= i_op_scrub ? '0 : i_op_wstrb;
-      rmw_forward_r <= same_word;
-      rmw_cancel_r  <= i_op_scrub && same_word && !rmw_scrub_r;
+      rmw_forward_r <= forward;
+      rmw_cancel_r  <= i_op_scrub && forward && !rmw_scrub_r;
       copy_addr_r   <= i_op_scrub ? i_op_addr : i_copy_addr;
       copy_wdata_r  <= i_copy_wdata;
       copy_wstrb_r  <= i_op_scrub ? '0 : i_copy_wstrb;
@@ -222,6 +281,7 @@ module hwd_tcm_bank
       pend_row_r   <= rmw_addr_r[TCM_HALF_BIT-1:2];
       pend_data_r  <= merged;
       pend_check_r <= new_check;
+      pend_scrub_r <= rmw_scrub_r;
     end
   end
 
@@ -242,6 +302,25 @@ module hwd_tcm_bank
 
   a_pend_follows_rmw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_write_r |-> $past(rmw_valid_r));
+
+  a_repair_is_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid && i_op_repair |-> i_op_scrub);
+
+  a_no_write_on_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cancel && rmw_valid_r && !rmw_scrub_r |=> !pend_write_r);
+
+  a_no_write_on_request_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_differ |=> !pend_write_r);
+
+  a_no_writeback_on_paths_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rmw_valid_r && rmw_scrub_r && paths_differ |=> !pend_write_r);
+
+  a_writeback_cancelled_by_direct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rmw_valid_r && rmw_scrub_r && i_direct_valid &&
+      i_direct_row == rmw_addr_r[TCM_HALF_BIT-1:2] |=> !pend_write_r);
 `endif
 
 endmodule

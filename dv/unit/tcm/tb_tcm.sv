@@ -53,6 +53,7 @@ module tb_tcm;
   tr_t                        src_ce;
   tr_t                        src_ue;
   tr_t                        src_undo;
+  tr_t                        src_req;
 
   always #5 clk = ~clk;
 
@@ -77,7 +78,8 @@ module tb_tcm;
       .i_alarm      (alarm),
       .o_src_ce     (src_ce),
       .o_src_ue     (src_ue),
-      .o_src_undo   (src_undo)
+      .o_src_undo   (src_undo),
+      .o_src_req    (src_req)
   );
 
   logic                        cap_start = 1'b0;
@@ -169,6 +171,7 @@ module tb_tcm;
   int ce_seen = 0;
   int ue_seen = 0;
   int undo_seen = 0;
+  int req_seen = 0;
   int ckpt_ce_seen = 0;
   int ckpt_ue_seen = 0;
 
@@ -182,6 +185,7 @@ module tb_tcm;
       if (src_ue != TR_OK) ue_seen++;
       if (src_ue != TR_OK) ue_cycle = cycle_count;
       if (src_undo != TR_OK) undo_seen++;
+      if (src_req != TR_OK) req_seen++;
       if (ckpt_ce != TR_OK) ckpt_ce_seen++;
       if (ckpt_ue != TR_OK) ckpt_ue_seen++;
     end
@@ -403,13 +407,14 @@ module tb_tcm;
   code_t expect_code        [NUM_CORES];
   logic  taken_r            [NUM_CORES];
   logic  check_reads = 1'b1;
+  logic  check_valid = 1'b1;
   int    reads_checked = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int port = 0; port < ports; port++) begin
         logic [TCM_ADDR_W-1:0] phys;
-        if (code[port].valid !== expect_valid[port]) begin
+        if (check_valid && code[port].valid !== expect_valid[port]) begin
           fail($sformatf(
                "port %0d code valid %b, expected %b", port, code[port].valid, expect_valid[port]));
         end
@@ -1136,7 +1141,10 @@ module tb_tcm;
     data_t                  data;
     int                     status;
     int                     ue_before;
+    int                     req_before;
     int                     pulses;
+    data_t                  old_data;
+    logic                   dropped;
     half_swap = 1'b0;
     for (int mode = 0; mode <= MAX_SKEW + 1; mode++) begin
       split = mode > MAX_SKEW;
@@ -1157,13 +1165,26 @@ module tb_tcm;
           wdata            = {$urandom, $urandom};
           wdata[STUCK_BIT] = differs ^ value;
           if (path == PATH_CHECK_ADDR && !differs) continue;
-          ue_before = ue_seen;
+          ue_before  = ue_seen;
+          req_before = req_seen;
+          old_data   = model[addr];
+          dropped    = path == PATH_CHECK_ADDR;
           stick(path, value);
           transfer(0, 1'b1, addr, wdata, strobes);
           read_decoded(addr, status, data);
           unstick();
           idle(4);
-          if (differs) begin
+
+          // A copy address that differs drops the write
+          if (dropped) begin
+            model[addr] = old_data;
+            if (status != 0 || data != old_data) begin
+              fail($sformatf("mode %0d strobes %h: word after a dropped write status %0d", mode,
+                             strobes, status));
+            end
+            if (req_seen == req_before) fail("no request pulse for a copy address that differs");
+            if (ue_seen != ue_before) fail("uncorrectable pulse for a dropped write");
+          end else if (differs) begin
             if (status != 2) begin
               fail($sformatf("mode %0d path %0d strobes %h: forwarded word status %0d", mode, path,
                              strobes, status));
@@ -1173,6 +1194,7 @@ module tb_tcm;
             if (status != 0 || data != model[addr]) fail("stuck bit that agrees gave an error");
             if (ue_seen != ue_before) fail("uncorrectable pulse for a clean write");
           end
+          if (dropped) differs = 1'b0;
           read_decoded(addr, status, data);
           if (differs && status != 2) fail($sformatf("mode %0d path %0d: stored word status %0d",
                                                      mode, path, status));
@@ -1461,6 +1483,224 @@ module tb_tcm;
   endtask
 
   // --------------------------------------------------------------------------
+  // Request check
+  // --------------------------------------------------------------------------
+  // Core 0's write enable, one strobe or one address bit is held wrong inside
+  // the controller for one access at every skew: a store taken as a load, a
+  // load taken as a store, and a store with a strobe or address bit changed.
+  // The write must be dropped and reported on the request source alone.
+  localparam int REQUEST_STORE_AS_LOAD = 0;
+  localparam int REQUEST_LOAD_AS_STORE = 1;
+  localparam int REQUEST_STROBE = 2;
+  localparam int REQUEST_ADDRESS = 3;
+
+  int request_bit = 0;
+
+  task automatic test_request_check();
+    logic  [TCM_ADDR_W-1:0] addr;
+    logic  [TCM_ADDR_W-1:0] other;
+    logic  [TCM_STRB_W-1:0] strobes;
+    int                     req_before;
+    int                     ue_before;
+    int                     status;
+    data_t                  old_data;
+    data_t                  old_other;
+    data_t                  data;
+    split     = 1'b0;
+    half_swap = 1'b0;
+    for (int mode = 0; mode <= MAX_SKEW; mode++) begin
+      skew = SKEW_W'(mode);
+      idle(4);
+      for (int kind = REQUEST_STORE_AS_LOAD; kind <= REQUEST_ADDRESS; kind++) begin
+        addr      = TCM_ADDR_W'($urandom_range(TCM_WORDS - 1));
+        request_bit = $urandom_range(kind == REQUEST_STROBE ? TCM_STRB_W - 1 : TCM_ADDR_W - 1);
+        other = kind == REQUEST_ADDRESS ? addr ^ (TCM_ADDR_W'(1) << request_bit) : addr;
+        strobes   = TCM_STRB_W'($urandom);
+        write_word(0, addr, {$urandom, $urandom});
+        idle(MAX_SKEW + 3);
+        old_data   = model[addr];
+        old_other  = model[other];
+        req_before = req_seen;
+        ue_before  = ue_seen;
+
+        check_valid = 1'b0;
+        check_reads = 1'b0;
+        case (kind)
+          REQUEST_STORE_AS_LOAD: force dut.lead_we = 1'b0;
+          REQUEST_LOAD_AS_STORE: force dut.lead_we = 1'b1;
+          REQUEST_STROBE: force dut.lead_wstrb = req[0].wstrb ^ (TCM_STRB_W'(1) << request_bit);
+          default: force dut.lead_addr = req[0].addr ^ (TCM_ADDR_W'(1) << request_bit);
+        endcase
+        transfer(0, kind != REQUEST_LOAD_AS_STORE, addr, {$urandom, $urandom}, strobes);
+        idle(1);
+        release dut.lead_we;
+        release dut.lead_wstrb;
+        release dut.lead_addr;
+        idle(MAX_SKEW + CMP_LAT + 4);
+        check_valid = 1'b1;
+        check_reads = 1'b1;
+
+        model[addr]  = old_data;
+        model[other] = old_other;
+        if (req_seen == req_before) begin
+          fail($sformatf("skew %0d kind %0d: no request pulse", mode, kind));
+        end
+        if (ue_seen != ue_before) fail($sformatf("skew %0d kind %0d: uncorrectable pulse", mode, kind));
+        read_decoded(addr, status, data);
+        if (status != 0 || data != old_data) begin
+          fail($sformatf("skew %0d kind %0d: word written, status %0d", mode, kind, status));
+        end
+        read_decoded(other, status, data);
+        if (status != 0 || data != old_other) begin
+          fail($sformatf("skew %0d kind %0d: other word written, status %0d", mode, kind, status));
+        end
+      end
+    end
+    skew = '0;
+    idle(4);
+    check_image("after wrong request bits");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Read write-back
+  // --------------------------------------------------------------------------
+  // Read through one port and decode with the reference decoder
+  task automatic read_port_decoded(input int port, input logic [TCM_ADDR_W-1:0] addr,
+                                   output int status, output data_t data);
+    logic taken[NUM_CORES];
+    check_reads = 1'b0;
+    clear_requests();
+    req[port] = '{req: 1'b1, we: 1'b0, addr: addr, wdata: '0, wstrb: '0};
+    do step(taken); while (!taken[port]);
+    clear_requests();
+    if (!code[port].valid) fail("no code word after a read");
+    status = ref_decode(code[port].code, addr, data);
+    @(negedge clk);
+    check_reads = 1'b1;
+  endtask
+
+  // Words with one flipped bit each are read back to back on each port, in
+  // lock mode at every skew and in split mode. Each read counts one
+  // correction and every word is written back with the scrubber off.
+  task automatic test_read_repair();
+    logic [TCM_ADDR_W-1:0] addr [4];
+    int                    port;
+    int                    status;
+    int                    ce_before;
+    data_t                 data;
+    code_t                 word;
+    half_swap = 1'b0;
+    scrub_en  = 1'b0;
+    for (int mode = 0; mode <= MAX_SKEW + 1; mode++) begin
+      split = mode > MAX_SKEW;
+      skew  = split ? '0 : SKEW_W'(mode);
+      idle(4);
+      for (int round = 0; round < 8; round++) begin
+        port = split ? round % NUM_CORES : 0;
+        for (int k = 0; k < 4; k++) begin
+          addr[k] = TCM_ADDR_W'($urandom_range(TCM_WORDS - 1));
+          if (split) addr[k][TCM_HALF_BIT] = 1'(port);
+          for (int j = 0; j < k; j++) if (addr[j] == addr[k]) addr[k] = addr[k] ^ TCM_ADDR_W'(4);
+          write_word(port, addr[k], {$urandom, $urandom});
+        end
+        idle(MAX_SKEW + 3);
+        for (int k = 0; k < 4; k++) flip_bits(physical(port, addr[k]), $urandom_range(ECC_CODE_W - 1), -1);
+        ce_before = ce_seen;
+        for (int k = 0; k < 4; k++) begin
+          read_port_decoded(port, addr[k], status, data);
+          if (status != 1 || data != model[physical(port, addr[k])]) begin
+            fail($sformatf("mode %0d: read of a flipped word status %0d", mode, status));
+          end
+        end
+        idle(8);
+        if (ce_seen - ce_before != 4) begin
+          fail($sformatf("mode %0d: %0d corrections counted for 4 reads", mode, ce_seen - ce_before));
+        end
+        for (int k = 0; k < 4; k++) begin
+          peek(physical(port, addr[k]), word);
+          if (ref_decode(word, physical(port, addr[k]), data) != 0) begin
+            fail($sformatf("mode %0d: word %0h not written back", mode, physical(port, addr[k])));
+          end
+        end
+      end
+    end
+    split = 1'b0;
+    skew  = '0;
+    idle(4);
+    check_image("after read write-backs");
+  endtask
+
+  // Reads of another word in the same bank keep a queued write-back from
+  // issuing. A store to the queued word, or a replay that restores it, must
+  // drop the entry. The replay starts 0 to 3 cycles after the last read, so
+  // that a write-back issued just before it is still in flight.
+  task automatic hold_bank(input logic [TCM_ADDR_W-1:0] addr, input int cycles);
+    check_reads = 1'b0;
+    req[0] = '{req: 1'b1, we: 1'b0, addr: addr, wdata: '0, wstrb: '0};
+    repeat (cycles) @(negedge clk);
+    clear_requests();
+    check_reads = 1'b1;
+  endtask
+
+  function automatic logic repair_queued(input logic [TCM_ADDR_W-1:0] addr);
+    for (int slot = 0; slot < NUM_CORES * 2; slot++) begin
+      if (dut.repair_valid_r[slot] && dut.repair_addr_r[slot] == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic test_repair_cancel();
+    logic  [TCM_ADDR_W-1:0] target;
+    logic  [TCM_ADDR_W-1:0] neighbour;
+    int                     status;
+    data_t                  data;
+    data_t                  snapshot [TCM_WORDS];
+    split     = 1'b0;
+    half_swap = 1'b0;
+    scrub_en  = 1'b0;
+    for (int trial = 0; trial < 16; trial++) begin
+      skew = SKEW_W'(trial % (MAX_SKEW + 1));
+      idle(4);
+      target    = TCM_ADDR_W'($urandom_range(TCM_WORDS - 1));
+      neighbour = target ^ (TCM_ADDR_W'(1) << (2 + $urandom_range(TCM_HALF_BIT - 3)));
+
+      // A store to the queued word
+      write_word(0, target, {$urandom, $urandom});
+      idle(MAX_SKEW + 3);
+      flip_bits(target, $urandom_range(ECC_CODE_W - 1), -1);
+      read_port_decoded(0, target, status, data);
+      hold_bank(neighbour, 6);
+      if (!repair_queued(target)) fail("no write-back queued for a corrected read");
+      write_word(0, target, {$urandom, $urandom});
+      idle(MAX_SKEW + 1);
+      if (repair_queued(target)) fail("write-back still queued after a store to the word");
+      idle(4);
+
+      // A replay of the queued word
+      pulse_commit();
+      idle(2);
+      snapshot = model;
+      write_word(0, target, {$urandom, $urandom});
+      idle(MAX_SKEW + 3);
+      flip_bits(target, $urandom_range(ECC_CODE_W - 1), -1);
+      read_port_decoded(0, target, status, data);
+      hold_bank(neighbour, 4 + trial % 4);
+      if (trial % 4 == 0 && !repair_queued(target)) fail("no write-back queued before the replay");
+      idle(trial % 4);
+      do_replay();
+      model = snapshot;
+      if (repair_queued(target)) fail("write-back still queued after the replay");
+      idle(8);
+      read_decoded(target, status, data);
+      if (status != 0 || data != model[target]) fail("replayed word changed after the replay");
+      idle(FILTER_CLEAR_CYCLES);
+    end
+    skew = '0;
+    idle(4);
+    check_image("after cancelled write-backs");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
   initial begin
@@ -1486,6 +1726,9 @@ module tb_tcm;
       "scrub_cancel":    test_scrub_cancel();
       "verdict":         test_verdict();
       "scrub_skew":      test_scrub_skew();
+      "request_check":   test_request_check();
+      "read_repair":     test_read_repair();
+      "repair_cancel":   test_repair_cancel();
       default:           fail("unknown test");
     endcase
     idle(4);
