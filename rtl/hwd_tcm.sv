@@ -345,14 +345,6 @@ module hwd_tcm
       if (read_valid_r[port]) read_fix_addr_r[port] <= read_addr_r[port];
     end
 
-`ifndef SYNTHESIS
-    a_read_check_kind :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(single && double));
-
-    a_read_check_clean :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        read_valid_r[port] && !single && !double |-> data == code[TCM_DATA_W-1:0]);
-`endif
   end
 
   // --------------------------------------------------------------------------
@@ -744,6 +736,17 @@ module hwd_tcm
   a_repair_after_ce :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       repair_load != '0 |-> read_fix_r[0] || read_fix_r[1]);
+
+  for (genvar port = 0; port < NUM_CORES; port++) begin : g_read_check_check
+    a_read_check_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(g_read_check[port].single && g_read_check[port].double));
+
+    a_read_check_clean :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        read_valid_r[port] && !g_read_check[port].single && !g_read_check[port].double
+        |-> g_read_check[port].data == g_read_check[port].code[TCM_DATA_W-1:0]);
+  end
 
   for (genvar slot = 0; slot < REPAIR_ALL; slot++) begin : g_repair_check
     a_repair_dropped_on_write :
