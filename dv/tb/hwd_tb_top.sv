@@ -921,4 +921,84 @@ module hwd_tb_top
   endfunction
 `endif
 
+  // --------------------------------------------------------------------------
+  // TCM controller stuck bits
+  // --------------------------------------------------------------------------
+  // One bit of one point inside the TCM controller is held at a value while
+  // the point is on, and only one point is on at a time. The decoder and
+  // pending-write points apply in every bank, and the scrub points only
+  // while a bank merges a scrub or repair read. Returns 1 when applied, and
+  // 0 in a netlist run.
+  export "DPI-C" function tb_tcm_stick;
+
+`ifndef GATE_LEVEL
+  localparam int STICK_POINTS = 8;
+  localparam int STICK_DATA_DECODER = 0;
+  localparam int STICK_COPY_DECODER = 1;
+  localparam int STICK_PENDING = 2;
+  localparam int STICK_SCRUB_DATA = 3;
+  localparam int STICK_SCRUB_COPY = 4;
+  localparam int STICK_WRITE_ENABLE = 5;
+  localparam int STICK_STROBE = 6;
+  localparam int STICK_ADDRESS = 7;
+
+  logic [STICK_POINTS-1:0] stick_on = '0;
+  int                      stick_bit = 0;
+  logic                    stick_value = 1'b0;
+
+  function automatic int tb_tcm_stick(input int point, input int bit_index, input int value,
+                                      input int enable);
+    if (point < 0 || point >= STICK_POINTS || bit_index < 0 || bit_index >= ECC_CODE_W) return 0;
+    stick_on = '0;
+    stick_on[point] = enable != 0;
+    stick_bit = bit_index;
+    stick_value = value != 0;
+    return 1;
+  endfunction
+
+  function automatic logic [ECC_CODE_W-1:0] stuck(input logic [ECC_CODE_W-1:0] word);
+    logic [ECC_CODE_W-1:0] mask;
+    mask = ECC_CODE_W'(1) << stick_bit;
+    return stick_value ? word | mask : word & ~mask;
+  endfunction
+
+  for (genvar bank = 0; bank < TCM_BANKS; bank++) begin : g_tcm_stick
+    logic scrub;
+
+    assign scrub = u_dut.u_tcm.g_bank[bank].u_bank.rmw_scrub_r;
+
+    always @(*) begin
+      if (stick_on[STICK_DATA_DECODER] || (stick_on[STICK_SCRUB_DATA] && scrub))
+        force u_dut.u_tcm.g_bank[bank].u_bank.old_data =
+            TCM_DATA_W'(stuck(ECC_CODE_W'(u_dut.u_tcm.g_bank[bank].u_bank.data_decoded)));
+      else release u_dut.u_tcm.g_bank[bank].u_bank.old_data;
+      if (stick_on[STICK_COPY_DECODER] || (stick_on[STICK_SCRUB_COPY] && scrub))
+        force u_dut.u_tcm.g_bank[bank].u_bank.copy_old_data =
+            TCM_DATA_W'(stuck(ECC_CODE_W'(u_dut.u_tcm.g_bank[bank].u_bank.copy_decoded)));
+      else release u_dut.u_tcm.g_bank[bank].u_bank.copy_old_data;
+      if (stick_on[STICK_PENDING])
+        force u_dut.u_tcm.g_bank[bank].u_bank.pend_code =
+            stuck({u_dut.u_tcm.g_bank[bank].u_bank.pend_check_r,
+                   u_dut.u_tcm.g_bank[bank].u_bank.pend_data_r});
+      else release u_dut.u_tcm.g_bank[bank].u_bank.pend_code;
+    end
+  end
+
+  always @(*) begin
+    if (stick_on[STICK_WRITE_ENABLE]) force u_dut.u_tcm.lead_we = stick_value;
+    else release u_dut.u_tcm.lead_we;
+    if (stick_on[STICK_STROBE])
+      force u_dut.u_tcm.lead_wstrb = TCM_STRB_W'(stuck(ECC_CODE_W'(u_dut.tcm_req[0].wstrb)));
+    else release u_dut.u_tcm.lead_wstrb;
+    if (stick_on[STICK_ADDRESS])
+      force u_dut.u_tcm.lead_addr = TCM_ADDR_W'(stuck(ECC_CODE_W'(u_dut.tcm_req[0].addr)));
+    else release u_dut.u_tcm.lead_addr;
+  end
+`else
+  function automatic int tb_tcm_stick(input int point, input int bit_index, input int value,
+                                      input int enable);
+    return 0;
+  endfunction
+`endif
+
 endmodule

@@ -445,9 +445,10 @@ void test_tcm_map(const Options &o, int argc, char **argv, Failures &failures) {
 // Single-bit error read by the cores, then found by the scrubber
 // ----------------------------------------------------------------------------
 // A core read returns the corrected data without an error flag or a
-// recovery, and leaves the stored word as it is. With the scrubber enabled
-// again the word is corrected in the array and TCM_CE is raised. The filter
-// check flips a check bit in place of a data bit.
+// recovery, raises TCM_CE and has the word written back, although the
+// scrubber is off. The same bit is then flipped again, and with the scrubber
+// enabled the word is corrected in the array and TCM_CE is raised. The
+// filter check flips a check bit in place of a data bit.
 void test_tcm_read_ce(const Options &o, int argc, char **argv, Failures &failures) {
   fault_run(o, argc, argv, failures, [&](Scene &s) {
     bool     check = o.filter == "check";
@@ -459,9 +460,9 @@ void test_tcm_read_ce(const Options &o, int argc, char **argv, Failures &failure
     clear_status(s.h);
     Code before = s.tcm.peek(word);
     expect_stored(s.h, s.tcm, word, clean_code(data, word), "after the store");
-    if (check) s.tcm.flip(word, 0, uint8_t(1u << pick_bit(o, 2, 8)));
-    else s.tcm.flip(word, 1ull << pick_bit(o, 2, 64), 0);
-    Code flipped = s.tcm.peek(word);
+    uint64_t data_mask  = check ? 0 : 1ull << pick_bit(o, 2, 64);
+    uint8_t  check_mask = check ? uint8_t(1u << pick_bit(o, 2, 8)) : 0;
+    s.tcm.flip(word, data_mask, check_mask);
 
     s.ports.access({read_access(word), read_access(word)}, "the reads of the flipped word");
     for (int c = 0; c < 2; ++c) {
@@ -475,10 +476,11 @@ void test_tcm_read_ce(const Options &o, int argc, char **argv, Failures &failure
     expect_recoveries(s.h, 0, "after reads of a correctable word");
     uint64_t status = s.h.fault_status();
     s.h.note(std::string("TCM_CE after the core reads: ") + (status >> SRC_TCM_CE & 1 ? "set" : "clear"));
-    expect_status(s.h, 0, 1ull << SRC_TCM_CE, "after reads of a correctable word");
-    expect_stored(s.h, s.tcm, word, flipped, "after the core reads with the scrubber off");
+    expect_status(s.h, 1ull << SRC_TCM_CE, 0, "after reads of a correctable word");
+    expect_stored(s.h, s.tcm, word, before, "after the core reads with the scrubber off");
 
     clear_status(s.h);
+    s.tcm.flip(word, data_mask, check_mask);
     set_scrub(s.h, true);
     uint64_t from = s.h.now();
     if (s.h.run_until([&] { return s.tcm.peek(word) == before; }, SCRUB_LIMIT, "the scrub write-back"))
