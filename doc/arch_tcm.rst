@@ -109,16 +109,19 @@ A write is issued to its bank S cycles after it is taken, where S is the skew
 of up to three entries until core 1 presents its copy of the same request
 (see 5.4). Every write reads the old word when it issues, merges the byte
 strobes into the corrected old data and writes the result two cycles later.
-A write taken in cycle t therefore uses its bank in cycles t + S and
-t + S + 2. The bank's pending-write register holds the merged word and its
-check bits from the end of cycle t + S + 1 until the write, and a read or
-write of the same word that reaches the bank in cycle t + S + 1 uses it in
-place of the array. With S = 0 a load in the cycle after a store returns the
-stored data, and a byte store in the cycle after a store merges into it.
-With S > 0 a load of a word with a queued write is held until the write has
-issued, so it is taken S cycles after the store at the earliest and also
-sees the stored data. A store is not held because of a queued store to the
-same word, because the queue keeps their order.
+A write taken in cycle t therefore uses its bank in cycles t + S and t + S +
+2. The bank's pending-write register holds the merged word as a code word, its
+data bits from the data path and its check bits from the check path, from the
+end of cycle t + S + 1 until the write. A read or write of the same word that
+reaches the bank in cycle t + S + 1 uses it in place of the array, and decodes
+it like a word from the array. A write that is dropped in its merge cycle (see
+5.4) is not forwarded, and the later access reads the array, which still holds
+the old word. With S = 0 a load in the cycle after a store returns the stored
+data, and a byte store in the cycle after a store merges into it. With S > 0 a
+load of a word with a queued write is held until the write has issued, so it
+is taken S cycles after the store at the earliest and also sees the stored
+data. A store is not held because of a queued store to the same word, because
+the queue keeps their order.
 
 ``o_ready`` is low in the following cases:
 
@@ -142,25 +145,29 @@ same word, because the queue keeps their order.
 5.4 Write check bits
 --------------------
 
-The data bits and the check bits of a write are built on two separate
-paths. The data bits come from core 0's request. The check bits come from
-core 1's copy of the address, data and strobes (``i_copy``), which is core
-1's live TCM request, the same one that the comparators see, in the cycle in
-which the write issues. Each bank registers the copy beside core 0's request,
-merges the copy's strobed bytes into the corrected old word a second time and
-encodes the result with the copy's address. The two paths share only the old
-word read from the array.
+The data bits and the check bits of a write are built on two separate paths.
+The data bits come from core 0's request. The check bits come from core 1's
+copy of the address, data and strobes (``i_copy``), which is core 1's live TCM
+request, the same one that the comparators see, in the cycle in which the
+write issues. Each bank registers the copy beside core 0's request. The old
+word read from the array, or forwarded as a code word from the pending-write
+register, is decoded twice, once with core 0's address for the data path and
+once with the copy's address for the check path. The check path merges the
+copy's strobed bytes into its own corrected old word and encodes the result
+with the copy's address. The two paths share only the code word, so no decoded
+word feeds both.
 
-The merged data bits are also encoded on their own. When the two sets of
-check bits agree, the copy's check bits are stored. When they differ, the
-data bits' own check bits are stored with bits 0 and 1 inverted, which makes
-the word uncorrectable. A single differing bit would otherwise give the
-syndrome of a single data-bit error, and every decoder would correct the word
-towards whichever copy holds the data bits, which may be the wrong one. A
-stuck data, strobe or address bit on either path after the compare point
-therefore shows as uncorrectable at the write and at the next read, merge or
-scrub of the word. A word forwarded from the pending-write register carries
-its final check bits and is decoded like a word from the array.
+The merged data bits are also encoded on their own. When the two sets of check
+bits agree, the copy's check bits are stored. When they differ, the data bits'
+own check bits are stored with bits 0 and 1 inverted, which makes the word
+uncorrectable. A single differing bit would otherwise give the syndrome of a
+single data-bit error, and every decoder would correct the word towards
+whichever copy holds the data bits, which may be the wrong one. A stuck data
+bit on either path after the compare point, or a stuck output bit of either
+decoder in a byte that the store does not write, therefore shows as
+uncorrectable at the write and at the next read, merge or scrub of the word. A
+word forwarded from the pending-write register carries its final check bits
+and is decoded like a word from the array.
 
 The disagreement is not reported at once. It is held until the verdict of
 the compare of the issue cycle, which the comparator alarms ``i_alarm``
@@ -181,9 +188,25 @@ ahead of the port, which both registers share, is not. Scrub write-backs take
 their check bits from the same encoder, fed with the scrubbed address and no
 strobes.
 
-The second merge and encoder run beside the first in the merge cycle, and the
-compare of the two encoder outputs and the select sit between the encoders
-and the pending-write register.
+The second decoder, merge and encoder run beside the first in the merge
+cycle, and the compare of the two encoder outputs and the select sit between
+the encoders and the pending-write register.
+
+The write enable, strobes and address that reach a bank come from core 0's
+request after the compare point, so each is checked against core 1's copy.
+Core 1 hands over its copy of a request S cycles after core 0, on the same
+ready delayed by the skew line, so the controller keeps the accept of core 0
+for S cycles and takes the copy as a write in the issue cycle when it was
+accepted and has ``we`` set. The two write enables are registered and compared
+in the merge cycle. The bank compares its registered address and strobes with
+the copy's in the same cycle. A difference in any of them drops the write, so
+the array keeps the old word and nothing is forwarded. The difference is
+reported on ``o_src_req`` under the same compare verdict as a path
+disagreement, in cycle x + 4 for a write issued in cycle x. A store taken as a
+load by core 0's request has no write to drop, and the report alone starts the
+recovery that executes it again. The write enables are compared in lock mode
+only. In split mode the bank compares its two registers of the port's own
+request.
 
 5.5 Initialization
 ------------------
@@ -225,11 +248,34 @@ in the following table.
 A write that issues in cycle r itself is a core access, and the scrubber
 gives way to it.
 
-A word with a single-bit error is corrected and written back two cycles
-after its read. A core write to the same word that issues from one cycle
-before the scrub read until the write-back cancels the write-back, and the
-core write merges into the corrected word. An uncorrectable word is reported and left
-unchanged.
+A word with a single-bit error is corrected and written back two cycles after
+its read. The write-back takes its data bits from the data-path decoder and
+its check bits from the check-path decoder. When the two disagree, the write-
+back is dropped, the word stays correctable in the array and the disagreement
+is reported on ``o_src_ue`` as for a write. A core write to the same word that
+issues from one cycle before the scrub read until the write-back cancels the
+write-back, and the core write merges into the corrected word. A whole-word
+write without a read (the undo replay) to the row in the cycle after the scrub
+read cancels it as well. An uncorrectable word is reported and left unchanged.
+
+Every core read is decoded in the controller a second time, in the cycle in
+which its code word is returned, with the physical word address. A correctable
+word raises ``o_src_ce`` in cycle r + 3 for a read taken in cycle r, and its
+address is placed in a write-back queue of two entries per port. An address
+that is already queued is not added again, and an address that finds the
+port's entries full is dropped and waits for the walk. Queued addresses go to
+the scrubber ahead of the walk, one per cycle in the lowest entry first, under
+the bank rules of the walk and with ``i_scrub_en`` low as well. The scrubber
+reads the word again, so the queue holds no data and a queued write-back can
+never write a stale word. This read raises no second ``o_src_ce``. Any write
+to a queued word removes its entry: a write issued to its bank, a split-mode
+write of port 1 and an undo replay write.
+
+The internal signal ``writeback_busy`` is high from a scrub or queued read
+until its write-back slot. The undo replay must not write while it is high,
+which holds today because the replay drains for at least three cycles after
+the scrubber is blocked (assertion ``a_replay_clear_of_writeback``). Queued
+addresses may stay across a replay, because they are read again.
 
 The cancel does not change the stored data. A core write that issues in the
 cycle after the scrub read writes one cycle after the write-back, and it has
@@ -289,19 +335,23 @@ sources are given in the following table.
      - Raised for
    * - ``o_src_ce``
      - A corrected old word in a write, a corrected word in the scrubber, a
-       corrected undo entry
+       corrected word in a core read, a corrected undo entry
    * - ``o_src_ue``
-     - An uncorrectable old word in a write with partial strobes, a write
-       whose data and check paths disagree after a clean compare (see 5.4),
-       an uncorrectable word in the scrubber
+     - An uncorrectable old word in a write with partial strobes, a write or
+       scrub read whose data and check paths disagree after a clean compare
+       (see 5.4), an uncorrectable word in the scrubber
    * - ``o_src_undo``
      - An uncorrectable undo entry in a replay
+   * - ``o_src_req``
+     - A write enable, strobe or address of core 0's write that differs from
+       core 1's copy after a clean compare (see 5.4)
 
 A write with partial strobes over an uncorrectable word stores the merged
 data with check bits 0 and 1 inverted, so the word stays uncorrectable and its
 next reader sees the error. A write with all strobes set replaces the word
 with valid check bits. Reads by the cores are decoded in the channel, which
-reports its own errors.
+reports the uncorrectable ones. A write dropped by the request check raises
+no ``o_src_ue`` for its old word.
 
 5.9 Checkpoint engine
 ---------------------

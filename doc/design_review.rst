@@ -214,3 +214,35 @@ findings are listed in the table below.
      - medium
      - The answer has the len+1 beats of the repeated request, each SLVERR with zero data, and slot beats past the stored length are not checked. Write beats are compared after correction. Both rules are stated in the interface specification (section 5.5) and the commit buffer architecture (section 4.5).
      - ``unit.cbuf.ni_repeat_length``, ``unit.cbuf.ni_slot_flip_write``
+
+1.4 Review of the corrections
+-----------------------------
+
+The corrections were reviewed for single faults between the compare tap and
+the TCM array. The findings that concern the TCM controller are listed in
+the table below.
+
+.. list-table:: Review of the corrections
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-01
+     - Core 0's write enable, strobes and address reach the TCM bank after the compare tap with no check. A flipped address bit sends a byte store to another word of the bank, and a flipped write enable turns a store into a load, so a write is lost or lands at the wrong word while the comparators see equal cores.
+     - high
+     - The write enables of core 0 and core 1's copy are compared in the cycle after the issue, and each bank compares the registered address and strobes with the copy's. A difference drops the write and raises TCM_REQ (source 23, recover) after a clean compare.
+     - ``unit.tcm.request_check`` (every skew, write enable both ways, strobe, address), ``unit.tcm.write_path`` (copy address), ``top.tcm.request_we0``, ``_we1``, ``_strobe``, ``_addr``
+   * - TR-03
+     - Both check-bit paths merge the one corrected old word from the bank's decoder, so a stuck decoder output bit in a byte that a store does not write is merged into both sets alike and stored as a valid code word. The scrub write-back took data and check bits from the same decoder.
+     - high
+     - Each path decodes the old word, from the array or from the pending-write register, in its own decoder. The pending-write register holds a code word, data bits from the data path and check bits from the check path. A scrub write-back takes data and check bits from different decoders and is dropped when they disagree, which raises TCM_UE.
+     - ``top.tcm.stick_data_decoder``, ``top.tcm.stick_copy_decoder`` (byte stores back to back), ``top.tcm.stick_pending``, ``top.tcm.stick_pending_s3``, ``top.tcm.stick_scrub_data``, ``top.tcm.stick_scrub_copy``
+   * - TR-04
+     - A single-bit error found by a core read was neither counted nor written back. A write-back queued for it must not overwrite a later write to the word, the undo replay included.
+     - medium
+     - A core read that corrects a word raises TCM_CE and queues the word's address. The scrubber reads a queued word again before writing it back, so the queue holds no data, and any write to the word, the replay included, removes the entry. A write-back already read is cancelled by a core write or a replay write to its word.
+     - ``unit.tcm.read_repair``, ``unit.tcm.repair_cancel``, ``top.tcm.read_repair_s0``, ``top.tcm.read_repair_s2``, ``top.tcm.repair_recovery``, ``top.tcm.repair_recovery_s3``, ``top.faults.read_ce_data``, ``top.faults.read_ce_check``

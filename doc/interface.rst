@@ -622,9 +622,9 @@ and not 14. Other device accesses are ordinary reads and buffered writes.
 
 The TCM holds 16,384 words of 64 bits. Check bits cover the data and the
 word address, so a word read from the wrong row is flagged. A single-bit
-error is corrected and raises source 5 (from a scrub or a read-modify-write)
-and an uncorrectable word read by a core sets ``o_cN_tcm_err`` and raises
-source 21. A write whose strobes are partial merges with the old word.
+error is corrected and raises source 5 (from a scrub, a read-modify-write or
+a core read) and an uncorrectable word read by a core sets ``o_cN_tcm_err``
+and raises source 21. A write whose strobes are partial merges with the old word.
 
 In lock mode word address bit 13 (byte address bit 16) selects the half,
 inverted after a lock entry from core 1 (section 6). In split mode each
@@ -640,6 +640,13 @@ slot in that cycle, so a full pass takes at least 16,384 cycles. It writes
 back the corrected word after a single-bit error and raises source 5.
 There is no register for the scrub rate.
 
+A single-bit error found by a core read raises source 5 once and queues the
+word's address, up to two addresses per core port. The scrubber reads a
+queued word ahead of its walk, also with CTRL.SCRUB_EN clear, and writes it
+back as it does a scrubbed word. Any write to a queued word, the undo replay
+included, removes it from the queue. A queue that is full drops the address,
+and the word is then repaired by the walk.
+
 The data bits of a lock-mode write come from core 0's request and its check
 bits from core 1's copy of the address, data and strobes, merged and encoded
 on a separate path. A write whose two paths give different check bits is
@@ -652,6 +659,18 @@ mismatched, as for a transient in either core's write data, source 6 is not
 raised for the write. The mismatch starts the recovery, and its undo replay
 restores the word. In split mode the check bits come from a second register
 of the same core's request, and source 6 is raised for every disagreement.
+
+Each path decodes the old word in its own decoder, and a scrub write-back
+takes its data bits from one decoder and its check bits from the other. A
+write-back whose two decoders disagree is dropped, so the word stays
+correctable, and raises source 6 as a disagreeing write does.
+
+The write enable, strobes and address of a lock-mode write that reach the
+bank are compared with core 1's copy in the cycle after the write reaches
+its bank. A difference drops the write and raises source 23 at t + S + 4,
+under the same compare rule as source 6. A store that core 0's request
+inside the block turns into a load raises source 23 in the same way, and the
+recovery executes it again.
 
 Before the recovery holds the cores in reset, a word stored uncorrectable by
 such a transient can still be loaded (source 21), merged by a partial store
@@ -764,12 +783,12 @@ below with their default reactions (FCU_REACT reset values).
      - fail-stop
    * - 5
      - TCM_CE
-     - TCM single-bit error corrected (scrub or merge)
+     - TCM single-bit error corrected (scrub, merge or core read)
      - log
    * - 6
      - TCM_UE
-     - TCM uncorrectable word in a merge or scrub, or a write whose data and
-       check paths disagree after a clean compare
+     - TCM uncorrectable word in a merge or scrub, or a write or scrub read
+       whose data and check paths disagree after a clean compare
      - recover
    * - 7
      - UNDO_UE
@@ -1108,6 +1127,8 @@ the order is free, as listed in the table below.
      - the read or merge sees the new data, and in lock mode a read of the word is held (ready low) for S cycles after the write
    * - TCM scrub and a core write to the same word
      - a core write accepted from one cycle before the scrub read until the write-back cancels the write-back
+   * - TCM write-back queued after a core read and any write to the same word, the undo replay included
+     - the write removes the queued address, and a write-back already read is cancelled as for a scrub
    * - TCM accesses to one bank in one cycle, or during a write's second slot
      - one is served and the other sees ready low
    * - TCM scrub read and a lock-mode write to another word of the same bank whose issue cycle meets the scrub's write-back

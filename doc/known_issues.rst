@@ -135,11 +135,23 @@ Commit buffer
 
 TCM
 
-* The two TCM write paths share the corrected old word. A stuck bit in the
-  bank's decoder output, in a byte that a partial store does not write, is
-  merged into both paths alike and is not found.
 * In split mode the TCM check bits come from a second register of the same
-  core's request, so a fault ahead of the TCM port is not found.
+  core's request, so a fault ahead of the TCM port is not found. The write
+  enable of a split-mode write has no copy to be checked against.
+* The TCM write-back queue holds two addresses per port. A core that reads
+  correctable words in one bank every cycle fills it, and a dropped address
+  waits for the scrubber's walk, for good when scrubbing is off. The queue
+  is not reported when full.
+* The bank cancels a scrub or queued write-back on a replay write to the
+  same row in the cycle after the read, but the replay cannot write then,
+  because it drains for at least three cycles after the scrubber is
+  blocked. No test can fail without that cancel. The replay does not yet
+  wait on ``writeback_busy`` itself, and the assertion
+  ``a_replay_clear_of_writeback`` is what checks the timing.
+* The read check adds a decoder behind the bank multiplexer in the read
+  return cycle, the merge cycle gains a second decoder beside the first, and
+  the scrub address passes a select of the write-back queue ahead of the
+  bank decode. None of these has been synthesized or laid out yet.
 * The compare of the two check-bit sets is not self-tested. Stuck at agree,
   it lets the next single fault on either path be corrected towards core
   1's copy.
@@ -221,9 +233,6 @@ Verification
 * The checkpoint buffers and the undo log RAM have no flip point in the
   top-level harness. Undo entries are reached through the rule that an
   entry holds the old word as read.
-* A single-bit TCM error that only a core read finds raises nothing and is
-  not written back. It stays until the scrubber reaches it, or for good
-  when scrubbing is off (``top.faults.read_ce_data``).
 * A full store over a word with a double-bit error raises nothing but logs
   the bad word in the undo log, so any recovery later in that epoch ends in
   fail-stop (``top.faults.undo_ue``). A partial store does the same after

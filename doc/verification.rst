@@ -754,8 +754,9 @@ in the table below. The harness option ``--test`` selects the test.
        with the check bits of its own address in every unwritten word.
    * - ``tcm_read_ce``, ``tcm_rmw_ce``
      - A single-bit error in data or check bits read by a core or merged by
-       a partial store. The data must be corrected, the merged word stored
-       with clean check bits, and no recovery may start.
+       a partial store. The data must be corrected, TCM_CE raised, the read
+       word written back with the scrubber off, the merged word stored with
+       clean check bits, and no recovery may start.
    * - ``tcm_read_ue``
      - A double-bit error read by both cores. Both must get the error flag,
        TCM_RD must start exactly one recovery, and the word must stay bad
@@ -768,6 +769,22 @@ in the table below. The harness option ``--test`` selects the test.
      - A double-bit error merged by a partial store, with and without an
        undo entry for the word, and single and double errors in the word
        that an undo entry restores.
+   * - ``tcm_stick_decoder``, ``tcm_stick_pending``, ``tcm_stick_scrub``
+     - Listed in ``dv/tests/cases/top_tcm.list``. A bit of either decoder
+       output or of the pending-write register held during two byte stores
+       to one word, or of either decoder output in scrub reads. A decoder
+       bit must raise TCM_UE, start one recovery and leave the committed
+       word, and a pending-write bit must raise TCM_CE and leave both stores
+       in a clean word.
+   * - ``tcm_request``
+     - Core 0's write enable (both ways), one strobe or one address bit
+       held wrong inside the controller for one access. TCM_REQ must start
+       one recovery, and no free TCM word may change.
+   * - ``tcm_read_repair``, ``tcm_repair_recovery``
+     - Four words with one flipped bit each, loaded back to back with the
+       scrubber off, must read right, raise TCM_CE and be repaired in the
+       array. A load of a flipped word written in the open epoch, followed
+       at once by a recovery, must leave the committed word.
    * - ``src_levels``
      - Every one of the 64 sources injected through FCU_INJECT under the
        log, interrupt and NMI codes while a lockstep program runs. Each must
