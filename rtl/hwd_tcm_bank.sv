@@ -65,6 +65,7 @@ module hwd_tcm_bank
   logic                       same_word;
   logic                       pend_write_nxt;
   logic [     ECC_CODE_W-1:0] ram_rdata;
+  logic [     TCM_DATA_W-1:0] pend_data;
   logic [     ECC_CODE_W-1:0] pend_code;
 
   assign rmw_op    = i_op_valid && (i_op_write || i_op_scrub);
@@ -73,7 +74,8 @@ module hwd_tcm_bank
   assign o_merging = rmw_valid_r;
 
   // Forcing point of the fault campaign
-  assign pend_code = {pend_check_r, pend_data_r};
+  assign pend_data = pend_data_r;
+  assign pend_code = {pend_check_r, pend_data};
 
   // --------------------------------------------------------------------------
   // Array

@@ -926,9 +926,9 @@ module hwd_tb_top
   // --------------------------------------------------------------------------
   // One bit of one point inside the TCM controller is held at a value while
   // the point is on, and only one point is on at a time. The decoder and
-  // pending-write points apply in every bank, and the scrub points only
-  // while a bank merges a scrub or repair read. Returns 1 when applied, and
-  // 0 in a netlist run.
+  // pending-write points apply in every bank, the pending-write point to its
+  // data bits only, and the scrub points only while a bank merges a scrub or
+  // repair read. Returns 1 when applied, and 0 in a netlist run.
   export "DPI-C" function tb_tcm_stick;
 
 `ifndef GATE_LEVEL
@@ -962,6 +962,8 @@ module hwd_tb_top
     return stick_value ? word | mask : word & ~mask;
   endfunction
 
+  // Each point has a block of its own, so that no block reads a net that its
+  // own force drives. The coverage build cannot schedule such a loop.
   for (genvar bank = 0; bank < TCM_BANKS; bank++) begin : g_tcm_stick
     logic scrub;
 
@@ -972,15 +974,20 @@ module hwd_tb_top
         force u_dut.u_tcm.g_bank[bank].u_bank.old_data =
             TCM_DATA_W'(stuck(ECC_CODE_W'(u_dut.u_tcm.g_bank[bank].u_bank.data_decoded)));
       else release u_dut.u_tcm.g_bank[bank].u_bank.old_data;
+    end
+
+    always @(*) begin
       if (stick_on[STICK_COPY_DECODER] || (stick_on[STICK_SCRUB_COPY] && scrub))
         force u_dut.u_tcm.g_bank[bank].u_bank.copy_old_data =
             TCM_DATA_W'(stuck(ECC_CODE_W'(u_dut.u_tcm.g_bank[bank].u_bank.copy_decoded)));
       else release u_dut.u_tcm.g_bank[bank].u_bank.copy_old_data;
+    end
+
+    always @(*) begin
       if (stick_on[STICK_PENDING])
-        force u_dut.u_tcm.g_bank[bank].u_bank.pend_code =
-            stuck({u_dut.u_tcm.g_bank[bank].u_bank.pend_check_r,
-                   u_dut.u_tcm.g_bank[bank].u_bank.pend_data_r});
-      else release u_dut.u_tcm.g_bank[bank].u_bank.pend_code;
+        force u_dut.u_tcm.g_bank[bank].u_bank.pend_data =
+            TCM_DATA_W'(stuck(ECC_CODE_W'(u_dut.u_tcm.g_bank[bank].u_bank.pend_data_r)));
+      else release u_dut.u_tcm.g_bank[bank].u_bank.pend_data;
     end
   end
 
