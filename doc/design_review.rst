@@ -218,8 +218,9 @@ findings are listed in the table below.
 1.4 Review of the corrections
 -----------------------------
 
-The corrections made after the third review were reviewed once more. The
-findings are listed in the table below.
+The corrections made after release 1.0 were reviewed for single faults
+between the compare tap and the TCM array, the checkpoint store and the
+register copies. The findings are listed in the table below.
 
 .. list-table:: Review of the corrections
    :header-rows: 1
@@ -230,8 +231,23 @@ findings are listed in the table below.
      - Severity
      - Fix
      - Covered by
+   * - TR-01
+     - Core 0's write enable, strobes and address reach the TCM bank after the compare tap with no check. A flipped address bit sends a byte store to another word of the bank, and a flipped write enable turns a store into a load, so a write is lost or lands at the wrong word while the comparators see equal cores.
+     - high
+     - The write enables of core 0 and core 1's copy are compared in the cycle after the issue, and each bank compares the registered address and strobes with the copy's. A difference drops the write and raises TCM_REQ (source 23, recover) after a clean compare.
+     - ``unit.tcm.request_check`` (every skew, write enable both ways, strobe, address), ``unit.tcm.write_path`` (copy address), ``top.tcm.request_we0``, ``_we1``, ``_strobe``, ``_addr``
    * - TR-02
      - During a close a transient on core 1's copy of save word 40 (the stack pointer), behind the compare tap, changes the check bits formed from it. The checkpoint commits, and the next restore corrects the stored word towards the flipped copy, raises only CKPT_CE and loads the same wrong value into both cores, so nothing mismatches. The restore stream, decoded once and then fanned out to both cores, lets a transient behind the decoder do the same on every rollback.
      - high
      - Captured words get check bits from core 1's copy and their last flag at the compare stage. Check bits from core 0's copy are formed beside them, and a word whose two sets differ is stored uncorrectable. The restore stream is carried as code words through the presentation register and the skew line and decoded in each core's own decoder, which corrects a single-bit error in that core's copy (CKPT_CE) and reports an uncorrectable word (CKPT_UE, fail-stop by default).
      - ``top.ckpt.capture_data_s1``, ``top.ckpt.capture_copy_s1``, ``top.ckpt.restore_shared_s0``, ``top.ckpt.restore_shared_s3``; channel assertions ``a_save_check_from_copy``, ``a_save_differ_marked`` and ``a_rest_handshake_kept``
+   * - TR-03
+     - Both check-bit paths merge the one corrected old word from the bank's decoder, so a stuck decoder output bit in a byte that a store does not write is merged into both sets alike and stored as a valid code word. The scrub write-back took data and check bits from the same decoder.
+     - high
+     - Each path decodes the old word, from the array or from the pending-write register, in its own decoder. The pending-write register holds a code word, data bits from the data path and check bits from the check path. A scrub write-back takes data and check bits from different decoders and is dropped when they disagree, which raises TCM_UE.
+     - ``top.tcm.stick_data_decoder``, ``top.tcm.stick_copy_decoder`` (byte stores back to back), ``top.tcm.stick_pending``, ``top.tcm.stick_pending_s3``, ``top.tcm.stick_scrub_data``, ``top.tcm.stick_scrub_copy``
+   * - TR-04
+     - A single-bit error found by a core read was neither counted nor written back. A write-back queued for it must not overwrite a later write to the word, the undo replay included.
+     - medium
+     - A core read that corrects a word raises TCM_CE and queues the word's address. The scrubber reads a queued word again before writing it back, so the queue holds no data, and any write to the word, the replay included, removes the entry. A write-back already read is cancelled by a core write or a replay write to its word.
+     - ``unit.tcm.read_repair``, ``unit.tcm.repair_cancel``, ``top.tcm.read_repair_s0``, ``top.tcm.read_repair_s2``, ``top.tcm.repair_recovery``, ``top.tcm.repair_recovery_s3``, ``top.faults.read_ce_data``, ``top.faults.read_ce_check``
