@@ -42,6 +42,7 @@ rtl/hwd_rsq.sv
 rtl/hwd_split_slice.sv
 rtl/hwd_split.sv
 rtl/hwd_fcu.sv
+rtl/hwd_regs_copies.sv
 rtl/hwd_regs.sv
 rtl/hwd_wdt.sv
 rtl/hwd_clkmon.sv

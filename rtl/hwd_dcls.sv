@@ -388,6 +388,7 @@ module hwd_dcls
   tr_t                                   src_replay;
   tr_t                                   src_sys_werr;
   tr_t                                   src_reg;
+  tr_t                                   src_reg_ce;
   tr_t                                   src_wdt;
   tr_t                                   src_clkmon;
   tr_t                                   src_ref_rst;
@@ -1051,6 +1052,7 @@ module hwd_dcls
     src[SRC_REPLAY]   = src_replay;
     src[SRC_SYS_WERR] = src_sys_werr;
     src[SRC_REG]      = src_reg;
+    src[SRC_REG_CE]   = src_reg_ce;
     src[SRC_WDT]      = src_wdt;
     src[SRC_CLKMON]   = src_clkmon;
     src[SRC_REF_RST]  = src_ref_rst;
@@ -1184,7 +1186,8 @@ module hwd_dcls
       .i_clkmon_count   (clkmon_count),
       .i_ref_in_reset   (ref_in_reset),
       .i_ref_known      (ref_known),
-      .o_src_reg        (src_reg)
+      .o_src_reg        (src_reg),
+      .o_src_reg_ce     (src_reg_ce)
   );
 
   hwd_wdt u_wdt (

@@ -96,8 +96,9 @@ module hwd_regs
     input logic                      i_ref_in_reset,
     input logic                      i_ref_known,
 
-    // Double-storage mismatch
-    output tr_t o_src_reg
+    // Double-storage check
+    output tr_t o_src_reg,
+    output tr_t o_src_reg_ce
 );
 
   localparam int WORD_W = APB_ADDR_W - 2;
@@ -120,12 +121,7 @@ module hwd_regs
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  safe_cfg_t       cfg_r;
-  // Synthesis would otherwise merge the inverted copy into the first one,
-  // because the two are equal from reset on.
-  (* keep *)
-  safe_cfg_t       cfg_inv_r;
-  safe_cfg_t       cfg_nxt;
+  safe_cfg_t       cfg;
   logic            split_req_r;
   logic            split_req_nxt;
   logic            lock_src_r;
@@ -159,14 +155,14 @@ module hwd_regs
     // Arrays of eight registers
     if (block == block_of(ADDR_REGION_BASE)) begin
       guard                    = GUARD_CFG;
-      read_value[REGION_W-1:0] = cfg_r.region_base[index];
+      read_value[REGION_W-1:0] = cfg.region_base[index];
     end else if (block == block_of(ADDR_REGION_LIMIT)) begin
       guard                    = GUARD_CFG;
-      read_value[REGION_W-1:0] = cfg_r.region_limit[index];
+      read_value[REGION_W-1:0] = cfg.region_limit[index];
     end else if (block == block_of(ADDR_FCU_REACT)) begin
       guard = GUARD_FCU;
       for (int slot = 0; slot < REACT_PER_REG; slot++) begin
-        read_value[slot*REACT_SLOT_W+:REACT_W] = cfg_r.react[{index, 3'(slot)}];
+        read_value[slot*REACT_SLOT_W+:REACT_W] = cfg.react[{index, 3'(slot)}];
       end
     end else begin
       case (aligned)
@@ -179,7 +175,7 @@ module hwd_regs
           read_value = VERSION_VALUE;
         end
         ADDR_CTRL: begin
-          read_value[CTRL_SCRUB_EN]  = cfg_r.scrub_en;
+          read_value[CTRL_SCRUB_EN]  = cfg.scrub_en;
           read_value[CTRL_SPLIT_REQ] = split_req_r;
           read_value[CTRL_LOCK_SRC]  = lock_src_r;
         end
@@ -195,29 +191,29 @@ module hwd_regs
         end
         ADDR_SKEW: begin
           guard                  = GUARD_CFG;
-          read_value[SKEW_W-1:0] = cfg_r.skew;
+          read_value[SKEW_W-1:0] = cfg.skew;
         end
         ADDR_EPOCH_TIMER: begin
           guard      = GUARD_CFG;
-          read_value = cfg_r.epoch_timer;
+          read_value = cfg.epoch_timer;
         end
         ADDR_FAULT_POLICY: begin
           guard            = GUARD_CFG;
-          read_value[2:0]  = cfg_r.fault_limit;
-          read_value[15:8] = cfg_r.clear_epochs;
+          read_value[2:0]  = cfg.fault_limit;
+          read_value[15:8] = cfg.clear_epochs;
         end
         ADDR_CBUF_HW: begin
           guard             = GUARD_CFG;
-          read_value[6:0]   = cfg_r.hw_bursts;
-          read_value[25:16] = cfg_r.hw_beats;
+          read_value[6:0]   = cfg.hw_bursts;
+          read_value[25:16] = cfg.hw_beats;
         end
         ADDR_UNDO_HW: begin
           guard           = GUARD_CFG;
-          read_value[9:0] = cfg_r.undo_hw;
+          read_value[9:0] = cfg.undo_hw;
         end
         ADDR_SELFTEST_PERIOD: begin
           guard            = GUARD_CFG;
-          read_value[15:0] = cfg_r.selftest_period;
+          read_value[15:0] = cfg.selftest_period;
         end
         ADDR_LOCK: begin
           read_value[LOCK_CFG] = lock_cfg_r;
@@ -225,15 +221,15 @@ module hwd_regs
         end
         ADDR_REGION_EN: begin
           guard                       = GUARD_CFG;
-          read_value[NUM_REGIONS-1:0] = cfg_r.region_en;
+          read_value[NUM_REGIONS-1:0] = cfg.region_en;
         end
         ADDR_FCU_INJECT_LO: begin
           guard      = GUARD_FCU;
-          read_value = cfg_r.inject[31:0];
+          read_value = cfg.inject[31:0];
         end
         ADDR_FCU_INJECT_HI: begin
           guard      = GUARD_FCU;
-          read_value = cfg_r.inject[63:32];
+          read_value = cfg.inject[63:32];
         end
         ADDR_FCU_STATUS_LO: begin
           read_value = i_fcu_status[31:0];
@@ -284,34 +280,34 @@ module hwd_regs
         end
         ADDR_WDT_CTRL: begin
           guard         = GUARD_CFG;
-          read_value[0] = cfg_r.wdt_enable;
+          read_value[0] = cfg.wdt_enable;
         end
         ADDR_WDT_WINDOW_MIN: begin
           guard                       = GUARD_CFG;
-          read_value[WDT_COUNT_W-1:0] = cfg_r.wdt_min;
+          read_value[WDT_COUNT_W-1:0] = cfg.wdt_min;
         end
         ADDR_WDT_WINDOW_MAX: begin
           guard                       = GUARD_CFG;
-          read_value[WDT_COUNT_W-1:0] = cfg_r.wdt_max;
+          read_value[WDT_COUNT_W-1:0] = cfg.wdt_max;
         end
         ADDR_WDT_KICK: begin
           read_value = '0;
         end
         ADDR_CLKMON_CTRL: begin
           guard         = GUARD_CFG;
-          read_value[0] = cfg_r.clkmon_enable;
+          read_value[0] = cfg.clkmon_enable;
         end
         ADDR_CLKMON_WINDOW: begin
           guard                           = GUARD_CFG;
-          read_value[CLKMON_WINDOW_W-1:0] = cfg_r.clkmon_window;
+          read_value[CLKMON_WINDOW_W-1:0] = cfg.clkmon_window;
         end
         ADDR_CLKMON_LOW: begin
           guard                          = GUARD_CFG;
-          read_value[CLKMON_COUNT_W-1:0] = cfg_r.clkmon_low;
+          read_value[CLKMON_COUNT_W-1:0] = cfg.clkmon_low;
         end
         ADDR_CLKMON_HIGH: begin
           guard                          = GUARD_CFG;
-          read_value[CLKMON_COUNT_W-1:0] = cfg_r.clkmon_high;
+          read_value[CLKMON_COUNT_W-1:0] = cfg.clkmon_high;
         end
         ADDR_CLKMON_COUNT: begin
           read_only                      = 1'b1;
@@ -364,7 +360,7 @@ module hwd_regs
       default: locked = 1'b0;
     endcase
     if (aligned == ADDR_CTRL) begin
-      locked = lock_cfg_r && (i_pwdata[CTRL_SCRUB_EN] != cfg_r.scrub_en);
+      locked = lock_cfg_r && (i_pwdata[CTRL_SCRUB_EN] != cfg.scrub_en);
     end
   end
 
@@ -410,14 +406,17 @@ module hwd_regs
   // --------------------------------------------------------------------------
   // Writes
   // --------------------------------------------------------------------------
-  logic               sw_close_nxt;
-  logic               selftest_req_nxt;
-  logic               wdt_kick_nxt;
-  logic               wdt_bad_kick_nxt;
-  logic [NUM_SRC-1:0] status_clear_nxt;
+  logic                    sw_close_nxt;
+  logic                    selftest_req_nxt;
+  logic                    wdt_kick_nxt;
+  logic                    wdt_bad_kick_nxt;
+  logic      [NUM_SRC-1:0] status_clear_nxt;
+  safe_cfg_t               write_mask;
+  safe_cfg_t               write_data;
 
   always_comb begin
-    cfg_nxt          = cfg_r;
+    write_mask       = '0;
+    write_data       = '0;
     split_req_nxt    = split_req_r;
     lock_src_nxt     = lock_src_r;
     lock_cfg_nxt     = lock_cfg_r;
@@ -430,55 +429,105 @@ module hwd_regs
 
     if (write_en) begin
       if (block == block_of(ADDR_REGION_BASE)) begin
-        cfg_nxt.region_base[index] = i_pwdata[REGION_W-1:0];
+        write_mask.region_base[index] = '1;
+        write_data.region_base[index] = i_pwdata[REGION_W-1:0];
       end else if (block == block_of(ADDR_REGION_LIMIT)) begin
-        cfg_nxt.region_limit[index] = i_pwdata[REGION_W-1:0];
+        write_mask.region_limit[index] = '1;
+        write_data.region_limit[index] = i_pwdata[REGION_W-1:0];
       end else if (block == block_of(ADDR_FCU_REACT)) begin
         for (int slot = 0; slot < REACT_PER_REG; slot++) begin
-          cfg_nxt.react[{index, 3'(slot)}] = i_pwdata[slot*REACT_SLOT_W+:REACT_W];
+          write_mask.react[{index, 3'(slot)}] = '1;
+          write_data.react[{index, 3'(slot)}] = i_pwdata[slot*REACT_SLOT_W+:REACT_W];
         end
       end else begin
         case (aligned)
           ADDR_CTRL: begin
-            sw_close_nxt     = i_pwdata[CTRL_CLOSE_REQ];
-            cfg_nxt.scrub_en = i_pwdata[CTRL_SCRUB_EN];
-            split_req_nxt    = i_pwdata[CTRL_SPLIT_REQ];
-            lock_src_nxt     = i_pwdata[CTRL_LOCK_SRC];
-            selftest_req_nxt = i_pwdata[CTRL_SELFTEST_REQ];
+            sw_close_nxt        = i_pwdata[CTRL_CLOSE_REQ];
+            write_mask.scrub_en = '1;
+            write_data.scrub_en = i_pwdata[CTRL_SCRUB_EN];
+            split_req_nxt       = i_pwdata[CTRL_SPLIT_REQ];
+            lock_src_nxt        = i_pwdata[CTRL_LOCK_SRC];
+            selftest_req_nxt    = i_pwdata[CTRL_SELFTEST_REQ];
           end
-          ADDR_SKEW:            cfg_nxt.skew = i_pwdata[SKEW_W-1:0];
-          ADDR_EPOCH_TIMER:     cfg_nxt.epoch_timer = i_pwdata;
+          ADDR_SKEW: begin
+            write_mask.skew = '1;
+            write_data.skew = i_pwdata[SKEW_W-1:0];
+          end
+          ADDR_EPOCH_TIMER: begin
+            write_mask.epoch_timer = '1;
+            write_data.epoch_timer = i_pwdata;
+          end
           ADDR_FAULT_POLICY: begin
-            cfg_nxt.fault_limit  = i_pwdata[2:0];
-            cfg_nxt.clear_epochs = i_pwdata[15:8];
+            write_mask.fault_limit  = '1;
+            write_data.fault_limit  = i_pwdata[2:0];
+            write_mask.clear_epochs = '1;
+            write_data.clear_epochs = i_pwdata[15:8];
           end
           ADDR_CBUF_HW: begin
-            cfg_nxt.hw_bursts = i_pwdata[6:0];
-            cfg_nxt.hw_beats  = i_pwdata[25:16];
+            write_mask.hw_bursts = '1;
+            write_data.hw_bursts = i_pwdata[6:0];
+            write_mask.hw_beats  = '1;
+            write_data.hw_beats  = i_pwdata[25:16];
           end
-          ADDR_UNDO_HW:         cfg_nxt.undo_hw = i_pwdata[9:0];
-          ADDR_SELFTEST_PERIOD: cfg_nxt.selftest_period = i_pwdata[15:0];
+          ADDR_UNDO_HW: begin
+            write_mask.undo_hw = '1;
+            write_data.undo_hw = i_pwdata[9:0];
+          end
+          ADDR_SELFTEST_PERIOD: begin
+            write_mask.selftest_period = '1;
+            write_data.selftest_period = i_pwdata[15:0];
+          end
           ADDR_LOCK: begin
             lock_cfg_nxt = lock_cfg_r || i_pwdata[LOCK_CFG];
             lock_fcu_nxt = lock_fcu_r || i_pwdata[LOCK_FCU];
           end
-          ADDR_REGION_EN:       cfg_nxt.region_en = i_pwdata[NUM_REGIONS-1:0];
-          ADDR_FCU_INJECT_LO:   cfg_nxt.inject[31:0] = i_pwdata;
-          ADDR_FCU_INJECT_HI:   cfg_nxt.inject[63:32] = i_pwdata;
-          ADDR_FCU_STATUS_LO:   status_clear_nxt[31:0] = i_pwdata;
-          ADDR_FCU_STATUS_HI:   status_clear_nxt[63:32] = i_pwdata;
-          ADDR_WDT_CTRL:        cfg_nxt.wdt_enable = i_pwdata[0];
-          ADDR_WDT_WINDOW_MIN:  cfg_nxt.wdt_min = i_pwdata[WDT_COUNT_W-1:0];
-          ADDR_WDT_WINDOW_MAX:  cfg_nxt.wdt_max = i_pwdata[WDT_COUNT_W-1:0];
+          ADDR_REGION_EN: begin
+            write_mask.region_en = '1;
+            write_data.region_en = i_pwdata[NUM_REGIONS-1:0];
+          end
+          ADDR_FCU_INJECT_LO: begin
+            write_mask.inject[31:0] = '1;
+            write_data.inject[31:0] = i_pwdata;
+          end
+          ADDR_FCU_INJECT_HI: begin
+            write_mask.inject[63:32] = '1;
+            write_data.inject[63:32] = i_pwdata;
+          end
+          ADDR_FCU_STATUS_LO: status_clear_nxt[31:0] = i_pwdata;
+          ADDR_FCU_STATUS_HI: status_clear_nxt[63:32] = i_pwdata;
+          ADDR_WDT_CTRL: begin
+            write_mask.wdt_enable = '1;
+            write_data.wdt_enable = i_pwdata[0];
+          end
+          ADDR_WDT_WINDOW_MIN: begin
+            write_mask.wdt_min = '1;
+            write_data.wdt_min = i_pwdata[WDT_COUNT_W-1:0];
+          end
+          ADDR_WDT_WINDOW_MAX: begin
+            write_mask.wdt_max = '1;
+            write_data.wdt_max = i_pwdata[WDT_COUNT_W-1:0];
+          end
           ADDR_WDT_KICK: begin
             wdt_kick_nxt     = i_pwdata == WDT_KICK_KEY;
             wdt_bad_kick_nxt = i_pwdata != WDT_KICK_KEY;
           end
-          ADDR_CLKMON_CTRL:     cfg_nxt.clkmon_enable = i_pwdata[0];
-          ADDR_CLKMON_WINDOW:   cfg_nxt.clkmon_window = i_pwdata[CLKMON_WINDOW_W-1:0];
-          ADDR_CLKMON_LOW:      cfg_nxt.clkmon_low = i_pwdata[CLKMON_COUNT_W-1:0];
-          ADDR_CLKMON_HIGH:     cfg_nxt.clkmon_high = i_pwdata[CLKMON_COUNT_W-1:0];
-          default:              ;
+          ADDR_CLKMON_CTRL: begin
+            write_mask.clkmon_enable = '1;
+            write_data.clkmon_enable = i_pwdata[0];
+          end
+          ADDR_CLKMON_WINDOW: begin
+            write_mask.clkmon_window = '1;
+            write_data.clkmon_window = i_pwdata[CLKMON_WINDOW_W-1:0];
+          end
+          ADDR_CLKMON_LOW: begin
+            write_mask.clkmon_low = '1;
+            write_data.clkmon_low = i_pwdata[CLKMON_COUNT_W-1:0];
+          end
+          ADDR_CLKMON_HIGH: begin
+            write_mask.clkmon_high = '1;
+            write_data.clkmon_high = i_pwdata[CLKMON_COUNT_W-1:0];
+          end
+          default:            ;
         endcase
       end
     end
@@ -487,8 +536,6 @@ module hwd_regs
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  // The second copy is written on every cycle, so a disturbed flop is
-  // rewritten from the first copy on the next clock.
   logic                 sw_close_r;
   logic                 selftest_req_r;
   logic                 wdt_kick_r;
@@ -498,8 +545,6 @@ module hwd_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cfg_r          <= SAFE_CFG_RESET;
-      cfg_inv_r      <= ~SAFE_CFG_RESET;
       split_req_r    <= 1'b0;
       lock_src_r     <= 1'b0;
       lock_cfg_r     <= 1'b0;
@@ -510,8 +555,6 @@ module hwd_regs
       wdt_bad_kick_r <= 1'b0;
       status_clear_r <= '0;
     end else begin
-      cfg_r          <= cfg_nxt;
-      cfg_inv_r      <= ~cfg_nxt;
       split_req_r    <= split_req_nxt;
       lock_src_r     <= lock_src_nxt;
       lock_cfg_r     <= lock_cfg_nxt;
@@ -525,103 +568,158 @@ module hwd_regs
   end
 
   // --------------------------------------------------------------------------
-  // Select copies
+  // Sweep flips in place
   // --------------------------------------------------------------------------
-  // The fault unit's select, check and gate inputs read their own copies of
-  // the reaction and injection fields, loaded from the next state on every
-  // clock. In the walk part of the sweep the select and check copies load
-  // the inverted codes and the injection copies of the walked source load
-  // the inverted bit, so each line from a copy carries both values while the
-  // stored configuration and the reactions stay in place. The inverted
-  // copies are kept for the same reason as the second storage. The copies
-  // are packed, so that synthesis does not take them for a memory.
-  logic [NUM_SRC-1:0][SELECT_W-1:0] select_r;
+  // The select and injection copies hold the configuration flipped by the
+  // walk mask of the last cycle. Each copy removes that mask and applies the
+  // next one itself, so the walk never loads a copy from anywhere else.
+  logic [SELECT_W-1:0] sweep_flip_r;
   (* keep *)
-  logic [NUM_SRC-1:0][SELECT_W-1:0] check_inv_r;
-  logic [NUM_SRC-1:0] gate_r;
+  logic [SELECT_W-1:0] check_flip_r;
+  logic [ NUM_SRC-1:0] sweep_walk_r;
   (* keep *)
-  logic [NUM_SRC-1:0] gate_inv_r;
-  for (genvar source = 0; source < NUM_SRC; source++) begin : g_copy
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        select_r[source]    <= SAFE_CFG_RESET.react[source];
-        check_inv_r[source] <= ~SAFE_CFG_RESET.react[source];
-      end else begin
-        select_r[source]    <= cfg_nxt.react[source] ^ i_sweep_flip;
-        check_inv_r[source] <= ~cfg_nxt.react[source] ^ i_check_flip;
-      end
-    end
-  end
+  logic [ NUM_SRC-1:0] check_walk_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gate_r     <= SAFE_CFG_RESET.inject;
-      gate_inv_r <= ~SAFE_CFG_RESET.inject;
+      sweep_flip_r <= '0;
+      check_flip_r <= '0;
+      sweep_walk_r <= '0;
+      check_walk_r <= '0;
     end else begin
-      gate_r     <= cfg_nxt.inject ^ i_sweep_walk;
-      gate_inv_r <= ~cfg_nxt.inject ^ i_check_walk;
+      sweep_flip_r <= i_sweep_flip;
+      check_flip_r <= i_check_flip;
+      sweep_walk_r <= i_sweep_walk;
+      check_walk_r <= i_check_walk;
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stored fields
+  // --------------------------------------------------------------------------
+  // Every field of safe_cfg_t has two copies, and the fault unit's select,
+  // check and injection lines come from two more copies of the reaction and
+  // injection fields. The copies are packed, so that synthesis does not take
+  // them for a memory.
+  typedef logic [NUM_SRC-1:0][SELECT_W-1:0] select_t;
+
+  react_table_t                  react_inv;
+  select_t                       select_r;
+  select_t                       check_inv_r;
+  logic         [   NUM_SRC-1:0] gate_r;
+  logic         [   NUM_SRC-1:0] gate_inv_r;
+  logic         [NUM_FIELDS-1:0] field_corrected;
+  logic         [NUM_FIELDS-1:0] field_error;
+
+  for (genvar field = 0; field < NUM_FIELDS; field++) begin : g_field
+    localparam int LSB = field_lsb(field);
+    localparam int W = FIELD_W[field];
+    localparam logic [W-1:0] RESET = SAFE_CFG_RESET[LSB+:W];
+
+    logic [  1:0][W-1:0] flip;
+    logic [  1:0][W-1:0] flip_nxt;
+    // Each kind of field reads only some of the outputs of its copies
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [  1:0][W-1:0] copy;
+    logic [W-1:0]        value;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    if (field == FIELD_SELECT) begin : g_select_copies
+      assign flip        = {{NUM_SRC{check_flip_r}}, {NUM_SRC{sweep_flip_r}}};
+      assign flip_nxt    = {{NUM_SRC{i_check_flip}}, {NUM_SRC{i_sweep_flip}}};
+      assign select_r    = select_t'(copy[0]);
+      assign check_inv_r = select_t'(copy[1]);
+    end else if (field == FIELD_GATE) begin : g_gate_copies
+      assign flip       = {check_walk_r, sweep_walk_r};
+      assign flip_nxt   = {i_check_walk, i_sweep_walk};
+      assign gate_r     = copy[0];
+      assign gate_inv_r = copy[1];
+    end else if (field == FIELD_REACT) begin : g_react_copies
+      assign flip        = '0;
+      assign flip_nxt    = '0;
+      assign cfg[LSB+:W] = value;
+      assign react_inv   = react_table_t'(copy[1]);
+    end else begin : g_config
+      assign flip        = '0;
+      assign flip_nxt    = '0;
+      assign cfg[LSB+:W] = value;
+    end
+
+    hwd_regs_copies #(
+        .WIDTH(W),
+        .RESET(RESET)
+    ) u_copies (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_write_mask(write_mask[LSB+:W]),
+        .i_write_data(write_data[LSB+:W]),
+        .i_flip      (flip),
+        .i_flip_nxt  (flip_nxt),
+        .o_copy      (copy),
+        .o_value     (value),
+        .o_corrected (field_corrected[field]),
+        .o_error     (field_error[field])
+    );
   end
 
   // Configured reactions
   // Codes 5 to 7 are taken as fail-stop.
   for (genvar source = 0; source < NUM_SRC; source++) begin : g_react
-    assign react[source] = (cfg_r.react[source] > REACT_W'(REACT_FAILSTOP)) ? REACT_FAILSTOP :
-        react_e'(cfg_r.react[source]);
+    assign react[source] = (cfg.react[source] > REACT_W'(REACT_FAILSTOP)) ? REACT_FAILSTOP :
+        react_e'(cfg.react[source]);
   end
 
   // --------------------------------------------------------------------------
   // Double-storage check
   // --------------------------------------------------------------------------
-  logic [$bits(safe_cfg_t)-1:0] copies_xor;
-  logic                         copies_differ;
-  logic                         reg_err_r;
-
-  assign copies_xor    = cfg_r ^ cfg_inv_r;
-  assign copies_differ = !(&copies_xor);
+  logic reg_err_r;
+  logic reg_ce_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reg_err_r <= 1'b0;
+      reg_ce_r  <= 1'b0;
     end else begin
-      reg_err_r <= copies_differ;
+      reg_err_r <= |field_error;
+      reg_ce_r  <= |field_corrected;
     end
   end
 
   assign o_src_reg         = '{t: ~reg_err_r, f: 1'b0};
+  assign o_src_reg_ce      = '{t: ~reg_ce_r, f: 1'b0};
 
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign o_skew            = cfg_r.skew;
-  assign o_epoch_timer     = cfg_r.epoch_timer;
-  assign o_fault_limit     = cfg_r.fault_limit;
-  assign o_clear_epochs    = cfg_r.clear_epochs;
-  assign o_hw_bursts       = cfg_r.hw_bursts;
-  assign o_hw_beats        = cfg_r.hw_beats;
-  assign o_undo_hw         = cfg_r.undo_hw;
-  assign o_selftest_period = cfg_r.selftest_period;
-  assign o_scrub_en        = cfg_r.scrub_en;
+  assign o_skew            = cfg.skew;
+  assign o_epoch_timer     = cfg.epoch_timer;
+  assign o_fault_limit     = cfg.fault_limit;
+  assign o_clear_epochs    = cfg.clear_epochs;
+  assign o_hw_bursts       = cfg.hw_bursts;
+  assign o_hw_beats        = cfg.hw_beats;
+  assign o_undo_hw         = cfg.undo_hw;
+  assign o_selftest_period = cfg.selftest_period;
+  assign o_scrub_en        = cfg.scrub_en;
   assign o_split_req       = split_req_r;
   assign o_lock_src        = lock_src_r;
   assign o_sw_close        = sw_close_r;
   assign o_selftest_req    = selftest_req_r;
-  assign o_region_en       = cfg_r.region_en;
-  assign o_inject          = cfg_r.inject;
+  assign o_region_en       = cfg.region_en;
+  assign o_inject          = cfg.inject;
   assign o_status_clear    = status_clear_r;
-  assign o_wdt_enable      = cfg_r.wdt_enable;
-  assign o_wdt_min         = cfg_r.wdt_min;
-  assign o_wdt_max         = cfg_r.wdt_max;
+  assign o_wdt_enable      = cfg.wdt_enable;
+  assign o_wdt_min         = cfg.wdt_min;
+  assign o_wdt_max         = cfg.wdt_max;
   assign o_wdt_kick        = wdt_kick_r;
   assign o_wdt_bad_kick    = wdt_bad_kick_r;
-  assign o_clkmon_enable   = cfg_r.clkmon_enable;
-  assign o_clkmon_window   = cfg_r.clkmon_window;
-  assign o_clkmon_low      = cfg_r.clkmon_low;
-  assign o_clkmon_high     = cfg_r.clkmon_high;
+  assign o_clkmon_enable   = cfg.clkmon_enable;
+  assign o_clkmon_window   = cfg.clkmon_window;
+  assign o_clkmon_low      = cfg.clkmon_low;
+  assign o_clkmon_high     = cfg.clkmon_high;
 
   for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_region
-    assign o_region_base[region]  = cfg_r.region_base[region];
-    assign o_region_limit[region] = cfg_r.region_limit[region];
+    assign o_region_base[region]  = cfg.region_base[region];
+    assign o_region_limit[region] = cfg.region_limit[region];
   end
 
   assign o_react = react;
@@ -641,7 +739,7 @@ module hwd_regs
     assign check_code = i_check_spread ? spread_code(source) : i_check_select;
     assign o_select[source] = i_sweep ? sweep_code : select_r[source];
     assign o_select_check[source] = i_check_sweep ? check_code : ~check_inv_r[source];
-    assign o_stop_check[source] = ~cfg_inv_r.react[source][REACT_W-1];
+    assign o_stop_check[source] = ~react_inv[source][REACT_W-1];
   end
 
   assign o_gate_inject = i_sweep ? i_sweep_inject : gate_r;
@@ -655,6 +753,17 @@ module hwd_regs
   logic [APB_ADDR_W+APB_DATA_W+3:0] apb_request_r;
   safe_cfg_t cfg_lock_view;
   safe_cfg_t cfg_fcu_view;
+  logic [NUM_FIELDS-1:0] field_disturbed;
+  logic busy;
+
+  // Upsets and their repair change stored values without a write, so the
+  // checks that assume a quiet store are not applied while any field is
+  // disturbed.
+  for (genvar field = 0; field < NUM_FIELDS; field++) begin : g_disturbed
+    assign field_disturbed[field] = g_field[field].u_copies.disturbed;
+  end
+
+  assign busy = |field_disturbed;
 
   assign apb_request = {i_pprot, i_paddr, i_pwrite, i_pwdata};
 
@@ -663,12 +772,12 @@ module hwd_regs
   end
 
   always_comb begin
-    cfg_lock_view        = cfg_r;
+    cfg_lock_view        = cfg;
     cfg_lock_view.react  = '0;
     cfg_lock_view.inject = '0;
     cfg_fcu_view         = '0;
-    cfg_fcu_view.react   = cfg_r.react;
-    cfg_fcu_view.inject  = cfg_r.inject;
+    cfg_fcu_view.react   = cfg.react;
+    cfg_fcu_view.inject  = cfg.inject;
   end
 
   a_apb_access_follows_setup :
@@ -702,39 +811,40 @@ module hwd_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_fcu_r |=> lock_fcu_r);
 
   a_lock_cfg_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_cfg_r |=> $stable(cfg_lock_view));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_cfg_r && !busy |=> busy || $stable(
+      cfg_lock_view
+  ));
 
   a_lock_fcu_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_fcu_r |=> $stable(cfg_fcu_view));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_fcu_r && !busy |=> busy || $stable(
+      cfg_fcu_view
+  ));
 
-  a_copies_flagged :
+  a_error_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    copies_differ |=> o_src_reg.t == o_src_reg.f);
+    |field_error |=> o_src_reg.t == o_src_reg.f);
 
-  a_copies_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !copies_differ |=> o_src_reg == TR_OK);
+  a_correction_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    |field_corrected |=> o_src_reg_ce.t == o_src_reg_ce.f);
 
-  logic [SELECT_W-1:0] flip_past;
-  logic [ NUM_SRC-1:0] walk_past;
-
-  always_ff @(posedge i_clk) begin
-    flip_past <= i_sweep_flip;
-    walk_past <= i_sweep_walk;
-  end
+  a_quiet_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    field_error == '0 && field_corrected == '0 |=> o_src_reg == TR_OK && o_src_reg_ce == TR_OK);
 
   for (genvar source = 0; source < NUM_SRC; source++) begin : g_copy_check
     a_select_copies_follow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      select_r[source] == (cfg_r.react[source] ^ flip_past));
+      !busy |-> select_r[source] == (cfg.react[source] ^ sweep_flip_r));
 
     a_check_copies_follow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      check_inv_r[source] == ~select_r[source]);
+      !busy |-> check_inv_r[source] == ~select_r[source]);
   end
 
   a_gate_copies_follow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gate_r == (cfg_r.inject ^ walk_past) && gate_inv_r == ~gate_r);
+    !busy |-> gate_r == (cfg.inject ^ sweep_walk_r) && gate_inv_r == ~gate_r);
 
   a_walk_flips_codes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_sweep_walk |-> |i_sweep_flip);

@@ -116,6 +116,65 @@ package hwd_regs_pkg;
   } safe_cfg_t;
 
   // --------------------------------------------------------------------------
+  // Stored fields
+  // --------------------------------------------------------------------------
+  // Fields of safe_cfg_t in declaration order, then the fault unit's select
+  // and injection copies, which hold the reaction and injection fields again.
+  localparam int NUM_CFG_FIELDS = 21;
+  localparam int FIELD_REACT = 12;
+  localparam int FIELD_INJECT = 13;
+  localparam int FIELD_SELECT = 21;
+  localparam int FIELD_GATE = 22;
+  localparam int NUM_FIELDS = 23;
+
+  typedef int field_table_t[NUM_FIELDS];
+
+  localparam field_table_t FIELD_W = '{
+      1,
+      SKEW_W,
+      EPOCH_TIMER_W,
+      FAULT_LIMIT_W,
+      CLEAR_EPOCHS_W,
+      HW_BURSTS_W,
+      HW_BEATS_W,
+      UNDO_HW_W,
+      SELFTEST_PERIOD_W,
+      NUM_REGIONS * REGION_W,
+      NUM_REGIONS * REGION_W,
+      NUM_REGIONS,
+      NUM_SRC * REACT_W,
+      NUM_SRC,
+      1,
+      WDT_COUNT_W,
+      WDT_COUNT_W,
+      1,
+      CLKMON_WINDOW_W,
+      CLKMON_COUNT_W,
+      CLKMON_COUNT_W,
+      NUM_SRC * REACT_W,
+      NUM_SRC
+  };
+
+  // Configuration field that a stored field reads and is written through
+  function automatic int field_source(int field);
+    case (field)
+      FIELD_SELECT: return FIELD_REACT;
+      FIELD_GATE: return FIELD_INJECT;
+      default: return field;
+    endcase
+  endfunction
+
+  // Lowest bit of a field in safe_cfg_t, whose first member is the highest
+  function automatic int field_lsb(int field);
+    int lsb;
+    lsb = 0;
+    for (int later = field_source(field) + 1; later < NUM_CFG_FIELDS; later++) begin
+      lsb += FIELD_W[later];
+    end
+    return lsb;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Reset values
   // --------------------------------------------------------------------------
   localparam logic [REACT_W-1:0] R_LOG = REACT_W'(REACT_LOG);

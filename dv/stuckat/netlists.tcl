@@ -49,7 +49,7 @@ gates stuckat_fcu $out/fcu.v
 # ----------------------------------------------------------------------------
 # Register block select multiplexers, cut at the select copies
 # ----------------------------------------------------------------------------
-yosys read_slang -D SYNTHESIS {*}$rtl $regs_pkg rtl/hwd_regs.sv --top hwd_regs
+yosys read_slang -D SYNTHESIS {*}$rtl $regs_pkg rtl/hwd_regs_copies.sv rtl/hwd_regs.sv --top hwd_regs
 yosys rename hwd_regs stuckat_select
 yosys proc
 yosys expose -input w:select_r w:check_inv_r w:gate_r w:gate_inv_r

@@ -195,6 +195,7 @@ module tb_trace;
   logic [            CLKMON_COUNT_W-1:0] clkmon_high;
   logic [                 COUNTER_W-1:0] close_count     [NUM_CLOSE_CAUSE];
   tr_t                                   src_reg;
+  tr_t                                   src_reg_ce;
 
   for (genvar cause = 0; cause < NUM_CLOSE_CAUSE; cause++) begin : g_close
     assign close_count[cause] = '0;
@@ -275,7 +276,8 @@ module tb_trace;
       .i_recovery_count ('0),
       .i_clkmon_count   ('0),
       .i_ref_in_reset   (1'b0),
-      .o_src_reg        (src_reg)
+      .o_src_reg        (src_reg),
+      .o_src_reg_ce     (src_reg_ce)
   );
 
   // The sweep timer is cut short at the test start, so that the trace holds

@@ -660,14 +660,10 @@ module hwd_tb_top
     else release u_dut.u_fcu.g_select[SELECT_SOURCE].g_react[0].select;
     if (stuck_on && stuck_inject) force u_dut.u_fcu.g_leaf[INJECT_SOURCE].inject = 1'b0;
     else release u_dut.u_fcu.g_leaf[INJECT_SOURCE].inject;
-    // The select copy line follows the configuration and never flips. The
-    // coverage build leaves this force out, because Verilator refuses a force
-    // on part of a register that the design assigns without blocking.
-`ifndef HWD_COVERAGE_BUILD
+    // The select copy line follows the configuration and never flips
     if (stuck_on && stuck_copy)
-      force u_dut.u_regs.select_r[SELECT_SOURCE] = u_dut.u_regs.cfg_r.react[SELECT_SOURCE];
+      force u_dut.u_regs.select_r[SELECT_SOURCE] = u_dut.u_regs.cfg.react[SELECT_SOURCE];
     else release u_dut.u_regs.select_r[SELECT_SOURCE];
-`endif
   end
 
 `else
@@ -768,13 +764,14 @@ module hwd_tb_top
 `endif
 
   // --------------------------------------------------------------------------
-  // TCM bit flips and register copy forces
+  // TCM bit flips and register copy upsets
   // --------------------------------------------------------------------------
   // Called from the C++ tests between clock edges. Each returns 1 when it was
   // applied, and 0 in a netlist run, which has no such nets.
   export "DPI-C" function tb_tcm_peek;
   export "DPI-C" function tb_tcm_flip;
   export "DPI-C" function tb_reg_force;
+  export "DPI-C" function tb_reg_flip;
 
 `ifndef GATE_LEVEL
   localparam int TCM_MACRO_W = 39;
@@ -838,69 +835,99 @@ module hwd_tb_top
 `undef HWD_TB_TCM_PEEK
 `undef HWD_TB_TCM_FLIP
 
-  // One bit of one field of one stored copy is held inverted while the force
-  // is on. Fields are numbered in the order of safe_cfg_t, and index counts
-  // the bits of the whole field, element by element for the arrays. The
-  // coverage build leaves the force out, because Verilator refuses a force on
-  // a register that the design assigns without blocking.
-`ifndef HWD_COVERAGE_BUILD
-  localparam int REG_COPIES = 2;
+  // Register copies
+  // Fields are numbered in the order of safe_cfg_t (0 to 20), then 21 for the
+  // fault unit's select and check copies and 22 for its injection copies.
+  // Index counts the bits of the whole field, element by element for the
+  // arrays. Copy 0 is the first copy, copy 1 the inverted one. Both hooks act
+  // on the next state of the copy, which Verilator can force, and not on the
+  // flops themselves, which it cannot.
+  localparam int REG_FIELDS = hwd_regs_pkg::NUM_FIELDS;
+  localparam int REG_FIELD_MAX_W = hwd_regs_pkg::NUM_REGIONS * hwd_regs_pkg::REGION_W;
 
-  logic                   [REG_COPIES-1:0] reg_force_on = '0;
-  hwd_regs_pkg::safe_cfg_t                 reg_force_value[REG_COPIES];
+  typedef logic [1:0][REG_FIELD_MAX_W-1:0] reg_mask_t;
 
-  function automatic int tb_reg_force(input int copy, input int field, input int index,
-                                      input int enable);
-    hwd_regs_pkg::safe_cfg_t mask;
-    int region_bit;
-    int react_bit;
-    region_bit = hwd_regs_pkg::REGION_W;
-    react_bit  = hwd_regs_pkg::REACT_W;
-    mask       = '0;
-    if (copy < 0 || copy >= REG_COPIES || index < 0) return 0;
-    case (field)
-      0:  mask.scrub_en = 1'b1;
-      1:  mask.skew[index] = 1'b1;
-      2:  mask.epoch_timer[index] = 1'b1;
-      3:  mask.fault_limit[index] = 1'b1;
-      4:  mask.clear_epochs[index] = 1'b1;
-      5:  mask.hw_bursts[index] = 1'b1;
-      6:  mask.hw_beats[index] = 1'b1;
-      7:  mask.undo_hw[index] = 1'b1;
-      8:  mask.selftest_period[index] = 1'b1;
-      9:  mask.region_base[index/region_bit][index%region_bit] = 1'b1;
-      10: mask.region_limit[index/region_bit][index%region_bit] = 1'b1;
-      11: mask.region_en[index] = 1'b1;
-      12: mask.react[index/react_bit][index%react_bit] = 1'b1;
-      13: mask.inject[index] = 1'b1;
-      14: mask.wdt_enable = 1'b1;
-      15: mask.wdt_min[index] = 1'b1;
-      16: mask.wdt_max[index] = 1'b1;
-      17: mask.clkmon_enable = 1'b1;
-      18: mask.clkmon_window[index] = 1'b1;
-      19: mask.clkmon_low[index] = 1'b1;
-      20: mask.clkmon_high[index] = 1'b1;
-      default: return 0;
-    endcase
-    if (mask == '0) return 0;
-    if (copy == 0) reg_force_value[0] = u_dut.u_regs.cfg_r ^ mask;
-    else reg_force_value[1] = u_dut.u_regs.cfg_inv_r ^ mask;
-    reg_force_on[copy] = enable != 0;
+  reg_mask_t        reg_flip_mask   [REG_FIELDS];
+  logic      [ 1:0] reg_flip_parity [REG_FIELDS];
+  int               reg_flip_id     [REG_FIELDS];
+  int               reg_flip_done   [REG_FIELDS];
+  reg_mask_t        reg_force_mask  [REG_FIELDS];
+
+  initial begin
+    for (int field = 0; field < REG_FIELDS; field++) begin
+      reg_flip_mask[field]   = '0;
+      reg_flip_parity[field] = '0;
+      reg_flip_id[field]     = 0;
+      reg_force_mask[field]  = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reg_flip_done <= reg_flip_id;
+  end
+
+  function automatic bit reg_bit_ok(input int copy, input int field, input int index);
+    return copy >= 0 && copy < 2 && field >= 0 && field < REG_FIELDS && index >= -1 &&
+        index < hwd_regs_pkg::FIELD_W[field];
+  endfunction
+
+  // int tb_reg_flip(int copy, int field, int index): inverts bit index of
+  // the field in that copy once, at the next clock edge, as an upset would,
+  // and index -1 inverts the copy's parity bit of the field. Returns 1 when
+  // applied.
+  function automatic int tb_reg_flip(input int copy, input int field, input int index);
+    if (!reg_bit_ok(copy, field, index)) return 0;
+    if (reg_flip_id[field] == reg_flip_done[field]) begin
+      reg_flip_mask[field]   = '0;
+      reg_flip_parity[field] = '0;
+    end
+    if (index < 0) reg_flip_parity[field][copy] = ~reg_flip_parity[field][copy];
+    else reg_flip_mask[field][copy][index] = ~reg_flip_mask[field][copy][index];
+    reg_flip_id[field] = reg_flip_id[field] + 1;
     return 1;
   endfunction
 
-  always @(*) begin
-    if (reg_force_on[0]) force u_dut.u_regs.cfg_r = reg_force_value[0];
-    else release u_dut.u_regs.cfg_r;
-    if (reg_force_on[1]) force u_dut.u_regs.cfg_inv_r = reg_force_value[1];
-    else release u_dut.u_regs.cfg_inv_r;
-  end
-`else
+  // One data bit of one copy is held inverted while the force is on, like a
+  // stuck flop. Returns 1 when applied.
   function automatic int tb_reg_force(input int copy, input int field, input int index,
                                       input int enable);
-    return 0;
+    if (!reg_bit_ok(copy, field, index) || index < 0) return 0;
+    reg_force_mask[field][copy] = '0;
+    if (enable != 0) reg_force_mask[field][copy][index] = 1'b1;
+    return 1;
   endfunction
-`endif
+
+  // The flipped parity bit is taken from the parity the copy already holds,
+  // so a flip in a cycle in which the field loads keeps the old parity.
+  for (genvar field = 0; field < REG_FIELDS; field++) begin : g_reg_copy
+    localparam int W = hwd_regs_pkg::FIELD_W[field];
+
+    logic [1:0][W-1:0] mask;
+    logic [1:0]        parity_mask;
+    logic              flip_on;
+
+    assign flip_on = reg_flip_id[field] != reg_flip_done[field];
+
+    always_comb begin
+      for (int copy = 0; copy < 2; copy++) begin
+        mask[copy] = reg_force_mask[field][copy][W-1:0];
+        if (flip_on) mask[copy] ^= reg_flip_mask[field][copy][W-1:0];
+      end
+      parity_mask = flip_on ? reg_flip_parity[field] : '0;
+    end
+
+    always @(*) begin
+      if (mask != '0)
+        force u_dut.u_regs.g_field[field].u_copies.copy_nxt =
+            u_dut.u_regs.g_field[field].u_copies.loaded ^
+            u_dut.u_regs.g_field[field].u_copies.i_flip_nxt ^ mask;
+      else release u_dut.u_regs.g_field[field].u_copies.copy_nxt;
+      if (parity_mask != '0)
+        force u_dut.u_regs.g_field[field].u_copies.parity_nxt =
+            u_dut.u_regs.g_field[field].u_copies.parity_r ^ parity_mask;
+      else release u_dut.u_regs.g_field[field].u_copies.parity_nxt;
+    end
+  end
 
 `else
   function automatic int tb_tcm_peek(input int bank, input int row, output longint low,
@@ -917,6 +944,10 @@ module hwd_tb_top
 
   function automatic int tb_reg_force(input int copy, input int field, input int index,
                                       input int enable);
+    return 0;
+  endfunction
+
+  function automatic int tb_reg_flip(input int copy, input int field, input int index);
     return 0;
   endfunction
 `endif

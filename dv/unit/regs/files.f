@@ -5,4 +5,5 @@ rtl/hwd_refsync_event.sv
 rtl/hwd_refsync_alarm.sv
 rtl/hwd_wdt.sv
 rtl/hwd_clkmon.sv
+rtl/hwd_regs_copies.sv
 rtl/hwd_regs.sv

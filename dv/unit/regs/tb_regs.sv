@@ -81,6 +81,7 @@ module tb_regs;
   logic   [           23:0] clkmon_low;
   logic   [           23:0] clkmon_high;
   tr_t                      src_reg;
+  tr_t                      src_reg_ce;
   tr_t                      src_wdt;
   tr_t                      src_clkmon;
   tr_t                      src_ref_rst;
@@ -199,7 +200,8 @@ module tb_regs;
       .i_clkmon_count   (clkmon_count),
       .i_ref_in_reset   (ref_in_reset),
       .i_ref_known      (ref_known),
-      .o_src_reg        (src_reg)
+      .o_src_reg        (src_reg),
+      .o_src_reg_ce     (src_reg_ce)
   );
 
   hwd_wdt u_wdt (
@@ -847,42 +849,256 @@ module tb_regs;
     expect_equal("SKEW after reset", data, 1);
   endtask
 
+  // Register copy upsets
+  // An upset inverts bits of one copy's next state for one clock edge, and a
+  // stuck bit holds them inverted until it is cleared. Fields are numbered as
+  // in hwd_regs_pkg, and the field widths come from there too.
+  localparam int FIELDS = hwd_regs_pkg::NUM_FIELDS;
+  localparam int FIELD_MAX_W = NUM_REGIONS * 28;
+  localparam int F_SKEW = 1;
+  localparam int F_EPOCH_TIMER = 2;
+  localparam int F_REGION_LIMIT = 10;
+  localparam int F_REACT = 12;
+  localparam int F_INJECT = 13;
+  localparam int F_WDT_MAX = 16;
+  localparam int F_SELECT = 21;
+  localparam int F_GATE = 22;
+
+  typedef logic [1:0][FIELD_MAX_W-1:0] copy_mask_t;
+
+  copy_mask_t       staged_mask  [FIELDS];
+  logic       [1:0] staged_parity[FIELDS];
+  copy_mask_t       upset_mask   [FIELDS];
+  logic       [1:0] upset_parity [FIELDS];
+  copy_mask_t       stuck_mask   [FIELDS];
+
+  initial begin
+    for (int field = 0; field < FIELDS; field++) begin
+      staged_mask[field]   = '0;
+      staged_parity[field] = '0;
+      upset_mask[field]    = '0;
+      upset_parity[field]  = '0;
+      stuck_mask[field]    = '0;
+    end
+  end
+
+  for (genvar field = 0; field < FIELDS; field++) begin : g_upset
+    localparam int W = hwd_regs_pkg::FIELD_W[field];
+
+    logic [1:0][W-1:0] mask = '0;
+    logic [1:0]        parity_mask = '0;
+
+    // Forces change on the falling edge, from a clocked block, so that a
+    // release always hands the net back to the design's next state. The masks
+    // are copied there, because the tasks change them on the rising edge.
+    always @(negedge clk) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        mask[copy] = upset_mask[field][copy][W-1:0] ^ stuck_mask[field][copy][W-1:0];
+      end
+      parity_mask = upset_parity[field];
+      if (mask != '0)
+        force u_regs.g_field[field].u_copies.copy_nxt =
+            u_regs.g_field[field].u_copies.loaded ^ u_regs.g_field[field].u_copies.i_flip_nxt ^ mask;
+      else release u_regs.g_field[field].u_copies.copy_nxt;
+      if (parity_mask != '0)
+        force u_regs.g_field[field].u_copies.parity_nxt =
+            u_regs.g_field[field].u_copies.parity_r ^ parity_mask;
+      else release u_regs.g_field[field].u_copies.parity_nxt;
+    end
+  end
+
+  // Index -1 names the copy's parity bit
+  task automatic stage(int copy, int field, int index);
+    if (index < 0) staged_parity[field][copy] = ~staged_parity[field][copy];
+    else staged_mask[field][copy][index] = ~staged_mask[field][copy][index];
+  endtask
+
+  task automatic clear_upsets();
+    for (int field = 0; field < FIELDS; field++) begin
+      staged_mask[field]   = '0;
+      staged_parity[field] = '0;
+      upset_mask[field]    = '0;
+      upset_parity[field]  = '0;
+    end
+  endtask
+
+  // Staged upsets land on one clock edge, the second after the call
+  task automatic strike();
+    @(posedge clk);
+    upset_mask   = staged_mask;
+    upset_parity = staged_parity;
+    @(posedge clk);
+    clear_upsets();
+  endtask
+
+  task automatic upset(int copy, int field, int index);
+    stage(copy, field, index);
+    strike();
+  endtask
+
+  // Reports are counted on the falling edge, away from the registers
+  int ce_reports = 0;
+  int reg_cycles = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && noncode(src_reg_ce)) ce_reports++;
+    if (rst_n && noncode(src_reg)) reg_cycles++;
+  end
+
+  // One correctable report and no error after an upset of one copy
+  task automatic expect_repaired(string what, int ce_mark, int reg_mark);
+    repeat (6) @(negedge clk);
+    if (ce_reports != ce_mark + 1) begin
+      fail($sformatf("%s: %0d REG_CE reports, expected 1", what, ce_reports - ce_mark));
+    end
+    if (reg_cycles != reg_mark) fail({what, ": REG raised"});
+  endtask
+
+  task automatic expect_unresolved(string what, int cycles);
+    int ce_before;
+    ce_before = ce_reports;
+    repeat (3) @(negedge clk);
+    repeat (cycles) begin
+      @(negedge clk);
+      if (!noncode(src_reg)) fail({what, ": REG not raised"});
+    end
+    if (ce_reports != ce_before) fail({what, ": reported as correctable"});
+  endtask
+
+  task automatic expect_quiet(string what);
+    repeat (3) @(negedge clk);
+    if (src_reg != TR_OK || src_reg_ce != TR_OK) fail({what, ": a register source is raised"});
+  endtask
+
+  // The upsets are struck once, one copy at a time, then in both copies, then
+  // in a copy and its parity, and finally as a stuck bit.
   task automatic test_dstore();
+    int ce_mark;
+    int reg_mark;
     wait_ref_up();
     write_reg(offset_of("EPOCH_TIMER"), 32'h0000_0400);
-    repeat (4) @(posedge clk);
-    if (src_reg != TR_OK) fail("o_src_reg raised with agreeing copies");
+    expect_quiet("agreeing copies");
 
-    // Forces are applied away from the clock edge, to avoid a race with the
-    // flops that sample the copies.
-    // Make the second copy equal to the first, so every bit disagrees
-    @(negedge clk);
-    force u_regs.cfg_inv_r = u_regs.cfg_r;
-    repeat (3) @(posedge clk);
-    repeat (20) begin
-      @(posedge clk);
-      if (!noncode(src_reg)) fail("o_src_reg is code while the copies differ");
-    end
-    check_reg("EPOCH_TIMER with a disturbed copy", offset_of("EPOCH_TIMER"), 32'h0000_0400);
-    @(negedge clk);
-    release u_regs.cfg_inv_r;
-
-    // The second copy is rewritten on the next clock
-    repeat (3) @(posedge clk);
-    repeat (20) begin
-      @(posedge clk);
-      if (src_reg != TR_OK) fail("o_src_reg stays raised after the copies agree again");
+    for (int copy = 0; copy < 2; copy++) begin
+      ce_mark  = ce_reports;
+      reg_mark = reg_cycles;
+      upset(copy, F_EPOCH_TIMER, 5 + copy);
+      expect_repaired($sformatf("EPOCH_TIMER bit %0d of copy %0d", 5 + copy, copy), ce_mark, reg_mark);
+      expect_equal("o_epoch_timer after the repair", epoch_timer, 32'h0000_0400);
+      check_reg("EPOCH_TIMER after the repair", offset_of("EPOCH_TIMER"), 32'h0000_0400);
+      ce_mark  = ce_reports;
+      reg_mark = reg_cycles;
+      upset(copy, F_EPOCH_TIMER, -1);
+      expect_repaired($sformatf("EPOCH_TIMER parity of copy %0d", copy), ce_mark, reg_mark);
     end
 
-    // A single flipped bit is enough
+    stage(0, F_EPOCH_TIMER, 3);
+    stage(1, F_EPOCH_TIMER, 9);
+    strike();
+    expect_unresolved("EPOCH_TIMER in both copies", 20);
+    write_reg(offset_of("EPOCH_TIMER"), 32'h0000_0500);
+    expect_quiet("EPOCH_TIMER written after both copies");
+    expect_equal("o_epoch_timer after the write", epoch_timer, 32'h0000_0500);
+
+    stage(1, F_EPOCH_TIMER, 12);
+    stage(1, F_EPOCH_TIMER, -1);
+    strike();
+    expect_unresolved("EPOCH_TIMER copy 1 and its parity", 20);
+    expect_equal("o_epoch_timer with copy 1 and its parity", epoch_timer, 32'h0000_0500);
+    write_reg(offset_of("EPOCH_TIMER"), 32'h0000_0600);
+    expect_quiet("EPOCH_TIMER written after copy 1 and its parity");
+
+    // A stuck bit defeats the reload and is reported as an error
     @(negedge clk);
-    force u_regs.cfg_inv_r = ~u_regs.cfg_r ^ 1'b1;
-    repeat (3) @(posedge clk);
-    if (!noncode(src_reg)) fail("o_src_reg misses a single-bit difference");
+    stuck_mask[F_EPOCH_TIMER][1][7] = 1'b1;
+    expect_unresolved("EPOCH_TIMER bit stuck in copy 1", 20);
+    expect_equal("o_epoch_timer with a stuck bit in copy 1", epoch_timer, 32'h0000_0600);
     @(negedge clk);
-    release u_regs.cfg_inv_r;
-    repeat (4) @(posedge clk);
-    if (src_reg != TR_OK) fail("o_src_reg stays raised after a single-bit difference");
+    stuck_mask[F_EPOCH_TIMER][1][7] = 1'b0;
+    expect_quiet("EPOCH_TIMER after the stuck bit was freed");
+    if (reg_cycles == 0) fail("REG never seen");
+  endtask
+
+  // Locked fields of several kinds are repaired in place, and a difference
+  // that parity cannot resolve stays until reset, since the lock refuses the
+  // write that would end it.
+  localparam logic [27:0] LIMIT_VALUE = 28'h0AB_CDEF;
+  localparam logic [31:0] REACT_CODES = 32'h0432_1043;
+
+  task automatic test_repair_locked();
+    logic [31:0] data;
+    int          ce_mark;
+    int          reg_mark;
+    wait_ref_up();
+    write_reg(offset_of("SKEW"), 32'h2);
+    write_reg(offset_of("EPOCH_TIMER"), 32'h0000_0777);
+    write_reg(offset_of("REGION_LIMIT", 3), 32'(LIMIT_VALUE));
+    write_reg(offset_of("FCU_REACT", 2), REACT_CODES);
+    write_reg(offset_of("FCU_INJECT_HI"), 32'h0000_0001);
+    write_reg(offset_of("WDT_WINDOW_MAX"), 32'h0000_1234);
+    write_reg(offset_of("LOCK"), field("LOCK", "CFG", 1) | field("LOCK", "FCU", 1));
+    expect_quiet("locked configuration");
+
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    upset(1, F_SKEW, 1);
+    expect_repaired("SKEW copy 1", ce_mark, reg_mark);
+    expect_equal("o_skew", skew, 2);
+
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    upset(0, F_SKEW, 1);
+    expect_repaired("SKEW copy 0", ce_mark, reg_mark);
+    expect_equal("o_skew", skew, 2);
+
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    upset(0, F_REGION_LIMIT, 3 * 28 + 17);
+    expect_repaired("REGION_LIMIT 3 copy 0", ce_mark, reg_mark);
+    expect_equal("o_region_limit[3]", region_limit[3], LIMIT_VALUE);
+
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    upset(0, F_REACT, 3 * 20 + 2);
+    expect_repaired("FCU_REACT source 20 copy 0", ce_mark, reg_mark);
+    for (int source = 16; source < 24; source++) begin
+      logic [2:0] code;
+      code = 3'(REACT_CODES >> (4 * (source - 16)));
+      expect_equal($sformatf("o_react[%0d]", source), react[source], code);
+      expect_equal($sformatf("select %0d", source), select[source], code);
+      expect_equal($sformatf("stop check %0d", source), stop_check[source], code[2]);
+    end
+
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    upset(1, F_REACT, 3 * 18);
+    expect_repaired("FCU_REACT source 18 copy 1", ce_mark, reg_mark);
+    expect_equal("stop check 18", stop_check[18], REACT_CODES[4*2+2]);
+
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    upset(1, F_INJECT, 32);
+    expect_repaired("FCU_INJECT source 32 copy 1", ce_mark, reg_mark);
+    expect_equal("o_inject", inject, 64'h1_0000_0000);
+
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    upset(0, F_WDT_MAX, 23);
+    expect_repaired("WDT_WINDOW_MAX copy 0", ce_mark, reg_mark);
+    expect_equal("o_wdt_max", wdt_max, 24'h00_1234);
+
+    stage(0, F_EPOCH_TIMER, 0);
+    stage(1, F_EPOCH_TIMER, 31);
+    strike();
+    expect_unresolved("locked EPOCH_TIMER in both copies", 10);
+    write_reg(offset_of("EPOCH_TIMER"), 32'h0000_0777, 1'b1);
+    expect_unresolved("locked EPOCH_TIMER after a refused write", 50);
+    read_reg(offset_of("EPOCH_TIMER"), data);
+    core_reset();
+    wait_ref_up();
+    expect_quiet("after the block reset");
+    check_reg("EPOCH_TIMER after the block reset", offset_of("EPOCH_TIMER"),
+              reset_of("EPOCH_TIMER"));
   endtask
 
   // Select copies
@@ -953,6 +1169,65 @@ module tb_regs;
     sweep_inject = '0;
     @(negedge clk);
     expect_lines("after the sweep", '0, '0);
+  endtask
+
+  // Select and injection copies are repaired like the stored fields, also
+  // when the upset lands on the edge that applies a walk mask.
+  task automatic test_repair_sweep();
+    int ce_mark;
+    int reg_mark;
+    wait_ref_up();
+    write_reg(offset_of("FCU_REACT", 0), SWEEP_CODES);
+    write_reg(offset_of("FCU_INJECT_LO"), SWEEP_INJECT);
+    expect_quiet("sweep configuration");
+
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    upset(0, F_SELECT, 3 * 2 + 1);
+    expect_repaired("select copy of source 2", ce_mark, reg_mark);
+    expect_lines("after the select repair", '0, '0);
+
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    upset(1, F_SELECT, 3 * 6 + 2);
+    expect_repaired("check copy of source 6", ce_mark, reg_mark);
+    expect_lines("after the check repair", '0, '0);
+
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    upset(1, F_GATE, 0);
+    expect_repaired("injection check copy of source 0", ce_mark, reg_mark);
+    expect_lines("after the injection repair", '0, '0);
+
+    // Upset on the edge that applies a walk mask, which is removed on the
+    // next edge
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    stage(1, F_SELECT, 3 * 4);
+    stage(0, F_GATE, 5);
+    @(posedge clk);
+    upset_mask   = staged_mask;
+    upset_parity = staged_parity;
+    @(negedge clk);
+    sweep_flip = 3'b111;
+    sweep_walk = NUM_SRC'(1) << 2;
+    @(posedge clk);
+    clear_upsets();
+    @(negedge clk);
+    sweep_flip = '0;
+    sweep_walk = '0;
+    repeat (6) @(negedge clk);
+    if (ce_reports != ce_mark + 1) fail($sformatf("%0d REG_CE reports in the walk", ce_reports - ce_mark));
+    if (reg_cycles != reg_mark) fail("REG raised in the walk");
+    expect_lines("after the walk repair", '0, '0);
+
+    stage(0, F_SELECT, 3 * 5);
+    stage(0, F_SELECT, -1);
+    strike();
+    expect_unresolved("select copy and its parity", 10);
+    write_reg(offset_of("FCU_REACT", 0), SWEEP_CODES);
+    expect_quiet("FCU_REACT written after the select copy and its parity");
+    expect_lines("after the select write", '0, '0);
   endtask
 
   // Watchdog windows in reference cycles. The margin covers the kick's
@@ -1292,6 +1567,8 @@ module tb_regs;
       "access":  test_access();
       "lock":    test_lock();
       "dstore":  test_dstore();
+      "repair_locked": test_repair_locked();
+      "repair_sweep": test_repair_sweep();
       "wdt":     test_wdt();
       "clkmon":  test_clkmon();
       "refrst":  test_refrst();
