@@ -103,7 +103,9 @@ module hwd_regs_copies #(
   // Outputs
   // --------------------------------------------------------------------------
   assign o_copy      = copy_r;
-  assign o_value     = stored[0];
+  // The value in use takes the other copy in the cycle before a reload of
+  // copy 0, so an upset of copy 0 never reaches the outputs.
+  assign o_value     = reload[0] ? ~stored[1] : stored[0];
   assign o_corrected = retry_r & ~disturbed & ~stuck_r;
   assign o_error     = disturbed & (~correctable | retry_r);
 

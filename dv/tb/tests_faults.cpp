@@ -874,11 +874,11 @@ void test_reg_copy_failstop(const Options &o, int argc, char **argv, Failures &f
 }
 
 // Every field of both copies, one bit each, under the interrupt reaction.
-// A flip of the inverted copy lasts while it is forced and is overwritten
-// after it. A flip of the first copy is carried into the inverted copy at the
-// next edge, so the register is written back from the model afterwards.
-// Injection bits of the inverted copy must inject nothing, because the
-// outputs come from the first copy.
+// A held bit defeats the reload from the other copy, so REG is raised while
+// it is forced, and the copy is reloaded after it. The register is written
+// back from the model as well. Injection bits of either copy must inject
+// nothing, because the outputs take the other copy while one copy's parity
+// fails.
 void test_reg_copy_sweep(const Options &o, int argc, char **argv, Failures &failures) {
   fault_run(o, argc, argv, failures, [&](Scene &s) {
     Harness &h = s.h;
@@ -901,8 +901,7 @@ void test_reg_copy_sweep(const Options &o, int argc, char **argv, Failures &fail
         h.run(2);
         if (copy == 0) restore_field(h, field, index);
         h.run(4);
-        uint64_t spare = copy == 0 && field == INJECT_FIELD ? 1ull << index : 0;
-        if (raised) expect_status(h, 1ull << SRC_REG | spare, 0, "after " + what);
+        if (raised) expect_status(h, 1ull << SRC_REG, 0, "after " + what);
         uint32_t first = read_reg(h, reg::FCU_FIRST);
         if ((first & FIRST_VALID) == 0) h.fail("FCU_FIRST not valid after " + what);
         clear_status(h);
