@@ -34,6 +34,7 @@ Reaction default_reaction(int source) {
 // Register map
 // ----------------------------------------------------------------------------
 void RegisterModel::reset() {
+  copies.reset();
   fields_.clear();
   values_.clear();
   lock_ = 0;
@@ -146,6 +147,7 @@ ApbResult RegisterModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
       return r;
     }
     values_[addr] = next;
+    copies.written(addr);
     return r;
   }
   if (addr == WDT_KICK || addr == FCU_STATUS_LO || addr == FCU_STATUS_HI) return r;
@@ -154,7 +156,121 @@ ApbResult RegisterModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
     return r;
   }
   values_[addr] = data & f->mask;
+  copies.written(addr);
   return r;
+}
+
+// ----------------------------------------------------------------------------
+// Register double storage
+// ----------------------------------------------------------------------------
+namespace {
+
+// Register, first bit and width of a field's bits in its first register, and
+// the field bits per register of the array fields
+struct FieldPlace {
+  uint32_t addr;
+  int      shift;
+  int      width;
+  int      per_register;
+};
+
+const FieldPlace &place(int field) {
+  using namespace reg;
+  static const FieldPlace places[RegisterCopies::FIELDS] = {
+      {CTRL, 1, 1, 0},
+      {SKEW, 0, 2, 0},
+      {EPOCH_TIMER, 0, 32, 0},
+      {FAULT_POLICY, 0, 3, 0},
+      {FAULT_POLICY, 8, 8, 0},
+      {CBUF_HW, 0, 7, 0},
+      {CBUF_HW, 16, 10, 0},
+      {UNDO_HW, 0, 10, 0},
+      {SELFTEST_PERIOD, 0, 16, 0},
+      {REGION_BASE, 0, 8 * 28, 28},
+      {REGION_LIMIT, 0, 8 * 28, 28},
+      {REGION_EN, 0, 8, 0},
+      {FCU_REACT, 0, 64 * 3, 24},
+      {FCU_INJECT_LO, 0, 64, 32},
+      {WDT_CTRL, 0, 1, 0},
+      {WDT_WINDOW_MIN, 0, 24, 0},
+      {WDT_WINDOW_MAX, 0, 24, 0},
+      {CLKMON_CTRL, 0, 1, 0},
+      {CLKMON_WINDOW, 0, 16, 0},
+      {CLKMON_LOW, 0, 24, 0},
+      {CLKMON_HIGH, 0, 24, 0},
+      {FCU_REACT, 0, 64 * 3, 24},
+      {FCU_INJECT_LO, 0, 64, 32},
+  };
+  return places[field];
+}
+
+}  // namespace
+
+void RegisterCopies::reset() {
+  for (auto &field : copies_)
+    for (auto &copy : field) copy = Copy{};
+}
+
+int RegisterCopies::width(int field) { return field >= 0 && field < FIELDS ? place(field).width : 0; }
+
+bool RegisterCopies::upset(int copy, int field, int index) {
+  if (copy < 0 || copy > 1 || index < -1 || index >= width(field)) return false;
+  Copy &c = copies_[size_t(field)][size_t(copy)];
+  if (index >= 0 && !c.flips.erase(index)) c.flips.insert(index);
+  c.parity_off = !c.parity_off;
+  return true;
+}
+
+// A write reloads the written bits of both copies and sets each parity from
+// that copy's contents, so bits held inverted elsewhere in the field stay.
+void RegisterCopies::written(uint32_t addr) {
+  for (int field = 0; field < FIELDS; ++field) {
+    const FieldPlace &p = place(field);
+    int first = 0, last = p.width;
+    if (p.per_register) {
+      if (addr < p.addr || addr >= p.addr + 4 * uint32_t(p.width / p.per_register)) continue;
+      first = int((addr - p.addr) / 4) * p.per_register;
+      last  = first + p.per_register;
+    } else if (addr != p.addr) {
+      continue;
+    }
+    for (auto &copy : copies_[size_t(field)]) {
+      copy.flips.erase(copy.flips.lower_bound(first), copy.flips.lower_bound(last));
+      copy.parity_off = false;
+    }
+  }
+}
+
+int RegisterCopies::settle() {
+  int repaired = 0;
+  for (auto &field : copies_) {
+    if (field[0].parity_off == field[1].parity_off) continue;
+    int good    = field[0].parity_off ? 1 : 0;
+    field[1 - good] = field[good];
+    ++repaired;
+  }
+  return repaired;
+}
+
+bool RegisterCopies::error() const {
+  for (const auto &field : copies_)
+    if (field[0].flips != field[1].flips || field[0].parity_off || field[1].parity_off) return true;
+  return false;
+}
+
+bool RegisterCopies::locate(int field, int index, uint32_t &addr, int &bit) {
+  if (field < 0 || field >= FIELD_SELECT || index < 0 || index >= width(field)) return false;
+  const FieldPlace &p = place(field);
+  addr                = p.addr;
+  bit                 = p.shift + index;
+  if (field == 12) {
+    addr = p.addr + 4 * uint32_t(index / 24);
+    bit  = 4 * (index % 24 / 3) + index % 3;
+  } else if (p.per_register) {
+    addr = p.addr + 4 * uint32_t(index / p.per_register);
+    bit  = index % p.per_register;
+  }
+  return true;
 }
 
 Reaction RegisterModel::reaction(int source) const {

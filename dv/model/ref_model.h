@@ -8,6 +8,7 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -84,6 +85,42 @@ struct ApbResult {
   bool     slverr  = false;
 };
 
+// ----------------------------------------------------------------------------
+// Register double storage
+// ----------------------------------------------------------------------------
+// The two copies of each stored field, numbered as in the register block
+// (fields of safe_cfg_t, then the fault unit's select and injection copies),
+// with the upsets each copy holds. A copy whose parity alone fails is
+// reloaded from the other and gives one correctable report. Any other
+// difference is an error until the field is written or the block is reset.
+class RegisterCopies {
+ public:
+  static constexpr int FIELDS       = 23;
+  static constexpr int FIELD_SELECT = 21;
+  static constexpr int FIELD_GATE   = 22;
+
+  void reset();
+  static int width(int field);
+  // Index -1 is the copy's parity bit. Returns false for a bit that does not exist.
+  bool upset(int copy, int field, int index);
+  // An accepted write of a register reloads both copies of its fields
+  void written(uint32_t addr);
+  // Repairs what parity resolves and returns the number of repaired fields
+  int settle();
+  bool error() const;
+  // Bits of a field that one copy holds inverted
+  const std::set<int> &flips(int copy, int field) const { return copies_[size_t(field)][size_t(copy)].flips; }
+  // Register and bit that show a field bit, false for the fault unit's copies
+  static bool locate(int field, int index, uint32_t &addr, int &bit);
+
+ private:
+  struct Copy {
+    std::set<int> flips;
+    bool          parity_off = false;
+  };
+  std::array<std::array<Copy, 2>, FIELDS> copies_;
+};
+
 class RegisterModel {
  public:
   RegisterModel() { reset(); }
@@ -98,6 +135,7 @@ class RegisterModel {
   bool injected(int source) const;
   bool in_ni_region(uint64_t addr) const;
   bool ref_in_reset = false;
+  RegisterCopies copies;
 
  private:
   struct Field {
