@@ -9,7 +9,7 @@ in the register block, which is the master copy, and are carried into the
 reference domain by handshake synchronizers. Their alarms return to the core
 domain as two-rail pairs and feed the fault unit as sources 17 (WDT), 18
 (CLKMON), 19 (REF_RST) and 20 (REF_STOP). The register block itself is
-source 16 (REG).
+source 16 (REG) and source 22 (REG_CE).
 
 The function is split over the modules listed in the following table.
 
@@ -22,6 +22,9 @@ The function is split over the modules listed in the following table.
    * - ``hwd_regs``
      - APB4 decode, double-stored configuration, locks, pulses and status
        read-back
+   * - ``hwd_regs_copies``
+     - Two copies of one field with their parity, the reload of a disturbed
+       copy and its reports
    * - ``hwd_regs_pkg``
      - Register addresses, field widths and reset values
    * - ``hwd_wdt``
@@ -100,14 +103,54 @@ The reaction fields of FCU_REACT read back as written. Codes 5 to 7 leave on
 8.2 Double storage and locks
 ----------------------------
 
-Every field marked S in the register map is stored twice, the second copy
-inverted, and the copies are compared on every cycle. The second copy is
-written from the next state of the first on every clock, so a disturbed
-flop is overwritten on the following edge. The second copy carries a keep
-attribute, because synthesis would otherwise merge it into the first, the
-two being equal from reset on. While the copies differ,
-``o_src_reg`` is non-code (0, 0) from the next cycle on. Otherwise it is
-``TR_OK``. The outputs are taken from the first copy.
+Every field marked S in the register map is stored twice in its own
+``hwd_regs_copies``, the second copy inverted. Each copy carries one even
+parity bit over the whole field, so an array field such as REGION_LIMIT or
+FCU_REACT has one parity bit per copy for all its elements. A copy loads only
+at reset, from an accepted write of its field and from the other copy in
+the repair described below. A write of one element of an array field
+loads that element in both copies and keeps the rest of each copy as it
+was, and each parity is then taken again from the whole copy. The outputs
+are taken from the first copy. The copies and parity bits carry a keep
+attribute, because synthesis would otherwise merge the copies, the two
+being equal from reset on.
+
+The copies and both parities are checked in every cycle, and the outcome
+is given in the following table. A copy whose parity fails while the other
+copy's parity passes is reloaded from the other copy at the next clock, with
+its parity taken from the loaded value. In that cycle the outputs already
+take the other copy, so a disturbed first copy never reaches them. REG_CE
+(``o_src_reg_ce``) is non-code for exactly one cycle, two cycles after the
+upset, when the copies agree after the reload. Where a reload does not take,
+because a flop is stuck, the copy is reloaded again in every cycle and REG
+is raised instead of REG_CE.
+
+.. list-table:: Outcome of the check of one field
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Data of the copies
+     - Parity checks
+     - Result
+   * - agree
+     - both pass
+     - none
+   * - agree or differ
+     - one fails
+     - the failing copy is reloaded from the other, REG_CE once
+   * - differ
+     - both pass
+     - REG until the field is written or the block is reset
+   * - agree or differ
+     - both fail
+     - REG until the field is written or the block is reset
+
+REG (``o_src_reg``) is non-code from the cycle after the check that finds
+the difference, and stays so while the difference lasts, because no copy
+is ever reloaded in this case. A write ends it only where it loads the
+differing bits, so for an array field the element that differs must be
+written. A locked field cannot be written, so a difference that parity
+cannot resolve lasts until the block is reset.
 
 The stored fields and their guards are given in the following table.
 
@@ -377,7 +420,12 @@ The ports of ``hwd_regs`` are given in the following table. All are on
    * - ``o_src_reg``
      - out
      - ``tr_t``
-     - Fault source 16, copies differ
+     - Fault source 16, a difference that parity cannot resolve or a
+       reload that did not take
+   * - ``o_src_reg_ce``
+     - out
+     - ``tr_t``
+     - Fault source 22, one cycle for each repaired copy
 
 The ports of ``hwd_wdt`` are given in the following table. The settings and
 kicks come straight from the register block, and ``o_src_wdt`` is on
@@ -475,12 +523,12 @@ are on ``i_clk``.
 8.8 Select copies
 -----------------
 
-The fault unit's reaction select and injection gates read four copies of
-the FCU_REACT and FCU_INJECT fields that are kept apart from the stored
-configuration. They are loaded from the next state of the first stored copy
-on every clock, like the second storage, so they follow a write in the same
-cycle as ``o_react`` and ``o_inject``. The copies and the outputs that read
-them are given in the following table.
+The fault unit's reaction select and injection gates read two more pairs
+of copies of the FCU_REACT and FCU_INJECT fields, kept apart from the
+stored configuration. They follow the rules of section 8.2: each pair is
+written with its field, carries a parity bit per copy, repairs a copy whose
+parity alone fails and reports on REG_CE or REG as the stored fields do.
+The copies and the outputs that read them are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -526,13 +574,18 @@ following table.
      - The sweep code of source i is i mod 5, otherwise
        ``i_sweep_select`` or ``i_check_select``.
    * - ``i_sweep_flip``, ``i_check_flip``
-     - The select copies load the configured code XOR this mask at the next
-       clock.
+     - The select copies hold their code XOR this mask from the next clock.
    * - ``i_sweep_walk``, ``i_check_walk``
-     - The injection copies load the configured injection XOR this word at
-       the next clock.
+     - The injection copies hold their injection XOR this word from the
+       next clock.
 
-In the walk part of the sweep the copies are therefore flipped while the
+The last mask of each set is kept in a register (``sweep_flip_r``,
+``check_flip_r``, ``sweep_walk_r`` and ``check_walk_r``). At every clock a
+copy removes the kept mask from its own contents and applies the new one,
+so the walk never loads a copy from the other copy or from the stored
+configuration, and the parity and the comparison are taken on the contents
+with the kept mask removed. In the walk part of the sweep the copies are
+therefore flipped while the
 outputs pass them, so every line from a copy to the fault unit takes both
 values within one sweep. A line stuck at its configured value then differs
 from its check, and the fault unit's column check or root check gives
@@ -572,9 +625,22 @@ following table.
        fields, locks cleared by reset
      - pass
    * - ``unit.regs.dstore``
-     - Copy mismatch forced from the testbench, whole word and single bit,
-       raises ``o_src_reg`` and clears after release
-     - pass
+     - EPOCH_TIMER upsets: a data bit and the parity bit of each copy
+       repaired with one REG_CE each, a bit of each copy and a bit of one
+       copy with its parity held on REG until written, a stuck bit on REG
+       while it is stuck and repaired after it
+     - pass in the simulator
+   * - ``unit.regs.repair_locked``
+     - Under both locks, upsets of SKEW, REGION_LIMIT, FCU_REACT,
+       FCU_INJECT and WDT_WINDOW_MAX in either copy repaired with one
+       REG_CE each and the outputs unchanged, and a difference in both
+       EPOCH_TIMER copies held on REG through a refused write until reset
+     - pass in the simulator
+   * - ``unit.regs.repair_sweep``
+     - Upsets of the select, check and injection copies repaired, also on
+       the edge that applies a walk mask, and a select copy with its parity
+       held on REG until FCU_REACT is written
+     - pass in the simulator
    * - ``unit.regs.wdt``
      - Good kicks, early kick, missing kick, bad kick value, disabled,
        counter copies forced apart
@@ -604,6 +670,13 @@ following table.
        parts. Reactions, injections, the fail-stop select and the double
        storage stay unchanged
      - pass in the simulator, not run under Verilator
+
+The unit testbench makes an upset by forcing the next state of a copy
+(``copy_nxt`` or ``parity_nxt`` of one ``hwd_regs_copies``) over one clock
+edge, from a block clocked on the falling edge. The top-level testbench
+offers the same as the DPI function ``tb_reg_flip``, and the top tests of
+``dv/tests/cases/top_regs.list`` check upsets of six kinds of field, locked
+and open, against the register model of ``dv/model``.
 
 Eighteen one-line faults were placed by hand in the RTL (limits, lock guard,
 error rules, copy compare, stop limit, settle logic of the event

@@ -6,8 +6,9 @@ Hawea-DCLS Design Review
 ===========
 
 The plan was reviewed before design work against the requirements and the
-plan alone, a second time later by reading alone, and a third time after
-the changes listed in section 1.3. Each finding below was shown with a
+plan alone, a second time later by reading alone, a third time after
+the changes listed in section 1.3, and a fourth time after release 1.0
+(section 1.4). Each finding below was shown with a
 concrete failing case. The table gives the case, its severity, the fix now
 in the design or the specification, and the test or run that covers it.
 
@@ -214,3 +215,24 @@ findings are listed in the table below.
      - medium
      - The answer has the len+1 beats of the repeated request, each SLVERR with zero data, and slot beats past the stored length are not checked. Write beats are compared after correction. Both rules are stated in the interface specification (section 5.5) and the commit buffer architecture (section 4.5).
      - ``unit.cbuf.ni_repeat_length``, ``unit.cbuf.ni_slot_flip_write``
+
+1.4 Review of the corrections
+-----------------------------
+
+The corrections made after release 1.0 were reviewed from the
+specification alone. The findings are listed in the table below.
+
+.. list-table:: Review of the corrections
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-05
+     - The inverted copy of every safety field was loaded from the first copy's next state in every cycle, so an upset of the first copy was copied into the second on the next edge, REG was raised for one cycle and the wrong value stayed in use under every reaction but fail-stop. With copies that load only from writes instead, an upset of a locked field (EPOCH_TIMER in copy B) could not be rewritten, so REG stayed raised until reset and a transient counted as permanent.
+     - medium
+     - Each copy of each stored field, the fault unit's select, check and injection copies included, loads only at reset, from a write of its field and from the other copy, and carries a parity bit over the field. A copy whose parity alone fails is reloaded from the other at the next clock, the outputs take the other copy in that cycle, and REG_CE (source 22) is raised once. A difference that parity cannot resolve, or a reload that does not take, stays on REG (source 16) until the field is written or the block is reset. The sweep's walk masks are applied and removed by each copy on its own contents.
+     - ``top.regs2.repair_*`` (12 tests, six kinds of field, locked and open, either copy), ``top.regs2.unresolved_*`` (8 tests, a bit of each copy or a copy with its parity), ``unit.regs.dstore``, ``unit.regs.repair_locked``, ``unit.regs.repair_sweep``, ``top.faults.reg_*``

@@ -809,7 +809,8 @@ below with their default reactions (FCU_REACT reset values).
      - interrupt
    * - 16
      - REG
-     - register double storage mismatch
+     - the copies of a register field differ and parity cannot name the
+       disturbed one, or a copy keeps failing its parity after a reload
      - fail-stop
    * - 17
      - WDT
@@ -834,7 +835,8 @@ below with their default reactions (FCU_REACT reset values).
    * - 22
      - REG_CE
      - the two copies of a register field differed and parity named the
-       disturbed copy, which was reloaded from the other
+       disturbed copy, which was reloaded from the other (once for each
+       repair)
      - log
    * - 23
      - TCM_REQ
@@ -905,7 +907,15 @@ then ends as any other. The access types are:
 * WO1: write once, each bit can only be set until reset.
 
 Fields marked S are safety fields. They are stored twice, the second copy
-inverted, and compared every cycle. A mismatch raises source 16. Fields
+inverted, and each copy carries a parity bit over the whole field. A copy
+loads only at reset, from a write of its field and from the other copy.
+The copies are checked every cycle. A copy whose parity fails while the
+other's passes is reloaded from the other at the next clock, the outputs
+take the other copy meanwhile, and source 22 is raised for one cycle two
+cycles after the upset. Any other difference raises source 16 from the
+next cycle until the differing bits are written or the block is reset,
+so under a lock it lasts until reset. The fault unit's select, check and
+injection copies of FCU_REACT and FCU_INJECT follow the same rules. Fields
 marked L lock with LOCK.CFG and fields marked F with LOCK.FCU.
 
 An access ends with PSLVERR and changes nothing when it writes a locked

@@ -77,7 +77,8 @@ Self-test and fault unit
   94 undetected select faults are sweep codes whose effect moves an even
   number of sources per tree, which the column parity cannot see.
 * The select, check and injection copies add 512 registers to the register
-  block.
+  block. Their parity, repair state and kept walk masks add 142 more, and
+  the parity and repair state of the stored fields 84 more.
 * The fence term joins are measured in a wrapper that repeats the joins of
   ``hwd_dcls``, not in a netlist of ``hwd_dcls`` itself.
 * A recover request that lands in the self-test window aborts the test
@@ -87,6 +88,29 @@ Self-test and fault unit
   for 3 cycles. A live mismatch that reaches the alarm register in those
   cycles closes the fence but sets neither CMP0 nor CMP1. The recovery or
   fail-stop that caused the abort is already under way.
+
+Register block
+
+* An upset of the fault unit's select, check or injection copies is
+  repaired and reported on REG_CE, but in the cycle before the repair the
+  fault unit's root and column checks see its select or injection lines
+  disagree with their checks and give fail-stop without a status bit. Probe
+  runs of the top test ``reg_repair`` on fields 21 and 22, copy 0 and copy
+  1, showed this, so no top test of these fields is listed. The stored
+  fields avoid it because their outputs take the other copy in that cycle.
+  Doing the same for the select lines would put the parity trees into the
+  select path and into the measured select netlist.
+* The parity trees (up to 225 inputs for REGION_BASE and REGION_LIMIT), the
+  comparison of the copies and the multiplexer that gives the outputs the
+  other copy before a repair sit between the configuration registers and
+  every consumer of the configuration. They have not been synthesized or
+  timed at 425 MHz, and no layout was made of this RTL.
+* Parity covers a whole field, so upsets in two elements of one array
+  field, one in each copy, fail both parities and stay on REG until both
+  elements are written, although each element alone could have been
+  repaired.
+* An upset that lands on the edge that writes the same bits is overwritten
+  by the write and never reported.
 
 System ports
 
