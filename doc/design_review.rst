@@ -6,8 +6,9 @@ Hawea-DCLS Design Review
 ===========
 
 The plan was reviewed before design work against the requirements and the
-plan alone, a second time later by reading alone, and a third time after
-the changes listed in section 1.3. Each finding below was shown with a
+plan alone, a second time later by reading alone, a third time after
+the changes listed in section 1.3, and a fourth time after release 1.0
+(section 1.4). Each finding below was shown with a
 concrete failing case. The table gives the case, its severity, the fix now
 in the design or the specification, and the test or run that covers it.
 
@@ -251,3 +252,8 @@ register copies. The findings are listed in the table below.
      - medium
      - A core read that corrects a word raises TCM_CE and queues the word's address. The scrubber reads a queued word again before writing it back, so the queue holds no data, and any write to the word, the replay included, removes the entry. A write-back already read is cancelled by a core write or a replay write to its word.
      - ``unit.tcm.read_repair``, ``unit.tcm.repair_cancel``, ``top.tcm.read_repair_s0``, ``top.tcm.read_repair_s2``, ``top.tcm.repair_recovery``, ``top.tcm.repair_recovery_s3``, ``top.faults.read_ce_data``, ``top.faults.read_ce_check``
+   * - TR-05
+     - The inverted copy of every safety field was loaded from the first copy's next state in every cycle, so an upset of the first copy was copied into the second on the next edge, REG was raised for one cycle and the wrong value stayed in use under every reaction but fail-stop. With copies that load only from writes instead, an upset of a locked field (EPOCH_TIMER in copy B) could not be rewritten, so REG stayed raised until reset and a transient counted as permanent.
+     - medium
+     - Each copy of each stored field, the fault unit's select, check and injection copies included, loads only at reset, from a write of its field and from the other copy, and carries a parity bit over the field. A copy whose parity alone fails is reloaded from the other at the next clock, the outputs take the other copy in that cycle, and REG_CE (source 22) is raised once. A difference that parity cannot resolve, or a reload that does not take, stays on REG (source 16) until the field is written or the block is reset. The sweep's walk masks are applied and removed by each copy on its own contents.
+     - ``top.regs2.repair_*`` (12 tests, six kinds of field, locked and open, either copy), ``top.regs2.unresolved_*`` (8 tests, a bit of each copy or a copy with its parity), ``unit.regs.dstore``, ``unit.regs.repair_locked``, ``unit.regs.repair_sweep``, ``top.faults.reg_*``
