@@ -392,13 +392,13 @@ module hwd_dcls
   tr_t                                    src_replay;
   tr_t                                    src_sys_werr;
   tr_t                                    src_reg;
-  tr_t                                   src_reg_ce;
+  tr_t                                    src_reg_ce;
   tr_t                                    src_wdt;
   tr_t                                    src_clkmon;
   tr_t                                    src_ref_rst;
   tr_t                                    src_ref_stop;
   tr_t                                    src_tcm_rd;
-  tr_t                                   src_tcm_req;
+  tr_t                                    src_tcm_req;
   logic       [        NUM_EXT_ALARM-1:0] alarm_t_sync;
   logic       [        NUM_EXT_ALARM-1:0] alarm_f_sync;
 
