@@ -1701,6 +1701,159 @@ module tb_tcm;
   endtask
 
   // --------------------------------------------------------------------------
+  // Stuck bits inside the banks
+  // --------------------------------------------------------------------------
+  // One bit of a decoder output or of the pending-write register is held in
+  // the bank of the word under test, during two byte stores to the word at
+  // every skew, or during a scrub of the word.
+  localparam int STICK_DATA = 0;
+  localparam int STICK_COPY = 1;
+  localparam int STICK_PENDING = 2;
+
+  data_t stick_mask = '0;
+  logic  stick_value = 1'b0;
+
+// verilog_format: off
+`define TB_STICK(bank) \
+  bank: begin \
+    if (!on) begin \
+      release dut.g_bank[bank].u_bank.old_data; \
+      release dut.g_bank[bank].u_bank.copy_old_data; \
+      release dut.g_bank[bank].u_bank.pend_data; \
+    end else if (point == STICK_DATA) begin \
+      force dut.g_bank[bank].u_bank.old_data = stick_value ? \
+          dut.g_bank[bank].u_bank.data_decoded | stick_mask : \
+          dut.g_bank[bank].u_bank.data_decoded & ~stick_mask; \
+    end else if (point == STICK_COPY) begin \
+      force dut.g_bank[bank].u_bank.copy_old_data = stick_value ? \
+          dut.g_bank[bank].u_bank.copy_decoded | stick_mask : \
+          dut.g_bank[bank].u_bank.copy_decoded & ~stick_mask; \
+    end else begin \
+      force dut.g_bank[bank].u_bank.pend_data = stick_value ? \
+          dut.g_bank[bank].u_bank.pend_data_r | stick_mask : \
+          dut.g_bank[bank].u_bank.pend_data_r & ~stick_mask; \
+    end \
+  end
+// verilog_format: on
+
+  task automatic stick_bank(input int point, input int bank, input logic on);
+    case (bank)
+      `TB_STICK(0)
+      `TB_STICK(1)
+      `TB_STICK(2)
+      `TB_STICK(3)
+      `TB_STICK(4)
+      `TB_STICK(5)
+      `TB_STICK(6)
+      `TB_STICK(7)
+      default: fail("no such bank");
+    endcase
+  endtask
+
+`undef TB_STICK
+
+  task automatic test_bank_stick();
+    logic  [TCM_ADDR_W-1:0] addr;
+    logic  [TCM_STRB_W-1:0] first;
+    logic  [TCM_STRB_W-1:0] second;
+    logic                   taken      [ NUM_CORES];
+    int                     byte_index;
+    int                     bit_index;
+    int                     status;
+    int                     ue_before;
+    int                     ce_before;
+    int                     pulses;
+    data_t                  data;
+    data_t                  old_data;
+    data_t                  snapshot   [TCM_WORDS];
+    code_t                  word;
+    code_t                  flipped;
+    split     = 1'b0;
+    half_swap = 1'b0;
+    scrub_en  = 1'b0;
+    for (int mode = 0; mode <= MAX_SKEW; mode++) begin
+      skew = SKEW_W'(mode);
+      idle(4);
+
+      // Two byte stores back to back, the second merged through the register
+      for (int point = STICK_DATA; point <= STICK_PENDING; point++) begin
+        addr = TCM_ADDR_W'($urandom_range(TCM_WORDS - 1));
+        write_word(0, addr, {$urandom, $urandom});
+        idle(MAX_SKEW + 3);
+        pulse_commit();
+        idle(2);
+        snapshot    = model;
+        old_data    = model[addr];
+        byte_index  = $urandom_range(TCM_STRB_W - 1);
+        bit_index   = byte_index * 8 + $urandom_range(7);
+        first       = TCM_STRB_W'(1) << ((byte_index + 1) % TCM_STRB_W);
+        second      = TCM_STRB_W'(1) << ((byte_index + 2) % TCM_STRB_W);
+        stick_mask  = data_t'(1) << bit_index;
+        stick_value = !old_data[bit_index];
+        ue_before   = ue_seen;
+        ce_before   = ce_seen;
+        check_reads = 1'b0;
+        stick_bank(point, bank_of(addr), 1'b1);
+        req[0] = '{req: 1'b1, we: 1'b1, addr: addr, wdata: {$urandom, $urandom}, wstrb: first};
+        do step(taken); while (!taken[0]);
+        req[0] = '{req: 1'b1, we: 1'b1, addr: addr, wdata: {$urandom, $urandom}, wstrb: second};
+        step(taken);
+        if (!taken[0]) fail($sformatf("skew %0d: second byte store not taken at once", mode));
+        idle(MAX_SKEW + 4);
+        stick_bank(point, bank_of(addr), 1'b0);
+        idle(CMP_LAT + 4);
+        read_decoded(addr, status, data);
+
+        // The second store is written through the stuck bit as well, and
+        // the read then writes it back corrected
+        if (point == STICK_PENDING) begin
+          if (status == 2 || data != model[addr]) begin
+            fail($sformatf("skew %0d: stuck pending-write bit lost data, status %0d", mode, status));
+          end
+          if (ce_seen == ce_before) fail("no correction for a stuck pending-write bit");
+          if (ue_seen != ue_before) fail("uncorrectable pulse for a stuck pending-write bit");
+          idle(8);
+          peek(addr, word);
+          if (ref_decode(word, addr, data) != 0) fail("word not written back after the read");
+        end else begin
+          if (status != 2) begin
+            fail($sformatf("skew %0d point %0d: word stored with status %0d", mode, point, status));
+          end
+          if (ue_seen == ue_before) fail("no uncorrectable pulse for a stuck decoder bit");
+          do_replay();
+          model = snapshot;
+          read_decoded(addr, status, data);
+          if (status != 0 || data != old_data) fail("replay did not restore the word");
+          idle(FILTER_CLEAR_CYCLES);
+        end
+      end
+
+      // Scrub write-back over a stuck decoder bit
+      for (int point = STICK_DATA; point <= STICK_COPY; point++) begin
+        addr = dut.scrub_addr_r + TCM_ADDR_W'(40 + $urandom_range(40));
+        write_word(0, addr, {$urandom, $urandom});
+        idle(MAX_SKEW + 3);
+        bit_index = $urandom_range(TCM_DATA_W - 1);
+        flip_bits(addr, (bit_index + 1 + $urandom_range(TCM_DATA_W - 2)) % TCM_DATA_W, -1);
+        peek(addr, flipped);
+        stick_mask       = data_t'(1) << bit_index;
+        stick_value = !model[addr][bit_index];
+        stick_bank(point, bank_of(addr), 1'b1);
+        scrub_over(addr, pulses);
+        stick_bank(point, bank_of(addr), 1'b0);
+        if (pulses == 0) fail($sformatf("skew %0d point %0d: stuck scrub bit not reported", mode, point));
+        peek(addr, word);
+        if (word != flipped) fail("scrub wrote back through a stuck decoder bit");
+        write_word(0, addr, {$urandom, $urandom});
+        idle(MAX_SKEW + 3);
+      end
+    end
+    skew = '0;
+    idle(4);
+    check_image("after stuck bank bits");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
   initial begin
@@ -1729,6 +1882,7 @@ module tb_tcm;
       "request_check":   test_request_check();
       "read_repair":     test_read_repair();
       "repair_cancel":   test_repair_cancel();
+      "bank_stick":      test_bank_stick();
       default:           fail("unknown test");
     endcase
     idle(4);
