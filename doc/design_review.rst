@@ -240,7 +240,7 @@ the table below.
      - Both check-bit paths merge the one corrected old word from the bank's decoder, so a stuck decoder output bit in a byte that a store does not write is merged into both sets alike and stored as a valid code word. The scrub write-back took data and check bits from the same decoder.
      - high
      - Each path decodes the old word, from the array or from the pending-write register, in its own decoder. The pending-write register holds a code word, data bits from the data path and check bits from the check path. A scrub write-back takes data and check bits from different decoders and is dropped when they disagree, which raises TCM_UE.
-     - ``top.tcm.stick_data_decoder``, ``top.tcm.stick_copy_decoder`` (byte stores back to back), ``top.tcm.stick_pending``, ``top.tcm.stick_pending_s3``, ``top.tcm.stick_scrub_data``, ``top.tcm.stick_scrub_copy``
+     - ``unit.tcm.bank_stick`` (every skew), ``top.tcm.stick_data_decoder``, ``top.tcm.stick_copy_decoder`` (byte stores back to back), ``top.tcm.stick_pending``, ``top.tcm.stick_pending_s3``, ``top.tcm.stick_scrub_data``, ``top.tcm.stick_scrub_copy``
    * - TR-04
      - A single-bit error found by a core read was neither counted nor written back. A write-back queued for it must not overwrite a later write to the word, the undo replay included.
      - medium
