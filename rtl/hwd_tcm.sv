@@ -39,6 +39,7 @@ module hwd_tcm
 
   localparam int BANK_W = $clog2(TCM_BANKS);
   localparam int HALF_BANKS = TCM_BANKS / 2;
+  localparam int SCRUB_FLIGHT = 2;
 
   // --------------------------------------------------------------------------
   // Address folding
@@ -68,8 +69,7 @@ module hwd_tcm
   logic                       replay_busy;
   logic                       replay_valid;
   logic [     TCM_ADDR_W-1:0] replay_addr;
-  logic [     TCM_DATA_W-1:0] replay_data;
-  logic [    ECC_CHECK_W-1:0] replay_check;
+  logic [     ECC_CODE_W-1:0] replay_code;
   logic                       blocked;
 
   always_ff @(posedge i_clk) begin
@@ -81,14 +81,6 @@ module hwd_tcm
       if (&init_row_r) init_r <= 1'b0;
     end
   end
-
-  hwd_secded_enc #(
-      .ADDR_W(TCM_ADDR_W)
-  ) u_replay_enc (
-      .i_data (replay_data),
-      .i_addr (replay_addr),
-      .o_check(replay_check)
-  );
 
   assign blocked = init_r || undo_init || replay_busy;
 
@@ -276,6 +268,17 @@ module hwd_tcm
     else if (scrub_issue) scrub_addr_r <= scrub_addr_r + 1'b1;
   end
 
+  // Scrub read, merge and write-back in flight
+  logic [SCRUB_FLIGHT-1:0] scrub_flight_r;
+  logic                    scrub_idle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) scrub_flight_r <= '0;
+    else scrub_flight_r <= {scrub_flight_r[SCRUB_FLIGHT-2:0], scrub_issue};
+  end
+
+  assign scrub_idle = !scrub_issue && scrub_flight_r == '0;
+
   // --------------------------------------------------------------------------
   // Banks
   // --------------------------------------------------------------------------
@@ -357,8 +360,8 @@ module hwd_tcm
     assign replay_here  = replay_valid && {replay_addr[TCM_HALF_BIT], replay_addr[1:0]} == BANK_ID;
     assign direct_valid = init_r || replay_here;
     assign direct_row   = init_r ? init_row_r : replay_addr[TCM_HALF_BIT-1:2];
-    assign direct_data  = init_r ? '0 : replay_data;
-    assign direct_check = init_r ? init_check : replay_check;
+    assign direct_data  = init_r ? '0 : replay_code[TCM_DATA_W-1:0];
+    assign direct_check = init_r ? init_check : replay_code[ECC_CODE_W-1:TCM_DATA_W];
 
     hwd_tcm_bank u_bank (
         .i_clk         (i_clk),
@@ -437,9 +440,10 @@ module hwd_tcm
       .i_replay      (i_replay),
       .o_replay_busy (replay_busy),
       .o_replay_done (o_replay_done),
+      .i_scrub_idle  (scrub_idle),
       .o_replay_valid(replay_valid),
       .o_replay_addr (replay_addr),
-      .o_replay_data (replay_data),
+      .o_replay_code (replay_code),
       .i_undo_hw     (i_undo_hw),
       .o_undo_hw     (o_undo_hw),
       .o_undo_count  (o_undo_count),
@@ -502,6 +506,9 @@ module hwd_tcm
   a_replay_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       replay_valid |-> !port_accept[0] && !port_accept[1] && !issue_valid);
+
+  a_replay_after_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_valid |-> scrub_idle);
 
   a_queue_empty_in_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_split |-> queue_count == '0);

@@ -19,9 +19,10 @@ module hwd_undo
     output logic                  o_replay_busy,
     output logic                  o_replay_done,
     // Replay writes
+    input  logic                  i_scrub_idle,
     output logic                  o_replay_valid,
     output logic [TCM_ADDR_W-1:0] o_replay_addr,
-    output logic [TCM_DATA_W-1:0] o_replay_data,
+    output logic [ECC_CODE_W-1:0] o_replay_code,
     // Status
     input  logic [UNDO_PTR_W-1:0] i_undo_hw,
     output logic                  o_undo_hw,
@@ -39,7 +40,9 @@ module hwd_undo
   localparam int FILTER_ROWS = TCM_WORDS / FILTER_W;
   localparam int FILTER_ROW_W = $clog2(FILTER_ROWS);
   localparam int INDEX_W = $clog2(UNDO_ENTRIES);
-  localparam int ENTRY_W = TCM_ADDR_W + ECC_CODE_W;
+  localparam int FIELD_W = TCM_ADDR_W + ECC_CHECK_W;
+  localparam int PAYLOAD_W = ECC_DATA_W + FIELD_W;
+  localparam int ENTRY_W = PAYLOAD_W + ECC_CHECK_W;
   localparam int DRAIN_CYCLES = 2;
   localparam int FLUSH_CYCLES = 2;
   localparam logic [UNDO_PTR_W-1:0] FULL = UNDO_PTR_W'(UNDO_ENTRIES);
@@ -204,10 +207,25 @@ module hwd_undo
     end
   end
 
+  // The old word is kept as read, so an entry carries check bits of its own
+  // over the address and all 72 bits of the code word
+  logic [FIELD_W-1:0] entry_field;
+  logic [ECC_CHECK_W-1:0] entry_check;
+
+  assign entry_field = {look_addr_r, i_old_code[ECC_CODE_W-1:ECC_DATA_W]};
+
+  hwd_secded_enc #(
+      .ADDR_W(FIELD_W)
+  ) u_entry_enc (
+      .i_data (i_old_code[ECC_DATA_W-1:0]),
+      .i_addr (entry_field),
+      .o_check(entry_check)
+  );
+
   always_ff @(posedge i_clk) begin
     if (need_entry) begin
       entry_index_r <= INDEX_W'(count_r);
-      entry_r       <= {look_addr_r, i_old_code};
+      entry_r       <= {entry_check, entry_field, i_old_code[ECC_DATA_W-1:0]};
     end
   end
 
@@ -241,10 +259,11 @@ module hwd_undo
             timer_r <= UNDO_PTR_W'(DRAIN_CYCLES - 1);
           end
         end
-        // Writes still queued are logged first, and the count restarts
+        // Writes still queued are logged first, and the scrubber and its
+        // write-backs must be done before the old words go back
         REPLAY_DRAIN: begin
           timer_r <= timer_r - 1'b1;
-          if (i_queued != '0) begin
+          if (i_queued != '0 || !i_scrub_idle) begin
             timer_r <= UNDO_PTR_W'(DRAIN_CYCLES - 1);
           end else if (timer_r == '0) begin
             state_r <= count_r == '0 ? REPLAY_FLUSH : REPLAY_READ;
@@ -267,23 +286,59 @@ module hwd_undo
   assign o_replay_busy = state_r != REPLAY_IDLE || i_replay;
   assign o_replay_done = state_r == REPLAY_DONE;
 
+  // --------------------------------------------------------------------------
   // Entry check and correction
-  logic                  read_valid_r;
-  logic [TCM_DATA_W-1:0] entry_data;
-  logic                  entry_single;
-  logic                  entry_double;
+  // --------------------------------------------------------------------------
+  // Every payload bit of the entry is corrected, address and stored check
+  // bits included. Each column is taken from the encoder itself.
+  logic                   read_valid_r;
+  logic [  PAYLOAD_W-1:0] payload;
+  logic [ECC_CHECK_W-1:0] stored_check;
+  logic [ECC_CHECK_W-1:0] expected_check;
+  logic [ECC_CHECK_W-1:0] syndrome;
+  logic [  PAYLOAD_W-1:0] flip;
+  logic [  PAYLOAD_W-1:0] entry_payload;
+  logic                   check_bit;
+  logic                   entry_single;
+  logic                   entry_double;
 
-  hwd_secded_dec #(
-      .ADDR_W(TCM_ADDR_W)
-  ) u_dec (
-      .i_data  (log_rdata[TCM_DATA_W-1:0]),
-      .i_check (log_rdata[ECC_CODE_W-1:TCM_DATA_W]),
-      .i_addr  (log_rdata[ENTRY_W-1:ECC_CODE_W]),
-      .o_data  (entry_data),
-      .o_single(entry_single),
-      .o_double(entry_double)
+  assign payload      = log_rdata[PAYLOAD_W-1:0];
+  assign stored_check = log_rdata[ENTRY_W-1:PAYLOAD_W];
+
+  hwd_secded_enc #(
+      .ADDR_W(FIELD_W)
+  ) u_entry_check (
+      .i_data (payload[ECC_DATA_W-1:0]),
+      .i_addr (payload[PAYLOAD_W-1:ECC_DATA_W]),
+      .o_check(expected_check)
   );
 
+  assign syndrome = expected_check ^ stored_check;
+
+  for (genvar bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin : g_column
+    logic [  PAYLOAD_W-1:0] unit;
+    logic [ECC_CHECK_W-1:0] column;
+
+    assign unit = PAYLOAD_W'(1) << bit_index;
+
+    hwd_secded_enc #(
+        .ADDR_W(FIELD_W)
+    ) u_column (
+        .i_data (unit[ECC_DATA_W-1:0]),
+        .i_addr (unit[PAYLOAD_W-1:ECC_DATA_W]),
+        .o_check(column)
+    );
+
+    assign flip[bit_index] = syndrome == column;
+  end
+
+  assign check_bit     = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
+  assign entry_payload = payload ^ flip;
+  assign entry_single  = |flip || check_bit;
+  assign entry_double  = syndrome != '0 && !entry_single;
+
+  // The old code word goes back exactly as it was read, so a word that was
+  // uncorrectable before the epoch stays so and raises nothing here
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r   <= 1'b0;
@@ -300,8 +355,8 @@ module hwd_undo
 
   always_ff @(posedge i_clk) begin
     if (read_valid_r) begin
-      o_replay_addr <= log_rdata[ENTRY_W-1:ECC_CODE_W];
-      o_replay_data <= entry_data;
+      o_replay_addr <= entry_payload[PAYLOAD_W-1:ECC_CODE_W];
+      o_replay_code <= entry_payload[ECC_CODE_W-1:0];
     end
   end
 
@@ -321,6 +376,16 @@ module hwd_undo
 
   a_done_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_replay_done |=> count_r == '0);
+
+  a_bad_entry_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r && entry_double |=> !o_replay_valid);
+
+  a_drain_until_scrub_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == REPLAY_DRAIN && !i_scrub_idle |=> state_r == REPLAY_DRAIN);
+
+  a_one_flip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r |-> $onehot0(flip));
 `endif
 
 endmodule

@@ -681,7 +681,7 @@ void test_tcm_rmw_ce(const Options &o, int argc, char **argv, Failures &failures
 // starts a recovery. With the filter logged the word was written earlier in
 // the same epoch, so its undo entry is clean and the replay restores the
 // word of the last commit. Otherwise the entry holds the uncorrectable word
-// itself, the replay reports UNDO_UE and the block stops.
+// itself, and the replay writes it back as it was read and raises nothing.
 void test_tcm_merge_ue(const Options &o, int argc, char **argv, Failures &failures) {
   fault_run(o, argc, argv, failures, [&](Scene &s) {
     bool     logged = o.filter == "logged";
@@ -707,18 +707,11 @@ void test_tcm_merge_ue(const Options &o, int argc, char **argv, Failures &failur
     if (!s.h.run_until([&] { return s.h.probe().discard || s.h.failstop(); }, 200, "the reaction to the merge"))
       return;
     expect_stored(s.h, s.tcm, word, poisoned, "when the recovery starts");
-    if (logged) {
-      wait_recovered(s.h, "the merge");
-      expect_status(s.h, 1ull << SRC_TCM_UE, 0, "after a partial store over an uncorrectable word");
-      expect_recoveries(s.h, 1, "after a partial store over an uncorrectable word");
-      expect_stored(s.h, s.tcm, word, committed, "after the undo replay");
-    } else {
-      s.h.run_until([&] { return s.h.failstop(); }, RECOVERY_LIMIT, "fail-stop from the uncorrectable undo entry");
-      s.h.run(10);
-      expect_status(s.h, 1ull << SRC_TCM_UE | 1ull << SRC_UNDO_UE, 0, "after the replay of the merged word");
-      if (!s.h.nmi()) s.h.fail("NMI low in fail-stop");
-      expect_stored(s.h, s.tcm, word, poisoned, "after the replay skipped its entry");
-    }
+    wait_recovered(s.h, "the merge");
+    expect_status(s.h, 1ull << SRC_TCM_UE, 0, "after a partial store over an uncorrectable word");
+    expect_recoveries(s.h, 1, "after a partial store over an uncorrectable word");
+    if (logged) expect_stored(s.h, s.tcm, word, committed, "after the undo replay");
+    else expect_stored(s.h, s.tcm, word, {committed.data ^ bits, committed.check}, "after the undo replay");
   });
 }
 
@@ -726,9 +719,9 @@ void test_tcm_merge_ue(const Options &o, int argc, char **argv, Failures &failur
 // Undo entries with a flipped bit
 // ----------------------------------------------------------------------------
 // A full store over a flipped word logs the word as read. An injected
-// comparator alarm then starts a recovery whose replay corrects a single
-// error and writes the clean word back, or stops the block on an
-// uncorrectable entry, which it does not write.
+// comparator alarm then starts a recovery whose replay writes the flipped
+// word back unchanged, single or double error alike, and raises nothing
+// for it.
 void test_tcm_undo(const Options &o, int argc, char **argv, Failures &failures) {
   fault_run(o, argc, argv, failures, [&](Scene &s) {
     bool     double_error = o.filter == "ue";
@@ -738,8 +731,8 @@ void test_tcm_undo(const Options &o, int argc, char **argv, Failures &failures) 
     commit_now(s.h);
     clear_status(s.h);
     Code committed = s.tcm.peek(word);
-    if (double_error) s.tcm.flip(word, two_bits(o, 33), 0);
-    else s.tcm.flip(word, 1ull << pick_bit(o, 33, 64), 0);
+    uint64_t bits  = double_error ? two_bits(o, 33) : 1ull << pick_bit(o, 33, 64);
+    s.tcm.flip(word, bits, 0);
 
     s.ports.access({write_access(word, data)}, "the full store");
     expect_stored(s.h, s.tcm, word, clean_code(data, word), "after the full store");
@@ -748,17 +741,10 @@ void test_tcm_undo(const Options &o, int argc, char **argv, Failures &failures) 
 
     s.h.apb_write(reg::FCU_INJECT_LO, 1u << SRC_CMP0);
     s.h.apb_write(reg::FCU_INJECT_LO, 0);
-    if (double_error) {
-      s.h.run_until([&] { return s.h.failstop(); }, RECOVERY_LIMIT, "fail-stop from the uncorrectable undo entry");
-      s.h.run(10);
-      expect_status(s.h, 1ull << SRC_CMP0 | 1ull << SRC_UNDO_UE, 0, "after the replay");
-      expect_stored(s.h, s.tcm, word, clean_code(data, word), "after the replay skipped its entry");
-    } else {
-      wait_recovered(s.h, "the injected alarm");
-      expect_status(s.h, 1ull << SRC_CMP0 | 1ull << SRC_TCM_CE, 0, "after the replay");
-      expect_recoveries(s.h, 1, "after the replay");
-      expect_stored(s.h, s.tcm, word, committed, "after the replay");
-    }
+    wait_recovered(s.h, "the injected alarm");
+    expect_status(s.h, 1ull << SRC_CMP0, 0, "after the replay");
+    expect_recoveries(s.h, 1, "after the replay");
+    expect_stored(s.h, s.tcm, word, {committed.data ^ bits, committed.check}, "after the replay");
   });
 }
 
