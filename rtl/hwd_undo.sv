@@ -262,10 +262,11 @@ module hwd_undo
         // Writes still queued are logged first, and the scrubber and its
         // write-backs must be done before the old words go back
         REPLAY_DRAIN: begin
-          timer_r <= timer_r - 1'b1;
-          if (i_queued != '0 || !i_scrub_idle) begin
+          if (i_queued != '0) begin
             timer_r <= UNDO_PTR_W'(DRAIN_CYCLES - 1);
-          end else if (timer_r == '0) begin
+          end else if (timer_r != '0) begin
+            timer_r <= timer_r - 1'b1;
+          end else if (i_scrub_idle) begin
             state_r <= count_r == '0 ? REPLAY_FLUSH : REPLAY_READ;
             timer_r <= UNDO_PTR_W'(FLUSH_CYCLES - 1);
           end
