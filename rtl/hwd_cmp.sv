@@ -6,25 +6,30 @@ module hwd_cmp
   import hwd_pkg::*;
   import hwd_tr_tree_pkg::*;
 (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic [CMP_W-1:0] i_a,
-    input  logic [CMP_W-1:0] i_b,
-    input  logic             i_test_start,
-    input  logic             i_test_abort,
-    output logic             o_test_busy,
-    output logic             o_test_done,
-    output logic             o_test_pass,
-    output tr_t              o_alarm              [2],
-    output tr_t              o_src_alarm          [2],
-    output tr_t              o_src_test,
-    output logic             o_test_failed,
-    output logic             o_gate_test,
-    input  logic             i_gate_probe         [2],
-    output logic             o_fence_reopen       [2],
-    output logic             o_fence_failstop     [2],
-    output logic             o_fence_close,
-    output logic             o_fence_failstop_test
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic [      CMP_W-1:0] i_a,
+    input  logic [      CMP_W-1:0] i_b,
+    input  logic                   i_test_start,
+    input  logic                   i_test_abort,
+    output logic                   o_test_busy,
+    output logic                   o_test_done,
+    output logic                   o_test_pass,
+    output tr_t                    o_alarm              [2],
+    output tr_t                    o_src_alarm          [2],
+    output tr_t                    o_src_test,
+    output logic                   o_test_failed,
+    output logic                   o_gate_test,
+    input  logic                   i_gate_probe         [2],
+    output logic                   o_fence_reopen       [2],
+    output logic                   o_fence_failstop     [2],
+    output logic                   o_fence_close,
+    output logic                   o_fence_failstop_test,
+    // TCM check-bit compare of every bank
+    output logic                   o_check_test,
+    output logic [ECC_CHECK_W-1:0] o_check_a,
+    output logic [ECC_CHECK_W-1:0] o_check_b,
+    input  logic [  TCM_BANKS-1:0] i_check_diff
 );
 
   // --------------------------------------------------------------------------
@@ -74,6 +79,43 @@ module hwd_cmp
   localparam logic [STEP_SPAN-1:0] CLOSE_STEP = step_bit(21);
   localparam logic [STEP_SPAN-1:0] OPEN_EARLY = step_bit(4) | step_bit(5) | step_bit(6);
   localparam logic [STEP_SPAN-1:0] OPEN_STEP = OPEN_EARLY | step_bit(21);
+
+  // Pairs for the TCM check-bit compare, from step 4 on: both sides 0, both
+  // sides 1, then one differing bit at a time on alternate sides. The
+  // verdict of each bank returns three cycles after its pair leaves.
+  localparam int CHECK_PAIRS = 2 + ECC_CHECK_W;
+  localparam int CHECK_PAIR_FIRST = 4;
+  localparam int CHECK_RETURN = 3;
+
+  typedef logic [STEP_SPAN-1:0][ECC_CHECK_W-1:0] pair_table_t;
+
+  function automatic pair_table_t check_pairs(int side);
+    pair_table_t table_value;
+    int          pair;
+    table_value = '0;
+    for (int step = 0; step < STEP_SPAN; step++) begin
+      pair = step - CHECK_PAIR_FIRST;
+      if (pair == 1) table_value[step] = '1;
+      else if (pair >= 2 && pair < CHECK_PAIRS && (pair % 2) == side)
+        table_value[step] = {{(ECC_CHECK_W - 1) {1'b0}}, 1'b1} << (pair - 2);
+    end
+    return table_value;
+  endfunction
+
+  function automatic logic [STEP_SPAN-1:0] step_span(int first, int count);
+    logic [STEP_SPAN-1:0] steps;
+    steps = '0;
+    for (int step = first; step < first + count; step++) steps |= step_bit(step);
+    return steps;
+  endfunction
+
+  localparam pair_table_t CHECK_A = check_pairs(0);
+  localparam pair_table_t CHECK_B = check_pairs(1);
+  localparam logic [STEP_SPAN-1:0] CHECK_PAIR_STEP = step_span(CHECK_PAIR_FIRST, CHECK_PAIRS);
+  localparam logic [STEP_SPAN-1:0] CHECK_VERDICT_STEP = CHECK_PAIR_STEP << CHECK_RETURN;
+  localparam logic [STEP_SPAN-1:0] CHECK_DIFFER_STEP = step_span(
+      CHECK_PAIR_FIRST + 2, ECC_CHECK_W
+  ) << CHECK_RETURN;
 
   localparam column_table_t COLUMN = leaf_columns(CMP_W);
 
@@ -265,6 +307,22 @@ module hwd_cmp
   assign o_alarm[1] = alarm_r[1];
 
   // --------------------------------------------------------------------------
+  // Check-bit compare pairs
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_check_test <= 1'b0;
+    end else begin
+      o_check_test <= busy_r & CHECK_PAIR_STEP[step_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_check_a <= CHECK_A[step_r];
+    o_check_b <= CHECK_B[step_r];
+  end
+
+  // --------------------------------------------------------------------------
   // Verdict
   // --------------------------------------------------------------------------
   // The checks read the o_alarm nets, not alarm_r, so that a stuck alarm
@@ -275,6 +333,7 @@ module hwd_cmp
   logic check;
   logic gate_open;
   logic gate_miss;
+  logic check_miss;
   logic miss;
   logic fail_r;
   logic fail_nxt;
@@ -295,7 +354,11 @@ module hwd_cmp
   assign gate_open = OPEN_STEP[step_r];
   assign gate_miss = o_gate_test & (gate_open ? ~(i_gate_probe[0] & i_gate_probe[1])
                                               : (i_gate_probe[0] | i_gate_probe[1]));
-  assign miss = alarm_miss[0] | alarm_miss[1] | gate_miss;
+
+  // Every bank must give the verdict of its pair
+  assign check_miss = busy_r & CHECK_VERDICT_STEP[step_r] &
+      (i_check_diff != {TCM_BANKS{CHECK_DIFFER_STEP[step_r]}});
+  assign miss = alarm_miss[0] | alarm_miss[1] | gate_miss | check_miss;
 
   always_comb begin
     fail_nxt   = fail_r | miss;
@@ -393,6 +456,13 @@ module hwd_cmp
   a_abort_keeps_miss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       test_abort && fail_r |-> !o_test_done ##1 !busy_r && failed_r);
+
+  a_check_pairs_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_check_test |-> $past(
+      busy_r
+  ) && $past(
+      step_r
+  ) < LIVE_FIRST);
 
   a_step_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r <= DONE_STEP);

@@ -31,6 +31,7 @@ rtl/hwd_cbuf_read.sv
 rtl/hwd_cbuf_release.sv
 rtl/hwd_cbuf_ni.sv
 rtl/hwd_cbuf.sv
+rtl/hwd_tcm_check_cmp.sv
 rtl/hwd_tcm_bank.sv
 rtl/hwd_undo.sv
 rtl/hwd_tcm.sv

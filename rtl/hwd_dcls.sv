@@ -278,6 +278,10 @@ module hwd_dcls
   logic                                  cmp_test_done;
   logic                                  cmp_test_pass;
   logic                                  cmp_gate_test;
+  logic                                  check_test;
+  logic      [          ECC_CHECK_W-1:0] check_a;
+  logic      [          ECC_CHECK_W-1:0] check_b;
+  logic      [            TCM_BANKS-1:0] check_differ;
   logic                                  fence_open              [              2];
   logic                                  fence_admit             [              2];
   logic                                  fence_gate_probe        [              2];
@@ -797,7 +801,11 @@ module hwd_dcls
       .o_fence_reopen       (cmp_fence_reopen),
       .o_fence_failstop     (cmp_fence_failstop),
       .o_fence_close        (cmp_fence_close),
-      .o_fence_failstop_test(cmp_fence_failstop_test)
+      .o_fence_failstop_test(cmp_fence_failstop_test),
+      .o_check_test         (check_test),
+      .o_check_a            (check_a),
+      .o_check_b            (check_b),
+      .i_check_diff         (check_differ)
   );
 
   // A recover request or a fail-stop ends the self-test without a verdict
@@ -904,6 +912,10 @@ module hwd_dcls
       .o_undo_count (tcm_undo_count),
       .i_scrub_en   (scrub_en),
       .i_alarm      (src_cmp_alarm),
+      .i_check_test (check_test),
+      .i_check_a    (check_a),
+      .i_check_b    (check_b),
+      .o_check_diff (check_differ),
       .o_src_ce     (src_tcm_ce),
       .o_src_ue     (src_tcm_ue),
       .o_src_undo   (src_undo_ue)

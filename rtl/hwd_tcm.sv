@@ -5,36 +5,41 @@
 module hwd_tcm
   import hwd_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // Core ports
-    input  tcm_req_t                   i_req        [NUM_CORES],
-    output logic                       o_ready      [NUM_CORES],
-    output tcm_code_t                  o_code       [NUM_CORES],
+    input  tcm_req_t                    i_req        [NUM_CORES],
+    output logic                        o_ready      [NUM_CORES],
+    output tcm_code_t                   o_code       [NUM_CORES],
     // Core 1's compared request in lock mode, its handshake bits unused
     /* verilator lint_off UNUSEDSIGNAL */
-    input  tcm_req_t                   i_copy,
+    input  tcm_req_t                    i_copy,
     /* verilator lint_on UNUSEDSIGNAL */
     // Mode
-    input  logic                       i_split,
-    input  logic      [    SKEW_W-1:0] i_skew,
-    input  logic                       i_half_swap,
-    input  logic                       i_wr_block,
+    input  logic                        i_split,
+    input  logic      [     SKEW_W-1:0] i_skew,
+    input  logic                        i_half_swap,
+    input  logic                        i_wr_block,
     // Epoch control
-    input  logic                       i_commit,
-    input  logic                       i_replay,
-    output logic                       o_replay_done,
-    input  logic      [UNDO_PTR_W-1:0] i_undo_hw,
-    output logic                       o_undo_hw,
-    output logic      [UNDO_PTR_W-1:0] o_undo_count,
+    input  logic                        i_commit,
+    input  logic                        i_replay,
+    output logic                        o_replay_done,
+    input  logic      [ UNDO_PTR_W-1:0] i_undo_hw,
+    output logic                        o_undo_hw,
+    output logic      [ UNDO_PTR_W-1:0] o_undo_count,
     // Scrubber
-    input  logic                       i_scrub_en,
+    input  logic                        i_scrub_en,
     // Comparator alarms as the fault unit sees them
-    input  tr_t                        i_alarm      [        2],
+    input  tr_t                         i_alarm      [        2],
+    // Self-test of the check-bit compare
+    input  logic                        i_check_test,
+    input  logic      [ECC_CHECK_W-1:0] i_check_a,
+    input  logic      [ECC_CHECK_W-1:0] i_check_b,
+    output logic      [  TCM_BANKS-1:0] o_check_diff,
     // Faults
-    output tr_t                        o_src_ce,
-    output tr_t                        o_src_ue,
-    output tr_t                        o_src_undo
+    output tr_t                         o_src_ce,
+    output tr_t                         o_src_ue,
+    output tr_t                         o_src_undo
 );
 
   localparam int BANK_W = $clog2(TCM_BANKS);
@@ -260,7 +265,7 @@ module hwd_tcm
   end
 
   assign scrub_bank = {scrub_addr_r[TCM_HALF_BIT], scrub_addr_r[1:0]};
-  assign scrub_issue = i_scrub_en && !blocked && !bank_busy[scrub_bank] &&
+  assign scrub_issue = i_scrub_en && !blocked && !i_check_test && !bank_busy[scrub_bank] &&
       !core_op[scrub_bank] && !(issue_ahead && ahead_bank == scrub_bank);
 
   always_ff @(posedge i_clk) begin
@@ -278,6 +283,31 @@ module hwd_tcm
   end
 
   assign scrub_idle = !scrub_issue && scrub_flight_r == '0;
+
+  // --------------------------------------------------------------------------
+  // Check-bit compare self-test
+  // --------------------------------------------------------------------------
+  // The scrubber stops one cycle ahead of the pair, so that no scrub merges
+  // while the pair replaces the check bits
+  logic                   check_test_r;
+  logic [ECC_CHECK_W-1:0] check_a_r;
+  logic [ECC_CHECK_W-1:0] check_b_r;
+  logic [  TCM_BANKS-1:0] check_differ;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_test_r <= 1'b0;
+      o_check_diff <= '0;
+    end else begin
+      check_test_r <= i_check_test;
+      o_check_diff <= check_differ;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_a_r <= i_check_a;
+    check_b_r <= i_check_b;
+  end
 
   // --------------------------------------------------------------------------
   // Banks
@@ -379,6 +409,10 @@ module hwd_tcm
         .i_direct_row  (direct_row),
         .i_direct_data (direct_data),
         .i_direct_check(direct_check),
+        .i_check_test  (check_test_r),
+        .i_check_a     (check_a_r),
+        .i_check_b     (check_b_r),
+        .o_check_diff  (check_differ[bank]),
         .o_busy        (bank_busy[bank]),
         .o_merging     (bank_merging[bank]),
         .o_code        (bank_code[bank]),
@@ -509,6 +543,10 @@ module hwd_tcm
 
   a_replay_after_scrub :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_valid |-> scrub_idle);
+
+  a_check_test_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_test_r |-> !issue_valid && !(|core_op) && !(|bank_merging));
 
   a_queue_empty_in_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_split |-> queue_count == '0);

@@ -23,6 +23,11 @@ module hwd_tcm_bank
     input  logic [TCM_BANK_ADDR_W-1:0] i_direct_row,
     input  logic [     TCM_DATA_W-1:0] i_direct_data,
     input  logic [    ECC_CHECK_W-1:0] i_direct_check,
+    // Self-test pair of the check-bit compare
+    input  logic                       i_check_test,
+    input  logic [    ECC_CHECK_W-1:0] i_check_a,
+    input  logic [    ECC_CHECK_W-1:0] i_check_b,
+    output logic                       o_check_diff,
     // Status and data
     output logic                       o_busy,
     output logic                       o_merging,
@@ -175,7 +180,17 @@ module hwd_tcm_bank
   // syndrome. A partial write over an uncorrectable word is marked the same
   // way.
   assign partial = !rmw_scrub_r && !(&rmw_wstrb_r);
-  assign paths_differ = merged_check != copy_check;
+
+  // The self-test pair replaces both sets while no write merges
+  hwd_tcm_check_cmp u_check_cmp (
+      .i_test      (i_check_test),
+      .i_test_a    (i_check_a),
+      .i_test_b    (i_check_b),
+      .i_data_check(merged_check),
+      .i_copy_check(copy_check),
+      .o_differ    (paths_differ)
+  );
+
   assign mark = paths_differ || (old_double && partial);
   assign new_check = (paths_differ ? merged_check : copy_check) ^
       {{(ECC_CHECK_W - 2) {1'b0}}, {2{mark}}};
@@ -187,6 +202,7 @@ module hwd_tcm_bank
   assign o_ce = rmw_valid_r && old_single;
   assign o_ue = rmw_valid_r && old_double && (rmw_scrub_r || partial);
   assign o_differ = rmw_valid_r && paths_differ;
+  assign o_check_diff = paths_differ;
 
   // --------------------------------------------------------------------------
   // Control state
@@ -239,6 +255,9 @@ module hwd_tcm_bank
 
   a_op_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !(i_op_write && i_op_scrub));
+
+  a_no_merge_in_check_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check_test |-> !rmw_valid_r);
 
   a_pend_follows_rmw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_write_r |-> $past(rmw_valid_r));

@@ -74,8 +74,28 @@ module fv_fence
       .o_fence_reopen       (test_reopen),
       .o_fence_failstop     (test_stop),
       .o_fence_close        (test_close),
-      .o_fence_failstop_test(test_stop_any)
+      .o_fence_failstop_test(test_stop_any),
+      .o_check_test         (check_test),
+      .o_check_a            (check_a),
+      .o_check_b            (check_b),
+      .i_check_diff         (check_diff)
   );
+
+  // TCM check-bit compares with the block's register stages, all healthy
+  logic                   check_test;
+  logic [ECC_CHECK_W-1:0] check_a;
+  logic [ECC_CHECK_W-1:0] check_b;
+  logic [  TCM_BANKS-1:0] check_diff;
+  logic                   bank_test_r;
+  logic [ECC_CHECK_W-1:0] bank_a_r;
+  logic [ECC_CHECK_W-1:0] bank_b_r;
+
+  always_ff @(posedge i_clk) begin
+    bank_test_r <= check_test;
+    bank_a_r    <= check_a;
+    bank_b_r    <= check_b;
+    check_diff  <= {TCM_BANKS{bank_test_r && bank_a_r != bank_b_r}};
+  end
 
   // Self-test terms join the free ones as in the top level
   for (genvar copy = 0; copy < 2; copy++) begin : g_terms

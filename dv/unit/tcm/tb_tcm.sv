@@ -75,6 +75,10 @@ module tb_tcm;
       .o_undo_count (undo_count),
       .i_scrub_en   (scrub_en),
       .i_alarm      (alarm),
+      .i_check_test (1'b0),
+      .i_check_a    ('0),
+      .i_check_b    ('0),
+      .o_check_diff (),
       .o_src_ce     (src_ce),
       .o_src_ue     (src_ue),
       .o_src_undo   (src_undo)
