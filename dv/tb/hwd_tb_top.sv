@@ -670,6 +670,24 @@ module hwd_tb_top
 `endif
   end
 
+  // --------------------------------------------------------------------------
+  // TCM check-bit compare stuck at agree
+  // --------------------------------------------------------------------------
+  // The compare of one bank is held at agree from the same self-test window
+  // as the stuck faults above. The window flag holds a random value until
+  // the first reset, so the force waits for the reset to end.
+  localparam int CHECK_STUCK_BANK = 5;
+
+  logic stuck_check_compare;
+
+  initial stuck_check_compare = $test$plusargs("tb_stuck_tcm_compare");
+
+  always @(*) begin
+    if (i_rst_n && stuck_on && stuck_check_compare)
+      force u_dut.u_tcm.g_bank[CHECK_STUCK_BANK].u_bank.u_check_cmp.o_differ = 1'b0;
+    else release u_dut.u_tcm.g_bank[CHECK_STUCK_BANK].u_bank.u_check_cmp.o_differ;
+  end
+
 `else
   `include "hwd_gls_probes.svh"
 `endif

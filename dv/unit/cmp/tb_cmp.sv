@@ -245,8 +245,43 @@ module tb_cmp;
       .o_fence_reopen       (test_reopen),
       .o_fence_failstop     (test_failstop),
       .o_fence_close        (test_close),
-      .o_fence_failstop_test(test_failstop_only)
+      .o_fence_failstop_test(test_failstop_only),
+      .o_check_test         (check_test),
+      .o_check_a            (check_a),
+      .o_check_b            (check_b),
+      .i_check_diff         (check_diff)
   );
+
+  // TCM banks' check-bit compares with the block's register stages
+  logic                   check_test;
+  logic [ECC_CHECK_W-1:0] check_a;
+  logic [ECC_CHECK_W-1:0] check_b;
+  logic [  TCM_BANKS-1:0] check_diff;
+  logic                   bank_test_r;
+  logic [ECC_CHECK_W-1:0] bank_a_r;
+  logic [ECC_CHECK_W-1:0] bank_b_r;
+  logic [  TCM_BANKS-1:0] bank_differ;
+  // Banks whose compare output is held at stuck_value
+  logic [  TCM_BANKS-1:0] stuck_banks = '0;
+  logic                   stuck_value = 1'b0;
+
+  always_ff @(posedge clk) begin
+    bank_test_r <= check_test;
+    bank_a_r    <= check_a;
+    bank_b_r    <= check_b;
+    check_diff  <= (bank_differ & ~stuck_banks) | (stuck_banks & {TCM_BANKS{stuck_value}});
+  end
+
+  for (genvar bank = 0; bank < TCM_BANKS; bank++) begin : g_check_bank
+    hwd_tcm_check_cmp u_check_cmp (
+        .i_test      (bank_test_r),
+        .i_test_a    (bank_a_r),
+        .i_test_b    (bank_b_r),
+        .i_data_check('0),
+        .i_copy_check('0),
+        .o_differ    (bank_differ[bank])
+    );
+  end
 
   // Fence terms as the block joins them
   for (genvar copy = 0; copy < 2; copy++) begin : g_fence_term
@@ -682,6 +717,45 @@ module tb_cmp;
     run_selftest(passed, 0);
     if (!passed) begin
       fail("self-test failed after the stuck alarm was released");
+    end
+    tick();
+    if (!is_code(src_test)) begin
+      fail("self-test source not cleared by a passing test");
+    end
+  endtask
+
+  // One bank's check-bit compare held at agree fails the test, and the
+  // released compare passes the next one
+  task automatic test_selftest_tcm_compare();
+    bit passed;
+    int bank;
+    apply_reset();
+    fence_model_on = 0;
+    reopen_fence();
+    show_equal();
+    ticks(4);
+    bank        = $urandom_range(TCM_BANKS - 1);
+    stuck_banks = TCM_BANKS'(1) << bank;
+    stuck_value = 1'b0;
+    run_selftest(passed, 0);
+    if (passed) begin
+      fail($sformatf("self-test passed with the compare of bank %0d stuck at agree", bank));
+    end
+    tick();
+    if (is_code(src_test)) begin
+      fail("self-test source not raised after a failed test");
+    end
+    stuck_value = 1'b1;
+    tick();
+    run_selftest(passed, 0);
+    if (passed) begin
+      fail($sformatf("self-test passed with the compare of bank %0d stuck at differ", bank));
+    end
+    stuck_banks = '0;
+    tick();
+    run_selftest(passed, 0);
+    if (!passed) begin
+      fail("self-test failed after the stuck compare was released");
     end
     tick();
     if (!is_code(src_test)) begin
@@ -1678,6 +1752,7 @@ module tb_cmp;
       "selftest_pass":        test_selftest_pass();
       "selftest_alarm_stuck": test_selftest_alarm_stuck();
       "selftest_gate_stuck":  test_selftest_gate_stuck();
+      "selftest_tcm_compare": test_selftest_tcm_compare();
       "reset_mid_test":       test_reset_mid_test();
       "fence_rules":          test_fence_rules();
       "fcu_react":            test_fcu_react();
