@@ -82,7 +82,9 @@ module hwd_cmp
 
   // Pairs for the TCM check-bit compare, from step 4 on: both sides 0, both
   // sides 1, then one differing bit at a time on alternate sides. The
-  // verdict of each bank returns three cycles after its pair leaves.
+  // verdict of each bank returns three cycles after its pair leaves. Outside
+  // the pairs the two sides differ, so that a test select stuck on marks
+  // every write uncorrectable rather than blinding the compare.
   localparam int CHECK_PAIRS = 2 + ECC_CHECK_W;
   localparam int CHECK_PAIR_FIRST = 4;
   localparam int CHECK_RETURN = 3;
@@ -98,6 +100,8 @@ module hwd_cmp
       if (pair == 1) table_value[step] = '1;
       else if (pair >= 2 && pair < CHECK_PAIRS && (pair % 2) == side)
         table_value[step] = {{(ECC_CHECK_W - 1) {1'b0}}, 1'b1} << (pair - 2);
+      else if ((pair < 0 || pair >= CHECK_PAIRS) && side == 1)
+        table_value[step] = {{(ECC_CHECK_W - 1) {1'b0}}, 1'b1};
     end
     return table_value;
   endfunction

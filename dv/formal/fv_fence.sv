@@ -55,6 +55,15 @@ module fv_fence
       .o_data (cmp_a)
   );
 
+  // TCM check-bit compares with the block's register stages, all healthy
+  logic                   check_test;
+  logic [ECC_CHECK_W-1:0] check_a;
+  logic [ECC_CHECK_W-1:0] check_b;
+  logic [  TCM_BANKS-1:0] check_diff;
+  logic                   bank_test_r;
+  logic [ECC_CHECK_W-1:0] bank_a_r;
+  logic [ECC_CHECK_W-1:0] bank_b_r;
+
   hwd_cmp u_cmp (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -80,15 +89,6 @@ module fv_fence
       .o_check_b            (check_b),
       .i_check_diff         (check_diff)
   );
-
-  // TCM check-bit compares with the block's register stages, all healthy
-  logic                   check_test;
-  logic [ECC_CHECK_W-1:0] check_a;
-  logic [ECC_CHECK_W-1:0] check_b;
-  logic [  TCM_BANKS-1:0] check_diff;
-  logic                   bank_test_r;
-  logic [ECC_CHECK_W-1:0] bank_a_r;
-  logic [ECC_CHECK_W-1:0] bank_b_r;
 
   always_ff @(posedge i_clk) begin
     bank_test_r <= check_test;

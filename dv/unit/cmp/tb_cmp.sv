@@ -226,6 +226,19 @@ module tb_cmp;
   logic               fence_close;
   logic               close;
 
+  // TCM banks' check-bit compares with the block's register stages
+  logic                   check_test;
+  logic [ECC_CHECK_W-1:0] check_a;
+  logic [ECC_CHECK_W-1:0] check_b;
+  logic [  TCM_BANKS-1:0] check_diff;
+  logic                   bank_test_r;
+  logic [ECC_CHECK_W-1:0] bank_a_r;
+  logic [ECC_CHECK_W-1:0] bank_b_r;
+  logic [  TCM_BANKS-1:0] bank_differ;
+  // Banks whose compare output is held at stuck_value
+  logic [  TCM_BANKS-1:0] stuck_banks = '0;
+  logic                   stuck_value = 1'b0;
+
   hwd_cmp u_cmp (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
@@ -251,19 +264,6 @@ module tb_cmp;
       .o_check_b            (check_b),
       .i_check_diff         (check_diff)
   );
-
-  // TCM banks' check-bit compares with the block's register stages
-  logic                   check_test;
-  logic [ECC_CHECK_W-1:0] check_a;
-  logic [ECC_CHECK_W-1:0] check_b;
-  logic [  TCM_BANKS-1:0] check_diff;
-  logic                   bank_test_r;
-  logic [ECC_CHECK_W-1:0] bank_a_r;
-  logic [ECC_CHECK_W-1:0] bank_b_r;
-  logic [  TCM_BANKS-1:0] bank_differ;
-  // Banks whose compare output is held at stuck_value
-  logic [  TCM_BANKS-1:0] stuck_banks = '0;
-  logic                   stuck_value = 1'b0;
 
   always_ff @(posedge clk) begin
     bank_test_r <= check_test;
