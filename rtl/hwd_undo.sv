@@ -16,10 +16,10 @@ module hwd_undo
     // Epoch control
     input  logic                  i_commit,
     input  logic                  i_replay,
+    input  logic                  i_scrub_idle,
     output logic                  o_replay_busy,
     output logic                  o_replay_done,
     // Replay writes
-    input  logic                  i_scrub_idle,
     output logic                  o_replay_valid,
     output logic [TCM_ADDR_W-1:0] o_replay_addr,
     output logic [ECC_CODE_W-1:0] o_replay_code,
@@ -209,7 +209,7 @@ module hwd_undo
 
   // The old word is kept as read, so an entry carries check bits of its own
   // over the address and all 72 bits of the code word
-  logic [FIELD_W-1:0] entry_field;
+  logic [    FIELD_W-1:0] entry_field;
   logic [ECC_CHECK_W-1:0] entry_check;
 
   assign entry_field = {look_addr_r, i_old_code[ECC_CODE_W-1:ECC_DATA_W]};
