@@ -670,24 +670,6 @@ module hwd_tb_top
 `endif
   end
 
-  // --------------------------------------------------------------------------
-  // TCM check-bit compare stuck at agree
-  // --------------------------------------------------------------------------
-  // The compare of one bank is held at agree from the same self-test window
-  // as the stuck faults above. The window flag holds a random value until
-  // the first reset, so the force waits for the reset to end.
-  localparam int CHECK_STUCK_BANK = 5;
-
-  logic stuck_check_compare;
-
-  initial stuck_check_compare = $test$plusargs("tb_stuck_tcm_compare");
-
-  always @(*) begin
-    if (i_rst_n && stuck_on && stuck_check_compare)
-      force u_dut.u_tcm.g_bank[CHECK_STUCK_BANK].u_bank.u_check_cmp.o_differ = 1'b0;
-    else release u_dut.u_tcm.g_bank[CHECK_STUCK_BANK].u_bank.u_check_cmp.o_differ;
-  end
-
 `else
   `include "hwd_gls_probes.svh"
 `endif
@@ -935,6 +917,58 @@ module hwd_tb_top
 
   function automatic int tb_reg_force(input int copy, input int field, input int index,
                                       input int enable);
+    return 0;
+  endfunction
+`endif
+
+  // --------------------------------------------------------------------------
+  // Undo log flips and TCM check-bit compare stuck at agree
+  // --------------------------------------------------------------------------
+  // The compare of one bank is held at agree from the same self-test window
+  // as the stuck faults above. The window flag holds a random value until
+  // the first reset, so the force waits for the reset to end. tb_undo_flip
+  // inverts one bit of a stored undo log entry and returns 1 when applied.
+  export "DPI-C" function tb_undo_flip;
+
+`ifndef GATE_LEVEL
+  localparam int CHECK_STUCK_BANK = 5;
+  localparam int UNDO_MACRO_DEPTH = 256;
+  localparam int UNDO_MACRO_W = 32;
+  localparam int UNDO_ENTRY_W = 94;
+
+  logic stuck_check_compare;
+
+  initial stuck_check_compare = $test$plusargs("tb_stuck_tcm_compare");
+
+  always @(*) begin
+    if (i_rst_n && stuck_on && stuck_check_compare)
+      force u_dut.u_tcm.g_bank[CHECK_STUCK_BANK].u_bank.u_check_cmp.o_differ = 1'b0;
+    else release u_dut.u_tcm.g_bank[CHECK_STUCK_BANK].u_bank.u_check_cmp.o_differ;
+  end
+
+`define HWD_TB_UNDO_FLIP(row, col) \
+  row * 3 + col: \
+    u_dut.u_tcm.u_undo.u_log.g_row[row].g_col[col].g_256x32.u_macro.mem[entry][position % UNDO_MACRO_W] ^= 1'b1;
+
+  function automatic int tb_undo_flip(input int index, input int position);
+    int entry;
+    if (index < 0 || index >= UNDO_ENTRIES || position < 0 || position >= UNDO_ENTRY_W) return 0;
+    entry = index % UNDO_MACRO_DEPTH;
+    case ((index / UNDO_MACRO_DEPTH) * 3 + position / UNDO_MACRO_W)
+      `HWD_TB_UNDO_FLIP(0, 0)
+      `HWD_TB_UNDO_FLIP(0, 1)
+      `HWD_TB_UNDO_FLIP(0, 2)
+      `HWD_TB_UNDO_FLIP(1, 0)
+      `HWD_TB_UNDO_FLIP(1, 1)
+      `HWD_TB_UNDO_FLIP(1, 2)
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+`undef HWD_TB_UNDO_FLIP
+`else
+  function automatic int tb_undo_flip(input int index, input int position);
     return 0;
   endfunction
 `endif

@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_undo.cpp  Undo replay of raw words and compare self-test
+// tests_undo.cpp  Undo replay, undo entry flips and compare self-test
 // ============================================================================
 
 #include <array>
@@ -397,6 +397,90 @@ void test_undo_scrub(const Options &o, int argc, char **argv, Failures &failures
 }
 
 // ----------------------------------------------------------------------------
+// Undo entries with flipped bits
+// ----------------------------------------------------------------------------
+// Full stores over committed words fill the log in store order, and one
+// entry then takes one or two flipped bits anywhere in its 94 bits. A
+// single flip is corrected by the replay, which raises TCM_CE and restores
+// every word. A double flip stops the block on UNDO_UE, and that entry's
+// word keeps the stored data.
+constexpr int ENTRY_WORDS = 16;
+constexpr int ENTRY_W     = 94;
+
+bool flip_entry(Harness &h, int index, int position) {
+  svScope scope = svGetScopeFromName("TOP.hwd_tb_top");
+  if (!scope) {
+    h.fail("no DPI scope TOP.hwd_tb_top, the undo log cannot be reached");
+    return false;
+  }
+  svSetScope(scope);
+  if (!tb_undo_flip(index, position)) {
+    h.fail("the undo log flip point is not available");
+    return false;
+  }
+  return true;
+}
+
+void test_undo_entry(const Options &o, int argc, char **argv, Failures &failures) {
+  undo_run(o, argc, argv, failures, [&](Harness &h, TcmArray &tcm, Stores &stores) {
+    bool     double_error = o.filter == "ue";
+    uint16_t base = uint16_t(FREE_LOW + mix(o.seed * 3 + 5) % (FREE_HIGH - FREE_LOW - 2 * ENTRY_WORDS));
+    std::vector<std::pair<uint16_t, uint64_t>> first, second;
+    for (int k = 0; k < ENTRY_WORDS; ++k) {
+      uint16_t word = uint16_t(base + 2 * k);
+      first.push_back({word, mix(o.seed * 19 + uint64_t(k))});
+      second.push_back({word, mix(o.seed * 23 + uint64_t(k))});
+    }
+    set_scrub(h, false);
+    stores.run(first, "the stores of the committed words");
+    commit_now(h);
+    clear_status(h);
+    stores.run(second, "the stores that fill the log");
+    h.run(10);
+    if (h.probe().undo_count != uint32_t(ENTRY_WORDS)) {
+      h.fail("undo count " + std::to_string(h.probe().undo_count) + " after " + std::to_string(ENTRY_WORDS) +
+             " stores to fresh words");
+      return;
+    }
+
+    int entry = pick_bit(o, 500, ENTRY_WORDS);
+    int one   = pick_bit(o, 501, ENTRY_W);
+    int other = (one + 1 + pick_bit(o, 502, ENTRY_W - 1)) % ENTRY_W;
+    if (!flip_entry(h, entry, one)) return;
+    if (double_error) {
+      h.release().mismatch(h.now());
+      if (!flip_entry(h, entry, other)) return;
+    }
+    std::printf("entry %d, bit %d%s\n", entry, one, double_error ? (", bit " + std::to_string(other)).c_str() : "");
+
+    h.apb_write(reg::FCU_INJECT_LO, 1u << SRC_CMP0);
+    h.apb_write(reg::FCU_INJECT_LO, 0);
+    if (double_error) {
+      h.run_until([&] { return h.failstop(); }, RECOVERY_LIMIT, "fail-stop from the uncorrectable undo entry");
+      h.run(10);
+      expect_status(h, 1ull << SRC_CMP0 | 1ull << SRC_UNDO_UE, 0, "after the replay of the flipped entry");
+      if (!h.nmi()) h.fail("o_nmi low in fail-stop");
+    } else {
+      h.run_until([&] { return h.probe().discard || h.failstop(); }, RECOVERY_LIMIT, "the recovery");
+      h.run(20);
+      h.run_until([&] { return h.fence_open() && !h.in_selftest(); }, RECOVERY_LIMIT, "the fence reopening");
+      expect_status(h, 1ull << SRC_CMP0 | 1ull << SRC_TCM_CE, 0, "after the replay of the flipped entry");
+      expect_one_recovery(h, "after the replay of the flipped entry");
+    }
+    h.run_until([&] { return h.probe().undo_count == 0; }, RECOVERY_LIMIT, "the end of the replay");
+    for (int k = 0; k < ENTRY_WORDS; ++k) {
+      uint16_t word = first[size_t(k)].first;
+      Code     want = double_error && k == entry ? clean_code(second[size_t(k)].second, word)
+                                                 : clean_code(first[size_t(k)].second, word);
+      Code     got  = tcm.peek(word);
+      if (got != want)
+        h.fail("word " + hex16(word) + " of entry " + std::to_string(k) + " holds " + text(got) +
+               " after the replay, expected " + text(want));
+    }
+  });
+}
+
+// ----------------------------------------------------------------------------
 // TCM check-bit compare stuck at agree
 // ----------------------------------------------------------------------------
 // The compare of every bank is held at agree from a self-test window on. The
@@ -436,6 +520,7 @@ struct UndoRegistrar {
     auto &r                = test_registry();
     r["undo_raw"]          = test_undo_raw;
     r["undo_scrub"]        = test_undo_scrub;
+    r["undo_entry"]        = test_undo_entry;
     r["tcm_compare_stuck"] = test_tcm_compare_stuck;
   }
 } undo_registrar;
