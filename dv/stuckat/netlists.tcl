@@ -1,5 +1,5 @@
 # ============================================================================
-# netlists.tcl  Gate netlists of the checker trees and fence gate
+# netlists.tcl  Gate netlists of the checkers, fence gate and compare
 # ============================================================================
 
 set out $::env(STUCKAT_OUT)
@@ -56,3 +56,13 @@ yosys expose -input w:select_r w:check_inv_r w:gate_r w:gate_inv_r
 yosys delete -output w:o_* w:o_select w:o_select_check w:o_gate_inject w:o_gate_check %u %u %u %d
 yosys delete w:o_select w:o_select_check w:o_gate_inject w:o_gate_check %u %u %u %ci* %n
 gates stuckat_select $out/select.v
+
+# ----------------------------------------------------------------------------
+# TCM check-bit compare, cut behind the self-test selects
+# ----------------------------------------------------------------------------
+yosys read_slang -D SYNTHESIS {*}$rtl rtl/hwd_tcm_check_cmp.sv --top hwd_tcm_check_cmp
+yosys rename hwd_tcm_check_cmp stuckat_check
+yosys proc
+yosys expose -input w:compare_a w:compare_b
+yosys delete w:o_differ %ci* %n
+gates stuckat_check $out/check.v

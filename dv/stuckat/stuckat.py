@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# stuckat.py  Stuck-at coverage of checker trees, fence gate and selects
+# stuckat.py  Stuck-at coverage of checkers, fence gate and compare
 # ============================================================================
 
 import argparse
@@ -176,7 +176,7 @@ def pair(t, f):
 # the patterns of the measurement.
 class Trace:
     def __init__(self, path):
-        self.cmp, self.fence, self.fcu, self.regs = [], [], [], []
+        self.cmp, self.fence, self.fcu, self.regs, self.check = [], [], [], [], []
         passed = False
         for number, line in enumerate(path.read_text().splitlines(), 1):
             words = line.split()
@@ -189,6 +189,8 @@ class Trace:
                 self.fence.append((int(words[2]), int(words[3]), fields))
             elif words[0] == 'fcu' and len(words) == 6:
                 self.fcu.append((int(words[2]), int(words[3]), int(words[4]), words[5]))
+            elif words[0] == 'check' and len(words) == 5:
+                self.check.append((int(words[2]), words[3], words[4]))
             elif words[0] == 'regs' and len(words) == 2 + len(REGS_FIELDS):
                 self.regs.append(dict(zip(REGS_FIELDS, words[2:])))
             elif line == 'trace: test passed':
@@ -197,7 +199,7 @@ class Trace:
                 raise RuntimeError(f'{path}:{number}: line not understood: {line[:60]}')
         if not passed:
             raise RuntimeError(f'{path}: the fault-free self-test did not pass')
-        if not (self.cmp and self.fence and self.fcu and self.regs):
+        if not (self.cmp and self.fence and self.fcu and self.regs and self.check):
             raise RuntimeError(f'{path}: a unit is missing from the trace')
         if len(self.regs) != len(self.fcu):
             raise RuntimeError(f'{path}: {len(self.regs)} register block cycles, {len(self.fcu)} fault unit cycles')
@@ -297,6 +299,52 @@ class Comparator(Structure):
 
     def mission(self, line=-1, model=2):
         return self.root_code(self.random, line, model)
+
+
+# ----------------------------------------------------------------------------
+# TCM check-bit compare
+# ----------------------------------------------------------------------------
+# The pairs of the test reach the compare from behind the self-test selects,
+# and the verdict of every one of them is checked. In mission mode the
+# output must flag every differing pair.
+class CheckCompare(Structure):
+    def __init__(self, netlist, trace):
+        super().__init__(netlist, 'TCM check-bit compare')
+        self.outputs = ['o_differ']
+        pairs = []
+        for test, a, b in trace.check:
+            if test and (a, b) not in pairs:
+                pairs.append((a, b))
+        if not pairs:
+            raise RuntimeError('trace: the self-test drives no check-bit compare pair')
+        width = sum(1 for node in netlist.circuit.io_nodes if node.name.startswith('compare_a['))
+        if any(len(a) != width or len(b) != width for a, b in pairs):
+            raise RuntimeError(f'trace pairs are not {width} bits wide as in the netlist')
+        self.test = self.frame([a for a, _ in pairs], [b for _, b in pairs])
+        self.expect = np.array([a != b for a, b in pairs])
+
+        # Random equal pairs, half of them with one differing bit
+        a = self.rng.integers(0, 2, (MISSION, width))
+        b = a.copy()
+        for pattern in range(1, MISSION, 2):
+            b[pattern, self.rng.integers(width)] ^= 1
+        self.random = self.frame([''.join(map(str, row)) for row in a], [''.join(map(str, row)) for row in b])
+
+    def frame(self, a_words, b_words):
+        values = {}
+        for name, words in (('compare_a', a_words), ('compare_b', b_words)):
+            for position in range(len(words[0])):
+                values[f'{name}[{len(words[0]) - 1 - position}]'] = [int(word[position]) for word in words]
+        return self.netlist.frame(values, len(a_words))
+
+    def differ(self, frame, line=-1, model=2):
+        return self.netlist.run([frame], self.outputs, line, model)[-1][0]
+
+    def detected(self, line=-1, model=2):
+        return bool(np.any(self.differ(self.test, line, model) != self.expect))
+
+    def mission(self, line=-1, model=2):
+        return ~self.differ(self.random, line, model)
 
 
 # ----------------------------------------------------------------------------
@@ -665,6 +713,7 @@ def main():
         lambda: Fence(Netlist(args.netlists / 'fence.v'), trace),
         fault_unit,
         lambda: SelectPaths(Netlist(args.netlists / 'select.v'), units['fcu'], trace),
+        lambda: CheckCompare(Netlist(args.netlists / 'check.v'), trace),
     ]
 
     table = []

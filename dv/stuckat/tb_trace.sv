@@ -45,6 +45,16 @@ module tb_trace;
   logic [      1:0] failsafe;
   tr_t              src_fence;
 
+  // TCM check-bit compares of every bank with the block's register stages
+  logic                   check_test;
+  logic [ECC_CHECK_W-1:0] check_a;
+  logic [ECC_CHECK_W-1:0] check_b;
+  logic [  TCM_BANKS-1:0] check_diff;
+  logic                   bank_test_r;
+  logic [ECC_CHECK_W-1:0] bank_a_r;
+  logic [ECC_CHECK_W-1:0] bank_b_r;
+  logic [  TCM_BANKS-1:0] bank_differ;
+
   hwd_cmp u_cmp (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -64,8 +74,30 @@ module tb_trace;
       .o_fence_reopen       (cmp_fence_reopen),
       .o_fence_failstop     (cmp_fence_failstop),
       .o_fence_close        (cmp_fence_close),
-      .o_fence_failstop_test(cmp_fence_failstop_test)
+      .o_fence_failstop_test(cmp_fence_failstop_test),
+      .o_check_test         (check_test),
+      .o_check_a            (check_a),
+      .o_check_b            (check_b),
+      .i_check_diff         (check_diff)
   );
+
+  always_ff @(posedge i_clk) begin
+    bank_test_r <= check_test;
+    bank_a_r    <= check_a;
+    bank_b_r    <= check_b;
+    check_diff  <= bank_differ;
+  end
+
+  for (genvar bank = 0; bank < TCM_BANKS; bank++) begin : g_check_bank
+    hwd_tcm_check_cmp u_check_cmp (
+        .i_test      (bank_test_r),
+        .i_test_a    (bank_a_r),
+        .i_test_b    (bank_b_r),
+        .i_data_check('0),
+        .i_copy_check('0),
+        .o_differ    (bank_differ[bank])
+    );
+  end
 
   logic failstop[2];
   logic recover_req;
@@ -287,7 +319,9 @@ module tb_trace;
   // --------------------------------------------------------------------------
   // One line per unit and cycle from the test start: the comparator tree
   // leaves of copy 0, the fence inputs with the test's expected gate state,
-  // and the fault unit inputs with its leaf phase.
+  // and the fault unit inputs with its leaf phase. The check-bit compare
+  // line gives the pair at the compare in every cycle in which the test
+  // drives one.
   task automatic trace_cycle(int cycle);
     $write("cmp %0d %0d %0d ", cycle, test_busy, u_cmp.step_r);
     for (int leaf = CMP_W - 1; leaf >= 0; leaf--) begin
@@ -314,6 +348,7 @@ module tb_trace;
              select[source], select_check[source]);
     end
     $write("\n");
+    $write("check %0d %b %b %b\n", cycle, bank_test_r, bank_a_r, bank_b_r);
     $write("regs %0d %b %b %b %b ", cycle, sweep, sweep_spread, sweep_select, sweep_inject);
     $write("%b %b %b %b ", check_sweep, check_spread, check_select, check_inject);
     $write("%b %b %b %b\n", u_regs.select_r, u_regs.check_inv_r, u_regs.gate_r, u_regs.gate_inv_r);

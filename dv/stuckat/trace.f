@@ -6,6 +6,7 @@ rtl/hwd_regs_pkg.sv
 rtl/hwd_tr_tree_pkg.sv
 rtl/hwd_tr_cell.sv
 rtl/hwd_tr_tree.sv
+rtl/hwd_tcm_check_cmp.sv
 rtl/hwd_cmp.sv
 rtl/hwd_fence.sv
 rtl/hwd_fcu.sv
