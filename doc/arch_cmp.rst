@@ -242,6 +242,34 @@ Otherwise phase 2's non-code words would reach the fault unit as CMP0 or
 CMP1. After a recover request the sequencer starts a new test later. In
 fail-stop the abort stays high, so no test starts again.
 
+The same window tests the compare of the two TCM check-bit sets in every
+bank (``doc/arch_tcm.rst``, section 5.4). In steps 4 to 13 the comparator
+registers one pair onto ``o_check_a`` and ``o_check_b`` with
+``o_check_test`` high. The pairs are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Step
+     - ``o_check_a``, ``o_check_b``
+     - Expected verdict
+   * - 4
+     - both 0
+     - agree
+   * - 5
+     - both all ones
+     - agree
+   * - 6 to 13
+     - bit (step - 6) set on side a in even steps and on side b in odd
+       steps, the other side 0
+     - differ
+
+Outside these steps the pair is (0, 1). The verdicts of the eight banks
+return on ``i_check_diff`` three cycles after the step that sent the pair,
+in steps 7 to 16, and every bank must match the expected verdict. A miss
+fails the test like an alarm miss and raises source 2.
+
 From step 23 on the alarms come from live vectors, so the pipeline is
 refilled when ``o_test_done`` is high and a fence that is reopened at once
 stays open. The ports must stay quiesced from the pulse until the fence is
@@ -512,6 +540,9 @@ are listed in the following table.
      - Every cell of both comparator trees sees all four code words during
        phase 1, and every cell of all five fault unit trees does so in
        every four-cycle window outside the sweep with healthy sources
+   * - ``selftest_tcm_compare``
+     - One bank's check-bit compare held at agree, then at differ, fails
+       the test, and the released compare passes
    * - ``selftest_admit_closed``
      - ``o_admit[1]`` held at 0 fails the open steps
    * - ``selftest_reopen_stuck``
@@ -603,9 +634,9 @@ The ``hwd_fcu`` figures were taken before the walk part and the second
 sweep drive were added, and have not been repeated since.
 
 The stuck-at coverage of the comparator tree, the fence gate with its term
-joins, the fault unit trees and the register block's select multiplexers
-within one self-test period is measured by ``make stuckat`` and described
-in the stuck-at coverage document. It is 99.02% overall, which meets the
-target of 99%. The cell counts and areas above were taken before the
+joins, the fault unit trees, the register block's select multiplexers and
+the TCM check-bit compare within one self-test period is measured by
+``make stuckat`` and described in the stuck-at coverage document. It is
+99.02% overall, which meets the target of 99%. The cell counts and areas above were taken before the
 fence terms and the fault unit column check were duplicated and before the
 self-test was extended, and were not measured again.

@@ -5,8 +5,8 @@ The TCM holds 16,384 words of 64 bits, each stored with 8 check bits of a
 Hsiao SECDED code that also covers the word address. The words sit in 8
 single-port banks of 2,048 x 72 bits, each built from two ``fakeram7_2048x39``
 macros. The controller (``hwd_tcm``) serves two one-cycle core ports, scrubs
-the array in idle bank cycles and keeps an undo log of the old data of the
-first write to each word in an epoch. The checkpoint engine (``hwd_ckpt``)
+the array in idle bank cycles and keeps an undo log of the old code word of
+the first write to each word in an epoch. The checkpoint engine (``hwd_ckpt``)
 keeps two buffers of 256 words with SECDED for the cores' saved state.
 
 5.1 SECDED code
@@ -185,6 +185,39 @@ The second merge and encoder run beside the first in the merge cycle, and the
 compare of the two encoder outputs and the select sit between the encoders
 and the pending-write register.
 
+The compare (``hwd_tcm_check_cmp``, one per bank) is tested in every
+comparator self-test, because a compare stuck at agree would hide the next
+fault on either path. The comparator sends a pair of check-bit sets with
+``i_check_test``, and every bank compares that pair in place of its two
+encoder outputs. The verdict of every bank returns on ``o_check_diff``.
+The ports are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Port
+     - Width
+     - Function
+   * - ``i_check_test``
+     - 1
+     - A test pair is presented
+   * - ``i_check_a``, ``i_check_b``
+     - 8 each
+     - The pair, taken in place of the data path's and the copy's check bits
+   * - ``o_check_diff``
+     - 8
+     - One bit per bank, set when the bank found the two sets different
+
+The pair presented in cycle t is registered once in the controller, reaches
+the compares in cycle t + 1, and their verdicts are on ``o_check_diff`` in
+cycle t + 2. The pairs are sent inside the self-test window, when the cores
+are quiesced and no write merges, and the scrubber issues no read while
+``i_check_test`` is high, so no merge ever sees a test pair. Outside the
+test the pair held at the banks differs in bit 0, so a bank whose test
+select is stuck on marks every write uncorrectable and raises TCM_UE
+instead of hiding a disagreement.
+
 5.5 Initialization
 ------------------
 
@@ -200,7 +233,8 @@ reset, and their contents before initialization are undefined.
 
 While ``i_scrub_en`` is high the scrubber reads one word per cycle in
 ascending physical address order, in banks that have no core access and no
-write slot in that cycle. A full pass takes at least 16,384 cycles.
+write slot in that cycle. A full pass takes at least 16,384 cycles. It
+pauses while ``i_check_test`` is high (see 5.4).
 
 The write-back of a scrub read in cycle r uses the bank in cycle r + 2, and a
 lock-mode write taken before that cycle may already own it. The scrubber
@@ -243,11 +277,39 @@ cancel frees the bank in the write-back's cycle for another access.
 ------------
 
 In lock mode the first write to each word in an epoch appends an entry to a
-512-entry log held in a single-port RAM. An entry holds the 14-bit physical
-word address and the old 72-bit code word as read, so its SECDED is the
-stored code with the address folded in. ``o_undo_count`` gives the number of
-entries, and ``o_undo_hw`` is high while it is at or above ``i_undo_hw``.
-``i_commit`` empties the log. Split-mode writes are not logged.
+512-entry log held in a single-port RAM. The old word is kept as it was read
+from the array or the pending-write register, all 72 bits, with no
+correction. The entry is laid out as given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Bits
+     - Width
+     - Content
+   * - 63 to 0
+     - 64
+     - Data bits of the old code word
+   * - 71 to 64
+     - 8
+     - Check bits of the old code word
+   * - 85 to 72
+     - 14
+     - Physical word address
+   * - 93 to 86
+     - 8
+     - Check bits of the entry
+
+The entry's check bits are a SECDED code over the 86 bits below them, built
+with the encoder of 5.1: bits 63 to 0 take the data columns and bits 85 to
+64 the address columns. Unlike a TCM read, the replay corrects a single
+error in any of the 86 bits, address and old check bits included. The
+94-bit entry fits the same six ``fakeram7_256x32`` macros as before.
+
+``o_undo_count`` gives the number of entries, and ``o_undo_hw`` is high
+while it is at or above ``i_undo_hw``. ``i_commit`` empties the log.
+Split-mode writes are not logged.
 
 A logged-word filter holds one bit per TCM word in each of two banks of
 256 x 64 bits. Writes set bits in the active bank. After each commit and each
@@ -264,15 +326,27 @@ lock-mode write is held with ``o_ready`` low, so the log never overflows. Writes
 because the filter result is known only in the cycle after the request. Reads
 are not held.
 
-On ``i_replay`` the controller waits until no write is queued and then two
-more cycles for writes in flight, then reads the log newest first, one entry
-per cycle, and writes each old word back as a whole word without a read.
-``o_replay_done`` is asserted for one cycle within N + 6 cycles of
-``i_replay`` for N entries, and up to S cycles later when writes taken just
-before ``i_replay`` are still queued. The log is then
-empty and the filter banks have swapped, so writes that the cores execute
-again are logged again. An entry with a single-bit error is corrected. An
-uncorrectable entry is not written and is reported on ``o_src_undo``.
+On ``i_replay`` the controller waits until no write is queued, then two
+more cycles for writes in flight, and then until the scrubber is idle
+(``scrub_idle``). It then reads the log newest first, one entry per cycle,
+and writes each old code word back unchanged as a whole word without a
+read. A word that was uncorrectable before the epoch is restored
+uncorrectable, and the replay raises nothing for it. A word with a
+single-bit error is restored with that error, which the scrubber or the
+next merge corrects.
+
+``scrub_idle`` is high when the scrubber issues no read in the cycle and no
+scrub read, merge or write-back is in flight. A read-correction write-back
+queue must also be empty for it, and that queue must keep draining while
+the replay waits. ``i_replay`` stops new scrub reads, so without such a
+queue ``scrub_idle`` is high from two cycles after ``i_replay`` and the wait
+adds no cycle. ``o_replay_done`` is asserted for one cycle within N + 6
+cycles of ``i_replay`` for N entries, and up to S cycles later when writes
+taken just before ``i_replay`` are still queued. The log is then empty and
+the filter banks have swapped, so writes that the cores execute again are
+logged again. An entry with a single-bit error in its own code is corrected
+and reported on ``o_src_ce``. An entry with a double-bit error in its own
+code is not written and is reported on ``o_src_undo``.
 
 5.8 Fault sources
 -----------------
@@ -295,7 +369,7 @@ sources are given in the following table.
        whose data and check paths disagree after a clean compare (see 5.4),
        an uncorrectable word in the scrubber
    * - ``o_src_undo``
-     - An uncorrectable undo entry in a replay
+     - An undo entry with a double-bit error in its own code in a replay
 
 A write with partial strobes over an uncorrectable word stores the merged
 data with check bits 0 and 1 inverted, so the word stays uncorrectable and its

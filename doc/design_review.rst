@@ -214,3 +214,35 @@ findings are listed in the table below.
      - medium
      - The answer has the len+1 beats of the repeated request, each SLVERR with zero data, and slot beats past the stored length are not checked. Write beats are compared after correction. Both rules are stated in the interface specification (section 5.5) and the commit buffer architecture (section 4.5).
      - ``unit.cbuf.ni_repeat_length``, ``unit.cbuf.ni_slot_flip_write``
+
+1.4 Review of the corrections
+-----------------------------
+
+The corrections made after release 1.0 were reviewed from the plan alone.
+The findings that concern the undo log and the TCM check-bit compare are
+listed in the table below.
+
+.. list-table:: Review of the corrections, undo log and check-bit compare
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-04
+     - Word W is logged with old value A and holds B. A core read corrects a single-bit error in W and queues a write-back of B. A recovery replays A into W, and the write-back lands after it, so the cores restart on the wrong W.
+     - medium
+     - The undo replay starts only when the scrubber is idle and no scrub write-back is in flight (``scrub_idle``, ``doc/arch_tcm.rst`` section 5.7). A read-correction write-back queue must also be empty for ``scrub_idle``.
+     - ``top.undo.scrub_s1``, ``top.undo.scrub_s2`` (scrub write-backs of logged words in flight at the recovery, final image against the fault-free run); assertions ``a_drain_until_scrub_idle`` and ``a_replay_after_scrub``
+   * - DR-32
+     - A full store over a word with a double-bit error logs the bad word, and its entry is uncorrectable, so any recovery later in that epoch ends in fail-stop on UNDO_UE. A partial store does the same after TCM_UE.
+     - medium
+     - The entry keeps the raw 72-bit code word and the word address under 8 check bits of its own, and the replay writes the code word back unchanged. The word is restored as it was, still uncorrectable, and the replay raises nothing for it. Only a double-bit error in the entry's own code gives UNDO_UE.
+     - ``top.undo.raw_s0``, ``top.undo.raw_s3`` (final TCM image against the raw old words), ``top.undo.entry_ce_s1``, ``_s3``, ``top.undo.entry_ue_s0``, ``_s2`` (flips in an entry's own 94 bits), ``top.faults.undo_ue``, ``top.faults.undo_ce``, ``top.faults.merge_ue_first``, ``unit.tcm.undo_ecc``
+   * - DR-33
+     - The compare of the two TCM check-bit sets is not self-tested. Stuck at agree, it hides the next fault on either write path, which is then corrected towards the wrong copy.
+     - medium
+     - The comparator self-test sends two equal and eight single-bit differing pairs to the compare of every bank, and a wrong verdict from any bank fails the test and raises SELFTEST. The compare is part of the ``make stuckat`` measurement.
+     - ``top.undo.compare_stuck_s0``, ``top.undo.compare_stuck_s2``, ``unit.cmp.selftest_tcm_compare``, ``make stuckat``

@@ -500,6 +500,14 @@ while a copy is closed without a reopen. Any admission off its expected
 state fails the test. A failure raises fault source 2, and the fail-safe
 pins stop after a failed test.
 
+The compare of the two TCM check-bit sets in each bank is checked in the
+same window. From step 4 the test sends ten pairs to every bank in place
+of the two encoder outputs: two equal pairs (all zeros and all ones) and
+then eight pairs that differ in one bit each. Each bank must report
+agreement for the first two and a difference for the other eight, and a
+wrong verdict from any bank fails the test. The scrubber pauses while the
+pairs are applied.
+
 A recover request from the fault unit inside the window ends the test in
 the same cycle without a verdict. The test drives no further fence term,
 source 2 is not raised, and the request closes the fence and starts one
@@ -539,8 +547,9 @@ separate decodes of separate configuration copies.
 
 Within one self-test period these tests detect 99.02% of the single
 stuck-at faults in the comparator trees, the fence gates with their term
-joins, the fault unit trees and the register block's select multiplexers,
-as measured by ``make stuckat``, which meets the target of section 10.
+joins, the fault unit trees, the register block's select multiplexers and
+the TCM check-bit compare, as measured by ``make stuckat``, which meets the
+target of section 10.
 
 Core outputs are not compared during the window. The ports are quiesced,
 so no transfer can fall in it, and an output flip that starts and ends
@@ -682,7 +691,16 @@ ends in fail-stop instead. A recover request that arrives while a recovery
 holds the cores in reset joins that recovery and adds no count, because one
 fault can raise several sources a few cycles apart. A mismatch later in the
 recovery restarts it and counts again. An uncorrectable word in the
-checkpoint or the undo log found during recovery is fail-stop.
+checkpoint or an uncorrectable undo-log entry found during recovery is
+fail-stop.
+
+The undo log keeps the old TCM word of each entry exactly as it was read
+(data and check bits), under check bits of the entry's own, and the replay
+writes it back unchanged. A word that was uncorrectable before the epoch is
+therefore restored uncorrectable and raises source 6 or 21 only when it is
+next merged, scrubbed or read, and the replay raises nothing for it. Only a
+double-bit error in an entry's own code raises source 7. The replay starts
+only when the scrubber is idle and no scrub write-back is pending.
 
 In split mode, and during a mode change until the new lock checkpoint
 commits, a recover reaction is taken as fail-stop.
@@ -752,7 +770,7 @@ below with their default reactions (FCU_REACT reset values).
      - recover
    * - 2
      - SELFTEST
-     - comparator or fence self-test failed
+     - comparator, fence or TCM check-bit compare self-test failed
      - fail-stop
    * - 3
      - FENCE

@@ -73,9 +73,10 @@ Self-test and fault unit
   copies are outside every measured netlist, and the select path, the
   copies and the combinational reaction decode have not been timed again
   at 425 MHz.
-* The stuck-at target is met by 38 faults (99.02%, ``make stuckat``). The
-  94 undetected select faults are sweep codes whose effect moves an even
-  number of sources per tree, which the column parity cannot see.
+* The stuck-at target is met with 9 faults to spare (99.02% of 40,908,
+  ``make stuckat``). The 94 undetected select faults are sweep codes whose
+  effect moves an even number of sources per tree, which the column parity
+  cannot see.
 * The select, check and injection copies add 512 registers to the register
   block.
 * The fence term joins are measured in a wrapper that repeats the joins of
@@ -140,9 +141,10 @@ TCM
   merged into both paths alike and is not found.
 * In split mode the TCM check bits come from a second register of the same
   core's request, so a fault ahead of the TCM port is not found.
-* The compare of the two check-bit sets is not self-tested. Stuck at agree,
-  it lets the next single fault on either path be corrected towards core
-  1's copy.
+* The self-test selects in front of the TCM check-bit compare and the
+  registers that carry the test pairs and verdicts are outside the
+  ``make stuckat`` netlists. Their faults are covered by reasoning only
+  (``doc/stuckat.rst``, section 1.6).
 * The fault-count policy for a TCM store transient rests on the sequencer
   merging a recover request that arrives while a recovery holds the cores in
   reset, and on the comparator reporting three cycles after the compare.
@@ -218,16 +220,21 @@ Verification
   answered before the read reached the buffer, because the specification
   does not fix the timing of the overlap check to the cycle. In the random
   merge mixes this holds for 25% to 45% of the checked bytes.
-* The checkpoint buffers and the undo log RAM have no flip point in the
-  top-level harness. Undo entries are reached through the rule that an
-  entry holds the old word as read.
+* The checkpoint buffers have no flip point in the top-level harness.
+* The tests of scrub write-backs in flight at a recovery
+  (``top.undo.scrub_s1``, ``top.undo.scrub_s2``) also pass on the release
+  1.0 RTL. That RTL has no read-correction write-back queue, and its last
+  scrub write-back always lands before the first replay write, so only a
+  queue that keeps a write-back longer can fail them.
+* The replay-done bound of N + 6 cycles holds without a read-correction
+  write-back queue. With one, the replay also waits for the queue to
+  drain, which adds its drain time to the bound.
 * A single-bit TCM error that only a core read finds raises nothing and is
   not written back. It stays until the scrubber reaches it, or for good
   when scrubbing is off (``top.faults.read_ce_data``).
-* A full store over a word with a double-bit error raises nothing but logs
-  the bad word in the undo log, so any recovery later in that epoch ends in
-  fail-stop (``top.faults.undo_ue``). A partial store does the same after
-  TCM_UE (``top.faults.merge_ue_first``).
+* The replay restores a word that had a single-bit error before the epoch
+  with that error. It stays until the scrubber or the next store corrects
+  it, or for good when scrubbing is off (``top.faults.undo_ce``).
 * A bad TCM word that is not in the undo log survives every recovery, and
   each scrub pass starts another recovery until the fault limit unless
   software rewrites the word (``top.faults.scrub_ue_persist``).

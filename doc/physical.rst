@@ -46,7 +46,7 @@ tile them.
      - 2 each
      - 1
    * - ``u_tcm.u_undo.u_log``
-     - 512 x 72
+     - 512 x 94
      - ``fakeram7_256x32``
      - 6
      - 2

@@ -19,10 +19,13 @@ unit inverts both rails of every source with a two-bit leaf phase, so that
 every cell of its five reaction trees sees the four code-word inputs every
 four cycles. Every root is compared with the state its sources give and,
 when it is a code word, with the parity of its leaves, in every cycle.
+Within the comparator self-test the compare of the two TCM check-bit sets
+in every bank is also given two equal and eight differing pairs.
 
 The requirement is that at least 99% of single stuck-at faults in the
 comparators, fence gates and alarm trees are detected within one self-test
-period, measured by kyupy on a Yosys netlist. ``make stuckat`` runs the
+period, measured by kyupy on a Yosys netlist. The TCM check-bit compare is
+measured with them. ``make stuckat`` runs the
 measurement. It installs kyupy 0.0.6 and numba from PyPI
 (``dv/stuckat/requirements.txt``) into a virtual environment under
 ``build/stuckat``, because kyupy 0.0.6 needs Python 3.12 or later. The
@@ -76,8 +79,15 @@ structures are listed in the following table.
        selects of both drive sets
      - The fault unit's observation points, through the fault-free fault
        unit netlist
+   * - TCM check-bit compare
+     - Fan-in cone of ``o_differ`` in ``hwd_tcm_check_cmp``, cut behind the
+       self-test selects at ``compare_a`` and ``compare_b``, which become
+       inputs: eight exclusive-OR gates and an OR tree
+     - ``o_differ``
 
-Copy 1 of the comparator has the same tree and is not measured separately.
+Copy 1 of the comparator has the same tree and is not measured separately,
+and the compares of the eight TCM banks are one module, of which one copy
+is measured.
 The fault unit is further divided into three regions. The reaction trees
 are every line after the gates that form the tree leaves, the column
 compare included. The reaction select is the select and check decodes from
@@ -91,7 +101,8 @@ its four state flip-flops carried from cycle to cycle from an open fence.
 The leaf phase register of the fault unit is a pseudo input set to the
 value it holds in each traced cycle. The select multiplexers are
 combinational, and their outputs under each fault drive the fault-free
-fault unit netlist in the same cycle.
+fault unit netlist in the same cycle. The check-bit compare is
+combinational.
 
 1.2 Fault Model
 ---------------
@@ -146,6 +157,10 @@ The patterns are given in the following table.
      - A root whose code state differs from the state that the faulty
        select codes and gate check bits give with the source flags, or a
        column error
+   * - TCM check-bit compare
+     - The ten pairs that reach the compare in the test window
+     - ``o_differ`` differs from the verdict that the test expects for the
+       pair
 
 For faults inside the fault unit, the fault-free root states stand for the
 flags of the design, which are computed from the source rails and the gate
@@ -163,7 +178,9 @@ fault-free root is non-code, over 512 random patterns of which half carry
 one failing leaf or source (injections included). For the fence it is
 admission by both copies where the fault-free gate blocks, over 64
 sequences of 200 cycles with 5% non-code alarm words, a sequencer reopen
-in 10% of the cycles, a recover pulse in 2% and a sticky fail-stop. The
+in 10% of the cycles, a recover pulse in 2% and a sticky fail-stop. For
+the check-bit compare it is agreement where the fault-free compare reports
+a difference, over 512 random pairs of which half differ in one bit. The
 fault unit and the select multiplexers are run in the reset configuration
 for this, with the sweep off. The classification is a simulation
 and not a proof.
@@ -219,15 +236,23 @@ The figures measured by ``make stuckat`` are given in the following table.
      - 98.01%
      - 94
      - 0
+   * - TCM check-bit compare
+     - 62
+     - 62
+     - 100.00%
+     - 0
+     - 0
    * - All
-     - 40,846
-     - 40,446
+     - 40,908
+     - 40,508
      - 99.02%
      - 317
      - 83
 
-The target of 99% is met, by 38 faults, and ``make stuckat`` passes. The
-measurement took about 28 minutes with two worker processes (``JOBS=2``).
+The target of 99% is met, with 9 faults to spare, and ``make stuckat``
+passes. The measurement took about 25 minutes with two worker processes
+(``JOBS=2``). The TCM check-bit compare added 62 faults, all detected by
+the ten pairs of the test.
 Every unsafe fault of the fault unit holds a source rail at its healthy
 value, which no test inside the fault unit can excite. The unsafe fence
 fault is the recover pulse stuck at 0 ahead of its join.
@@ -307,4 +332,10 @@ repeats the three join statements of ``hwd_dcls``, not in a netlist of
 ``hwd_dcls`` itself. The patterns come from one trace that starts with the
 fence open and the register block at its reset configuration. The fault
 unit and the select multiplexers are classed for unsafe faults in that
-configuration only.
+configuration only. The self-test selects in front of the check-bit
+compare and the register stages that carry the pairs to the banks and the
+verdicts back are outside the measured netlist. A select stuck at its
+test side is found at the next write, because the pair held outside the
+test differs. A line stuck on the mission side of a select acts as a stuck
+check bit of that path, which the compare finds at a write whose check bit
+differs from the stuck value. Both are reasoned and not measured.

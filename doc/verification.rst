@@ -393,8 +393,8 @@ monitors stay on.
 4. Test Plan
 ============
 
-The top-level tests are listed in ``dv/tests/cases/top.list`` and summarized
-in the table below. The harness option ``--test`` selects the test.
+The top-level tests are listed in ``dv/tests/cases/top.list`` and
+``dv/tests/cases/top_undo.list`` and summarized in the table below. The harness option ``--test`` selects the test.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -767,7 +767,25 @@ in the table below. The harness option ``--test`` selects the test.
    * - ``tcm_merge_ue``, ``tcm_undo``
      - A double-bit error merged by a partial store, with and without an
        undo entry for the word, and single and double errors in the word
-       that an undo entry restores.
+       that an undo entry restores. The replay must restore the old code
+       word unchanged and raise nothing for it.
+   * - ``undo_raw``
+     - Full stores over 40 committed words, clean or with single or double
+       errors in data or check bits, then a recovery. The whole free TCM
+       image must equal the old raw code words, with CMP0 alone raised.
+   * - ``undo_scrub``
+     - 96 words stored in the open epoch take a single-bit error, and a
+       recovery starts once the scrubber has written back the first of them.
+       The final TCM image must equal the fault-free run's.
+   * - ``undo_entry``
+     - 16 entries, one of which takes one flipped bit (anywhere in its 94
+       bits) or two, then a recovery. One flip must be corrected with TCM_CE
+       and every word restored. Two must give UNDO_UE and fail-stop, with
+       that entry's word left at the stored data and every other restored.
+   * - ``tcm_compare_stuck``
+     - The TCM check-bit compare of bank 5 held at agree from a self-test
+       window on. The next self-test must fail with SELFTEST alone and end
+       in fail-stop.
    * - ``src_levels``
      - Every one of the 64 sources injected through FCU_INJECT under the
        log, interrupt and NMI codes while a lockstep program runs. Each must

@@ -36,15 +36,16 @@ reference clock.
   compared by two comparator copies with two-rail checker trees.
 - Duplicated fence gate that closes within skew + 3 cycles of the first
   mismatching output, and a toggling fail-safe pin pair.
-- Self-test of both comparators and every fence close term at every epoch
-  close and every 4,096 cycles, and a sweep of the fault unit's reaction
-  select on its own timer in every mode.
+- Self-test of both comparators, every fence close term and the TCM
+  check-bit compares at every epoch close and every 4,096 cycles, and a
+  sweep of the fault unit's reaction select on its own timer in every mode.
 - Epoch commit buffer with 64 bursts in 4 KiB, released in AXI ID order
   after a clean checkpoint, with byte-exact merge of held writes into reads,
   SECDED on beats and descriptors, and non-idempotent regions with a replay
   slot.
 - 128 KiB TCM with SECDED over data and address, check bits taken from
-  core 1's copy of each write, scrubbing and a 512-entry undo log.
+  core 1's copy of each write, scrubbing and a 512-entry undo log that
+  restores each old word as its raw code word.
 - Double-buffered 2 x 2 KiB checkpoints with SECDED.
 - Duplicated recovery and resynchronization sequencer with a transient and
   permanent fault counter.
@@ -111,7 +112,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
 | Epoch stall at the default timer on the stall workload | at most 3% | 2.16% | `make test` (`top.perf.stall`) |
 | Commit-buffer throughput (W ingress, release, R) | one beat per cycle | 1.00, 1.00, 1.00 beats per cycle | `make test` (`unit.cbuf.throughput`) |
-| Single stuck-at faults detected in one self-test period | at least 99% | 99.02% of 40,846 over the comparator trees, fence gates and terms, fault-unit trees and select, and the register block's select copies | `make stuckat` |
+| Single stuck-at faults detected in one self-test period | at least 99% | 99.02% of 40,908 over the comparator trees, fence gates and terms, fault-unit trees and select, the register block's select copies and the TCM check-bit compare | `make stuckat` |
 | Formal proofs | every proof decided | every task passes; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
 | Core clock, ASAP7, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +179.7 ps (WC), hold +42.5 ps (BC); outputs +75.1 ps setup, +30.2 ps hold | `make pnr`, `make pnr-check` |
 | Reference clock, after layout | 50 MHz | setup +13,731.0 ps, hold +79.1 ps | `make pnr`, `make pnr-check` |
