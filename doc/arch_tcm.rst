@@ -336,11 +336,11 @@ single-bit error is restored with that error, which the scrubber or the
 next merge corrects.
 
 ``scrub_idle`` is high when the scrubber issues no read in the cycle and no
-scrub read, merge or write-back is in flight. A read-correction write-back
-queue must also be empty for it, and that queue must keep draining while
-the replay waits. ``i_replay`` stops new scrub reads, so without such a
-queue ``scrub_idle`` is high from two cycles after ``i_replay`` and the wait
-adds no cycle. ``o_replay_done`` is asserted for one cycle within N + 6
+scrub read, merge or write-back is in flight. A write-back that repairs a
+word corrected on a core read counts as a scrub write-back for it. An
+address that only waits for such a repair holds no data and may stay
+across the replay. ``i_replay`` stops new scrub reads, so ``scrub_idle`` is
+high from two cycles after ``i_replay`` and the wait adds no cycle. ``o_replay_done`` is asserted for one cycle within N + 6
 cycles of ``i_replay`` for N entries, and up to S cycles later when writes
 taken just before ``i_replay`` are still queued. The log is then empty and
 the filter banks have swapped, so writes that the cores execute again are

@@ -234,7 +234,7 @@ listed in the table below.
    * - TR-04
      - Word W is logged with old value A and holds B. A core read corrects a single-bit error in W and queues a write-back of B. A recovery replays A into W, and the write-back lands after it, so the cores restart on the wrong W.
      - medium
-     - The undo replay starts only when the scrubber is idle and no scrub write-back is in flight (``scrub_idle``, ``doc/arch_tcm.rst`` section 5.7). A read-correction write-back queue must also be empty for ``scrub_idle``.
+     - The undo replay starts only when the scrubber is idle and no scrub write-back is in flight (``scrub_idle``, ``doc/arch_tcm.rst`` section 5.7). A write-back that repairs a word corrected on a core read counts as a scrub write-back for ``scrub_idle``.
      - ``top.undo.scrub_s1``, ``top.undo.scrub_s2`` (scrub write-backs of logged words in flight at the recovery, final image against the fault-free run); assertions ``a_drain_until_scrub_idle`` and ``a_replay_after_scrub``
    * - DR-32
      - A full store over a word with a double-bit error logs the bad word, and its entry is uncorrectable, so any recovery later in that epoch ends in fail-stop on UNDO_UE. A partial store does the same after TCM_UE.

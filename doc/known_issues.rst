@@ -141,6 +141,11 @@ TCM
   merged into both paths alike and is not found.
 * In split mode the TCM check bits come from a second register of the same
   core's request, so a fault ahead of the TCM port is not found.
+* The self-test select in front of the TCM check-bit compare adds one
+  multiplexer to the merge-cycle path of every bank, and the undo entry
+  decoder now corrects 86 bits in the cycle after the log read. Synthesis
+  was not run after either change, so neither path has been timed again at
+  425 MHz.
 * The self-test selects in front of the TCM check-bit compare and the
   registers that carry the test pairs and verdicts are outside the
   ``make stuckat`` netlists. Their faults are covered by reasoning only
@@ -223,12 +228,9 @@ Verification
 * The checkpoint buffers have no flip point in the top-level harness.
 * The tests of scrub write-backs in flight at a recovery
   (``top.undo.scrub_s1``, ``top.undo.scrub_s2``) also pass on the release
-  1.0 RTL. That RTL has no read-correction write-back queue, and its last
-  scrub write-back always lands before the first replay write, so only a
-  queue that keeps a write-back longer can fail them.
-* The replay-done bound of N + 6 cycles holds without a read-correction
-  write-back queue. With one, the replay also waits for the queue to
-  drain, which adds its drain time to the bound.
+  1.0 RTL. That RTL writes back no word corrected on a core read, and its
+  last scrub write-back always lands before the first replay write, so only
+  a write-back that stays in flight longer can fail them.
 * A single-bit TCM error that only a core read finds raises nothing and is
   not written back. It stays until the scrubber reaches it, or for good
   when scrubbing is off (``top.faults.read_ce_data``).
