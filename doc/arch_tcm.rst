@@ -340,9 +340,11 @@ scrub read, merge or write-back is in flight. A write-back that repairs a
 word corrected on a core read counts as a scrub write-back for it. An
 address that only waits for such a repair holds no data and may stay
 across the replay. ``i_replay`` stops new scrub reads, so ``scrub_idle`` is
-high from two cycles after ``i_replay`` and the wait adds no cycle. ``o_replay_done`` is asserted for one cycle within N + 6
-cycles of ``i_replay`` for N entries, and up to S cycles later when writes
-taken just before ``i_replay`` are still queued. The log is then empty and
+high from two cycles after ``i_replay`` and the wait adds no cycle.
+
+``o_replay_done`` is asserted for one cycle within N + 6 cycles of
+``i_replay`` for N entries, and up to S cycles later when writes taken just
+before ``i_replay`` are still queued. The log is then empty and
 the filter banks have swapped, so writes that the cores execute again are
 logged again. An entry with a single-bit error in its own code is corrected
 and reported on ``o_src_ce``. An entry with a double-bit error in its own
