@@ -232,6 +232,16 @@ register copies. The findings are listed in the table below.
      - Severity
      - Fix
      - Covered by
+   * - DR-32
+     - A full store over a word with a double-bit error logs the bad word, and its entry is uncorrectable, so any recovery later in that epoch ends in fail-stop on UNDO_UE. A partial store does the same after TCM_UE.
+     - medium
+     - The entry keeps the raw 72-bit code word and the word address under 8 check bits of its own, and the replay writes the code word back unchanged. The word is restored as it was, still uncorrectable, and the replay raises nothing for it. Only a double-bit error in the entry's own code gives UNDO_UE.
+     - ``top.undo.raw_s0``, ``top.undo.raw_s3`` (final TCM image against the raw old words), ``top.undo.entry_ce_s1``, ``_s3``, ``top.undo.entry_ue_s0``, ``_s2`` (flips in an entry's own 94 bits), ``top.faults.undo_ue``, ``top.faults.undo_ce``, ``top.faults.merge_ue_first``, ``unit.tcm.undo_ecc``
+   * - DR-33
+     - The compare of the two TCM check-bit sets is not self-tested. Stuck at agree, it hides the next fault on either write path, which is then corrected towards the wrong copy.
+     - medium
+     - The comparator self-test sends two equal and eight single-bit differing pairs to the compare of every bank, and a wrong verdict from any bank fails the test and raises SELFTEST. The compare is part of the ``make stuckat`` measurement.
+     - ``top.undo.compare_stuck_s0``, ``top.undo.compare_stuck_s2``, ``unit.cmp.selftest_tcm_compare``, ``make stuckat``
    * - TR-01
      - Core 0's write enable, strobes and address reach the TCM bank after the compare tap with no check. A flipped address bit sends a byte store to another word of the bank, and a flipped write enable turns a store into a load, so a write is lost or lands at the wrong word while the comparators see equal cores.
      - high
@@ -248,10 +258,10 @@ register copies. The findings are listed in the table below.
      - Each path decodes the old word, from the array or from the pending-write register, in its own decoder. The pending-write register holds a code word, data bits from the data path and check bits from the check path. A scrub write-back takes data and check bits from different decoders and is dropped when they disagree, which raises TCM_UE.
      - ``unit.tcm.bank_stick`` (every skew), ``top.tcm.stick_data_decoder``, ``top.tcm.stick_copy_decoder`` (byte stores back to back), ``top.tcm.stick_pending``, ``top.tcm.stick_pending_s3``, ``top.tcm.stick_scrub_data``, ``top.tcm.stick_scrub_copy``
    * - TR-04
-     - A single-bit error found by a core read was neither counted nor written back. A write-back queued for it must not overwrite a later write to the word, the undo replay included.
+     - Word W is logged with old value A and holds B. A core read corrects a single-bit error in W and queues a write-back of B. A recovery replays A into W, and the write-back lands after it, so the cores restart on the wrong W.
      - medium
-     - A core read that corrects a word raises TCM_CE and queues the word's address. The scrubber reads a queued word again before writing it back, so the queue holds no data, and any write to the word, the replay included, removes the entry. A write-back already read is cancelled by a core write or a replay write to its word.
-     - ``unit.tcm.read_repair``, ``unit.tcm.repair_cancel``, ``top.tcm.read_repair_s0``, ``top.tcm.read_repair_s2``, ``top.tcm.repair_recovery``, ``top.tcm.repair_recovery_s3``, ``top.faults.read_ce_data``, ``top.faults.read_ce_check``
+     - A core read that corrects a word raises TCM_CE and queues the word's address. The scrubber reads a queued word again before writing it back, so the queue holds no data, and any write to the word, the replay included, removes the entry. A write-back already read is cancelled by a core write or a replay write to its word. The undo replay starts only when the scrubber is idle and no scrub write-back is in flight (``scrub_idle``, ``doc/arch_tcm.rst`` section 5.7). A write-back that repairs a word corrected on a core read counts as a scrub write-back for ``scrub_idle``.
+     - ``unit.tcm.read_repair``, ``unit.tcm.repair_cancel``, ``top.tcm.read_repair_s0``, ``top.tcm.read_repair_s2``, ``top.tcm.repair_recovery``, ``top.tcm.repair_recovery_s3``, ``top.faults.read_ce_data``, ``top.faults.read_ce_check``, ``top.undo.scrub_s1``, ``top.undo.scrub_s2`` (scrub write-backs of logged words in flight at the recovery, final image against the fault-free run); assertions ``a_drain_until_scrub_idle`` and ``a_replay_after_scrub``
    * - TR-05
      - The inverted copy of every safety field was loaded from the first copy's next state in every cycle, so an upset of the first copy was copied into the second on the next edge, REG was raised for one cycle and the wrong value stayed in use under every reaction but fail-stop. With copies that load only from writes instead, an upset of a locked field (EPOCH_TIMER in copy B) could not be rewritten, so REG stayed raised until reset and a transient counted as permanent.
      - medium

@@ -79,9 +79,10 @@ Self-test and fault unit
   copies are outside every measured netlist, and the select path, the
   copies and the combinational reaction decode have not been timed again
   at 425 MHz.
-* The stuck-at target is met by 38 faults (99.02%, ``make stuckat``). The
-  94 undetected select faults are sweep codes whose effect moves an even
-  number of sources per tree, which the column parity cannot see.
+* The stuck-at target is met with 9 faults to spare (99.02% of 40,908,
+  ``make stuckat``). The 94 undetected select faults are sweep codes whose
+  effect moves an even number of sources per tree, which the column parity
+  cannot see.
 * The select, check and injection copies add 512 registers to the register
   block. Their parity, repair state and kept walk masks add 142 more, and
   the parity and repair state of the stored fields 84 more.
@@ -190,6 +191,16 @@ TCM
 * The compare of the two check-bit sets is not self-tested. Stuck at agree,
   it lets the next single fault on either path be corrected towards core
   1's copy.
+  core's request, so a fault ahead of the TCM port is not found.
+* The self-test select in front of the TCM check-bit compare adds one
+  multiplexer to the merge-cycle path of every bank, and the undo entry
+  decoder now corrects 86 bits in the cycle after the log read. Synthesis
+  was not run after either change, so neither path has been timed again at
+  425 MHz.
+* The self-test selects in front of the TCM check-bit compare and the
+  registers that carry the test pairs and verdicts are outside the
+  ``make stuckat`` netlists. Their faults are covered by reasoning only
+  (``doc/stuckat.rst``, section 1.6).
 * The fault-count policy for a TCM store transient rests on the sequencer
   merging a recover request that arrives while a recovery holds the cores in
   reset, and on the comparator reporting three cycles after the compare.
@@ -296,6 +307,14 @@ Verification
   the bad word in the undo log, so any recovery later in that epoch ends in
   fail-stop (``top.faults.undo_ue``). A partial store does the same after
   TCM_UE (``top.faults.merge_ue_first``).
+* The tests of scrub write-backs in flight at a recovery
+  (``top.undo.scrub_s1``, ``top.undo.scrub_s2``) also pass on the release
+  1.0 RTL. That RTL writes back no word corrected on a core read, and its
+  last scrub write-back always lands before the first replay write, so only
+  a write-back that stays in flight longer can fail them.
+* The replay restores a word that had a single-bit error before the epoch
+  with that error. It stays until the scrubber or the next store corrects
+  it, or for good when scrubbing is off (``top.faults.undo_ce``).
 * A bad TCM word that is not in the undo log survives every recovery, and
   each scrub pass starts another recovery until the fault limit unless
   software rewrites the word (``top.faults.scrub_ue_persist``).

@@ -5,39 +5,45 @@
 module hwd_tcm
   import hwd_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // Core ports
-    input  tcm_req_t                   i_req        [NUM_CORES],
-    output logic                       o_ready      [NUM_CORES],
-    output tcm_code_t                  o_code       [NUM_CORES],
+    input  tcm_req_t                    i_req        [NUM_CORES],
+    output logic                        o_ready      [NUM_CORES],
+    output tcm_code_t                   o_code       [NUM_CORES],
     // Core 1's compared request in lock mode
-    input  tcm_req_t                   i_copy,
+    input  tcm_req_t                    i_copy,
     // Mode
-    input  logic                       i_split,
-    input  logic      [    SKEW_W-1:0] i_skew,
-    input  logic                       i_half_swap,
-    input  logic                       i_wr_block,
+    input  logic                        i_split,
+    input  logic      [     SKEW_W-1:0] i_skew,
+    input  logic                        i_half_swap,
+    input  logic                        i_wr_block,
     // Epoch control
-    input  logic                       i_commit,
-    input  logic                       i_replay,
-    output logic                       o_replay_done,
-    input  logic      [UNDO_PTR_W-1:0] i_undo_hw,
-    output logic                       o_undo_hw,
-    output logic      [UNDO_PTR_W-1:0] o_undo_count,
+    input  logic                        i_commit,
+    input  logic                        i_replay,
+    output logic                        o_replay_done,
+    input  logic      [ UNDO_PTR_W-1:0] i_undo_hw,
+    output logic                        o_undo_hw,
+    output logic      [ UNDO_PTR_W-1:0] o_undo_count,
     // Scrubber
-    input  logic                       i_scrub_en,
+    input  logic                        i_scrub_en,
     // Comparator alarms as the fault unit sees them
-    input  tr_t                        i_alarm      [        2],
+    input  tr_t                         i_alarm      [        2],
+    // Self-test of the check-bit compare
+    input  logic                        i_check_test,
+    input  logic      [ECC_CHECK_W-1:0] i_check_a,
+    input  logic      [ECC_CHECK_W-1:0] i_check_b,
+    output logic      [  TCM_BANKS-1:0] o_check_diff,
     // Faults
-    output tr_t                        o_src_ce,
-    output tr_t                        o_src_ue,
-    output tr_t                        o_src_undo,
-    output tr_t                        o_src_req
+    output tr_t                         o_src_ce,
+    output tr_t                         o_src_ue,
+    output tr_t                         o_src_undo,
+    output tr_t                         o_src_req
 );
 
   localparam int BANK_W = $clog2(TCM_BANKS);
   localparam int HALF_BANKS = TCM_BANKS / 2;
+  localparam int SCRUB_FLIGHT = 2;
 
   // --------------------------------------------------------------------------
   // Address folding
@@ -67,8 +73,7 @@ module hwd_tcm
   logic                       replay_busy;
   logic                       replay_valid;
   logic [     TCM_ADDR_W-1:0] replay_addr;
-  logic [     TCM_DATA_W-1:0] replay_data;
-  logic [    ECC_CHECK_W-1:0] replay_check;
+  logic [     ECC_CODE_W-1:0] replay_code;
   logic                       blocked;
 
   always_ff @(posedge i_clk) begin
@@ -80,14 +85,6 @@ module hwd_tcm
       if (&init_row_r) init_r <= 1'b0;
     end
   end
-
-  hwd_secded_enc #(
-      .ADDR_W(TCM_ADDR_W)
-  ) u_replay_enc (
-      .i_data (replay_data),
-      .i_addr (replay_addr),
-      .o_check(replay_check)
-  );
 
   assign blocked = init_r || undo_init || replay_busy;
 
@@ -456,13 +453,50 @@ module hwd_tcm
 
   assign scrub_addr = repair_pending ? repair_addr : scrub_addr_r;
   assign scrub_bank = {scrub_addr[TCM_HALF_BIT], scrub_addr[1:0]};
-  assign scrub_issue = (i_scrub_en || repair_pending) && !blocked && !bank_busy[scrub_bank] &&
+  assign scrub_issue = (i_scrub_en || repair_pending) && !blocked && !i_check_test &&
+      !bank_busy[scrub_bank] &&
       !core_op[scrub_bank] && !(issue_ahead && ahead_bank == scrub_bank);
   assign repair_taken = scrub_issue && repair_pending;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) scrub_addr_r <= '0;
     else if (scrub_issue && !repair_pending) scrub_addr_r <= scrub_addr_r + 1'b1;
+  end
+
+  // Scrub read, merge and write-back in flight
+  logic [SCRUB_FLIGHT-1:0] scrub_flight_r;
+  logic                    scrub_idle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) scrub_flight_r <= '0;
+    else scrub_flight_r <= {scrub_flight_r[SCRUB_FLIGHT-2:0], scrub_issue};
+  end
+
+  assign scrub_idle = !scrub_issue && scrub_flight_r == '0;
+
+  // --------------------------------------------------------------------------
+  // Check-bit compare self-test
+  // --------------------------------------------------------------------------
+  // The scrubber stops one cycle ahead of the pair, so that no scrub merges
+  // while the pair replaces the check bits
+  logic                   check_test_r;
+  logic [ECC_CHECK_W-1:0] check_a_r;
+  logic [ECC_CHECK_W-1:0] check_b_r;
+  logic [  TCM_BANKS-1:0] check_differ;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_test_r <= 1'b0;
+      o_check_diff <= '0;
+    end else begin
+      check_test_r <= i_check_test;
+      o_check_diff <= check_differ;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_a_r <= i_check_a;
+    check_b_r <= i_check_b;
   end
 
   // --------------------------------------------------------------------------
@@ -551,8 +585,8 @@ module hwd_tcm
     assign replay_here  = replay_valid && {replay_addr[TCM_HALF_BIT], replay_addr[1:0]} == BANK_ID;
     assign direct_valid = init_r || replay_here;
     assign direct_row   = init_r ? init_row_r : replay_addr[TCM_HALF_BIT-1:2];
-    assign direct_data  = init_r ? '0 : replay_data;
-    assign direct_check = init_r ? init_check : replay_check;
+    assign direct_data  = init_r ? '0 : replay_code[TCM_DATA_W-1:0];
+    assign direct_check = init_r ? init_check : replay_code[ECC_CODE_W-1:TCM_DATA_W];
 
     hwd_tcm_bank u_bank (
         .i_clk         (i_clk),
@@ -572,6 +606,10 @@ module hwd_tcm
         .i_direct_row  (direct_row),
         .i_direct_data (direct_data),
         .i_direct_check(direct_check),
+        .i_check_test  (check_test_r),
+        .i_check_a     (check_a_r),
+        .i_check_b     (check_b_r),
+        .o_check_diff  (check_differ[bank]),
         .o_busy        (bank_busy[bank]),
         .o_merging     (bank_merging[bank]),
         .o_code        (bank_code[bank]),
@@ -632,9 +670,10 @@ module hwd_tcm
       .i_replay      (i_replay),
       .o_replay_busy (replay_busy),
       .o_replay_done (o_replay_done),
+      .i_scrub_idle  (scrub_idle),
       .o_replay_valid(replay_valid),
       .o_replay_addr (replay_addr),
-      .o_replay_data (replay_data),
+      .o_replay_code (replay_code),
       .i_undo_hw     (i_undo_hw),
       .o_undo_hw     (o_undo_hw),
       .o_undo_count  (o_undo_count),
@@ -711,6 +750,13 @@ module hwd_tcm
   a_replay_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       replay_valid |-> !port_accept[0] && !port_accept[1] && !issue_valid);
+
+  a_replay_after_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_valid |-> scrub_idle);
+
+  a_check_test_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_test_r |-> !issue_valid && !(|core_op) && !(|bank_merging));
 
   a_queue_empty_in_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_split |-> queue_count == '0);
