@@ -244,10 +244,15 @@ mode core N takes ``i_cN_irq_in`` and ``i_cN_dbg_req_in``.
 
 The hold-off H is a level of the sequencer. H rises in the cycle after a
 recovery starts, which is the cycle in which the recovery discards the open
-epoch and puts the cores in reset. It falls in the cycle in which the next
-epoch commits, which may be the commit of a lock exit. A recovery that
-starts while H is high leaves it high, a fail-stop does not change it, and
-a block reset clears it.
+epoch and puts the cores in reset. It falls in the cycle after the resume
+pulse that ends the recovery. When the replay slot then keeps a
+non-idempotent access that the cores have not yet repeated (section 5.5),
+H stays high until the commit buffer has taken the repeated access, and
+falls at most 16 cycles after the address handshake of that access at core
+0. The commit of a lock exit also ends H. A recovery that starts while H is
+high leaves it high, a fail-stop does not change it, and a block reset
+clears it. The bound that follows for a request raised during a recovery
+is given in section 5.7.
 
 The hold lines are low in split mode. They stay low when a recovery starts
 after the commit of a lock entry and holds the cores in reset before the
@@ -385,9 +390,6 @@ inside the block.
    * - ``i_cN_irq_in``, ``i_cN_dbg_req_in``
      - ``o_cN_irq`` and ``o_cN_dbg_req`` of core 0, and of core 1 at skew 0
        or in split mode (section 3.1)
-   * - ``i_c0_awaddr``, ``i_c0_araddr``, ``i_c0_arvalid``
-     - ``o_cN_awready`` and ``o_cN_arready`` of core 0, and of core 1 at
-       skew 0 (non-idempotent region decode, section 5.5)
    * - ``i_cN_tcm_we``, ``i_cN_tcm_addr``
      - ``o_cN_tcm_ready`` of the same core, and of core 1 at skew 0 in lock
        mode (bank and half select, write fence)
@@ -439,10 +441,9 @@ follow it is not supported.
 10. The taken flags and the state of a running handler are part of the
     saved state, and a core leaves reset with every flag clear. After a
     recovery both cores resume with the flags of the last checkpoint and
-    take no request until the next commit (section 5.7). A request that
-    stays high across a recovery is taken after that commit only if its
-    flag was clear at the checkpoint, so it is served once, as in a run
-    without the fault. A line that rises and falls while the hold is high
+    take no request until H falls (section 3.1). A request that stays high
+    across a recovery is taken after that only if its flag was clear at the
+    checkpoint, so it is served once, as in a run without the fault. A line that rises and falls while the hold is high
     is not taken. The lock exit leaves core X with every flag
     clear and core L with its own (section 3.1). A lock entry restores the
     flags of core L into both cores, which then see core L's lines.
@@ -468,7 +469,14 @@ leaves. Either alarm closes both fence copies on the next cycle, and only
 the sequencer reopens them.
 
 Readies to core 0 are issued on credit, so the compare pipeline never
-stalls. TCM reads go to the TCM controller at once. TCM writes are refused
+stalls. AWREADY and ARREADY depend on the credits and on registered state
+only, never on the address, ID or other payload of the same cycle. While
+any region of section 5.5 is enabled, AWREADY and ARREADY are given only to
+a request that was already presented in the previous cycle, so every AW
+and AR then takes at least two cycles. With no region enabled they do not
+wait. No AW or AR ready is given while ``o_c0_halt_req`` is high, so an
+address that is still waiting when the halt is requested stays presented
+through the halt and is taken after the resume (section 4, item 1). TCM reads go to the TCM controller at once. TCM writes are refused
 (ready low) while a fence copy is closed. A lock-mode TCM write reaches its
 bank S cycles after the handshake, when core 1 presents the same write, and
 its check bits are computed from core 1's copy (see 5.6).
@@ -669,11 +677,34 @@ writes (released writes keep draining), drains system reads with a
 first, releases both resets together with halt requested, restores the
 active checkpoint, runs the self-test, reopens the fence and resumes both
 cores. The hold-off H raises the hold lines of both cores from the cycle
-after the recovery starts until the cycle in which the next epoch commits
-(section 3.1). The re-executed epoch therefore takes no request, so a
-repeated non-idempotent access is answered from the replay slot. The
-interrupt and debug request lines keep carrying their sources, so the taken
-flags restored from the checkpoint stay valid for them.
+after the recovery starts until the cores are resumed, or, when the replay
+slot keeps an access that awaits its repeat, until that access has been
+repeated (section 3.1). The cores therefore take no request before a
+repeated non-idempotent access, which is answered from the replay slot.
+The interrupt and debug request lines keep carrying their sources, so the
+taken flags restored from the checkpoint stay valid for them.
+
+An interrupt or debug request that rises during a recovery waits for H to
+fall. The latency is counted from the first cycle of the recovery (the
+discard) to the cycle in which ``o_c0_irq_hold`` falls, and core 1's hold
+falls S cycles later. The drain is the number of cycles of the recovery in
+which a system read is still owed a beat, which is below 1,024. Its bounds
+are listed in the table below.
+
+.. list-table:: Request latency after a recovery
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Bound (cycles)
+   * - no access awaits its repeat
+     - 1,500 + drain
+   * - an access awaits its repeat
+     - 2,100 + drain
+
+The second bound holds because the repeated access is the first access of
+the restored cores. It is held at its address handshake until the close
+that it starts has committed, and that close saves the checkpoint again.
 
 Each recovery adds one to the fault count. The count clears after
 FAULT_POLICY.CLEAR_EPOCHS clean epoch closes (100 by default). A recovery
