@@ -108,13 +108,15 @@ reset are high and ``i_quiesce`` is low.
    * - Ready
      - Condition
    * - AWREADY
-     - enabled, AW credit, ``i_aw_hold`` low, fewer than 15 write bursts
-       whose W beats are incomplete, and no non-idempotent hold
+     - enabled, ``i_halt_req`` low, AW credit, ``i_aw_hold`` low, fewer than
+       15 write bursts whose W beats are incomplete, and no non-idempotent
+       hold (section 2.5)
    * - WREADY
      - enabled, W credit, and at least one burst whose AW was accepted and
        whose last beat was not
    * - ARREADY
-     - enabled, AR credit, and no non-idempotent hold
+     - enabled, ``i_halt_req`` low, AR credit, and no non-idempotent hold
+       (section 2.5)
    * - TCM ready
      - enabled, ``i_tcm_ready[0]``, and for a write ``i_fence_open``
    * - save ready
@@ -125,6 +127,11 @@ the cycle after the AW of its burst, which AXI4 allows because AWREADY
 never waits for WVALID. The save ready does not depend on ``i_quiesce``,
 because the sequencer keeps the ports quiesced through the capture, and the
 capture window never overlaps a self-test.
+
+No ready depends on the address, ID or data that core 0 presents in the
+same cycle. AWREADY and ARREADY are also low while ``i_halt_req`` is high.
+A core may halt with an address still waiting, and a handshake after its
+halt would execute an instruction that the saved state does not contain.
 
 2.3 Presented beats and quiesce
 -------------------------------
@@ -160,12 +167,22 @@ corrected word is passed on without a flag.
 
 Core 0's presented AW and AR addresses are decoded against the eight
 inclusive ranges ``i_region_base`` to ``i_region_limit`` (4 KiB grain),
-each enabled by its bit of ``i_region_en``. An access that hits is held at
-its address handshake, and ``o_ni_pending`` is high while it is held in
-lock mode. A pulse on ``i_ni_allow`` grants exactly one held access, and
-``o_ni_pending`` falls in the next cycle. When an AR and an AW are both
-held, the AR takes the grant and the AW stays pending for the next epoch
-close. A grant that is not yet used is cleared while core 0 is in reset.
+each enabled by its bit of ``i_region_en``. The hit of each channel is
+registered, together with whether any region is enabled and whether the
+request waited in that cycle without a handshake. AXI4 keeps the address
+of a waiting request stable, so the registered hit still describes it in
+the next cycle. While any region is enabled, AWREADY and ARREADY are
+therefore given only to a request that waited in the previous cycle, and
+every AW and AR takes at least two cycles. With no region enabled the
+readies do not wait. A change of the region inputs reaches the readies one
+cycle later.
+
+An access whose registered hit is set is held at its address handshake,
+and ``o_ni_pending`` is high while it is held in lock mode. A pulse on
+``i_ni_allow`` grants exactly one held access, and ``o_ni_pending`` falls
+in the next cycle. When an AR and an AW are both held, the AR takes the
+grant and the AW stays pending for the next epoch close. A grant that is
+not yet used is cleared while core 0 is in reset.
 
 2.6 Status
 ----------

@@ -144,6 +144,7 @@ module hwd_chan
       .o_aw_ni       (port_aw_ni),
       .o_ar_ni       (port_ar_ni),
       .i_quiesce     (i_quiesce),
+      .i_halt_req    (i_halt_req),
       .o_quiet       (o_quiet),
       .i_aw_credit   (i_aw_credit),
       .i_w_credit    (i_w_credit),

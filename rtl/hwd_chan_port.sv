@@ -29,8 +29,9 @@ module hwd_chan_port
     output logic     o_aw_ni,
     output logic     o_ar_ni,
 
-    // Quiesce
+    // Quiesce and halt
     input  logic i_quiesce,
+    input  logic i_halt_req,
     output logic o_quiet,
 
     // Credits
@@ -117,13 +118,29 @@ module hwd_chan_port
       .o_hit  (ar_ni_hit)
   );
 
+  // The decode is registered so that no ready depends on the address of
+  // the same cycle. AXI4 keeps a waiting address stable, so the hit of the
+  // previous cycle still belongs to a request that waited through it, and
+  // only such a request is given a ready while any region is enabled.
+  logic region_any_r;
+  logic aw_wait_r;
+  logic aw_wait_nxt;
+  logic ar_wait_r;
+  logic ar_wait_nxt;
+  logic aw_hit_r;
+  logic ar_hit_r;
+  logic aw_held;
+  logic ar_held;
+
+  assign aw_held = aw_wait_r & aw_hit_r;
+  assign ar_held = ar_wait_r & ar_hit_r;
+
   // One grant admits one held access. A read takes the grant first, and a
   // write held beside it stays pending for the next close.
-  assign ar_ni_go = !ar_ni_hit | ni_grant_r;
-  assign aw_ni_go = !aw_ni_hit | (ni_grant_r & !(i_ar_valid & ar_ni_hit));
+  assign ar_ni_go = !region_any_r | (ar_wait_r & (!ar_hit_r | ni_grant_r));
+  assign aw_ni_go = !region_any_r | (aw_wait_r & (!aw_hit_r | (ni_grant_r & !ar_held)));
 
-  assign o_ni_pending = i_lock & !ni_grant_r &
-      ((i_aw_valid & aw_ni_hit) | (i_ar_valid & ar_ni_hit));
+  assign o_ni_pending = i_lock & !ni_grant_r & (aw_held | ar_held);
 
   // ==========================================================================
   // Credits
@@ -179,33 +196,53 @@ module hwd_chan_port
   logic [BURST_CNT_W-1:0] bursts_r;
   logic [BURST_CNT_W-1:0] bursts_nxt;
 
-  assign aw_ready = lock_allow & aw_avail & !i_aw_hold & aw_ni_go & (bursts_r != BURST_CNT_MAX);
+  // An address still waiting when the halt is requested stays waiting, because
+  // a core may halt with it presented and must issue it again after resume.
+  logic address_allow;
+
+  assign address_allow = lock_allow & !i_halt_req;
+
+  assign aw_ready = address_allow & aw_avail & !i_aw_hold & aw_ni_go & (bursts_r != BURST_CNT_MAX);
   assign w_ready = lock_allow & w_avail & (bursts_r != '0);
-  assign ar_ready = lock_allow & ar_avail & ar_ni_go;
+  assign ar_ready = address_allow & ar_avail & ar_ni_go;
 
   assign aw_handshake = i_aw_valid & aw_ready;
   assign w_handshake = i_w_valid & w_ready;
   assign ar_handshake = i_ar_valid & ar_ready;
 
-  assign o_aw_ni = aw_handshake & aw_ni_hit;
-  assign o_ar_ni = ar_handshake & ar_ni_hit;
+  assign o_aw_ni = aw_handshake & aw_held;
+  assign o_ar_ni = ar_handshake & ar_held;
 
   always_comb begin
     bursts_nxt   = bursts_r + BURST_CNT_W'(aw_handshake) - BURST_CNT_W'(w_handshake & i_w_last);
     ni_grant_nxt = (ni_grant_r & !o_aw_ni & !o_ar_ni) | i_ni_allow;
+    aw_wait_nxt  = i_aw_valid & !aw_handshake;
+    ar_wait_nxt  = i_ar_valid & !ar_handshake;
     if (!i_core_rst_n) begin
       bursts_nxt   = '0;
       ni_grant_nxt = 1'b0;
+      aw_wait_nxt  = 1'b0;
+      ar_wait_nxt  = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bursts_r   <= '0;
-      ni_grant_r <= 1'b0;
+      bursts_r     <= '0;
+      ni_grant_r   <= 1'b0;
+      aw_wait_r    <= 1'b0;
+      ar_wait_r    <= 1'b0;
+      aw_hit_r     <= 1'b0;
+      ar_hit_r     <= 1'b0;
+      region_any_r <= 1'b0;
     end else begin
-      bursts_r   <= bursts_nxt;
-      ni_grant_r <= ni_grant_nxt;
+      bursts_r     <= bursts_nxt;
+      ni_grant_r   <= ni_grant_nxt;
+      aw_wait_r    <= aw_wait_nxt;
+      ar_wait_r    <= ar_wait_nxt;
+      aw_hit_r     <= aw_ni_hit;
+      ar_hit_r     <= ar_ni_hit;
+      region_any_r <= |i_region_en;
     end
   end
 
@@ -380,6 +417,50 @@ module hwd_chan_port
 
   a_ni_one_per_grant :
   assert property (disable iff (!i_rst_n) !(o_aw_ni && o_ar_ni));
+
+  // Readies rebuilt from the previous cycle
+  // Every term below is a register or the value that the previous cycle
+  // loaded into one, so a ready that followed the payload of its own cycle
+  // would differ from it.
+  logic aw_wait_past;
+  logic ar_wait_past;
+  logic aw_ready_past;
+  logic ar_ready_past;
+
+  assign aw_wait_past = $past(i_aw_valid && !aw_handshake && i_core_rst_n);
+  assign ar_wait_past = $past(i_ar_valid && !ar_handshake && i_core_rst_n);
+
+  assign aw_ready_past = address_allow && aw_avail && !i_aw_hold && ($past(
+      bursts_nxt
+  ) != BURST_CNT_MAX) && (!$past(
+      |i_region_en
+  ) || (aw_wait_past && (!$past(
+      aw_ni_hit
+  ) || ($past(
+      ni_grant_nxt
+  ) && !(ar_wait_past && $past(
+      ar_ni_hit
+  ))))));
+
+  assign ar_ready_past = address_allow && ar_avail && (!$past(
+      |i_region_en
+  ) || (ar_wait_past && (!$past(
+      ar_ni_hit
+  ) || $past(
+      ni_grant_nxt
+  ))));
+
+  a_aw_ready_from_state :
+  assert property (disable iff (!i_rst_n) $past(i_rst_n) |-> aw_ready == aw_ready_past);
+
+  a_ar_ready_from_state :
+  assert property (disable iff (!i_rst_n) $past(i_rst_n) |-> ar_ready == ar_ready_past);
+
+  a_aw_ready_waited :
+  assert property (disable iff (!i_rst_n) aw_ready && region_any_r |-> aw_wait_r);
+
+  a_ar_ready_waited :
+  assert property (disable iff (!i_rst_n) ar_ready && region_any_r |-> ar_wait_r);
 
   a_tcm_write_fenced :
   assert property (disable iff (!i_rst_n) o_tcm_req.req && o_tcm_req.we |-> i_fence_open);
