@@ -250,7 +250,10 @@ The slot stays valid until the next ``i_commit``, with one exception. The
 close that admits the held access again after a recovery commits an empty
 epoch, and the slot must survive it. A recovery that finds the slot valid,
 or its access outstanding, therefore keeps the slot through the following
-commits until the next non-idempotent access has been taken. An access
+commits until the next non-idempotent access has been taken. ``o_ni_wait``
+is high while the slot is kept this way, from the cycle after
+``i_discard`` to the cycle after the repeat is taken from the FIFO head,
+and the sequencer holds the cores' requests off until it falls. An access
 still outstanding at the system when ``i_discard`` arrives keeps going, and
 its response is stored in the slot but not given to the cores.
 ``o_drained`` stays low while it is outstanding, so the drain waits for it
@@ -389,6 +392,9 @@ table.
    * - ``o_ni_busy``
      - out
      - A non-idempotent access is outstanding at the system
+   * - ``o_ni_wait``
+     - out
+     - The replay slot keeps an access whose repeat has not been taken
    * - ``o_drained``
      - out
      - No buffered read and no non-idempotent access is outstanding at the system

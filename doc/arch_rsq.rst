@@ -190,12 +190,17 @@ has lasted 1,024 cycles. A timeout sets ``o_src_drain`` non-code until the
 next recovery and lets the sequence go on, so the reaction of source 13
 decides. The resets are released once the drain has ended, the replay is
 done and the cores have been in reset for at least 16 cycles. The
-cores take no interrupt or debug request while ``o_irq_holdoff`` is high,
-from the cycle after the recovery starts (the cycle of ``o_discard``) to
-the cycle before the next ``o_commit``. A repeated non-idempotent access of
-the re-executed epoch is then answered from the replay slot. A recovery
-that starts while the hold-off is high leaves it high, and a fail-stop
-leaves it as it is. A recovery that starts during a capture
+cores take no interrupt or debug request while ``o_irq_holdoff`` is high.
+It rises in the cycle after the recovery starts (the cycle of
+``o_discard``) and falls in the cycle after RESUME, unless
+``i_slot_wait`` is then high. In that case the replay slot keeps an
+access that the cores must repeat first, and the hold-off falls in the
+cycle after ``i_slot_wait`` is first seen low in RUN, which comes after
+the close that the held repeat starts and after its grant. The repeat is thus
+answered from the replay slot before any request is taken. The commit of a
+lock exit also ends the hold-off, because split mode never repeats the
+access. A recovery that starts while the hold-off is high leaves it high,
+and a fail-stop leaves it as it is. A recovery that starts during a capture
 or a restore pulses ``o_abort``. A recovery that starts while an earlier
 replay is still running waits for that replay instead of starting another.
 
@@ -301,6 +306,9 @@ at the point given.
    * - ``i_release_idle``
      - level
      - read in RUN, and in RELEASE from the fifth cycle on
+   * - ``i_slot_wait``
+     - level
+     - read in RESUME and RUN while the hold-off is high
    * - ``i_recover_req``
      - pulse
      - each pulse is one recovery, or fail-stop from a lock exit to the

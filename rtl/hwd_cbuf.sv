@@ -44,6 +44,7 @@ module hwd_cbuf
     output logic o_release_idle,
     output logic o_empty,
     output logic o_ni_busy,
+    output logic o_ni_wait,
 
     input logic [6:0] i_hw_bursts,
     input logic [9:0] i_hw_beats,
@@ -445,6 +446,7 @@ module hwd_cbuf
       .i_ar        (ar_head),
       .o_ar_pop    (ni_ar_pop),
       .o_slot_valid(ni_slot_valid),
+      .o_slot_wait (o_ni_wait),
       .i_commit    (i_commit),
       .i_discard   (i_discard),
       .i_drain     (i_drain),

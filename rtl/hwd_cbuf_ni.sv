@@ -21,6 +21,7 @@ module hwd_cbuf_ni
     input  fwd_ax_t i_ar,
     output logic    o_ar_pop,
     output logic    o_slot_valid,
+    output logic    o_slot_wait,
 
     // Epoch control
     input logic i_commit,
@@ -453,6 +454,7 @@ module hwd_cbuf_ni
   assign o_aw_valid   = aw_valid_r;
   assign o_aw         = aw_r;
   assign o_slot_valid = slot_valid_r;
+  assign o_slot_wait  = slot_keep_r;
   assign o_port_own   = out_r && write_r;
 
   // ==========================================================================

@@ -317,6 +317,7 @@ module hwd_dcls
   logic                                  cbuf_release_idle;
   logic                                  cbuf_empty;
   logic                                  cbuf_ni_busy;
+  logic                                  cbuf_ni_wait;
 
   tcm_req_t                              tcm_req                 [      NUM_CORES];
   logic                                  tcm_ready               [      NUM_CORES];
@@ -868,6 +869,7 @@ module hwd_dcls
       .o_release_idle(cbuf_release_idle),
       .o_empty       (cbuf_empty),
       .o_ni_busy     (cbuf_ni_busy),
+      .o_ni_wait     (cbuf_ni_wait),
       .i_hw_bursts   (hw_bursts),
       .i_hw_beats    (hw_beats),
       .o_sys         (cbuf_sys_req),
@@ -955,6 +957,7 @@ module hwd_dcls
       .i_replay_done    (tcm_replay_done),
       .i_drained        (cbuf_drained),
       .i_release_idle   (cbuf_release_idle),
+      .i_slot_wait      (cbuf_ni_wait),
       .i_test_done      (cmp_test_done),
       .i_test_pass      (cmp_test_pass),
       .i_recover_req    (fcu_recover_req),

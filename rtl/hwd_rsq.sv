@@ -36,6 +36,7 @@ module hwd_rsq
     input logic i_replay_done,
     input logic i_drained,
     input logic i_release_idle,
+    input logic i_slot_wait,
     input logic i_test_done,
     input logic i_test_pass,
 
@@ -166,6 +167,7 @@ module hwd_rsq
       .i_replay_done    (i_replay_done),
       .i_drained        (i_drained),
       .i_release_idle   (i_release_idle),
+      .i_slot_wait      (i_slot_wait),
       .i_test_done      (i_test_done),
       .i_test_pass      (i_test_pass),
       .i_recover_req    (i_recover_req),
@@ -232,6 +234,7 @@ module hwd_rsq
       .i_replay_done    (i_replay_done),
       .i_drained        (i_drained),
       .i_release_idle   (i_release_idle),
+      .i_slot_wait      (i_slot_wait),
       .i_test_done      (i_test_done),
       .i_test_pass      (i_test_pass),
       .i_recover_req    (i_recover_req),

@@ -36,6 +36,7 @@ module hwd_rsq_seq
     input logic i_replay_done,
     input logic i_drained,
     input logic i_release_idle,
+    input logic i_slot_wait,
     input logic i_test_done,
     input logic i_test_pass,
 
@@ -444,10 +445,14 @@ module hwd_rsq_seq
       ni_mask_nxt  = NI_MASK_W'(NI_MASK_CYCLES);
     end
 
-    // Interrupts held off from a recovery to the next commit
+    // Interrupt hold-off
+    // An access kept in the replay slot must be repeated before any request
+    // is taken, so the hold then lasts until the buffer takes the repeat. The
+    // commit of a lock exit ends it too, because split mode never repeats it.
     if (enter_flush) begin
       holdoff_nxt = 1'b1;
-    end else if (commit_nxt) begin
+    end else if ((((state_r == ST_RESUME) || (state_r == ST_RUN)) && !i_slot_wait) ||
+                 (commit_nxt && (kind_r == SEQ_EXIT))) begin
       holdoff_nxt = 1'b0;
     end else begin
       holdoff_nxt = holdoff_r;
@@ -761,6 +766,18 @@ module hwd_rsq_seq
   a_entry_capture_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_split && o_save_req |-> i_idle && $stable(o_save_src));
+
+  a_holdoff_from_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      enter_flush |=> o_irq_holdoff);
+
+  a_holdoff_ends_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_RUN && !i_slot_wait && !enter_flush |=> !o_irq_holdoff);
+
+  a_holdoff_kept_for_repeat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_irq_holdoff && i_slot_wait && !(commit_nxt && kind_r == SEQ_EXIT) |=> o_irq_holdoff);
   // verilog_format: on
 `endif
 

@@ -89,6 +89,7 @@ module fv_cbuf
       .o_release_idle(release_idle),
       .o_empty       (empty),
       .o_ni_busy     (ni_busy),
+      .o_ni_wait     (),
       .i_hw_bursts   (7'd56),
       .i_hw_beats    (10'd384),
       .o_sys         (sys_req),

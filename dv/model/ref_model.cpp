@@ -426,8 +426,11 @@ void LineChecker::check(uint64_t cycle, int core, const RequestLines &seen, cons
                      " (" + row + ")");
 }
 
-// The hold-off is high from the discard cycle to the cycle before the
-// commit. Core 1's lock-mode lines are checked from 64 cycles after the
+// The hold-off is high from the discard cycle to the resume pulse that ends
+// the recovery and falls in the next cycle. When the open epoch had taken a
+// non-idempotent access, its repeat is due after the recovery, and the
+// hold-off may then fall at any cycle from the resume to 16 cycles after the
+// repeat's handshake, but never rises again before the next discard. Core 1's lock-mode lines are checked from 64 cycles after the
 // reset, when the start-up restart has taken the skew. The lock exit is
 // told from a plain commit by the clear row in the cycle after it, and a
 // lock entry may show either mode's row until the cores resume in lock mode.
@@ -442,6 +445,10 @@ void LineChecker::sample(const LineSample &s, uint64_t cycle) {
       error(cycle, "core 1 request lines high during the block reset");
     since_reset_ = 0;
     holdoff_     = false;
+    hold_fall_   = false;
+    ni_in_epoch_ = false;
+    repeat_due_  = false;
+    hold_free_   = false;
     mode_        = Mode::LOCK;
     source_      = 0;
     core0_.clear();
@@ -451,11 +458,43 @@ void LineChecker::sample(const LineSample &s, uint64_t cycle) {
   since_reset_++;
 
   // Hold-off
+  bool exit_done = mode_ == Mode::EXIT && s.commit;
+  if (hold_fall_) {
+    holdoff_   = false;
+    hold_fall_ = false;
+  }
   if (s.discard) {
     if (!holdoff_) holdoffs_++;
-    holdoff_ = true;
-  } else if (s.commit) {
-    holdoff_ = false;
+    holdoff_     = true;
+    hold_free_   = false;
+    repeat_due_  = repeat_due_ || ni_in_epoch_;
+    ni_in_epoch_ = false;
+  } else if (exit_done) {
+    holdoff_    = false;
+    hold_free_  = false;
+    repeat_due_ = false;
+  } else if (holdoff_ && s.resume && !hold_free_) {
+    if (repeat_due_) {
+      hold_free_       = true;
+      hold_free_until_ = ~0ull;
+    } else {
+      hold_fall_ = true;
+    }
+  }
+  if (s.commit) ni_in_epoch_ = false;
+  if (s.ni_taken) {
+    ni_in_epoch_ = true;
+    if (repeat_due_ && !s.discard) {
+      repeat_due_ = false;
+      if (hold_free_) hold_free_until_ = cycle + 16;
+    }
+  }
+  if (hold_free_) {
+    if (!s.hold_out[0]) holdoff_ = false;
+    if (cycle >= hold_free_until_) {
+      holdoff_   = false;
+      hold_free_ = false;
+    }
   }
 
   // Mode

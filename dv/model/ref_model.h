@@ -190,6 +190,8 @@ struct LineSample {
   bool commit    = false;
   bool resume    = false;
   bool split_req = false;
+  // Core 0 AW or AR handshake inside an enabled non-idempotent region
+  bool ni_taken  = false;
   int  lock_src  = 0;
   std::array<uint64_t, 2> irq_in{0, 0};
   std::array<bool, 2>     dbg_in{false, false};
@@ -227,6 +229,11 @@ class LineChecker {
   uint64_t since_reset_ = 0;
   bool     holdoff_ = false;
   uint64_t holdoffs_ = 0;
+  bool     hold_fall_ = false;
+  bool     ni_in_epoch_ = false;
+  bool     repeat_due_ = false;
+  bool     hold_free_ = false;
+  uint64_t hold_free_until_ = 0;
   Mode     mode_ = Mode::LOCK;
   int      source_ = 0;
   int      entry_source_ = 0;

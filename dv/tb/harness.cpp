@@ -320,6 +320,8 @@ void Harness::sample_and_step() {
     l.commit    = top_->o_tb_commit;
     l.resume    = in0.resume;
     l.split_req = ctrl & reg::CTRL_SPLIT_REQ;
+    l.ni_taken  = (core_driven_[0].aw_valid && in0.aw_ready && regs_.in_ni_region(core_driven_[0].aw.addr)) ||
+                 (core_driven_[0].ar_valid && in0.ar_ready && regs_.in_ni_region(core_driven_[0].ar.addr));
     l.lock_src  = ctrl & reg::CTRL_LOCK_SRC ? 1 : 0;
     l.irq_in    = irq_driven_;
     l.dbg_in    = debug_driven_;

@@ -839,8 +839,9 @@ void test_debug_close(const Options &o, int argc, char **argv, Failures &failure
   }, 6000);
 }
 
-// Debug request raised during a recovery. The hold lines stay high until the
-// next commit, and the request is taken after it.
+// Debug request raised during a recovery. With no non-idempotent access to
+// repeat, the hold lines fall once the cores are resumed, so the request is
+// taken before the next commit.
 void test_debug_recovery(const Options &o, int argc, char **argv, Failures &failures) {
   debug_run(o, argc, argv, failures, [](Harness &h, Failures &) {
     h.run(3000 + h.options.seed % 1000);
@@ -858,7 +859,8 @@ void test_debug_recovery(const Options &o, int argc, char **argv, Failures &fail
     }, 30000, "the debug handler after the recovery");
     std::printf("debug request raised in a recovery at commit %llu, taken at cycle %llu after commit %llu\n",
                 (unsigned long long)commits, (unsigned long long)taken, (unsigned long long)taken_commits);
-    if (taken && taken_commits == commits) h.fail("debug request taken before the commit that ends the hold-off");
+    if (!taken) h.fail("debug request raised in a recovery never taken");
+    if (taken && taken_commits != commits) h.fail("debug request waited for the commit after the recovery");
     if (h.lines().holdoffs() == 0) h.fail("no recovery hold-off seen on the lines");
   }, 4000, 1);
 }

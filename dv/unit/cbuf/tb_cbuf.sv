@@ -88,6 +88,7 @@ module tb_cbuf #(
       .o_release_idle(release_idle),
       .o_empty       (empty),
       .o_ni_busy     (ni_busy),
+      .o_ni_wait     (),
       .i_hw_bursts   (hw_bursts),
       .i_hw_beats    (hw_beats),
       .o_sys         (sys_req),
