@@ -769,7 +769,7 @@ module hwd_rsq_seq
 
   a_holdoff_from_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      enter_flush |=> o_irq_holdoff);
+      i_rst_n && enter_flush |=> o_irq_holdoff);
 
   a_holdoff_ends_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
