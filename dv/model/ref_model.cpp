@@ -248,14 +248,17 @@ void ReleaseChecker::core_ar(int core, const AxiAx &ax, uint64_t cycle) {
 
 // The open epoch is dropped. Reads not yet sent may never be sent. Both
 // cores' records are padded to one length, so that the transfers of the
-// restarted program pair up again.
-void ReleaseChecker::discard() {
+// restarted program pair up again. The padding waits until core 1 has made
+// its last handshakes of the dropped epoch, because a pad placed before them
+// would pair core 0's last read with a pad.
+void ReleaseChecker::discard(bool pad_records) {
   for (int c = 0; c < 2; ++c) {
     // A non-idempotent write may still leave once its beats compared clean.
     for (size_t i = next_write_; i < writes_[c].size(); ++i)
       if (writes_[c][i].epoch >= commits_ && (!writes_[c][i].ni || !identical(i))) writes_[c][i].discarded = true;
     for (size_t i = next_read_; i < reads_[c].size(); ++i) read_dropped_[c][i] = true;
   }
+  if (!pad_records) return;
   WriteRecord pad;
   pad.discarded = true;
   pad.ax.len    = 0xff;

@@ -130,7 +130,8 @@ class ReleaseChecker {
   void core_w(int core, const AxiW &w);
   void core_ar(int core, const AxiAx &ax, uint64_t cycle);
   void commit() { commits_++; }
-  void discard();
+  // Marks the open epoch dropped, and with pad lines both cores' records up
+  void discard(bool pad = true);
   void mismatch(uint64_t cycle) {
     if (!mismatch_seen_) first_mismatch_ = cycle;
     mismatch_seen_ = true;

@@ -408,9 +408,9 @@ void Harness::sample_and_step() {
     if (sys[1].aw_valid || sys[1].w_valid || sys[1].ar_valid)
       fail("system port 1 presents a request in lock mode");
     // Core 1 makes its last handshakes of the dropped epoch up to S cycles
-    // after the discard, so the records are padded again once it has.
+    // after the discard, so the records are padded once it has.
     if (top_->o_tb_discard) {
-      release_.discard();
+      release_.discard(false);
       repad_cycle_ = cycle_ + uint64_t(options.skew) + 1;
     } else if (cycle_ == repad_cycle_) {
       release_.discard();
