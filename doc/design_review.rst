@@ -167,7 +167,7 @@ findings are listed in the table below.
    * - DR-22
      - ``i_c0_dbg_req_in`` stays high from cycle 5,000. Both cores take it and the epoch commits at about 20,000 with the taken flag set. A transient at 25,000 starts a recovery, the hold-off drives the lines low, and the restored cores clear the flag. After the next commit the line is still high, so the debug handler runs a second time and the final TCM and memory images differ from the fault-free run. Any interrupt line held high across a commit behaves the same way.
      - high
-     - The lines carry their sources unmasked. A hold line per core (``o_cN_irq_hold``), high from the cycle after the recovery starts to the cycle before the next commit and carried to core 1 through the skew line, stops the core taking a request or setting a flag. While it is high the core only clears the flags of lines it sees low.
+     - The lines carry their sources unmasked. A hold line per core (``o_cN_irq_hold``), high from the cycle after the recovery starts until the cores resume (or until a kept non-idempotent access is repeated, DR-33) and carried to core 1 through the skew line, stops the core taking a request or setting a flag. While it is high the core only clears the flags of lines it sees low.
      - ``top.dr.dr22_held_request_recovery``, ``top.dr.dr22_held_request_s0``, ``top.dr.dr22_held_irq_recovery``, ``top.dr.dr22_held_irq_s3`` (handler counts and final images against the fault-free run); channel assertions ``a_core0_requests_unmasked`` and ``a_core0_hold``
    * - DR-23
      - Address bit 20 is stuck at 1 on the descriptor encoder input, behind the tap of the AW parity test. The decoders correct the stored bit to 1 and raise only CBUF_CE, the write lands 1 MiB away, and reads of the true address miss the held burst. On an ID bit the early B carries the wrong ID and the core waits for its B forever.
@@ -214,3 +214,29 @@ findings are listed in the table below.
      - medium
      - The answer has the len+1 beats of the repeated request, each SLVERR with zero data, and slot beats past the stored length are not checked. Write beats are compared after correction. Both rules are stated in the interface specification (section 5.5) and the commit buffer architecture (section 4.5).
      - ``unit.cbuf.ni_repeat_length``, ``unit.cbuf.ni_slot_flip_write``
+
+1.4 Channel corrections
+-----------------------
+
+Two rules of the core ports were corrected after the third review. The
+cases are listed in the table below.
+
+.. list-table:: Channel corrections
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-32
+     - ``o_c0_awready`` and ``o_c0_arready`` follow the address of the same cycle through the region decode, so a non-idempotent access and any other access presented in the first cycle of its valid get different readies, and the path from ``i_c0_araddr`` to ``o_c1_awready`` at skew 0 crosses the block without a register.
+     - medium
+     - The region hit is registered with the request's wait, and while any region is enabled AW and AR are taken only from a request that waited in the previous cycle. No address is taken while the halt is requested, because a core can halt with its address still waiting. The port assertions ``a_aw_ready_from_state`` and ``a_ar_ready_from_state`` rebuild each ready from the previous cycle.
+     - ``top.chan.ready_first_cycle_s0``, ``top.chan.ready_first_cycle_s3`` (no AW or AR taken in the first cycle of its valid with a region enabled, none taken with halt requested), ``top.dr.dr03_same_id_order``
+   * - DR-33
+     - The hold line stays high from a recovery to the next commit. A request raised during a recovery with no non-idempotent access to repeat waits for the epoch timer, up to 20,000 cycles.
+     - medium
+     - The hold falls in the cycle after the resume of the recovery. Only while the replay slot keeps an access that the cores must repeat does it last until the commit buffer has taken that repeat. The latency bounds are given in section 5.7 of the interface specification.
+     - ``top.chan.irq_after_recovery_s1``, ``_s3`` (latency against 1,500 + drain), ``top.chan.irq_after_repeat_s1``, ``_s2`` (hold high until the repeat is taken, latency against 2,100 + drain), ``top.debug.during_recovery``

@@ -472,11 +472,14 @@ Readies to core 0 are issued on credit, so the compare pipeline never
 stalls. AWREADY and ARREADY depend on the credits and on registered state
 only, never on the address, ID or other payload of the same cycle. While
 any region of section 5.5 is enabled, AWREADY and ARREADY are given only to
-a request that was already presented in the previous cycle, so every AW
-and AR then takes at least two cycles. With no region enabled they do not
-wait. No AW or AR ready is given while ``o_c0_halt_req`` is high, so an
-address that is still waiting when the halt is requested stays presented
-through the halt and is taken after the resume (section 4, item 1). TCM reads go to the TCM controller at once. TCM writes are refused
+a request that was presented without a handshake in the previous cycle, so
+every AW and AR then takes at least two cycles. With no region enabled they
+do not wait. No AW or AR ready is given while ``o_c0_halt_req`` is high, so
+an address that is still waiting when the halt is requested stays
+presented through the halt and is taken after the resume (section 4, item
+1).
+
+TCM reads go to the TCM controller at once. TCM writes are refused
 (ready low) while a fence copy is closed. A lock-mode TCM write reaches its
 bank S cycles after the handshake, when core 1 presents the same write, and
 its check bits are computed from core 1's copy (see 5.6).

@@ -95,11 +95,12 @@ System ports
   sequencer's fail-stop request to AWREADY, WREADY and ARREADY of both
   cores in split mode and to the commit buffer's issue terms. It met the
   clock in the last layout, but it is one of the longer control paths.
-* ``o_c0_awready`` and ``o_c0_arready`` still depend on the request's
-  address in the same cycle, through the region decode of core 0. A
-  registered decode broke a recovery test and was taken back, so the path
-  is listed in section 3.4 of ``doc/interface.rst``. It met the clock in the
-  last layout.
+* While any non-idempotent region is enabled, every AW and AR of core 0
+  takes at least two cycles, because the region decode is registered and a
+  ready is given only to a request that already waited. Back-to-back
+  single-beat reads then reach at most one every two cycles. The
+  specification sets no AW or AR rate, and the stall workload has not been
+  measured with a region enabled.
 * ``o_cN_rst_n`` is the AND of ``i_rst_n`` with a register of the block, so
   it can pulse within a cycle when ``i_rst_n`` falls on the edge at which
   the sequencer releases the cores. A core must sample it on ``i_clk``.
@@ -156,9 +157,16 @@ Lines to the cores
 
 * The interrupt and debug request lines are not compared. A stuck line on
   one core shows only through the accesses that core makes in response.
-* A request that rises and falls while the hold line is high is never taken,
-  and a request raised during a recovery waits for the next commit, up to
-  one epoch.
+* A request that rises and falls while the hold line is high is never taken.
+* While the replay slot keeps an access to be repeated, the hold lasts
+  through the close that the held repeat starts, so a request raised during
+  such a recovery waits up to 2,100 cycles plus the drain instead of 1,500
+  plus the drain. The repeat must come before any handler, because a
+  handler could make another non-idempotent access first, which would
+  differ from the slot.
+* The commit buffer's slot-wait flag reaches both sequencer copies as one
+  net. A fault that drops it early ends the hold before the repeat, and a
+  handler taken then shows only as a differing repeat (source 14).
 
 Layout and equivalence
 

@@ -270,9 +270,13 @@ returned to a core. Its parts are listed in the table below.
        the interface specification, every cycle. Core 0 is checked in the
        same cycle and core 1 against core 0's lock-mode lines S cycles
        earlier, except in the first 64 cycles after a reset. The hold-off is
-       taken high from the discard cycle to the cycle before the next
-       commit, and the lock-mode source from CTRL.LOCK_SRC when SPLIT_REQ
-       clears.
+       taken high from the discard cycle to the resume pulse of core 0, and
+       low from the next cycle. When the dropped epoch had taken an access
+       in a non-idempotent region, the hold may instead fall at any cycle
+       from that resume to 16 cycles after the handshake of the repeated
+       access, and must not rise again. A lock exit's commit ends the
+       hold-off. The lock-mode source is taken from CTRL.LOCK_SRC when
+       SPLIT_REQ clears.
 
 Commits are counted on the sequencer's ``o_commit`` port and compared with
 EPOCH_COUNT at the end of each test. The open epoch is discarded on the
