@@ -443,10 +443,11 @@ follow it is not supported.
     recovery both cores resume with the flags of the last checkpoint and
     take no request until H falls (section 3.1). A request that stays high
     across a recovery is taken after that only if its flag was clear at the
-    checkpoint, so it is served once, as in a run without the fault. A line that rises and falls while the hold is high
-    is not taken. The lock exit leaves core X with every flag
-    clear and core L with its own (section 3.1). A lock entry restores the
-    flags of core L into both cores, which then see core L's lines.
+    checkpoint, so it is served once, as in a run without the fault. A line
+    that rises and falls while the hold is high is not taken. The lock exit
+    leaves core X with every flag clear and core L with its own (section
+    3.1). A lock entry restores the flags of core L into both cores, which
+    then see core L's lines.
 
 5. Lock-Mode Operation
 ======================
@@ -691,7 +692,7 @@ An interrupt or debug request that rises during a recovery waits for H to
 fall. The latency is counted from the first cycle of the recovery (the
 discard) to the cycle in which ``o_c0_irq_hold`` falls, and core 1's hold
 falls S cycles later. The drain is the number of cycles of the recovery in
-which a system read is still owed a beat, which is below 1,024. Its bounds
+which a system read is still owed a beat, which is below 1,024. The bounds
 are listed in the table below.
 
 .. list-table:: Request latency after a recovery
