@@ -13,11 +13,11 @@
 # are equal only if they drive the array alike.
 
 [gold]
-read_slang -D SYNTHESIS -Wno-error=range-oob rtl/hwd_pkg.sv rtl/hwd_secded_enc.sv rtl/hwd_secded_dec.sv rtl/hwd_tcm_bank.sv dv/eqy/hwd_ram_sp_box.sv --top hwd_tcm_bank
+read_slang -D SYNTHESIS -Wno-error=range-oob rtl/hwd_pkg.sv rtl/hwd_secded_enc.sv rtl/hwd_secded_dec.sv rtl/hwd_tcm_check_cmp.sv rtl/hwd_tcm_bank.sv dv/eqy/hwd_ram_sp_box.sv --top hwd_tcm_bank
 prep -top hwd_tcm_bank
 
 [gate]
-read_slang -D SYNTHESIS -Wno-error=range-oob rtl/hwd_pkg.sv rtl/hwd_secded_enc.sv rtl/hwd_secded_dec.sv build/eqy/m23/hwd_tcm_bank.sv dv/eqy/hwd_ram_sp_box.sv --top hwd_tcm_bank
+read_slang -D SYNTHESIS -Wno-error=range-oob rtl/hwd_pkg.sv rtl/hwd_secded_enc.sv rtl/hwd_secded_dec.sv rtl/hwd_tcm_check_cmp.sv build/eqy/m23/hwd_tcm_bank.sv dv/eqy/hwd_ram_sp_box.sv --top hwd_tcm_bank
 prep -top hwd_tcm_bank
 
 # The codec's internal nets are not matched. The mutant changes how the
@@ -29,6 +29,10 @@ gold-nomatch u_enc.*
 gold-nomatch u_dec.*
 gate-nomatch u_enc.*
 gate-nomatch u_dec.*
+gold-nomatch u_copy_dec.*
+gold-nomatch u_copy_enc.*
+gate-nomatch u_copy_dec.*
+gate-nomatch u_copy_enc.*
 
 # Partitions are proved by SymbiYosys rather than by the built-in SAT
 # strategy. That strategy starts from undefined register values and passes a
