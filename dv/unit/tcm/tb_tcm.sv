@@ -1705,52 +1705,71 @@ module tb_tcm;
   // --------------------------------------------------------------------------
   // One bit of a decoder output or of the pending-write register is held in
   // the bank of the word under test, during two byte stores to the word at
-  // every skew, or during a scrub of the word.
+  // every skew, or during a scrub of the word. Each point is forced from a
+  // block of its own, so that the forced value follows its source, and
+  // released from the test, because a level block that releases can miss a
+  // later move of the net's driver.
   localparam int STICK_DATA = 0;
   localparam int STICK_COPY = 1;
   localparam int STICK_PENDING = 2;
 
-  data_t stick_mask = '0;
-  logic  stick_value = 1'b0;
+  logic  [STICK_PENDING:0] stick_on = '0;
+  int                      stick_bank_index = 0;
+  data_t                   stick_mask = '0;
+  logic                    stick_value = 1'b0;
+
+  function automatic data_t stuck_bits(input data_t data);
+    return stick_value ? data | stick_mask : data & ~stick_mask;
+  endfunction
+
+  for (genvar bank = 0; bank < TCM_BANKS; bank++) begin : g_stick
+    always @(*) begin
+      if (stick_on[STICK_DATA] && stick_bank_index == bank)
+        force dut.g_bank[bank].u_bank.old_data = stuck_bits(dut.g_bank[bank].u_bank.data_decoded);
+    end
+
+    always @(*) begin
+      if (stick_on[STICK_COPY] && stick_bank_index == bank)
+        force dut.g_bank[bank].u_bank.copy_old_data =
+            stuck_bits(dut.g_bank[bank].u_bank.copy_decoded);
+    end
+
+    always @(*) begin
+      if (stick_on[STICK_PENDING] && stick_bank_index == bank)
+        force dut.g_bank[bank].u_bank.pend_data = stuck_bits(dut.g_bank[bank].u_bank.pend_data_r);
+    end
+  end
 
 // verilog_format: off
-`define TB_STICK(bank) \
+`define TB_UNSTICK(bank) \
   bank: begin \
-    if (!on) begin \
-      release dut.g_bank[bank].u_bank.old_data; \
-      release dut.g_bank[bank].u_bank.copy_old_data; \
-      release dut.g_bank[bank].u_bank.pend_data; \
-    end else if (point == STICK_DATA) begin \
-      force dut.g_bank[bank].u_bank.old_data = stick_value ? \
-          dut.g_bank[bank].u_bank.data_decoded | stick_mask : \
-          dut.g_bank[bank].u_bank.data_decoded & ~stick_mask; \
-    end else if (point == STICK_COPY) begin \
-      force dut.g_bank[bank].u_bank.copy_old_data = stick_value ? \
-          dut.g_bank[bank].u_bank.copy_decoded | stick_mask : \
-          dut.g_bank[bank].u_bank.copy_decoded & ~stick_mask; \
-    end else begin \
-      force dut.g_bank[bank].u_bank.pend_data = stick_value ? \
-          dut.g_bank[bank].u_bank.pend_data_r | stick_mask : \
-          dut.g_bank[bank].u_bank.pend_data_r & ~stick_mask; \
-    end \
+    release dut.g_bank[bank].u_bank.old_data; \
+    release dut.g_bank[bank].u_bank.copy_old_data; \
+    release dut.g_bank[bank].u_bank.pend_data; \
   end
 // verilog_format: on
 
   task automatic stick_bank(input int point, input int bank, input logic on);
+    if (on) begin
+      stick_bank_index = bank;
+      stick_on[point]  = 1'b1;
+      return;
+    end
+    stick_on = '0;
     case (bank)
-      `TB_STICK(0)
-      `TB_STICK(1)
-      `TB_STICK(2)
-      `TB_STICK(3)
-      `TB_STICK(4)
-      `TB_STICK(5)
-      `TB_STICK(6)
-      `TB_STICK(7)
+      `TB_UNSTICK(0)
+      `TB_UNSTICK(1)
+      `TB_UNSTICK(2)
+      `TB_UNSTICK(3)
+      `TB_UNSTICK(4)
+      `TB_UNSTICK(5)
+      `TB_UNSTICK(6)
+      `TB_UNSTICK(7)
       default: fail("no such bank");
     endcase
   endtask
 
-`undef TB_STICK
+`undef TB_UNSTICK
 
   task automatic test_bank_stick();
     logic  [TCM_ADDR_W-1:0] addr;
