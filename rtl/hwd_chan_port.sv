@@ -422,33 +422,30 @@ module hwd_chan_port
   // Every term below is a register or the value that the previous cycle
   // loaded into one, so a ready that followed the payload of its own cycle
   // would differ from it.
+  logic region_any_past;
   logic aw_wait_past;
   logic ar_wait_past;
+  logic aw_hit_past;
+  logic ar_hit_past;
+  logic grant_past;
+  logic bursts_full_past;
   logic aw_ready_past;
   logic ar_ready_past;
 
+  assign region_any_past = $past(|i_region_en);
   assign aw_wait_past = $past(i_aw_valid && !aw_handshake && i_core_rst_n);
   assign ar_wait_past = $past(i_ar_valid && !ar_handshake && i_core_rst_n);
+  assign aw_hit_past = $past(aw_ni_hit);
+  assign ar_hit_past = $past(ar_ni_hit);
+  assign grant_past = $past(ni_grant_nxt);
+  assign bursts_full_past = $past(bursts_nxt == BURST_CNT_MAX);
 
-  assign aw_ready_past = address_allow && aw_avail && !i_aw_hold && ($past(
-      bursts_nxt
-  ) != BURST_CNT_MAX) && (!$past(
-      |i_region_en
-  ) || (aw_wait_past && (!$past(
-      aw_ni_hit
-  ) || ($past(
-      ni_grant_nxt
-  ) && !(ar_wait_past && $past(
-      ar_ni_hit
-  ))))));
+  assign aw_ready_past = address_allow && aw_avail && !i_aw_hold && !bursts_full_past &&
+      (!region_any_past || (aw_wait_past && (!aw_hit_past ||
+      (grant_past && !(ar_wait_past && ar_hit_past)))));
 
-  assign ar_ready_past = address_allow && ar_avail && (!$past(
-      |i_region_en
-  ) || (ar_wait_past && (!$past(
-      ar_ni_hit
-  ) || $past(
-      ni_grant_nxt
-  ))));
+  assign ar_ready_past = address_allow && ar_avail &&
+      (!region_any_past || (ar_wait_past && (!ar_hit_past || grant_past)));
 
   a_aw_ready_from_state :
   assert property (disable iff (!i_rst_n) $past(i_rst_n) |-> aw_ready == aw_ready_past);
