@@ -255,3 +255,14 @@ Verification
   the slot.
 * The watchdog's latency from the window limit to its alarm (about 10
   reference cycles) is not specified, and the tests allow a tolerance.
+* The request latency after a recovery is measured with a short undo log
+  and checkpoint (``top.chan.irq_after_*``). With a full log and a 2 KiB
+  checkpoint it is bounded by the recovery time of ``top.perf.recovery_s1``
+  and ``_s3``, because the hold falls the cycle after the resume at core 0,
+  but no test raises a request in that case.
+* When the dropped epoch took a non-idempotent access, the line checker
+  accepts a fall of the hold at any cycle from the resume to 16 cycles
+  after the repeat's handshake, because it does not know whether the access
+  reached the replay slot before the discard. Only the
+  ``top.chan.irq_after_repeat_*`` tests check that the hold outlasts the
+  repeat.
