@@ -629,18 +629,18 @@ following table.
        repaired with one REG_CE each, a bit of each copy and a bit of one
        copy with its parity held on REG until written, a stuck bit on REG
        while it is stuck and repaired after it
-     - pass in the simulator
+     - pass
    * - ``unit.regs.repair_locked``
      - Under both locks, upsets of SKEW, REGION_LIMIT, FCU_REACT,
        FCU_INJECT and WDT_WINDOW_MAX in either copy repaired with one
        REG_CE each and the outputs unchanged, and a difference in both
        EPOCH_TIMER copies held on REG through a refused write until reset
-     - pass in the simulator
+     - pass
    * - ``unit.regs.repair_sweep``
      - Upsets of the select, check and injection copies repaired, also on
        the edge that applies a walk mask, and a select copy with its parity
        held on REG until FCU_REACT is written
-     - pass in the simulator
+     - pass
    * - ``unit.regs.wdt``
      - Good kicks, early kick, missing kick, bad kick value, disabled,
        counter copies forced apart

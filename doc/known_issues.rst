@@ -222,8 +222,8 @@ Layout and equivalence
 
 Verification
 
-* Five unit tests and ten top-level tests run in ``make test`` but not in
-  the coverage run, with their reasons in ``dv/coverage/skip.txt``.
+* Five unit tests run in ``make test`` but not in the coverage run, with
+  their reasons in ``dv/coverage/skip.txt``.
 * A clean-clone run of ``.ci/run`` took 54 minutes on a shared 8-core
   machine (test 925 s, mutants 272 s, coverage 910 s, formal 837 s,
   stuck-at 229 s), above the half hour aimed at.
