@@ -676,7 +676,11 @@ The unit testbench makes an upset by forcing the next state of a copy
 edge, from a block clocked on the falling edge. The top-level testbench
 offers the same as the DPI function ``tb_reg_flip``, and the top tests of
 ``dv/tests/cases/top_regs.list`` check upsets of six kinds of field, locked
-and open, against the register model of ``dv/model``.
+and open, against the register model of ``dv/model``. On the RTL of release
+1.0, with ``tb_reg_flip`` made as a force of the stored copy held over one
+clock edge, all 20 of them failed. An upset of the first copy there raised
+REG instead of REG_CE and stayed in use, and a difference that parity cannot
+resolve was overwritten from the first copy.
 
 Eighteen one-line faults were placed by hand in the RTL (limits, lock guard,
 error rules, copy compare, stop limit, settle logic of the event
