@@ -106,10 +106,10 @@ Register block
   every consumer of the configuration. Only ``hwd_regs`` alone was
   synthesized at the slow corner, with a constraint file that gives the
   clock and 30% of the period to every input and output as the block's
-  own constraints do. It met 425 MHz with +33.7 ps before buffer repair,
-  the worst path running from ``i_paddr`` through the write decode into
-  the parity of the written field, and it took 22,635 cells and
-  2,795 um2. The whole block was not synthesized or laid out again.
+  own constraints do. It met 425 MHz with +99.1 ps before buffer repair,
+  the worst path running from ``i_psel`` through the write enable into the
+  parity of the written field, and it took 22,864 cells and 2,817 um2.
+  The whole block was not synthesized or laid out again.
 * Parity covers a whole field, so upsets in two elements of one array
   field, one in each copy, fail both parities and stay on REG until both
   elements are written, although each element alone could have been

@@ -414,6 +414,24 @@ module hwd_regs
   safe_cfg_t               write_mask;
   safe_cfg_t               write_data;
 
+  // The write decodes the address registered in the setup phase, which APB
+  // holds through the access phase, so the address decode stays out of the
+  // path from the access phase to the copies and their parity.
+  reg_addr_t               write_addr_r;
+  block_t                  write_block;
+  logic      [        2:0] write_index;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_apb_rst_n) begin
+      write_addr_r <= '0;
+    end else if (respond) begin
+      write_addr_r <= aligned;
+    end
+  end
+
+  assign write_block = write_addr_r[APB_ADDR_W-1:5];
+  assign write_index = write_addr_r[4:2];
+
   always_comb begin
     write_mask       = '0;
     write_data       = '0;
@@ -428,19 +446,19 @@ module hwd_regs
     status_clear_nxt = '0;
 
     if (write_en) begin
-      if (block == block_of(ADDR_REGION_BASE)) begin
-        write_mask.region_base[index] = '1;
-        write_data.region_base[index] = i_pwdata[REGION_W-1:0];
-      end else if (block == block_of(ADDR_REGION_LIMIT)) begin
-        write_mask.region_limit[index] = '1;
-        write_data.region_limit[index] = i_pwdata[REGION_W-1:0];
-      end else if (block == block_of(ADDR_FCU_REACT)) begin
+      if (write_block == block_of(ADDR_REGION_BASE)) begin
+        write_mask.region_base[write_index] = '1;
+        write_data.region_base[write_index] = i_pwdata[REGION_W-1:0];
+      end else if (write_block == block_of(ADDR_REGION_LIMIT)) begin
+        write_mask.region_limit[write_index] = '1;
+        write_data.region_limit[write_index] = i_pwdata[REGION_W-1:0];
+      end else if (write_block == block_of(ADDR_FCU_REACT)) begin
         for (int slot = 0; slot < REACT_PER_REG; slot++) begin
-          write_mask.react[{index, 3'(slot)}] = '1;
-          write_data.react[{index, 3'(slot)}] = i_pwdata[slot*REACT_SLOT_W+:REACT_W];
+          write_mask.react[{write_index, 3'(slot)}] = '1;
+          write_data.react[{write_index, 3'(slot)}] = i_pwdata[slot*REACT_SLOT_W+:REACT_W];
         end
       end else begin
-        case (aligned)
+        case (write_addr_r)
           ADDR_CTRL: begin
             sw_close_nxt        = i_pwdata[CTRL_CLOSE_REQ];
             write_mask.scrub_en = '1;
