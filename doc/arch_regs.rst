@@ -629,18 +629,18 @@ following table.
        repaired with one REG_CE each, a bit of each copy and a bit of one
        copy with its parity held on REG until written, a stuck bit on REG
        while it is stuck and repaired after it
-     - pass in the simulator
+     - pass
    * - ``unit.regs.repair_locked``
      - Under both locks, upsets of SKEW, REGION_LIMIT, FCU_REACT,
        FCU_INJECT and WDT_WINDOW_MAX in either copy repaired with one
        REG_CE each and the outputs unchanged, and a difference in both
        EPOCH_TIMER copies held on REG through a refused write until reset
-     - pass in the simulator
+     - pass
    * - ``unit.regs.repair_sweep``
      - Upsets of the select, check and injection copies repaired, also on
        the edge that applies a walk mask, and a select copy with its parity
        held on REG until FCU_REACT is written
-     - pass in the simulator
+     - pass
    * - ``unit.regs.wdt``
      - Good kicks, early kick, missing kick, bad kick value, disabled,
        counter copies forced apart
@@ -676,7 +676,11 @@ The unit testbench makes an upset by forcing the next state of a copy
 edge, from a block clocked on the falling edge. The top-level testbench
 offers the same as the DPI function ``tb_reg_flip``, and the top tests of
 ``dv/tests/cases/top_regs.list`` check upsets of six kinds of field, locked
-and open, against the register model of ``dv/model``.
+and open, against the register model of ``dv/model``. On the RTL of release
+1.0, with ``tb_reg_flip`` made as a force of the stored copy held over one
+clock edge, all 20 of them failed. An upset of the first copy there raised
+REG instead of REG_CE and stayed in use, and a difference that parity cannot
+resolve was overwritten from the first copy.
 
 Eighteen one-line faults were placed by hand in the RTL (limits, lock guard,
 error rules, copy compare, stop limit, settle logic of the event
