@@ -472,7 +472,6 @@ module hwd_tcm
     else scrub_flight_r <= {scrub_flight_r[SCRUB_FLIGHT-2:0], scrub_issue};
   end
 
-  assign scrub_idle = !scrub_issue && scrub_flight_r == '0;
 
   // --------------------------------------------------------------------------
   // Check-bit compare self-test
@@ -512,6 +511,9 @@ module hwd_tcm
 
   // A scrub or repair read whose write-back has not yet reached the array
   assign writeback_busy = |bank_writeback;
+
+  // The replay waits for this, so that no write-back lands after a replay write
+  assign scrub_idle = !scrub_issue && scrub_flight_r == '0 && !writeback_busy;
 
   // Forcing points of the fault campaign
   logic [TCM_DATA_W-1:0] issue_wdata;
