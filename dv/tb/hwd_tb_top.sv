@@ -675,28 +675,43 @@ module hwd_tb_top
   // --------------------------------------------------------------------------
   // Data bits set in the mask are held inverted at one point while the force
   // is on: core 0's save word behind the compare tap (0), core 1's copy of it
-  // (1), or the restore stream where it fans out to both cores (2). Only the
-  // low 64 bits of the restore stream are touched, which are the data bits.
+  // (1), or the restore stream where it fans out to both cores (2). Each net
+  // is forced whole, because plain Verilator cannot order a partial force of
+  // a net that an always_comb block reads. Only the low 64 bits of the
+  // restore word are touched, which are the data bits.
   localparam int CKPT_POINTS = 3;
 
   logic          [CKPT_POINTS-1:0] ckpt_force_on = '0;
   logic          [           63:0] ckpt_mask = '0;
+  hwd_pkg::core_out_t              ckpt_out_mask;
   hwd_pkg::core_out_t              ckpt_staged_view;
   hwd_pkg::core_out_t              ckpt_copy_view;
+
+  always_comb begin
+    ckpt_out_mask           = '0;
+    ckpt_out_mask.save.data = ckpt_mask;
+  end
 
   assign ckpt_staged_view = u_dut.u_chan.o_cmp_a[hwd_pkg::CMP_W-1:hwd_pkg::CORE_GIVEN_W];
   assign ckpt_copy_view   = u_dut.u_chan.o_cmp_b[hwd_pkg::CMP_W-1:hwd_pkg::CORE_GIVEN_W];
 
+  // One block per point, so that the restore point, which the staged
+  // vector depends on at skew 0, forms no loop with the capture points.
   always @(*) begin
-    if (ckpt_force_on[0])
-      force u_dut.u_chan.staged_out.save.data = ckpt_staged_view.save.data ^ ckpt_mask;
-    else release u_dut.u_chan.staged_out.save.data;
-    if (ckpt_force_on[1])
-      force u_dut.u_chan.copy_out.save.data = ckpt_copy_view.save.data ^ ckpt_mask;
-    else release u_dut.u_chan.copy_out.save.data;
+    if (ckpt_force_on[0]) force u_dut.u_chan.staged_out = ckpt_staged_view ^ ckpt_out_mask;
+    else release u_dut.u_chan.staged_out;
+  end
+
+  always @(*) begin
+    if (ckpt_force_on[1]) force u_dut.u_chan.copy_out = ckpt_copy_view ^ ckpt_out_mask;
+    else release u_dut.u_chan.copy_out;
+  end
+
+  always @(*) begin
     if (ckpt_force_on[2])
-      force u_dut.u_chan.port_rest.data[63:0] = u_dut.u_chan.u_port.rest_data[64:1] ^ ckpt_mask;
-    else release u_dut.u_chan.port_rest.data[63:0];
+      force u_dut.u_chan.port_rest = {u_dut.u_chan.u_port.rest_valid, u_dut.u_chan.u_port.rest_data} ^
+          {ckpt_mask, 1'b0};
+    else release u_dut.u_chan.port_rest;
   end
 
 `else
