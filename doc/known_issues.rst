@@ -165,8 +165,8 @@ Checkpoint
   found by the decoders.
 * During a lock entry the source core's save stream takes core 0's place in
   the staged vector and ``o_cmp_b`` repeats ``o_cmp_a``, so both check-bit
-  sets are formed from one path. A fault behind the tap in that capture is
-  stored with valid check bits.
+  sets are formed from one staged word. A fault on that word ahead of the
+  stage registers is stored with valid check bits.
 * A core is given an uncorrectable restore word as it arrived. Under a
   CKPT_UE reaction other than fail-stop or recover the cores resume with it.
 * The checkpoint path tests hold the bit inverted for a whole save or
