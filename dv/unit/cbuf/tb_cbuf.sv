@@ -1150,13 +1150,13 @@ module tb_cbuf #(
     write_queue = {};
     port_count = 0;
     check_sys_aw = 0;
-    force u_dut.u_release.cand_range.page[8] = 1'b1;
+    force u_dut.u_release.cand_ax_r.addr[20] = 1'b1;
     @(negedge clk);
     commit = 1'b1;
     @(negedge clk);
     commit = 1'b0;
     wait_empty();
-    release u_dut.u_release.cand_range.page[8];
+    release u_dut.u_release.cand_ax_r.addr[20];
     check_sys_aw = 1;
     if (port_count == 0) fail("AW that differs from core 1's parity not caught at the port");
     if (ue_count != 0) fail("fault after the descriptor check reported as uncorrectable");

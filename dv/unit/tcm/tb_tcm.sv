@@ -176,7 +176,7 @@ module tb_tcm;
   int ue_cycle = -1;
 
   always @(posedge clk) begin
-    cycle_count++;
+    cycle_count <= cycle_count + 1;
     if (rst_n) begin
       if (src_ce != TR_OK) ce_seen++;
       if (src_ue != TR_OK) ue_seen++;
