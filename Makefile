@@ -82,6 +82,27 @@ elab:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
+# The simulator builds no coverage counters, so the top tests of make test
+# run on a Verilator build of the harness that counts lines, branches and
+# cover points, and make coverage takes up the databases of that run. Tests
+# in the skip file run on the simulator's harness instead.
+COV_DIR     := $(BUILD)/coverage
+COV_TB_DIR  := $(COV_DIR)/tb
+COV_TB_BIN  := $(COV_TB_DIR)/V$(TB_TOP)
+COV_TOP_DIR := $(COV_DIR)/top
+COV_SOURCES := $(wildcard dv/coverage/*.sv dv/coverage/*.cpp)
+COV_OPTIONS := --coverage-line --coverage-user --assert --x-assign unique --x-initial unique -Wno-fatal \
+	+define+HWD_COVERAGE_BUILD
+COV_SKIP    ?= dv/coverage/skip.txt
+
+# Constructors and initial code run once, so they are compiled without
+# optimization, which takes most of the build time off the longest file.
+COV_TB_BUILD = verilator --cc --exe --build -j $(JOBS) $(COV_OPTIONS) --output-groups 0 \
+	--top-module $(TB_TOP) --Mdir $(COV_TB_DIR) -o $(notdir $(COV_TB_BIN)) \
+	-CFLAGS "$(addprefix -I,$(abspath $(TB_INCLUDES)))" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
+	-f $(RTL_F) $(addprefix -f ,$(MACROS_LIST)) $(TB_SOURCES) $(COV_SOURCES)
+COV_TB_RUN   = $(COV_TB_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{seed}
+
 # A harness that fails to build is reported, and the runner then fails every
 # top test as not run, so the closing count is always printed.
 tb:
@@ -101,7 +122,8 @@ RUN_TESTS = $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TI
 	--unit-dut '$(UNIT_DUT)' --rtl $(RTL_F) $(addprefix --rtl ,$(MACROS_LIST)) $(RUNNER_ARGS) $(TESTS)
 
 test: tb
-	$(RUN_TESTS)
+	$(RUN_TESTS) --cov-top-bin $(COV_TB_BIN) --cov-top-build '$(COV_TB_BUILD)' \
+	  --cov-top-run '$(COV_TB_RUN)' --cov-data $(COV_TOP_DIR) $(if $(wildcard $(COV_SKIP)),--cov-skip $(COV_SKIP))
 
 # Tests alone, on a harness that is already built
 run-tests:
@@ -115,23 +137,6 @@ model:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(BUILD)/mutants
-
-# Line and branch counts come from Verilator itself: a second copy of the
-# harness and every unit testbench are built with it and its coverage
-# options, run over the lists, and merged with verilator_coverage.
-COV_DIR     := $(BUILD)/coverage
-COV_TB_DIR  := $(COV_DIR)/tb
-COV_TB_BIN  := $(COV_TB_DIR)/V$(TB_TOP)
-COV_SOURCES := $(wildcard dv/coverage/*.sv dv/coverage/*.cpp)
-COV_OPTIONS := --coverage-line --coverage-user --assert --x-assign unique --x-initial unique -Wno-fatal \
-	+define+HWD_COVERAGE_BUILD
-COV_SKIP    ?= dv/coverage/skip.txt
-
-COV_TB_BUILD = verilator --cc --exe --build -j $(JOBS) $(COV_OPTIONS) \
-	--top-module $(TB_TOP) --Mdir $(COV_TB_DIR) -o $(notdir $(COV_TB_BIN)) \
-	-CFLAGS "-O1 $(addprefix -I,$(abspath $(TB_INCLUDES)))" \
-	-f $(RTL_F) $(addprefix -f ,$(MACROS_LIST)) $(TB_SOURCES) $(COV_SOURCES)
-COV_TB_RUN   = $(COV_TB_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{seed}
 
 # The runner fills in {sources}, {top}, {mdir}, {binary}, {seed}, {database}
 # and {args}.
@@ -147,7 +152,7 @@ coverage:
 	@for tool in verilator verilator_coverage; do \
 	  command -v $$tool > /dev/null || { echo "coverage: $$tool not found"; exit 1; }; done
 	$(PYTHON) dv/scripts/coverage.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(COV_DIR) \
-	  --top-bin $(COV_TB_BIN) --top-build '$(COV_TB_BUILD)' --top-run '$(COV_TB_RUN)' \
+	  --top-bin $(COV_TB_BIN) --top-build '$(COV_TB_BUILD)' --top-run '$(COV_TB_RUN)' --reuse $(COV_TOP_DIR) \
 	  --unit-build '$(COV_UNIT_BUILD)' --unit-run '$(COV_UNIT_RUN)' \
 	  --rtl $(RTL_F) $(addprefix --rtl ,$(MACROS_LIST)) --shipped $(RTL_F) \
 	  --exclusions dv/coverage/exclusions.txt $(if $(wildcard $(COV_SKIP)),--skip $(COV_SKIP)) \

@@ -116,22 +116,42 @@ def read_exclusions(path):
 # ----------------------------------------------------------------------------
 # Builds and runs
 # ----------------------------------------------------------------------------
-def build_unit(unit, units, options, out_dir):
+def build_key(test):
+    """Testbench folder and the -G overrides of a unit test. Each distinct
+    set of overrides is its own build, because parameters are fixed when
+    the model is built."""
+    overrides = tuple(word for word in test.args[1:] if word.startswith("-G"))
+    return Path(test.args[0]).name, overrides
+
+
+def build_name(key):
+    unit, overrides = key
+    if not overrides:
+        return unit
+    return unit + "_" + "_".join(word[2:].replace("=", "") for word in overrides)
+
+
+def run_arguments(test):
+    return [word for word in test.args[1:] if not word.startswith("-G")]
+
+
+def build_unit(key, units, options, out_dir):
     """Returns (binary or None, note)."""
-    test_dir, sources = units[unit]
-    work = out_dir / "unit" / unit
+    test_dir, sources = units[key]
+    name = build_name(key)
+    work = out_dir / "unit" / name
     work.mkdir(parents=True, exist_ok=True)
-    binary = work / f"Vtb_{unit}"
+    binary = work / f"Vtb_{key[0]}"
     if binary.exists():
         binary.unlink()
-    command = run_tests.expand(options.unit_build, sources=sources, top=f"tb_{unit}",
+    command = run_tests.expand(options.unit_build, sources=sources + list(key[1]), top=f"tb_{key[0]}",
                                mdir=str(work), binary=binary.name, args=[])
-    code, _, seconds = run_tests.run_command(command, out_dir / f"build.unit.{unit}.log",
-                                             options.build_timeout)
+    code, _, seconds, cpu = run_tests.run_command(command, out_dir / f"build.unit.{name}.log",
+                                                  options.build_timeout)
     if code == 0 and binary.exists():
-        return binary, f"built in {seconds:.0f} s"
+        return binary, f"built in {seconds:.0f} s ({cpu:.0f} s CPU)"
     reason = "timeout" if code is None else f"exit code {code}"
-    return None, f"did not build ({reason}), see {out_dir}/build.unit.{unit}.log"
+    return None, f"did not build ({reason}), see {out_dir}/build.unit.{name}.log"
 
 
 def build_top(options, out_dir):
@@ -143,7 +163,7 @@ def build_top(options, out_dir):
         return "not built here"
     binary.parent.mkdir(parents=True, exist_ok=True)
     command = shlex.split(options.top_build)
-    code, _, seconds = run_tests.run_command(command, out_dir / "build.top.log", options.build_timeout)
+    code, _, seconds, _ = run_tests.run_command(command, out_dir / "build.top.log", options.build_timeout)
     if code == 0 and binary.exists():
         return f"built in {seconds:.0f} s"
     reason = "timeout" if code is None else f"exit code {code}"
@@ -163,8 +183,7 @@ def run_one(test, options, data_dir, log_dir, unit_binaries):
         test.status, test.detail = "norun", "no testbench folder given"
         return test
     else:
-        unit = Path(test.args[0]).name
-        binary, note = unit_binaries.get(unit, (None, "no testbench folder"))
+        binary, note = unit_binaries.get(build_key(test), (None, "no testbench folder"))
         if binary is None:
             test.status, test.detail = "norun", note
             return test
@@ -172,17 +191,54 @@ def run_one(test, options, data_dir, log_dir, unit_binaries):
         if database.exists():
             database.unlink()
         command = run_tests.expand(options.unit_run, binary=str(binary), seed=seed,
-                                   database=str(database), args=test.args[1:])
+                                   database=str(database), args=run_arguments(test))
     log_path = log_dir / f"{test.name}.log"
-    code, output, test.seconds = run_tests.run_command(command, log_path, options.timeout)
+    code, output, test.seconds, test.cpu = run_tests.run_command(command, log_path, options.timeout)
     test.status, test.detail = run_tests.judge(code, output)
     return test
 
 
-def written(test, data_dir):
+def written(test, data_dir, reused):
     if test.kind == "top":
-        return any((data_dir / test.name).glob("*.dat"))
+        folder = reused / test.name if test.reused else data_dir / test.name
+        return any(folder.glob("*.dat"))
     return (data_dir / f"{test.name}.dat").exists()
+
+
+def newest_source(folders):
+    newest = 0
+    for folder in folders:
+        for path in Path(folder).rglob("*"):
+            if path.is_file():
+                newest = max(newest, path.stat().st_mtime_ns)
+    return newest
+
+
+def take_up(tests, options):
+    """Results of the top tests from the run of make test, when that run
+    covered every one of them on a harness newer than its sources. Returns
+    a note, or None when the top tests must run here."""
+    runs_path = Path(options.reuse) / "runs.tsv" if options.reuse else None
+    if not tests or runs_path is None or not runs_path.exists():
+        return None
+    binary = Path(options.top_bin)
+    if not binary.exists():
+        return None
+    stamp = binary.stat().st_mtime_ns
+    if newest_source(options.source_folder) > stamp:
+        return None
+    runs = {}
+    for line in runs_path.read_text().splitlines():
+        fields = line.split("\t")
+        if len(fields) == 5:
+            runs[fields[0]] = fields
+    if any(test.name not in runs or runs[test.name][4] != str(stamp) for test in tests):
+        return None
+    for test in tests:
+        _, status, seconds, cpu, _ = runs[test.name]
+        test.status, test.seconds, test.cpu, test.reused = status, float(seconds), float(cpu), True
+        test.detail = "" if status == "pass" else f"{status} in make test"
+    return f"taken from the run of make test in {options.reuse}"
 
 
 # ----------------------------------------------------------------------------
@@ -292,6 +348,8 @@ def main():
     parser.add_argument("--known-issues", default="doc/known_issues.rst")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--skip", default="", help="file of top test names left out of the run")
+    parser.add_argument("--times", default="dv/tests/cases/times.tsv",
+                        help="CPU seconds of each test, longest run first")
     parser.add_argument("--rtl", action="append", default=[])
     parser.add_argument("--shipped", action="append", default=[], help="file lists of the figures")
     parser.add_argument("--top-bin", required=True)
@@ -305,7 +363,12 @@ def main():
     parser.add_argument("--timeout", type=float, default=600.0)
     parser.add_argument("--build-timeout", type=float, default=3600.0)
     parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--reuse", default="",
+                        help="folder where make test left the databases of the top tests")
+    parser.add_argument("--source-folder", action="append", default=[],
+                        help="sources of the harness; a newer file stops the reuse")
     options = parser.parse_args()
+    options.source_folder = options.source_folder or ["rtl", "dv/tb", "dv/model", "dv/coverage"]
 
     out_dir = Path(options.out)
     data_dir, log_dir = out_dir / "data", out_dir / "logs"
@@ -343,32 +406,41 @@ def main():
     units = {}
     for test in selected:
         if test.kind == "unit" and test.args:
-            unit, sources = run_tests.unit_sources(test.args[0], options.rtl)
-            units[unit] = (test.args[0], sources)
+            _, sources = run_tests.unit_sources(test.args[0], options.rtl)
+            units[build_key(test)] = (test.args[0], sources)
     unit_binaries = {}
 
     def show(test):
         print(f"{test.status.upper():6} {test.name:40} {test.seconds:7.1f} s"
               f"{'  (' + test.detail + ')' if test.detail else ''}", flush=True)
 
+    for test in selected:
+        test.reused = False
+    top_tests = [test for test in selected if test.kind == "top"]
+    reuse_note = take_up(top_tests, options)
+    times = run_tests.read_times(options.times)
+
     with concurrent.futures.ThreadPoolExecutor(1) as top_pool, \
             concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        top_future = top_pool.submit(build_top, options, out_dir)
-        for unit, result in zip(units, pool.map(lambda name: build_unit(name, units, options, out_dir),
-                                                units)):
-            unit_binaries[unit] = result
-            print(f"unit {unit:11} {result[1]}", flush=True)
+        if reuse_note or not top_tests:
+            top_future = top_pool.submit(lambda: reuse_note or "not needed, no top test selected")
+        else:
+            top_future = top_pool.submit(build_top, options, out_dir)
+        for key, result in zip(units, pool.map(lambda key: build_unit(key, units, options, out_dir),
+                                               units)):
+            unit_binaries[key] = result
+            print(f"unit {build_name(key):11} {result[1]}", flush=True)
         futures = [pool.submit(run_one, test, options, data_dir, log_dir, unit_binaries)
-                   for test in selected if test.kind == "unit"]
+                   for test in run_tests.longest_first(selected, times) if test.kind == "unit"]
         for future in concurrent.futures.as_completed(futures):
             show(future.result())
         top_note = top_future.result()
         print(f"top harness      {top_note}", flush=True)
-        for test in selected:
-            if test.kind == "top" and not os.path.exists(options.top_bin):
+        for test in top_tests:
+            if not test.reused and not os.path.exists(options.top_bin):
                 test.status, test.detail = "norun", "no coverage build of the harness"
         futures = [pool.submit(run_one, test, options, data_dir, log_dir, unit_binaries)
-                   for test in selected if test.kind == "top" and test.status is None]
+                   for test in run_tests.longest_first(top_tests, times) if test.status is None]
         for future in concurrent.futures.as_completed(futures):
             show(future.result())
 
@@ -377,19 +449,19 @@ def main():
     if not version:
         problems.append("verilator --version gave nothing")
     report.append(f"top harness      {top_note}")
-    if not os.path.exists(options.top_bin):
+    if top_tests and not os.path.exists(options.top_bin):
         problems.append(f"the coverage build of the top harness {top_note}")
-    for unit in sorted(unit_binaries):
-        binary, note = unit_binaries[unit]
-        report.append(f"unit {unit:11} {note}")
+    for key in sorted(unit_binaries):
+        binary, note = unit_binaries[key]
+        report.append(f"unit {build_name(key):11} {note}")
         if binary is None:
-            problems.append(f"unit testbench {unit} {note}")
+            problems.append(f"unit testbench {build_name(key)} {note}")
 
     section("Tests")
     # A top test may build no model of the design (the model self-test), so
     # it is only listed, while a unit run always writes one.
     for test in selected:
-        if test.status == "pass" and not written(test, data_dir):
+        if test.status == "pass" and not written(test, data_dir, Path(options.reuse)):
             if test.kind == "top":
                 report.append(f"NOTE   {test.name} passed and wrote no database, it built no model")
             else:
@@ -401,13 +473,20 @@ def main():
         if test.name not in known:
             problems.append(f"test {test.name} did not pass in the coverage build")
     seconds = sum(test.seconds for test in selected)
+    cpu = sum(test.cpu for test in selected)
     report.append(f"{len(selected) - len(failed)} of {len(selected)} tests passed, "
-                  f"{seconds:.0f} s of test time")
+                  f"{seconds:.0f} s of test time, {cpu:.0f} s CPU")
+    reused = [test for test in selected if test.reused]
+    if reused:
+        report.append(f"{len(reused)} top tests taken from the run of make test")
     if skipped:
         report.append("left out: " + " ".join(sorted(skipped)))
 
     # Merge
     databases = sorted(str(path) for path in data_dir.rglob("*.dat"))
+    for test in selected:
+        if test.reused:
+            databases += sorted(str(path) for path in (Path(options.reuse) / test.name).glob("*.dat"))
     merged = out_dir / "merged.dat"
     if merged.exists():
         merged.unlink()
@@ -419,7 +498,7 @@ def main():
         listing.write_text("\n".join(databases) + "\n")
         command = ["verilator_coverage", "--write", str(merged), "--write-info",
                    str(out_dir / "coverage.info")] + databases
-        code, _, _ = run_tests.run_command(command, out_dir / "merge.log", options.timeout)
+        code, _, _, _ = run_tests.run_command(command, out_dir / "merge.log", options.timeout)
         if code != 0 or not merged.exists():
             problems.append(f"verilator_coverage could not merge, see {out_dir}/merge.log")
         else:

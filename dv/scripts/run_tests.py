@@ -26,6 +26,7 @@ class Test:
         self.status = None
         self.detail = ""
         self.seconds = 0.0
+        self.cpu = 0.0
 
 
 # ----------------------------------------------------------------------------
@@ -76,6 +77,35 @@ def read_known_issues(path):
     return names
 
 
+def read_times(path):
+    """CPU seconds of each test in its last measured run."""
+    times = {}
+    if not path or not os.path.exists(path):
+        return times
+    for line in Path(path).read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if len(words) == 2:
+            try:
+                times[words[0]] = float(words[1])
+            except ValueError:
+                pass
+    return times
+
+
+def write_times(path, times):
+    header = ("# " + "=" * 76 + "\n"
+              f"# {Path(path).name}  CPU seconds of each test in its last run\n"
+              "# " + "=" * 76 + "\n\n")
+    width = max([len(name) for name in times] + [40])
+    rows = "".join(f"{name:{width}}  {times[name]:8.1f}\n" for name in sorted(times))
+    Path(path).write_text(header + rows)
+
+
+def longest_first(tests, times):
+    """A test with no measured time goes first, as it may be long."""
+    return sorted(tests, key=lambda test: -times.get(test.name, float("inf")))
+
+
 def test_seed(name):
     return zlib.crc32(name.encode()) % 100000 + 1
 
@@ -84,7 +114,8 @@ def test_seed(name):
 # Running
 # ----------------------------------------------------------------------------
 def run_command(command, log_path, timeout):
-    """Returns (exit code or None on timeout, output text, seconds)."""
+    """Returns (exit code or None on timeout, output text, wall seconds,
+    CPU seconds of the command and every child it waited for)."""
     start = time.monotonic()
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
@@ -94,14 +125,29 @@ def run_command(command, log_path, timeout):
                                        stdin=subprocess.DEVNULL, start_new_session=True)
         except OSError as error:
             log.write(f"{error}\n")
-            return -1, str(error), time.monotonic() - start
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+            return -1, str(error), time.monotonic() - start, 0.0
+        code, cpu = wait_with_usage(process, timeout)
+    return code, Path(log_path).read_text(errors="replace"), time.monotonic() - start, cpu
+
+
+def wait_with_usage(process, timeout):
+    """Reaps the process with wait4, so that its own CPU time is read even
+    while other threads run other tests."""
+    deadline = time.monotonic() + timeout
+    delay = 0.01
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() > deadline:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
-    return code, Path(log_path).read_text(errors="replace"), time.monotonic() - start
+            pid, status, usage = os.wait4(process.pid, 0)
+            process.returncode = -signal.SIGKILL
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(delay)
+        delay = min(delay * 2, 0.1)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
 
 
 def judge(code, output):
@@ -168,6 +214,39 @@ def expand(template, **fields):
     return words
 
 
+def build_counted_top(options, out_dir):
+    """Builds the harness with coverage counters, returns an error or None."""
+    binary = Path(options.cov_top_bin)
+    if binary.exists():
+        binary.unlink()
+    binary.parent.mkdir(parents=True, exist_ok=True)
+    code, _, seconds, cpu = run_command(shlex.split(options.cov_top_build), out_dir / "build.top.log",
+                                        options.build_timeout)
+    if code == 0 and binary.exists():
+        print(f"top harness built in {seconds:.0f} s ({cpu:.0f} s CPU)", flush=True)
+        return None
+    reason = "timeout" if code is None else f"exit code {code}"
+    return f"top harness did not build ({reason}), see {out_dir}/build.top.log"
+
+
+def read_skip(path):
+    names = set()
+    if path and os.path.exists(path):
+        for line in Path(path).read_text().splitlines():
+            word = line.split("#", 1)[0].strip()
+            if word:
+                names.add(word)
+    return names
+
+
+def write_runs(path, tests, binary):
+    """Top runs that wrote coverage, for the coverage report to take up."""
+    stamp = os.stat(binary).st_mtime_ns if os.path.exists(binary) else 0
+    with open(path, "w") as runs:
+        for test in tests:
+            runs.write(f"{test.name}\t{test.status}\t{test.seconds:.1f}\t{test.cpu:.1f}\t{stamp}\n")
+
+
 def build_units(units, options, out_dir):
     """Checks that each unit testbench compiles, returns {unit: error or None}."""
     results = {}
@@ -182,7 +261,7 @@ def build_units(units, options, out_dir):
             if missing:
                 return f"modules under test of {test_dir} not in its sources: {' '.join(missing)}"
         command = expand(options.unit_build, sources=sources, top=f"tb_{unit}", args=[])
-        code, _, _ = run_command(command, out_dir / f"build.unit.{unit}.log", options.timeout)
+        code, _, _, _ = run_command(command, out_dir / f"build.unit.{unit}.log", options.timeout)
         if code == 0:
             return None
         return f"testbench {test_dir} did not build, see {out_dir}/build.unit.{unit}.log"
@@ -193,10 +272,25 @@ def build_units(units, options, out_dir):
     return results
 
 
+def counted(test, options):
+    """Top tests that run on the harness built with coverage counters."""
+    return test.kind == "top" and bool(options.cov_top_bin) and test.name not in options.cov_skip
+
+
 def run_test(test, options, out_dir, unit_errors):
     log_path = out_dir / f"{test.name}.log"
     seed = str(test_seed(test.name))
-    if test.kind == "top":
+    if counted(test, options):
+        if not os.path.exists(options.cov_top_bin):
+            test.status, test.detail = "norun", f"{options.cov_top_bin} was not built"
+            return test
+        folder = Path(options.cov_data) / test.name
+        folder.mkdir(parents=True, exist_ok=True)
+        for old in folder.glob("*.dat"):
+            old.unlink()
+        command = ["env", f"HWD_COVERAGE_DIR={folder}"] + \
+            expand(options.cov_top_run, args=test.args, seed=seed)
+    elif test.kind == "top":
         if not os.path.exists(options.top_bin):
             test.status, test.detail = "norun", f"{options.top_bin} was not built"
             return test
@@ -216,7 +310,7 @@ def run_test(test, options, out_dir, unit_errors):
             dut += expand(options.unit_dut, module=module, seed=seed, args=[])
         command = expand(options.unit_run, sources=sources, top=f"tb_{unit}",
                          cache=str(cache), seed=seed, dut=dut, args=test.args[1:])
-    code, output, test.seconds = run_command(command, log_path, options.timeout)
+    code, output, test.seconds, test.cpu = run_command(command, log_path, options.timeout)
     test.status, test.detail = judge(code, output)
     return test
 
@@ -240,6 +334,18 @@ def main():
                         help="words added to --unit-run for each module under test, {module} filled in")
     parser.add_argument("--rtl", action="append", default=[])
     parser.add_argument("--results", help="write one line a test: name, status, seconds")
+    parser.add_argument("--times", default="dv/tests/cases/times.tsv",
+                        help="CPU seconds of each test, longest run first")
+    parser.add_argument("--record-times", action="store_true",
+                        help="write the CPU seconds of this run back to --times")
+    parser.add_argument("--cov-top-bin", default="", help="harness with coverage counters")
+    parser.add_argument("--cov-top-build", default="", help="command that builds --cov-top-bin")
+    parser.add_argument("--cov-top-run", default="")
+    parser.add_argument("--cov-data", default="build/coverage/top",
+                        help="folder of the databases, one folder a test")
+    parser.add_argument("--cov-skip", default="",
+                        help="top tests that run on --top-bin, because the counted build cannot hold them")
+    parser.add_argument("--build-timeout", type=float, default=3600.0)
     options = parser.parse_args()
 
     out_dir = Path(options.out)
@@ -263,21 +369,55 @@ def main():
             units[unit] = (test.args[0], sources)
     unit_errors = build_units(units, options, out_dir)
 
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+    def show(test):
+        label = {"pass": "PASS", "fail": "FAIL", "timeout": "FAIL", "norun": "NORUN"}
+        note = f"  ({test.detail})" if test.detail else ""
+        listed = "  [known issue]" if test.name in known else ""
+        print(f"{label[test.status]:6} {test.name:40} {test.seconds:7.1f} s "
+              f"{test.cpu:7.1f} s CPU{note}{listed}", flush=True)
+
+    # The counted harness is the longest build, so the other tests run while
+    # it compiles, and the counted top tests start once it is there.
+    options.cov_skip = read_skip(options.cov_skip)
+    times = read_times(options.times)
+    first = [test for test in selected if not counted(test, options)]
+    second = [test for test in selected if counted(test, options)]
+    with concurrent.futures.ThreadPoolExecutor(1) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        build = None
+        if second and options.cov_top_build:
+            build = build_pool.submit(build_counted_top, options, out_dir)
         futures = [pool.submit(run_test, test, options, out_dir, unit_errors)
-                   for test in selected]
+                   for test in longest_first(first, times)]
         for future in concurrent.futures.as_completed(futures):
-            test = future.result()
-            label = {"pass": "PASS", "fail": "FAIL", "timeout": "FAIL", "norun": "NORUN"}
-            note = f"  ({test.detail})" if test.detail else ""
-            listed = "  [known issue]" if test.name in known else ""
-            print(f"{label[test.status]:6} {test.name:40} {test.seconds:7.1f} s{note}{listed}",
-                  flush=True)
+            show(future.result())
+        build_error = build.result() if build else None
+        if build_error:
+            print(f"ERROR  {build_error}")
+            for test in second:
+                test.status, test.detail = "norun", build_error
+                show(test)
+            second = []
+        futures = [pool.submit(run_test, test, options, out_dir, unit_errors)
+                   for test in longest_first(second, times)]
+        for future in concurrent.futures.as_completed(futures):
+            show(future.result())
+
+    if options.cov_top_bin:
+        Path(options.cov_data).mkdir(parents=True, exist_ok=True)
+        write_runs(Path(options.cov_data) / "runs.tsv",
+                   [test for test in selected if counted(test, options)], options.cov_top_bin)
 
     if options.results:
         with open(options.results, "w") as results:
             for test in selected:
-                results.write(f"{test.name}\t{test.status}\t{test.seconds:.1f}\n")
+                results.write(f"{test.name}\t{test.status}\t{test.seconds:.1f}\t{test.cpu:.1f}\n")
+
+    if options.record_times:
+        for test in selected:
+            if test.status in ("pass", "fail", "timeout"):
+                times[test.name] = round(test.cpu, 1)
+        write_times(options.times, times)
 
     passed = [test for test in selected if test.status == "pass"]
     known_failed = [test for test in selected
@@ -286,6 +426,7 @@ def main():
     for test in passed:
         if test.name in known:
             print(f"NOTE   {test.name} passes but is listed in {options.known_issues}")
+    print(f"{sum(test.cpu for test in selected):.0f} CPU seconds of tests")
     print(f"{len(known_failed)} known failures (listed in {options.known_issues})")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed or errors or not selected else 0
