@@ -320,7 +320,7 @@ FORMAL_TASKS := $(foreach job,$(FORMAL_SBY),$(addprefix $(basename $(notdir $(jo
 EQY_DIR      := $(BUILD)/eqy
 EQY_JOBS     := $(basename $(notdir $(wildcard dv/eqy/*.eqy)))
 
-.PHONY: formal formal-runs
+.PHONY: formal formal-runs formal-times
 
 # Every task of every job and every equivalence run is started, up to JOBS at
 # once, and any result but PASS fails the target, so an undecided or
@@ -334,27 +334,56 @@ formal:
 	status=0; \
 	for run in $(subst /,_,$(FORMAL_TASKS)); do \
 	  test -s $(FORMAL_DIR)/$$run.result || { echo "[$$run] no result"; status=1; continue; }; \
-	  cat $(FORMAL_DIR)/$$run.result; grep -q 'DONE (PASS' $(FORMAL_DIR)/$$run.result || status=1; \
+	  echo "$$(cat $(FORMAL_DIR)/$$run.result), $$(cat $(FORMAL_DIR)/$$run.cpu 2> /dev/null) s CPU"; \
+	  grep -q 'DONE (PASS' $(FORMAL_DIR)/$$run.result || status=1; \
 	done; \
 	for run in $(EQY_JOBS); do \
 	  test -s $(EQY_DIR)/$$run.result || { echo "[eqy $$run] no result"; status=1; continue; }; \
-	  cat $(EQY_DIR)/$$run.result; grep -q 'DONE (PASS' $(EQY_DIR)/$$run.result || status=1; \
+	  echo "$$(cat $(EQY_DIR)/$$run.result), $$(cat $(EQY_DIR)/$$run.cpu 2> /dev/null) s CPU"; \
+	  grep -q 'DONE (PASS' $(EQY_DIR)/$$run.result || status=1; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "formal: all proofs passed"; \
 	else echo "formal: FAILED, see $(FORMAL_DIR) and $(EQY_DIR)"; fi; exit $$status
 
-# The equivalence runs are among the longest, so they start first
-formal-runs: $(addprefix formal-eqy/,$(EQY_JOBS)) $(addprefix formal-task/,$(FORMAL_TASKS))
+# Children's user and system time from the times builtin, in seconds
+CPU_SECONDS = awk 'NR == 2 { total = 0; for (i = 1; i <= 2; i++) { split($$i, part, /[ms]/); \
+	total += part[1] * 60 + part[2] } printf "%.1f\n", total }'
+
+# The CPU seconds of the last run of every task, written back to the file
+# that orders the tasks
+formal-times:
+	@{ printf '# %s\n# times.tsv  CPU seconds of each proof task in its last run\n# %s\n\n' \
+	    $(RULE) $(RULE); \
+	  for run in $(FORMAL_TASKS); do file=$(FORMAL_DIR)/$$(echo $$run | tr / _).cpu; \
+	    test -s $$file && printf '%-20s %8s\n' $$run "$$(cat $$file)"; done; \
+	  for run in $(EQY_JOBS); do file=$(EQY_DIR)/$$run.cpu; \
+	    test -s $$file && printf '%-20s %8s\n' eqy/$$run "$$(cat $$file)"; done; true; } > $(FORMAL_TIMES)
+
+RULE := ============================================================================
+
+# Tasks start longest first, by the CPU seconds of their last measured run.
+# A task with no entry starts before them, as it may be long.
+FORMAL_TIMES := dv/formal/times.tsv
+FORMAL_ORDER := $(shell sed 's/\#.*//' $(FORMAL_TIMES) 2> /dev/null | sort -k2 -g -r | awk 'NF == 2 {print $$1}')
+FORMAL_ALL   := $(addprefix eqy/,$(EQY_JOBS)) $(FORMAL_TASKS)
+FORMAL_RUNS  := $(filter-out $(FORMAL_ORDER),$(FORMAL_ALL)) \
+	$(foreach run,$(FORMAL_ORDER),$(filter $(run),$(FORMAL_ALL)))
+
+formal-runs: $(foreach run,$(FORMAL_RUNS),$(if $(filter eqy/%,$(run)),formal-$(run),formal-task/$(run)))
 
 # One proof task. Each task gets a folder of its own, because the status
 # database that the tasks of one job share under a common prefix failed with
 # a disk I/O error when they ran in parallel.
+# The times builtin gives the processor time of the task. It runs in the
+# recipe's own shell, because in a pipeline it would count a fresh subshell.
 formal-task/%:
 	@job=$(firstword $(subst /, ,$*)); task=$(lastword $(subst /, ,$*)); \
 	TMPDIR=/tmp sby -f --prefix $(FORMAL_DIR)/$$job-$$task/$$job dv/formal/$$job.sby $$task \
 	  > $(FORMAL_DIR)/$${job}_$$task.log 2>&1; \
 	grep -h 'DONE (' $(FORMAL_DIR)/$${job}_$$task.log | sed 's/^SBY [0-9:]* //' \
-	  > $(FORMAL_DIR)/$${job}_$$task.result
+	  > $(FORMAL_DIR)/$${job}_$$task.result; \
+	times > $(FORMAL_DIR)/$${job}_$$task.times; \
+	$(CPU_SECONDS) $(FORMAL_DIR)/$${job}_$$task.times > $(FORMAL_DIR)/$${job}_$$task.cpu
 
 # A waived mutant against the original, on a mutant copy made from its row
 # of the mutant table. A partition input that one side leaves undriven reads
@@ -363,6 +392,7 @@ formal-eqy/%:
 	@$(PYTHON) dv/eqy/mutate.py --table dv/mutants/table.tsv --id $$(echo $* | tr a-z A-Z) \
 	  --out-dir $(EQY_DIR)/$* > $(EQY_DIR)/$*.log 2>&1 && \
 	eqy -f -j $(JOBS) -d $(EQY_DIR)/$*/work dv/eqy/$*.eqy >> $(EQY_DIR)/$*.log 2>&1; \
+	times > $(EQY_DIR)/$*.times; $(CPU_SECONDS) $(EQY_DIR)/$*.times > $(EQY_DIR)/$*.cpu; \
 	grep -h 'DONE (' $(EQY_DIR)/$*.log | sed 's/^EQY [0-9:]* //; s/^/[eqy $*] /' > $(EQY_DIR)/$*.result; \
 	if grep -q 'contains [0-9]* unused' $(EQY_DIR)/$*.log; then \
 	  echo "[eqy $*] FAILED, a partition has an undriven input" > $(EQY_DIR)/$*.result; fi
