@@ -10,6 +10,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 COLUMNS = ["id", "file", "line", "old", "new", "test", "unit", "kind", "waiver"]
@@ -49,7 +50,7 @@ def test_kind(name):
 # ----------------------------------------------------------------------------
 # One mutant
 # ----------------------------------------------------------------------------
-def prepare(row, work):
+def prepare(row, work, apply=True):
     """A copy of the tree with the mutant applied; other folders are linked."""
     if work.exists():
         shutil.rmtree(work)
@@ -59,6 +60,8 @@ def prepare(row, work):
             continue
         (work / entry.name).symlink_to(entry.resolve())
     shutil.copytree("rtl", work / "rtl")
+    if not apply:
+        return None
 
     target = work / row["file"]
     if not target.exists():
@@ -73,6 +76,37 @@ def prepare(row, work):
     return None
 
 
+def copy_make(work, options, jobs):
+    return ["make", "-C", str(work), "--no-print-directory", "BUILD=build",
+            f"JOBS={jobs}", f"TEST_TIMEOUT={options.timeout}"]
+
+
+def copy_environment(options):
+    # The copy is built as a project of its own, not as part of this make.
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    # Every copy compiles the same harness sources, so the compiler cache
+    # serves all but the first. Paths are taken relative to the repository,
+    # which makes the objects of copies at the same depth match.
+    if options.compiler_cache:
+        environment.update(OBJCACHE=options.compiler_cache,
+                           CCACHE_DIR=str(Path(options.out).resolve() / "ccache"),
+                           CCACHE_BASEDIR=str(Path(".").resolve()), CCACHE_NOHASHDIR="1")
+    return environment
+
+
+def prime_cache(options):
+    """Builds the harness of one unchanged copy with every job, so that the
+    copies built side by side afterwards find its objects in the cache."""
+    work = Path(options.out).resolve() / "prime"
+    prepare(None, work, apply=False)
+    with open(work / "prime.log", "w") as log:
+        subprocess.run(copy_make(work, options, options.jobs) + ["tb"], stdout=log,
+                       stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                       env=copy_environment(options))
+    shutil.rmtree(work, ignore_errors=True)
+
+
 def run_mutant(row, options):
     work = Path(options.out).resolve() / row["id"]
     problem = prepare(row, work)
@@ -82,11 +116,8 @@ def run_mutant(row, options):
     if kind is None:
         return row, "no-test", f"test {row['test']} is in no list"
 
-    make = ["make", "-C", str(work), "--no-print-directory", "BUILD=build",
-            f"JOBS={options.build_jobs}", f"TEST_TIMEOUT={options.timeout}"]
-    # The copy is built as a project of its own, not as part of this make.
-    environment = {key: value for key, value in os.environ.items()
-                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    make = copy_make(work, options, options.build_jobs)
+    environment = copy_environment(options)
     log = open(work / "mutant.log", "w")
     if kind == "top":
         subprocess.run(make + ["tb"], stdout=log, stderr=subprocess.STDOUT,
@@ -114,6 +145,8 @@ def main():
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--compiler-cache", default=shutil.which("ccache") or "",
+                        help="compiler cache for the harness builds, none when empty")
     options = parser.parse_args()
 
     enabled = set(read_words(options.enabled))
@@ -139,12 +172,23 @@ def main():
     out = Path(options.out)
     out.mkdir(parents=True, exist_ok=True)
     outcomes = []
+    start = time.monotonic()
+    usage = os.times()
+    # Mutants of top tests build a harness each, so they start first.
+    order = sorted(chosen, key=lambda row: test_kind(row["test"]) != "top")
+    if options.compiler_cache and test_kind(order[0]["test"]) == "top":
+        prime_cache(options)
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        for row, result, detail in pool.map(lambda row: run_mutant(row, options), chosen):
+        futures = {row["id"]: pool.submit(run_mutant, row, options) for row in order}
+        for row in chosen:
+            row, result, detail = futures[row["id"]].result()
             waived = row["waiver"] not in ("", "-")
             print(f"{row['id']:5} {result:12} {row['unit']:16} {row['test']:36} "
                   f"{'waived: ' + row['waiver'] if waived else detail}", flush=True)
             outcomes.append((row, result, waived))
+    finished = os.times()
+    print(f"{time.monotonic() - start:.0f} s, "
+          f"{finished.children_user + finished.children_system - usage.children_user - usage.children_system:.0f} s CPU")
 
     with open(out / "results.tsv", "w") as table:
         table.write("id\tunit\tkind\ttest\tresult\twaiver\n")
