@@ -80,6 +80,22 @@ CI runs `bash .ci/run`, which installs what it needs and runs `make lint
 test elab mutants coverage formal stuckat`. A test or a missed target that
 is listed in `doc/known_issues.rst` is reported but does not fail CI.
 
+One CI run may take 7,200 s, and it must fit on a machine with two cores.
+Each check therefore has a share of that limit, given in the table below,
+and `.ci/run` fails a check that runs longer than its share, even when the
+check itself passed. The shares add up to 7,020 s. The run ends with a line
+`N passed, N failed` that counts the checks.
+
+| Check | Share of the CI limit |
+| --- | --- |
+| `make lint` | 300 s |
+| `make test` | 1,500 s |
+| `make elab` | 120 s |
+| `make mutants` | 600 s |
+| `make coverage` | 600 s |
+| `make formal` | 2,700 s |
+| `make stuckat` | 1,200 s |
+
 The block is laid out whole by `make pnr`, from `syn/config.mk` and
 `syn/hwd_dcls.sdc`, with no reduced sizes and the macros at the fixed
 positions of `syn/macro_place.tcl`.
@@ -106,7 +122,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | --- | --- | --- | --- |
 | Unit and top-level tests | all pass | 375 of 375 passed | `make test` |
 | Planted test bugs (30 one-line mutants) | every one killed, at most two waived | 28 killed, 2 waived as proved equivalent | `make mutants`, `make formal` |
-| Line and branch coverage of the RTL | at least 90% each, every cover point hit | lines 99.7% (1,110 of 1,113), branches 99.8% (882 of 884), 42 of 42 cover points hit; five unit tests and ten top tests left out, with reasons in `dv/coverage/skip.txt` | `make coverage` |
+| Line and branch coverage of the RTL | at least 90% each, every cover point hit | lines 99.7% (1,110 of 1,113), branches 99.8% (882 of 884), 42 of 42 cover points hit; ten top tests left out, with reasons in `dv/coverage/skip.txt` | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
 | Epoch stall at the default timer on the stall workload | at most 3% | 2.16% | `make test` (`top.perf.stall`) |
