@@ -34,7 +34,9 @@ changes are not covered, because the split request is held low.
 
 The proofs use the ``smtbmc`` engine with Yices, except the bounded commit
 buffer tasks, which run faster on the ``abc bmc3`` engine, and the commit
-buffer order task, which uses Bitwuzla. A full proof is a k-induction at the
+buffer order task and the fence induction, which use Bitwuzla. Bitwuzla
+closed the fence induction in 10.8 s of processor time against 48.0 s for
+Yices, while Yices found the fence covers in 7.5 s against 15.7 s. A full proof is a k-induction at the
 stated depth, and a bounded proof checks every trace up to the stated depth
 from reset. Every sequencer and fence property has a full proof. Of the
 commit buffer properties, the two order properties have a full proof on a
@@ -672,11 +674,14 @@ The control mutant fails with the committed settings.
 
 ``make formal`` runs every task of every ``.sby`` file in ``dv/formal`` and
 every ``.eqy`` file in ``dv/eqy`` from the repository root, up to ``JOBS``
-at once, with work folders in ``build/formal`` and ``build/eqy``. The
-equivalence run starts first because it is among the longest. Any result
-other than a pass fails the target, and so does a task that runs past its
-timeout (900 seconds, 1,800 for the commit buffer) or leaves no result.
-Each task prints one line with its result.
+at once, with work folders in ``build/formal`` and ``build/eqy``. Tasks
+start longest first, by the processor seconds of their last run in
+``dv/formal/times.tsv``, and a task with no entry there starts before the
+others. ``make formal-times`` writes the times of the last ``make formal``
+back to that file. Any result other than a pass fails the target, and so
+does a task that runs past its timeout (900 seconds, 1,800 for the commit
+buffer) or leaves no result. Each task prints one line with its result and
+its processor time.
 
 The tasks, their engines and depths, and their run times are listed in the
 following table. The times were measured by ``make formal JOBS=3`` on an
@@ -690,7 +695,9 @@ order task used 44 seconds of processor time. That run read the write
 side from before the change that holds a descriptor's stored flag until its
 check has run. On the changed write side every commit buffer task and
 ``secded_addr1`` were run again with ``sby`` outside ``make formal`` and
-pass (data_w in 759 seconds at a load average of about 20).
+pass (data_w in 759 seconds at a load average of about 20). The
+``fence_prove`` time is from a later ``make formal JOBS=3`` with Bitwuzla,
+at a load average of 26 to 31.
 
 .. list-table:: Tasks
    :header-rows: 1
@@ -733,9 +740,9 @@ pass (data_w in 759 seconds at a load average of about 20).
      - 178 s
    * - ``fence_prove``
      - prove
-     - smtbmc Yices
+     - smtbmc Bitwuzla
      - 8
-     - 211 s
+     - 67 s
    * - ``fence_cover``
      - cover
      - smtbmc Yices

@@ -193,11 +193,17 @@ Layout and equivalence
 
 Verification
 
-* Five unit tests and ten top-level tests run in ``make test`` but not in
-  the coverage run, with their reasons in ``dv/coverage/skip.txt``.
+* Ten top-level tests run in ``make test`` on the simulator's harness but
+  not in the coverage run, with their reasons in ``dv/coverage/skip.txt``.
+  Nine of them force the register block's stored copies and can rejoin once
+  that fault is made by a flip that Verilator builds. The tenth,
+  ``top.sweep.copy_stuck``, holds a select copy at its configured value,
+  which a flip cannot do.
 * A clean-clone run of ``.ci/run`` took 54 minutes on a shared 8-core
   machine (test 925 s, mutants 272 s, coverage 910 s, formal 837 s,
-  stuck-at 229 s), above the half hour aimed at.
+  stuck-at 229 s), above the half hour aimed at. The checks have been made
+  shorter since (``doc/verification.rst``, section 8.2), but no clean-clone
+  run has been timed on a quiet machine with eight or with two cores.
 * Verilator gives continuous assignments no line points, so the line figure
   overstates how much of files such as ``hwd_dcls.sv`` is exercised. Toggle
   and expression coverage are not measured.

@@ -920,14 +920,20 @@ may leave.
 ===========
 
 Line and branch coverage are counted by Verilator, because the simulator
-counts none. ``make coverage`` builds a second copy of the top harness with
-Verilator's ``--coverage-line --coverage-user`` and the harness's other
-options, and builds every unit testbench with ``verilator --binary --timing``
-and the same coverage options. It runs every row of the test lists on these
-builds, each with its list seed and a random initial state, and merges the
-databases with ``verilator_coverage``. The script is
-``dv/scripts/coverage.py``, and it writes the report, the merged database
-and an lcov file to ``build/coverage``.
+counts none. ``make test`` builds the top harness with Verilator's
+``--coverage-line --coverage-user``, ``--assert`` and the harness's other
+options, and runs every top test once on that build, with its list seed and
+a random initial state. Each run writes its databases to
+``build/coverage/top``. ``make coverage`` takes those databases up, builds
+every unit testbench with ``verilator --binary --timing`` and the same
+coverage options, runs every unit row of the lists on these builds and
+merges all databases with ``verilator_coverage``. A unit row with ``-G``
+overrides gets a build of its own. When the top harness is older than a
+file of ``rtl``, ``dv/tb``, ``dv/model`` or ``dv/coverage``, or a top test
+has no database from the current build, ``make coverage`` builds the harness
+and runs the top tests itself. The script is ``dv/scripts/coverage.py``,
+and it writes the report, the merged database and an lcov file to
+``build/coverage``.
 
 A harness run can build several models in turn. Each model writes its own
 database from a ``final`` block (``dv/coverage/hwd_cover_dump.sv``), so no
@@ -956,9 +962,10 @@ the line it drops, so it follows the line when the file is edited. The
 report prints each exclusion with the number of points it removed.
 
 When ``dv/coverage/skip.txt`` exists, the top tests named in it are left
-out of the run, and the report lists them. The file gives the reason for
-each. Most of them need a force that Verilator refuses, so the coverage
-build leaves that force out.
+out of the coverage run, and the report lists them. The file gives the
+reason for each. Each of them needs a force that Verilator refuses, so the
+coverage build leaves that force out, and ``make test`` runs them on the
+simulator's own harness instead.
 
 The unit testbenches run under Verilator's timing support. The commit
 buffer testbench needed one change for it, because Verilator does not take a
@@ -1076,6 +1083,11 @@ given in the table below. Which points they miss was not analysed.
 ``top.model.selftest`` builds no model of the design and writes no
 database, and the report lists it. The harness build took 764 s and the
 tests 1,097 s of test time, and the whole target 910 s of wall time.
+
+The run was repeated outside CI after five unit tests rejoined and the top
+runs moved into ``make test``. Over 365 rows, with the ten rows of
+``dv/coverage/skip.txt`` left out, it gave the same figures and the same
+files under 100%.
 
 6. Targets
 ==========
@@ -1241,8 +1253,11 @@ listed below.
 8. Running
 ==========
 
-The harness is built and run by ``make test``, which runs every list in
-``dv/tests/cases``. A single test is run by its options, for example:
+``make test`` runs every list in ``dv/tests/cases``. Its top tests run on
+the Verilator build of the harness that also counts coverage (section 5),
+and the tests of ``dv/coverage/skip.txt`` run on the simulator's harness.
+``make tb`` builds the simulator's harness alone, and ``make run-tests``
+runs named tests on it. A single test is run by its options, for example:
 
 .. code-block:: sh
 
@@ -1300,6 +1315,13 @@ simulator options are in ``tools/``.
 Coverage is measured by ``make coverage`` (section 5). It uses the same
 lists and seeds, on Verilator builds.
 
+Tests start longest first, by the processor seconds of each test in
+``dv/tests/cases/times.tsv``, and a test with no entry starts before all
+others. ``make test RUNNER_ARGS=--record-times`` writes the times of the run
+back to that file. Proof tasks are ordered the same way by
+``dv/formal/times.tsv``, which ``make formal-times`` rewrites from the last
+``make formal``.
+
 8.1 Planted test bugs
 ---------------------
 
@@ -1311,6 +1333,150 @@ bugs, applied only to a copy of the RTL by ``make mutants``. In the last run
 reason in the table. One row whose line was removed by a change of the
 commit buffer was replaced by the next row that the script drew. A build error or a wall-clock time-out never counts as a kill, and a
 run that stalls ends at the harness's cycle watchdog.
+
+Each mutant of a top test builds the simulator's harness in its own copy.
+The copies share a compiler cache, which one unchanged copy fills before the
+mutants start, and the mutants of top tests start first.
+
+8.2 CI run time
+---------------
+
+``.ci/run`` runs the checks one after another, prints the wall time of
+each and fails a check that runs past its share of the 7,200 s limit of one
+CI run (the table in ``README.md``). The shares are set so that the whole
+run fits on a machine with two cores.
+
+The figures below are processor seconds (user and system time of every
+process of a check), measured with ``JOBS=3`` on the shared 8-core machine.
+Wall times there were two to seven times longer than the processor time
+divided by the jobs, because of the load of other work, so they are not
+given. Figures marked as summed were not measured as one run before the
+change. They are the measured parts of the old run, as the notes below the
+table say.
+
+.. list-table:: Processor time of each check
+   :header-rows: 1
+   :widths: 16 18 18 24 24
+
+   * - Check
+     - Before
+     - After
+     - Expected wall time, 8 cores
+     - Expected wall time, 2 cores
+   * - ``lint``
+     - 22.5 s
+     - 22.5 s
+     - 30 s
+     - 30 s
+   * - ``test``
+     - 3,921 s
+     - 841 s
+     - 3 min
+     - 8 min
+   * - ``elab``
+     - 1.4 s
+     - 1.4 s
+     - 15 s
+     - 15 s
+   * - ``mutants``
+     - 862 s (summed)
+     - 284 s
+     - 1.5 min
+     - 3 min
+   * - ``coverage``
+     - 1,520 s (summed)
+     - 423 s
+     - 1.5 min
+     - 4 min
+   * - ``formal``, 18 proof tasks
+     - 533 s
+     - 497 s
+     - 10 min
+     - 20 min
+   * - ``formal``, ``eqy m23``
+     - 266 s
+     - 266 s
+     -
+     -
+   * - ``formal``, ``eqy m31``
+     - about 950 s (estimated)
+     - about 950 s (estimated)
+     -
+     -
+   * - ``formal``, ``cbuf_data_w``
+     - not measured
+     - not measured
+     -
+     -
+   * - ``stuckat``
+     - 493 s
+     - 493 s
+     - 4 min
+     - 6 min
+
+The test figure before the change is the simulator's harness build (82 s)
+and all 375 tests on it (3,839 s), of which the 265 top tests took 3,745 s.
+After the change the top tests run on the Verilator build (192 s to build,
+564 s for 255 top tests), and the simulator's harness (82 s) serves the ten
+tests of ``dv/coverage/skip.txt``. The coverage figure before is the old
+Verilator build of the harness (589 s, with the constructors compiled at
+``-O1`` in three large files), the unit builds and runs and the merge
+(367 s), and the 255 top runs (564 s) that the coverage run made itself. The
+mutant figure before adds the cold harness build of each of the 11 copies
+with a top test (62.8 s each) in place of the shared cache, which cost one
+cold build and 4.5 s for each copy. Every mutant gave the same result as
+before (28 killed, 2 waived). The proof figures are the engines' processor
+times that SymbiYosys reports, and the equivalence runs were timed by the
+make target itself. The commit buffer's beat data task (``cbuf_data_w``)
+had used 171 s of processor time in its bit-level engine and reached step
+11 of 13 when this was written, and its time is not known. Its wall time
+was 510 s to 1,608 s in the runs of ``doc/formal.rst``, and it sets the
+time of ``make formal`` on eight cores. The proof estimates assume it needs
+no more than 600 s of processor time. The ``m31`` equivalence run has
+1,752 partitions, and its figure is scaled from the first 126 of them, which
+took about 0.55 s each. The stuck-at figure includes the virtual
+environment and its package installs.
+
+The expected wall times divide the processor time by the cores, and add the
+parts that cannot be spread: the harness builds before the first test, the
+longest test, and the longest proof task, which sets the time of ``make
+formal`` on eight cores. They are estimates for a quiet machine, and they
+add up to about 21 minutes on eight cores and 42 minutes on two.
+
+The timed clean-clone runs of ``.ci/run`` on a quiet machine go in the
+table below. None has been made yet.
+
+.. list-table:: Clean-clone runs of ``.ci/run``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Check
+     - 8 cores
+     - 2 cores
+   * - ``lint``
+     - not run
+     - not run
+   * - ``test``
+     - not run
+     - not run
+   * - ``elab``
+     - not run
+     - not run
+   * - ``mutants``
+     - not run
+     - not run
+   * - ``coverage``
+     - not run
+     - not run
+   * - ``formal``
+     - not run
+     - not run
+   * - ``stuckat``
+     - not run
+     - not run
+   * - whole run
+     - not run
+     - not run
 
 9. Results
 ==========
