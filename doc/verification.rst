@@ -1428,11 +1428,12 @@ cold build and 4.5 s for each copy. Every mutant gave the same result as
 before (28 killed, 2 waived). The proof figures are the engines' processor
 times that SymbiYosys reports, and the equivalence runs were timed by the
 make target itself. The commit buffer's beat data task (``cbuf_data_w``)
-had used 171 s of processor time in its bit-level engine and reached step
-11 of 13 when this was written, and its time is not known. Its wall time
-was 510 s to 1,608 s in the runs of ``doc/formal.rst``, and it sets the
-time of ``make formal`` on eight cores. The proof estimates assume it needs
-no more than 600 s of processor time. The ``m31`` equivalence run has
+reached its 1,800 s wall-clock timeout in the measured run, at a load
+average of 25 to 31, after about 240 s of processor time (the 740 s of the
+whole run less the 497 s of the other tasks), so its full time is not
+known. Its wall time was 510 s to 1,608 s in the runs of
+``doc/formal.rst``, and it sets the time of ``make formal`` on eight cores.
+The proof estimates assume it needs no more than 600 s of processor time. The ``m31`` equivalence run has
 1,752 partitions, and its figure is scaled from the first 126 of them, which
 took about 0.55 s each. The stuck-at figure includes the virtual
 environment and its package installs.
