@@ -204,12 +204,8 @@ Verification
   stuck-at 229 s), above the half hour aimed at. The checks have been made
   shorter since (``doc/verification.rst``, section 8.2), but no clean-clone
   run has been timed on a quiet machine with eight or with two cores.
-* The commit buffer's beat data proof (``cbuf_data_w``) has a wall-clock
-  timeout of 1,800 s. On the shared machine at a load average of 25 to 31
-  it reached that timeout after about 240 s of processor time, which fails
-  ``make formal``. Its full processor time has not been measured, and
-  neither has that of the ``m31`` equivalence run (about 950 s, scaled from
-  its first 126 of 1,752 partitions).
+* The processor time of the ``m31`` equivalence run has not been measured
+  in full. About 950 s was scaled from its first 126 of 1,752 partitions.
 * Verilator gives continuous assignments no line points, so the line figure
   overstates how much of files such as ``hwd_dcls.sv`` is exercised. Toggle
   and expression coverage are not measured.

@@ -1388,11 +1388,11 @@ table say.
      - 423 s
      - 1.5 min
      - 4 min
-   * - ``formal``, 18 proof tasks
-     - 533 s
-     - 497 s
-     - 10 min
-     - 20 min
+   * - ``formal``, 19 proof tasks
+     - over 773 s
+     - 530 s
+     - 5 min
+     - 15 min
    * - ``formal``, ``eqy m23``
      - 266 s
      - 266 s
@@ -1401,11 +1401,6 @@ table say.
    * - ``formal``, ``eqy m31``
      - about 950 s (estimated)
      - about 950 s (estimated)
-     -
-     -
-   * - ``formal``, ``cbuf_data_w``
-     - not measured
-     - not measured
      -
      -
    * - ``stuckat``
@@ -1427,22 +1422,22 @@ with a top test (62.8 s each) in place of the shared cache, which cost one
 cold build and 4.5 s for each copy. Every mutant gave the same result as
 before (28 killed, 2 waived). The proof figures are the engines' processor
 times that SymbiYosys reports, and the equivalence runs were timed by the
-make target itself. The commit buffer's beat data task (``cbuf_data_w``)
-reached its 1,800 s wall-clock timeout in the measured run, at a load
+make target itself. On its former engine the commit buffer's beat data
+task (``cbuf_data_w``) reached its 1,800 s wall-clock timeout, at a load
 average of 25 to 31, after about 240 s of processor time (the 740 s of the
-whole run less the 497 s of the other tasks), so its full time is not
-known. Its wall time was 510 s to 1,608 s in the runs of
-``doc/formal.rst``, and it sets the time of ``make formal`` on eight cores.
-The proof estimates assume it needs no more than 600 s of processor time. The ``m31`` equivalence run has
+whole run less the 497 s of the other 18 tasks), so the figure before is a
+lower bound. It now runs on Bitwuzla in 32.8 s, and the fence induction
+took 12 s against 48 s. On eight cores ``make formal`` is then set by the
+``m31`` equivalence run and the address data task (148 s). The ``m31`` equivalence run has
 1,752 partitions, and its figure is scaled from the first 126 of them, which
 took about 0.55 s each. The stuck-at figure includes the virtual
 environment and its package installs.
 
 The expected wall times divide the processor time by the cores, and add the
 parts that cannot be spread: the harness builds before the first test, the
-longest test, and the longest proof task, which sets the time of ``make
-formal`` on eight cores. They are estimates for a quiet machine, and they
-add up to about 21 minutes on eight cores and 42 minutes on two.
+longest test, and the longest proof task. They are estimates for a quiet
+machine, and they add up to about 16 minutes on eight cores and 37 minutes
+on two.
 
 The timed clean-clone runs of ``.ci/run`` on a quiet machine go in the
 table below. None has been made yet.
