@@ -37,18 +37,19 @@ cover:   depth 13
 # 900 s under a heavier load, so the commit buffer tasks get 1,800 s.
 timeout 1800
 
-# The bounded tasks run on the bit-level engine, except the beat data task.
-# Its last steps on that engine passed the 1,800 s timeout on a loaded
-# machine, while Bitwuzla checks all 13 steps in about 32 s of processor
-# time. The data tasks stop short of the stalled burst path because each
-# further step about doubles their run time. Yices had not closed the
-# induction step of the order task after several minutes, and Bitwuzla
-# closes it in under one.
+# The idle and bound tasks run faster on the bit-level engine, and the data
+# tasks on Bitwuzla. The beat data task passed the 1,800 s timeout on the
+# bit-level engine on a loaded machine, and Bitwuzla checks its 13 steps in
+# about 33 s of processor time. The address data task took 148 s there and
+# 79 s on Bitwuzla. The data tasks stop short of the stalled burst path
+# because each further step about doubles their run time. Yices had not
+# closed the induction step of the order task after several minutes, and
+# Bitwuzla closes it in under one.
 [engines]
 idle:    abc bmc3
 order:   smtbmc bitwuzla
 data_w:  smtbmc bitwuzla
-data_aw: abc bmc3
+data_aw: smtbmc bitwuzla
 bound:   abc bmc3
 cover:   smtbmc yices
 
