@@ -34,10 +34,11 @@ changes are not covered, because the split request is held low.
 
 The proofs use the ``smtbmc`` engine with Yices, except the bounded commit
 buffer tasks, which run faster on the ``abc bmc3`` engine, and the commit
-buffer order and beat data tasks and the fence induction, which use
-Bitwuzla. The beat data task reached its 1,800 s timeout on ``abc bmc3``
-at a load average of 25 to 31, after about 240 s of processor time, and
-Bitwuzla checked its 13 steps in 32.8 s. Bitwuzla
+buffer order and data tasks and the fence induction, which use Bitwuzla.
+The beat data task reached its 1,800 s timeout on ``abc bmc3`` at a load
+average of 25 to 31, after about 240 s of processor time, and Bitwuzla
+checked its 13 steps in 32.8 s. The address data task took 148 s of
+processor time on ``abc bmc3`` and 71.8 s on Bitwuzla. Bitwuzla
 closed the fence induction in 10.8 s of processor time against 48.0 s for
 Yices, while Yices found the fence covers in 7.5 s against 15.7 s. A full proof is a k-induction at the
 stated depth, and a bounded proof checks every trace up to the stated depth
@@ -699,8 +700,8 @@ side from before the change that holds a descriptor's stored flag until its
 check has run. On the changed write side every commit buffer task and
 ``secded_addr1`` were run again with ``sby`` outside ``make formal`` and
 pass (data_w in 759 seconds at a load average of about 20). The
-``fence_prove`` and ``cbuf_data_w`` times are from later runs with
-Bitwuzla, at a load average of 25 to 31.
+``fence_prove``, ``cbuf_data_w`` and ``cbuf_data_aw`` times are from later
+runs with Bitwuzla, at a load average of 25 to 31.
 
 .. list-table:: Tasks
    :header-rows: 1
@@ -725,12 +726,12 @@ Bitwuzla, at a load average of 25 to 31.
      - bmc
      - smtbmc Bitwuzla
      - 13
-     - 111 s
+     - 138 s
    * - ``cbuf_data_aw``
      - bmc
-     - abc bmc3
+     - smtbmc Bitwuzla
      - 15
-     - 1,003 s
+     - 126 s
    * - ``cbuf_bound``
      - bmc
      - abc bmc3

@@ -1390,7 +1390,7 @@ table say.
      - 4 min
    * - ``formal``, 19 proof tasks
      - over 773 s
-     - 530 s
+     - 454 s
      - 5 min
      - 15 min
    * - ``formal``, ``eqy m23``
@@ -1426,9 +1426,9 @@ make target itself. On its former engine the commit buffer's beat data
 task (``cbuf_data_w``) reached its 1,800 s wall-clock timeout, at a load
 average of 25 to 31, after about 240 s of processor time (the 740 s of the
 whole run less the 497 s of the other 18 tasks), so the figure before is a
-lower bound. It now runs on Bitwuzla in 32.8 s, and the fence induction
-took 12 s against 48 s. On eight cores ``make formal`` is then set by the
-``m31`` equivalence run and the address data task (148 s). The ``m31`` equivalence run has
+lower bound. It now runs on Bitwuzla in 32.8 s, the address data task in
+71.8 s against 148 s, and the fence induction in 12 s against 48 s. On
+eight cores ``make formal`` is then set by the ``m31`` equivalence run. The ``m31`` equivalence run has
 1,752 partitions, and its figure is scaled from the first 126 of them, which
 took about 0.55 s each. The stuck-at figure includes the virtual
 environment and its package installs.
