@@ -1428,9 +1428,9 @@ average of 25 to 31, after about 240 s of processor time (the 740 s of the
 whole run less the 497 s of the other 18 tasks), so the figure before is a
 lower bound. It now runs on Bitwuzla in 32.8 s, the address data task in
 71.8 s against 148 s, and the fence induction in 12 s against 48 s. On
-eight cores ``make formal`` is then set by the ``m31`` equivalence run. The ``m31`` equivalence run has
-1,752 partitions, and its figure is scaled from the first 126 of them, which
-took about 0.55 s each. The stuck-at figure includes the virtual
+eight cores ``make formal`` is then set by the ``m31`` equivalence run,
+which has 1,752 partitions. Its figure is scaled from the first 126 of
+them, which took about 0.55 s each. The stuck-at figure includes the virtual
 environment and its package installs.
 
 The expected wall times divide the processor time by the cores, and add the
