@@ -292,7 +292,11 @@ Verification
   their reasons in ``dv/coverage/skip.txt``.
 * A clean-clone run of ``.ci/run`` took 54 minutes on a shared 8-core
   machine (test 925 s, mutants 272 s, coverage 910 s, formal 837 s,
-  stuck-at 229 s), above the half hour aimed at.
+  stuck-at 229 s), above the half hour aimed at. The checks have been made
+  shorter since (``doc/verification.rst``, section 8.2), but no clean-clone
+  run has been timed on a quiet machine with eight or with two cores.
+* The processor time of the ``m31`` equivalence run has not been measured
+  in full. About 950 s was scaled from its first 126 of 1,752 partitions.
 * Verilator gives continuous assignments no line points, so the line figure
   overstates how much of files such as ``hwd_dcls.sv`` is exercised. Toggle
   and expression coverage are not measured.
