@@ -82,14 +82,12 @@ elab:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-# The simulator builds no coverage counters, so the top tests of make test
-# run on a Verilator build of the harness that counts lines, branches and
-# cover points, and make coverage takes up the databases of that run. Tests
-# in the skip file run on the simulator's harness instead.
+# The simulator builds no coverage counters, so make coverage runs the same
+# top tests again on a Verilator build of the harness that counts lines,
+# branches and cover points. Tests in the skip file are left out of it.
 COV_DIR     := $(BUILD)/coverage
 COV_TB_DIR  := $(COV_DIR)/tb
 COV_TB_BIN  := $(COV_TB_DIR)/V$(TB_TOP)
-COV_TOP_DIR := $(COV_DIR)/top
 COV_SOURCES := $(wildcard dv/coverage/*.sv dv/coverage/*.cpp)
 COV_OPTIONS := --coverage-line --coverage-user --assert --x-assign unique --x-initial unique -Wno-fatal \
 	+define+HWD_COVERAGE_BUILD
@@ -122,8 +120,7 @@ RUN_TESTS = $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TI
 	--unit-dut '$(UNIT_DUT)' --rtl $(RTL_F) $(addprefix --rtl ,$(MACROS_LIST)) $(RUNNER_ARGS) $(TESTS)
 
 test: tb
-	$(RUN_TESTS) --cov-top-bin $(COV_TB_BIN) --cov-top-build '$(COV_TB_BUILD)' \
-	  --cov-top-run '$(COV_TB_RUN)' --cov-data $(COV_TOP_DIR) $(if $(wildcard $(COV_SKIP)),--cov-skip $(COV_SKIP))
+	$(RUN_TESTS)
 
 # Tests alone, on a harness that is already built
 run-tests:
@@ -152,7 +149,7 @@ coverage:
 	@for tool in verilator verilator_coverage; do \
 	  command -v $$tool > /dev/null || { echo "coverage: $$tool not found"; exit 1; }; done
 	$(PYTHON) dv/scripts/coverage.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(COV_DIR) \
-	  --top-bin $(COV_TB_BIN) --top-build '$(COV_TB_BUILD)' --top-run '$(COV_TB_RUN)' --reuse $(COV_TOP_DIR) \
+	  --top-bin $(COV_TB_BIN) --top-build '$(COV_TB_BUILD)' --top-run '$(COV_TB_RUN)' \
 	  --unit-build '$(COV_UNIT_BUILD)' --unit-run '$(COV_UNIT_RUN)' \
 	  --rtl $(RTL_F) $(addprefix --rtl ,$(MACROS_LIST)) --shipped $(RTL_F) \
 	  --exclusions dv/coverage/exclusions.txt $(if $(wildcard $(COV_SKIP)),--skip $(COV_SKIP)) \
