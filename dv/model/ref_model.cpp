@@ -194,6 +194,39 @@ FaultOutcome expected_outcome(const RegisterModel &regs, uint64_t status) {
 }
 
 // ----------------------------------------------------------------------------
+// Register copies
+// ----------------------------------------------------------------------------
+void RegCopyModel::reset() {
+  for (int c = 0; c < 2; ++c) {
+    flipped_[size_t(c)].clear();
+    parity_flip_[size_t(c)] = false;
+  }
+}
+
+void RegCopyModel::flip(int copy, int index) {
+  if (index < 0) {
+    parity_flip_[size_t(copy)] = !parity_flip_[size_t(copy)];
+    return;
+  }
+  std::set<int> &bits = flipped_[size_t(copy)];
+  if (!bits.erase(index)) bits.insert(index);
+}
+
+bool RegCopyModel::parity_bad(int copy) const {
+  return ((flipped_[size_t(copy)].size() & 1) != 0) != parity_flip_[size_t(copy)];
+}
+
+CopyState RegCopyModel::settle() {
+  if (!differ()) return CopyState::EQUAL;
+  bool bad0 = parity_bad(0), bad1 = parity_bad(1);
+  if (bad0 == bad1) return CopyState::UNRESOLVED;
+  int good = bad0 ? 1 : 0;
+  flipped_[size_t(1 - good)]     = flipped_[size_t(good)];
+  parity_flip_[size_t(1 - good)] = parity_flip_[size_t(good)];
+  return CopyState::CORRECTED;
+}
+
+// ----------------------------------------------------------------------------
 // Release checker
 // ----------------------------------------------------------------------------
 void ReleaseChecker::error(uint64_t cycle, const std::string &text) {
@@ -431,6 +464,42 @@ void LineChecker::check(uint64_t cycle, int core, const RequestLines &seen, cons
 // reset, when the start-up restart has taken the skew. The lock exit is
 // told from a plain commit by the clear row in the cycle after it, and a
 // lock entry may show either mode's row until the cores resume in lock mode.
+// The hold-off rises in the cycle after a recovery starts. With no
+// non-idempotent access in the replay slot it may fall from then on and is
+// low from the cycle after the recovery's resume. With one it stays high
+// until core 0 repeats the access, and then may fall. It is low from the
+// next commit in both cases.
+void LineChecker::hold_step(const LineSample &s, uint64_t cycle) {
+  constexpr uint64_t RESUME_SLACK = 1;
+  if (s.ni_sent) slot_held_ = true;
+  if (s.discard) {
+    if (hold_ == Hold::LOW) holdoffs_++;
+    hold_      = Hold::HELD;
+    awaiting_  = slot_held_;
+    resumed_   = false;
+    holdoff_   = true;
+    return;
+  }
+  if (s.commit) {
+    slot_held_ = false;
+    hold_      = Hold::LOW;
+    holdoff_   = false;
+    return;
+  }
+  if (hold_ == Hold::LOW) {
+    holdoff_ = false;
+    return;
+  }
+  if (s.resume && !resumed_) {
+    resumed_      = true;
+    resume_cycle_ = cycle;
+  }
+  if (hold_ == Hold::HELD && (!awaiting_ || (resumed_ && s.ni_repeat))) hold_ = Hold::FREE;
+  if (hold_ == Hold::FREE && !awaiting_ && resumed_ && cycle > resume_cycle_ + RESUME_SLACK) hold_ = Hold::LOW;
+  if (hold_ == Hold::FREE && !s.hold_out[0]) hold_ = Hold::LOW;
+  holdoff_ = hold_ == Hold::HELD || (hold_ == Hold::FREE && s.hold_out[0]);
+}
+
 void LineChecker::sample(const LineSample &s, uint64_t cycle) {
   std::array<RequestLines, 2> seen;
   for (int c = 0; c < 2; ++c) seen[c] = {s.irq_out[c], s.dbg_out[c], s.hold_out[c]};
@@ -442,6 +511,9 @@ void LineChecker::sample(const LineSample &s, uint64_t cycle) {
       error(cycle, "core 1 request lines high during the block reset");
     since_reset_ = 0;
     holdoff_     = false;
+    hold_        = Hold::LOW;
+    slot_held_   = false;
+    awaiting_    = false;
     mode_        = Mode::LOCK;
     source_      = 0;
     core0_.clear();
@@ -450,13 +522,7 @@ void LineChecker::sample(const LineSample &s, uint64_t cycle) {
   }
   since_reset_++;
 
-  // Hold-off
-  if (s.discard) {
-    if (!holdoff_) holdoffs_++;
-    holdoff_ = true;
-  } else if (s.commit) {
-    holdoff_ = false;
-  }
+  hold_step(s, cycle);
 
   // Mode
   bool exit_commit = mode_ == Mode::EXIT && cycle == last_commit_ + 1;

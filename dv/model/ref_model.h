@@ -8,6 +8,7 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -113,6 +114,30 @@ class RegisterModel {
 };
 
 // ----------------------------------------------------------------------------
+// Two stored copies of one safety field, each with its own parity
+// ----------------------------------------------------------------------------
+// A flip makes the copies differ. The copy whose parity fails is reloaded
+// from the other and REG_CE is raised once. With both parities good or both
+// bad the difference stays, and REG is raised until the field is written or
+// the block is reset. Index -1 flips the parity of a copy.
+enum class CopyState { EQUAL, CORRECTED, UNRESOLVED };
+
+class RegCopyModel {
+ public:
+  void flip(int copy, int index);
+  void write() { reset(); }
+  void reset();
+  // Settles the copies after the flips so far, returning the outcome
+  CopyState settle();
+  bool differ() const { return flipped_[0] != flipped_[1]; }
+
+ private:
+  bool parity_bad(int copy) const;
+  std::array<std::set<int>, 2> flipped_;
+  std::array<bool, 2> parity_flip_{false, false};
+};
+
+// ----------------------------------------------------------------------------
 // Release checker: what may leave on system port 0, and when
 // ----------------------------------------------------------------------------
 struct WriteRecord {
@@ -196,6 +221,9 @@ struct LineSample {
   std::array<uint64_t, 2> irq_out{0, 0};
   std::array<bool, 2>     dbg_out{false, false};
   std::array<bool, 2>     hold_out{false, false};
+  // Non-idempotent address handshakes on system port 0 and on core 0's port
+  bool ni_sent   = false;
+  bool ni_repeat = false;
 };
 
 struct RequestLines {
@@ -223,9 +251,18 @@ class LineChecker {
   void error(uint64_t cycle, const std::string &text);
   void check(uint64_t cycle, int core, const RequestLines &seen, const RequestLines &want, const char *row);
 
+  // Hold-off: required high, free to fall, or low
+  enum class Hold { LOW, HELD, FREE };
+  void hold_step(const LineSample &s, uint64_t cycle);
+
   int      skew_ = 0;
   uint64_t since_reset_ = 0;
   bool     holdoff_ = false;
+  Hold     hold_ = Hold::LOW;
+  bool     slot_held_ = false;
+  bool     awaiting_ = false;
+  bool     resumed_ = false;
+  uint64_t resume_cycle_ = 0;
   uint64_t holdoffs_ = 0;
   Mode     mode_ = Mode::LOCK;
   int      source_ = 0;
