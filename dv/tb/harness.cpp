@@ -92,6 +92,7 @@ void Harness::cycle() {
   top_->i_clk = 0;
   drive();
   top_->eval();
+  if (payload_probe_) probe_payload_step();
   sample_and_step();
   advance_ref(time_ps_ + CORE_PERIOD_PS - 1);
   time_ps_ += CORE_PERIOD_PS;
@@ -249,6 +250,7 @@ void Harness::drive() {
       o.tcm_wstrb = tcm_override_.tcm_wstrb;
     }
     if (tcm_driver_) tcm_driver_(c, o);
+    if (idle_noise_) add_idle_noise(c, o);
     core_driven_[c] = o;
   }
 
@@ -296,6 +298,128 @@ void Harness::drive() {
 }
 
 // ----------------------------------------------------------------------------
+// Readies against the payload of the same cycle
+// ----------------------------------------------------------------------------
+#define DRIVE_PAYLOAD(port, o)               \
+  DRIVE_AX(port, aw, (o).aw)                 \
+  DRIVE_AX(port, ar, (o).ar)                 \
+  top_->i_##port##_wdata = (o).w.data;       \
+  top_->i_##port##_wstrb = (o).w.strb;       \
+  top_->i_##port##_wlast = (o).w.last;
+
+// Noise starts once core 0 is out of reset, because the block's copy of core
+// 0's outputs is cleared by its own reset and would differ from core 1's.
+void Harness::add_idle_noise(int core, CoreOut &out) {
+  auto next = [&] {
+    payload_seed_ += 0x9e3779b97f4a7c15ull;
+    uint64_t x = payload_seed_;
+    x ^= x >> 30;
+    x *= 0xbf58476d1ce4e5b9ull;
+    x ^= x >> 27;
+    x *= 0x94d049bb133111ebull;
+    return x ^ (x >> 31);
+  };
+  if (core == 0) {
+    IdleNoise n;
+    for (AxiAx *ax : {&n.aw, &n.ar}) {
+      uint64_t r = next();
+      uint64_t page = (r & 3) == 0 ? NIDEV_BASE : (r & 3) == 1 ? DEV_BASE : (r >> 8 & 0xffff) << 12;
+      ax->addr  = page + (r >> 32 & 0xff8);
+      ax->id    = uint8_t(r >> 2 & 0xf);
+      ax->len   = uint8_t(r >> 40 & 0xf);
+      ax->size  = uint8_t(r >> 44 & 3);
+      ax->burst = uint8_t(r >> 46 & 1);
+      ax->cache = uint8_t(r >> 48 & 0xf);
+      ax->prot  = uint8_t(r >> 52 & 7);
+      ax->qos   = uint8_t(r >> 56 & 0xf);
+    }
+    n.w.data = next();
+    n.w.strb = uint8_t(next());
+    n.w.last = n.w.strb & 1;
+    n.active = core_in_[0].rst_n && !rst_asserted_;
+    idle_history_.push_back(n);
+    while (idle_history_.size() > size_t(options.skew) + 1) idle_history_.pop_front();
+  }
+  if (idle_history_.size() < size_t(core ? options.skew : 0) + 1) return;
+  const IdleNoise &n = core ? idle_history_.front() : idle_history_.back();
+  if (!n.active) return;
+  if (!out.aw_valid) out.aw = n.aw;
+  if (!out.ar_valid) out.ar = n.ar;
+  if (!out.w_valid) out.w = n.w;
+}
+
+void Harness::probe_payload_step() {
+  constexpr int TRIES = 4;
+  auto readies = [&] {
+    return std::array<bool, 6>{bool(top_->o_c0_awready), bool(top_->o_c0_wready), bool(top_->o_c0_arready),
+                               bool(top_->o_c1_awready), bool(top_->o_c1_wready), bool(top_->o_c1_arready)};
+  };
+  static const char *names[6] = {"core 0 AWREADY", "core 0 WREADY", "core 0 ARREADY",
+                                 "core 1 AWREADY", "core 1 WREADY", "core 1 ARREADY"};
+  auto next = [&] {
+    payload_seed_ += 0x9e3779b97f4a7c15ull;
+    uint64_t x = payload_seed_;
+    x ^= x >> 30;
+    x *= 0xbf58476d1ce4e5b9ull;
+    x ^= x >> 27;
+    x *= 0x94d049bb133111ebull;
+    return x ^ (x >> 31);
+  };
+  auto address = [&](uint64_t original) {
+    static const uint64_t bases[4] = {NIDEV_BASE, DEV_BASE, 0, 0};
+    uint64_t pick = next();
+    uint64_t base = bases[pick & 3];
+    if ((pick & 3) == 3) return (original ^ next()) & 0xffffffffffull;
+    return (base + (next() & 0xfff8)) & 0xffffffffffull;
+  };
+  auto shuffle = [&](AxiAx &ax) {
+    uint64_t r = next();
+    ax.id    = uint8_t(r & 0xf);
+    ax.addr  = address(ax.addr);
+    ax.len   = uint8_t(r >> 4 & 0xf);
+    ax.size  = uint8_t(r >> 8 & 3);
+    ax.burst = uint8_t(r >> 10 & 1);
+    ax.cache = uint8_t(r >> 12 & 0xf);
+    ax.prot  = uint8_t(r >> 16 & 7);
+    ax.qos   = uint8_t(r >> 20 & 0xf);
+  };
+
+  const CoreOut &c0 = core_driven_[0];
+  payload_counts_.cycles++;
+  bool ni = (c0.aw_valid && regs_.in_ni_region(c0.aw.addr)) || (c0.ar_valid && regs_.in_ni_region(c0.ar.addr));
+  bool plain = (c0.aw_valid && !regs_.in_ni_region(c0.aw.addr)) || (c0.ar_valid && !regs_.in_ni_region(c0.ar.addr));
+  if (ni) payload_counts_.ni_valid++;
+  if (plain) payload_counts_.plain_valid++;
+  if (!c0.aw_valid && !c0.ar_valid) payload_counts_.idle++;
+
+  std::array<bool, 6> base = readies();
+  for (int k = 0; k < TRIES; ++k) {
+    std::array<CoreOut, 2> other = core_driven_;
+    for (auto &o : other) {
+      shuffle(o.aw);
+      shuffle(o.ar);
+      o.w.data = next();
+      o.w.strb = uint8_t(next());
+      o.w.last = next() & 1;
+    }
+    DRIVE_PAYLOAD(c0, other[0])
+    DRIVE_PAYLOAD(c1, other[1])
+    top_->eval();
+    std::array<bool, 6> seen = readies();
+    for (int r = 0; r < 6; ++r)
+      if (seen[size_t(r)] != base[size_t(r)] && payload_dependence_.size() < 16)
+        payload_dependence_.push_back("cycle " + std::to_string(cycle_) + ": " + names[r] + " " +
+                                      std::to_string(base[size_t(r)]) + " with the core's payload (" +
+                                      to_string(c0.aw) + ", " + to_string(c0.ar) + "), " +
+                                      std::to_string(seen[size_t(r)]) + " with (" + to_string(other[0].aw) +
+                                      ", " + to_string(other[0].ar) + ")");
+  }
+  DRIVE_PAYLOAD(c0, core_driven_[0])
+  DRIVE_PAYLOAD(c1, core_driven_[1])
+  top_->eval();
+}
+
+// ----------------------------------------------------------------------------
 // Sample, check and step the models
 // ----------------------------------------------------------------------------
 void Harness::sample_and_step() {
@@ -326,6 +450,11 @@ void Harness::sample_and_step() {
     l.irq_out   = {in0.irq, in1.irq};
     l.dbg_out   = {in0.dbg_req, in1.dbg_req};
     l.hold_out  = {in0.irq_hold, in1.irq_hold};
+    const CoreOut &c0 = core_driven_[0];
+    l.ni_sent = (sys[0].aw_valid && sys_rsp_[0].aw_ready && regs_.in_ni_region(sys[0].aw.addr)) ||
+                (sys[0].ar_valid && sys_rsp_[0].ar_ready && regs_.in_ni_region(sys[0].ar.addr));
+    l.ni_repeat = (c0.aw_valid && in0.aw_ready && regs_.in_ni_region(c0.aw.addr)) ||
+                  (c0.ar_valid && in0.ar_ready && regs_.in_ni_region(c0.ar.addr));
     lines_.sample(l, cycle_);
   }
 

@@ -6,6 +6,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
@@ -190,6 +191,23 @@ class Harness {
   const LineChecker &lines() const { return lines_; }
   // Called at the end of every cycle
   void set_observer(const std::function<void()> &observer) { observer_ = observer; }
+  // Re-evaluates every cycle with other AXI payloads on both core ports and
+  // records each core ready that follows them
+  void probe_payload(bool on, uint64_t seed) {
+    payload_probe_ = on;
+    payload_seed_  = seed;
+  }
+  struct PayloadCounts {
+    uint64_t cycles = 0;
+    uint64_t ni_valid = 0;
+    uint64_t plain_valid = 0;
+    uint64_t idle = 0;
+  };
+  const PayloadCounts &payload_counts() const { return payload_counts_; }
+  const std::vector<std::string> &payload_dependence() const { return payload_dependence_; }
+  // Random AW, W and AR payloads on core 0 while each valid is low, repeated
+  // on core 1 S cycles later
+  void idle_payload_noise(bool on) { idle_noise_ = on; }
 
   // End of test: close the last epoch, drain, compare with the expected run
   void finish(const Expected &expected, bool expect_clean);
@@ -208,6 +226,7 @@ class Harness {
   void sample_and_step();
   void advance_ref(uint64_t until);
   void collect_errors();
+  void probe_payload_step();
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vhwd_tb_top> top_;
@@ -231,6 +250,18 @@ class Harness {
   LineChecker lines_;
   std::function<void()> observer_;
   TcmDriver tcm_driver_;
+  bool payload_probe_ = false;
+  bool idle_noise_ = false;
+  struct IdleNoise {
+    AxiAx aw, ar;
+    AxiW  w;
+    bool  active = false;
+  };
+  std::deque<IdleNoise> idle_history_;
+  void add_idle_noise(int core, CoreOut &out);
+  uint64_t payload_seed_ = 0;
+  PayloadCounts payload_counts_;
+  std::vector<std::string> payload_dependence_;
 
   // Checkpoint reference: the compared save stream of the last commit
   std::vector<uint64_t> capture_;
