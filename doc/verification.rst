@@ -64,12 +64,18 @@ every top-level test, selected on its command line.
      - TCM bit flips and register copy mismatches.
    * - ``dv/tb/tests_sources.cpp``
      - Every fault source under every reaction code.
+   * - ``dv/tb/tests_post.cpp``
+     - Corrections after release 1.0: TCM repair on a core read, raw undo
+       entries, register copies with parity, readies against the payload
+       and the interrupt latency after a recovery.
    * - ``dv/model/merge_model.{h,cpp}``
      - Expected bytes and responses of reads over held writes.
    * - ``dv/model/bus_script.{h,cpp}``
      - Scripted AXI requests of one core, each timed from an earlier event.
    * - ``dv/model/secded.h``
      - TCM check bits from the column table of the TCM architecture.
+   * - ``dv/model/tcm_image.h``
+     - Stored TCM code words, the undo log and the sources they raise.
    * - ``dv/model/core_model.{h,cpp}``
      - Seeded program model of one core.
    * - ``dv/model/ref_model.{h,cpp}``
@@ -269,14 +275,33 @@ returned to a core. Its parts are listed in the table below.
      - Interrupt, debug request and hold lines to both cores by the table of
        the interface specification, every cycle. Core 0 is checked in the
        same cycle and core 1 against core 0's lock-mode lines S cycles
-       earlier, except in the first 64 cycles after a reset. The hold-off is
-       taken high from the discard cycle to the cycle before the next
-       commit, and the lock-mode source from CTRL.LOCK_SRC when SPLIT_REQ
-       clears.
+       earlier, except in the first 64 cycles after a reset. The hold-off
+       and the lock-mode source follow the rules given below this table.
+   * - TCM image
+     - Stored code word of every TCM word that a test touches. A core read
+       that corrects a single-bit error raises TCM_CE and repairs the word,
+       and an uncorrectable word gives the error flag and TCM_RD. The first
+       write to a word in an epoch logs its raw code word, and a recovery
+       writes the logged words back unchanged, newest first.
+   * - Register copies
+     - Flipped bits and parity of both copies of one field. Copies that
+       differ with one failing parity are reloaded from the good copy and
+       give REG_CE once. A difference with both parities good or both bad
+       gives REG until the field is written or the block is reset.
 
 Commits are counted on the sequencer's ``o_commit`` port and compared with
 EPOCH_COUNT at the end of each test. The open epoch is discarded on the
 sequencer's ``o_discard`` port.
+
+The hold-off must be high from the discard cycle. The harness marks a
+non-idempotent address handshake on system port 0 as an access held in the
+replay slot until the next commit. With no such access the hold-off may fall
+from the cycle after the discard, and it must be low from the second cycle
+after the recovery's resume. With one it must stay high until core 0 repeats
+the address handshake of a non-idempotent access, and may fall from then on.
+Once low it stays low until the next discard, and it is low from the next
+commit in every case. The lock-mode source is taken from CTRL.LOCK_SRC when
+SPLIT_REQ clears.
 
 The line checker has no view of the mode register, so it follows the mode
 changes from the ports. After SPLIT_REQ is set, a commit followed in the
@@ -333,8 +358,8 @@ cycle and the test ends with ``FAIL``.
        fail-stop.
    * - Lines
      - In the debug tests and in the recovery-point, mode-change,
-       recover-at-commit and stress tests of ``tests_vmd.cpp``, the line
-       checker of section 1.5 every cycle.
+       recover-at-commit and stress tests of ``tests_vmd.cpp`` and in
+       ``post_irq_latency``, the line checker of section 1.5 every cycle.
    * - Commit-buffer ports
      - In the ``vcb_*`` tests, the port watcher described below.
 
@@ -794,6 +819,48 @@ in the table below. The harness option ``--test`` selects the test.
      - One bit of one field of either register copy held inverted. REG must
        raise fail-stop with NMI within a few cycles, and under the interrupt
        reaction every field of both copies is walked.
+   * - ``post_read_ce``
+     - With the scrubber off, one data bit (``check``: one check bit) of a
+       committed word is flipped and the cores read it. Both cores must get
+       the corrected data without the error flag, TCM_CE must be set with no
+       recovery, and the array word must equal the TCM image, which holds the
+       repaired word. A second read must raise nothing.
+   * - ``post_writeback_recover``
+     - A word committed with A is stored with B, one bit of B is flipped and
+       a core read corrects it, so its write-back is queued. A flip of core
+       1's AXI write data 0 to 7 cycles after core 1's copy of the read
+       starts a recovery each time. The replay must leave A in the array, as the TCM
+       image gives, with TCM_CE set, also 200 cycles after the next commit.
+       ``scrub`` keeps the scrubber running.
+   * - ``post_undo_raw``
+     - A full store over a word with a double-bit error, then a recovery from
+       an injected CMP0. The replay must restore the raw uncorrectable code
+       word with no source beside CMP0 and no fail-stop. The next core read
+       must give the error flag and TCM_RD and a second recovery, and a
+       committed full store must repair the word.
+   * - ``post_reg_flip``
+     - One seeded bit of skew, epoch timer, a region limit, a reaction code
+       and an injection bit of an unused source, and a watchdog window, with
+       LOCK.CFG and LOCK.FCU set or clear, flipped through ``tb_reg_flip``. A
+       flip of copy 0, then of copy 1, must each give REG_CE once and nothing
+       after a clear. A data and a parity flip in one copy must give REG
+       again after every clear, until a write of the field where the lock
+       allows one and until the block reset.
+   * - ``post_ready_payload``
+     - A program with device, non-idempotent and burst accesses, with random
+       AW, W and AR payloads on both cores while each valid is low (core 1's
+       S cycles after core 0's). In every cycle the block is evaluated again
+       with four other random payloads on both cores, and no AWREADY, WREADY
+       or ARREADY of either core may change. The run must present both
+       non-idempotent and plain addresses with a valid and end with the
+       reference image.
+   * - ``post_irq_latency``
+     - A recovery started by a core 1 output flip, with an interrupt raised
+       during it and held. The cycles from the recovery's resume to core 0
+       entering the handler are printed and must be within the bound of the
+       interface specification, and the handler must start before the next
+       commit. ``ni`` starts the recovery after a non-idempotent access was
+       sent, so the re-executed epoch repeats it from the replay slot.
 
 4.1 Design-review cases
 -----------------------
