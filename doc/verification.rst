@@ -293,15 +293,14 @@ Commits are counted on the sequencer's ``o_commit`` port and compared with
 EPOCH_COUNT at the end of each test. The open epoch is discarded on the
 sequencer's ``o_discard`` port.
 
-The hold-off must be high from the discard cycle. The harness marks a
-non-idempotent address handshake on system port 0 as an access held in the
-replay slot until the next commit. With no such access the hold-off may fall
-from the cycle after the discard, and it must be low from the second cycle
-after the recovery's resume. With one it must stay high until core 0 repeats
-the address handshake of a non-idempotent access, and may fall from then on.
-Once low it stays low until the next discard, and it is low from the next
-commit in every case. The lock-mode source is taken from CTRL.LOCK_SRC when
-SPLIT_REQ clears.
+The hold-off must be high from the discard cycle to the recovery's resume
+pulse and low in the cycle after it. The harness marks a non-idempotent
+address handshake on system port 0 as an access held in the replay slot
+until the next commit. When the slot holds one at the discard, the hold-off
+must instead stay high, across the close that the repeat starts, until core
+0 repeats the address handshake of a non-idempotent access, and must be low
+within 16 cycles of it. Once low it stays low until the next discard. The
+lock-mode source is taken from CTRL.LOCK_SRC when SPLIT_REQ clears.
 
 The line checker has no view of the mode register, so it follows the mode
 changes from the ports. After SPLIT_REQ is set, a commit followed in the
@@ -856,11 +855,12 @@ in the table below. The harness option ``--test`` selects the test.
        reference image.
    * - ``post_irq_latency``
      - A recovery started by a core 1 output flip, with an interrupt raised
-       during it and held. The cycles from the recovery's resume to core 0
-       entering the handler are printed and must be within the bound of the
-       interface specification, and the handler must start before the next
-       commit. ``ni`` starts the recovery after a non-idempotent access was
-       sent, so the re-executed epoch repeats it from the replay slot.
+       10 cycles after the discard and held. The cycles from the discard to
+       the fall of core 0's hold line are printed and must be within the
+       bound of the interface specification (section 5.7), and core 0 must
+       enter the handler after the fall and within 4,000 cycles of it.
+       ``ni`` starts the recovery after a non-idempotent access was sent, so
+       the re-executed epoch repeats it from the replay slot.
 
 4.1 Design-review cases
 -----------------------

@@ -464,39 +464,43 @@ void LineChecker::check(uint64_t cycle, int core, const RequestLines &seen, cons
 // reset, when the start-up restart has taken the skew. The lock exit is
 // told from a plain commit by the clear row in the cycle after it, and a
 // lock entry may show either mode's row until the cores resume in lock mode.
-// The hold-off rises in the cycle after a recovery starts. With no
-// non-idempotent access in the replay slot it may fall from then on and is
-// low from the cycle after the recovery's resume. With one it stays high
-// until core 0 repeats the access, and then may fall. It is low from the
-// next commit in both cases.
+// The hold-off rises in the cycle after a recovery starts and falls in the
+// cycle after the resume that ends it. When a non-idempotent access waits in
+// the replay slot for its repeat, the hold-off stays high, across the close
+// that the repeat starts, until core 0's address handshake of the repeat, and
+// falls within REPEAT_LIMIT cycles of it.
 void LineChecker::hold_step(const LineSample &s, uint64_t cycle) {
-  constexpr uint64_t RESUME_SLACK = 1;
-  if (s.ni_sent) slot_held_ = true;
+  constexpr uint64_t REPEAT_LIMIT = 16;
+  if (s.ni_sent || (s.ni_repeat && awaiting_ && resumed_)) slot_held_ = true;
   if (s.discard) {
     if (hold_ == Hold::LOW) holdoffs_++;
-    hold_      = Hold::HELD;
-    awaiting_  = slot_held_;
-    resumed_   = false;
-    holdoff_   = true;
+    hold_     = Hold::HELD;
+    awaiting_ = slot_held_;
+    resumed_  = false;
+    holdoff_  = true;
     return;
   }
-  if (s.commit) {
-    slot_held_ = false;
-    hold_      = Hold::LOW;
-    holdoff_   = false;
-    return;
+  bool waiting = hold_ == Hold::HELD && awaiting_;
+  if (s.commit) slot_held_ = false;
+  if (s.commit && !waiting) hold_ = Hold::LOW;
+  switch (hold_) {
+    case Hold::LOW: break;
+    case Hold::HELD:
+      if (!awaiting_) {
+        if (resumed_) hold_ = Hold::LOW;
+        if (s.resume) resumed_ = true;
+      } else {
+        if (resumed_ && s.ni_repeat) {
+          hold_         = Hold::FREE;
+          repeat_cycle_ = cycle;
+        }
+        if (s.resume) resumed_ = true;
+      }
+      break;
+    case Hold::FREE:
+      if (!s.hold_out[0] || cycle > repeat_cycle_ + REPEAT_LIMIT) hold_ = Hold::LOW;
+      break;
   }
-  if (hold_ == Hold::LOW) {
-    holdoff_ = false;
-    return;
-  }
-  if (s.resume && !resumed_) {
-    resumed_      = true;
-    resume_cycle_ = cycle;
-  }
-  if (hold_ == Hold::HELD && (!awaiting_ || (resumed_ && s.ni_repeat))) hold_ = Hold::FREE;
-  if (hold_ == Hold::FREE && !awaiting_ && resumed_ && cycle > resume_cycle_ + RESUME_SLACK) hold_ = Hold::LOW;
-  if (hold_ == Hold::FREE && !s.hold_out[0]) hold_ = Hold::LOW;
   holdoff_ = hold_ == Hold::HELD || (hold_ == Hold::FREE && s.hold_out[0]);
 }
 

@@ -262,7 +262,7 @@ class LineChecker {
   bool     slot_held_ = false;
   bool     awaiting_ = false;
   bool     resumed_ = false;
-  uint64_t resume_cycle_ = 0;
+  uint64_t repeat_cycle_ = 0;
   uint64_t holdoffs_ = 0;
   Mode     mode_ = Mode::LOCK;
   int      source_ = 0;

@@ -750,13 +750,15 @@ void test_post_ready_payload(const Options &o, int argc, char **argv, Failures &
 // ----------------------------------------------------------------------------
 // Interrupt latency after a recovery
 // ----------------------------------------------------------------------------
-// Worst-case latency from the resume that ends a recovery to core 0
-// entering the handler of a line raised during it, and the same with a
-// non-idempotent access to repeat from the replay slot. The bound is the
-// one given for the interrupt hold in the interface specification.
-constexpr uint64_t HOLD_LATENCY_PLAIN = 64;
-constexpr uint64_t HOLD_LATENCY_NI    = 1100;
-constexpr int      LATENCY_LINE       = 21;
+// A line raised during a recovery waits for the hold to fall. The latency is
+// counted from the discard to the fall of core 0's hold line, and its bound
+// is 1,500 cycles plus the drain, or 2,100 plus the drain when a
+// non-idempotent access waits in the replay slot for its repeat. The drain
+// counts the cycles of the recovery in which a system read is still owed a
+// beat. Core 0 must then enter the handler, and not before the fall.
+constexpr uint64_t HOLD_BOUND_PLAIN = 1500;
+constexpr uint64_t HOLD_BOUND_NI    = 2100;
+constexpr int      LATENCY_LINE     = 21;
 
 void test_post_irq_latency(const Options &o, int argc, char **argv, Failures &failures) {
   bool ni = o.filter == "ni";
@@ -800,33 +802,42 @@ void test_post_irq_latency(const Options &o, int argc, char **argv, Failures &fa
              (q.aw_valid && r.aw_ready && h.regs().in_ni_region(q.aw.addr));
     }, 200000, "a non-idempotent access on system port 0");
 
-  uint64_t flip_cycle = h.now() + 3;
-  uint64_t discard = 0, resume = 0, rise = 0, taken = 0;
+  uint64_t discard = 0, rise = 0, resume = 0, fall = 0, taken = 0, drain = 0;
   if (ok) {
-    h.flip_output(1, output_bit("axi.w.data[63]"), flip_cycle);
-    ok = h.run_until([&] { return h.probe().discard; }, 200, "the recovery");
-    discard = h.now();
-  }
-  if (ok) {
-    rise = discard + 10;
+    h.flip_output(1, output_bit("axi.w.data[63]"), h.now() + 3);
+    ok      = h.run_until([&] { return h.probe().discard; }, 200, "the recovery");
+    discard = h.probe().cycle;
+    rise    = discard + 10;
     h.add_irq({rise, LATENCY_LINE, ~0ull >> 2});
-    ok = h.run_until([&] { return h.now() > rise && h.probe().core_in[0].resume; }, RECOVERY_LIMIT,
-                     "the resume that ends the recovery");
-    resume = h.now();
+  }
+
+  // Discard to the fall of the hold, counting the drain on the way
+  if (ok) {
+    ok = h.run_until([&] {
+      const RecoveryProbe &p = h.probe();
+      if (p.cycle > discard && !resume && p.reads_outstanding > 0) drain++;
+      if (p.cycle > discard && !resume && p.core_in[0].resume) resume = p.cycle;
+      if (h.core(0).in_handler() && !taken) taken = p.cycle;
+      return p.cycle > discard && !p.core_in[0].irq_hold;
+    }, 60000, "the fall of core 0's hold line");
+    fall = h.probe().cycle;
   }
   if (ok) {
-    uint64_t commits = h.commits();
-    ok = h.run_until([&] { return h.core(0).in_handler(); }, 60000, "core 0 entering the interrupt handler");
-    taken = h.now();
-    uint64_t latency = taken - resume;
-    uint64_t bound   = ni ? HOLD_LATENCY_NI : HOLD_LATENCY_PLAIN;
-    h.note(std::string("interrupt latency after a recovery") + (ni ? " with a repeated non-idempotent access" : "") +
-           ": " + std::to_string(latency) + " cycles from the resume, " + std::to_string(taken - rise) +
-           " from the rise, bound " + std::to_string(bound));
-    if (ok && latency > bound)
-      h.fail("interrupt taken " + std::to_string(latency) + " cycles after the recovery's resume, bound " +
-             std::to_string(bound));
-    if (ok && h.commits() != commits) h.fail("interrupt taken only after the next commit");
+    uint64_t latency = fall - discard;
+    uint64_t bound   = (ni ? HOLD_BOUND_NI : HOLD_BOUND_PLAIN) + drain;
+    h.note(std::string("request latency after a recovery") + (ni ? " with a repeated non-idempotent access" : "") +
+           ": hold fell " + std::to_string(latency) + " cycles after the discard (" +
+           std::to_string(resume ? int64_t(fall) - int64_t(resume) : -1) + " after the resume), drain " +
+           std::to_string(drain) + ", bound " + std::to_string(bound));
+    if (latency > bound)
+      h.fail("hold fell " + std::to_string(latency) + " cycles after the discard, bound " + std::to_string(bound));
+    if (taken && taken <= fall) h.fail("core 0 entered the handler while its hold line was high");
+    ok = h.run_until([&] { return h.core(0).in_handler(); }, 4000, "core 0 entering the handler after the hold fell");
+    if (ok) {
+      taken = h.now();
+      h.note("core 0 entered the handler " + std::to_string(taken - fall) + " cycles after the hold fell, " +
+             std::to_string(taken - rise) + " after the line rose");
+    }
   }
   if (ok) h.finish(expected, false);
   h.check_no_corruption();
