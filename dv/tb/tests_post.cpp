@@ -612,7 +612,8 @@ void expect_copy_state(Harness &h, CopyState state, uint64_t spare, const std::s
 // one in copy 1 are each corrected and reported once as REG_CE. A data and
 // a parity flip in one copy leave a difference that parity cannot resolve,
 // which REG reports after every clear until the field is written, where
-// that is allowed, and until the block reset.
+// that is allowed, and until the block reset. The design's assertions state
+// fault-free behaviour, so they are off from the first flip to the reset.
 void test_post_reg_flip(const Options &o, int argc, char **argv, Failures &failures) {
   size_t colon       = o.filter.find(':');
   std::string name   = o.filter.substr(0, colon);
@@ -646,6 +647,7 @@ void test_post_reg_flip(const Options &o, int argc, char **argv, Failures &failu
   uint32_t addr  = field_register(*field, index);
   uint32_t value = h.regs().value(addr);
   Copies copies(h, *field);
+  h.assertions(false);
   std::string where = std::string(field->name) + " bit " + std::to_string(index) + (locked ? " (locked)" : "");
 
   // Single flips
@@ -694,6 +696,7 @@ void test_post_reg_flip(const Options &o, int argc, char **argv, Failures &failu
     uint64_t spare = h.fault_status() & ~(1ull << SRC_REG);
     if (spare >> SRC_REG_CE & 1) h.fail("REG_CE reported for a difference that parity cannot resolve");
     power_up(h);
+    h.assertions(true);
     copies.written();
     h.run_until([&] { return h.fence_open() && h.core(0).pc() > 0; }, 4000, "start-up after the block reset");
     h.run(500);
