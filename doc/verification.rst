@@ -850,9 +850,10 @@ in the table below. The harness option ``--test`` selects the test.
        AW, W and AR payloads on both cores while each valid is low (core 1's
        S cycles after core 0's). In every cycle the block is evaluated again
        with four other random payloads on both cores, and no AWREADY, WREADY
-       or ARREADY of either core may change. The run must present both
-       non-idempotent and plain addresses with a valid and end with the
-       reference image.
+       or ARREADY of either core may change, and no AW or AR to a
+       non-idempotent region may be taken in the first cycle of its valid.
+       The run must present both non-idempotent and plain addresses with a
+       valid and end with the reference image.
    * - ``post_irq_latency``
      - A recovery started by a core 1 output flip, with an interrupt raised
        10 cycles after the discard and held. The cycles from the discard to

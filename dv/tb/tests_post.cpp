@@ -735,12 +735,34 @@ void test_post_ready_payload(const Options &o, int argc, char **argv, Failures &
   });
   h.idle_payload_noise(true);
   h.probe_payload(true, o.seed);
+
+  // A held access is never taken in the first cycle of its valid
+  std::array<bool, 2> was_valid{false, false};
+  uint64_t ni_taken = 0;
+  h.set_observer([&] {
+    const RecoveryProbe &p = h.probe();
+    const CoreOut &out     = p.core_out[0];
+    const CoreIn  &in      = p.core_in[0];
+    std::array<bool, 2> valid{out.aw_valid, out.ar_valid};
+    std::array<bool, 2> ready{in.aw_ready, in.ar_ready};
+    std::array<const AxiAx *, 2> ax{&out.aw, &out.ar};
+    for (int k = 0; k < 2; ++k) {
+      if (valid[size_t(k)] && ready[size_t(k)] && h.regs().in_ni_region(ax[size_t(k)]->addr)) {
+        ni_taken++;
+        if (!was_valid[size_t(k)])
+          h.fail("cycle " + std::to_string(p.cycle) + ": " + (k ? "AR" : "AW") + " to non-idempotent " +
+                 hex(ax[size_t(k)]->addr, 10) + " taken in the first cycle of its valid");
+      }
+      was_valid[size_t(k)] = valid[size_t(k)] && !ready[size_t(k)];
+    }
+  });
   if (h.run_until([&] { return h.fence_open() && h.core(0).pc() > 0; }, 4000, "start-up with the fence open")) {
     h.finish(expected, true);
     const Harness::PayloadCounts &counts = h.payload_counts();
     h.note("payload probes: " + std::to_string(counts.cycles) + " cycles, " + std::to_string(counts.ni_valid) +
            " with a non-idempotent valid, " + std::to_string(counts.plain_valid) + " with a plain valid, " +
            std::to_string(counts.idle) + " with AW and AR idle");
+    h.note(std::to_string(ni_taken) + " non-idempotent addresses taken at core 0");
     if (counts.ni_valid == 0 || counts.plain_valid == 0)
       h.fail("the run presented no non-idempotent or no plain address");
     for (const std::string &d : h.payload_dependence()) h.fail("ready follows the payload: " + d);
