@@ -818,6 +818,11 @@ in the table below. The harness option ``--test`` selects the test.
      - One bit of one field of either register copy held inverted. REG must
        raise fail-stop with NMI within a few cycles, and under the interrupt
        reaction every field of both copies is walked.
+   * - ``post_model``
+     - The TCM image and the register copy model without the design, on
+       hand-worked cases: merge, replay, a corrected read that repairs its
+       word, a raw uncorrectable entry, and one, two and parity flips of the
+       copies.
    * - ``post_read_ce``
      - With the scrubber off, one data bit (``check``: one check bit) of a
        committed word is flipped and the cores read it. Both cores must get

@@ -870,11 +870,72 @@ void test_post_irq_latency(const Options &o, int argc, char **argv, Failures &fa
 }
 
 // ----------------------------------------------------------------------------
+// The new model parts alone
+// ----------------------------------------------------------------------------
+// Hand-worked cases of the TCM image and the register copy model, without
+// the design.
+void test_post_model(const Options &o, int, char **, Failures &failures) {
+  auto expect = [&](bool ok, const std::string &what) {
+    if (!ok) failures.push_back("model: " + what);
+  };
+
+  TcmImage image;
+  uint16_t word = pick_word(o, 1);
+  uint64_t a = mix(o.seed + 1), b = mix(o.seed + 2);
+  expect(image.word(word) == tcm_clean(0, word), "an untouched word reads as cleared");
+  image.write(word, a, 0xff);
+  image.commit();
+  image.write(word, b, 0x0f);
+  uint64_t merged = (a & ~0xffffffffull) | (b & 0xffffffffull);
+  expect(image.word(word) == tcm_clean(merged, word) && image.sources() == 0, "a partial store merges");
+  image.recover();
+  expect(image.word(word) == tcm_clean(a, word), "the replay restores the committed word");
+
+  image.flip(word, 1ull << 5, 0);
+  TcmRead read = image.read(word);
+  expect(read.data == a && !read.error && image.sources() == 1ull << SRC_TCM_CE, "a read corrects one bit");
+  expect(image.word(word) == tcm_clean(a, word), "a corrected read repairs the word");
+
+  image.clear_sources();
+  image.flip(word, 3ull << 9, 0);
+  TcmCode raw = image.word(word);
+  image.write(word, b, 0xff);
+  expect(image.sources() == 0 && image.undo_entries() == 1, "a full store logs an uncorrectable word quietly");
+  image.recover();
+  expect(image.word(word) == raw && image.sources() == 0, "the replay restores the raw uncorrectable word");
+  read = image.read(word);
+  expect(read.error && image.sources() == 1ull << SRC_TCM_RD, "the restored word stays uncorrectable");
+
+  struct Case {
+    std::vector<std::pair<int, int>> flips;
+    CopyState want;
+    const char *what;
+  };
+  const std::vector<Case> cases = {
+      {{{0, 3}}, CopyState::CORRECTED, "one bit of copy 0"},
+      {{{1, 3}}, CopyState::CORRECTED, "one bit of copy 1"},
+      {{{0, -1}}, CopyState::EQUAL, "the parity of copy 0 alone"},
+      {{{0, 3}, {0, -1}}, CopyState::UNRESOLVED, "a bit and the parity of copy 0"},
+      {{{0, 3}, {1, 4}}, CopyState::UNRESOLVED, "different bits of both copies"},
+      {{{0, 3}, {0, 4}}, CopyState::UNRESOLVED, "two bits of copy 0"},
+      {{{0, 3}, {1, 3}}, CopyState::EQUAL, "the same bit of both copies"},
+  };
+  for (const Case &c : cases) {
+    RegCopyModel model;
+    for (const auto &f : c.flips) model.flip(f.first, f.second);
+    CopyState state = model.settle();
+    expect(state == c.want, std::string("register copies after ") + c.what);
+    if (state == CopyState::CORRECTED) expect(model.settle() == CopyState::EQUAL, std::string("second look after ") + c.what);
+  }
+}
+
+// ----------------------------------------------------------------------------
 // Registry
 // ----------------------------------------------------------------------------
 struct PostRegistrar {
   PostRegistrar() {
     auto &r                       = test_registry();
+    r["post_model"]               = test_post_model;
     r["post_read_ce"]             = test_post_read_ce;
     r["post_writeback_recover"]   = test_post_writeback_recover;
     r["post_undo_raw"]            = test_post_undo_raw;
