@@ -299,8 +299,9 @@ address handshake on system port 0 as an access held in the replay slot
 until the next commit. When the slot holds one at the discard, the hold-off
 must instead stay high, across the close that the repeat starts, until core
 0 repeats the address handshake of a non-idempotent access, and must be low
-within 16 cycles of it. Once low it stays low until the next discard. The
-lock-mode source is taken from CTRL.LOCK_SRC when SPLIT_REQ clears.
+within 16 cycles of it. Once low it stays low until the next discard, and
+a lock exit's commit ends it. The lock-mode source is taken from
+CTRL.LOCK_SRC when SPLIT_REQ clears.
 
 The line checker has no view of the mode register, so it follows the mode
 changes from the ports. After SPLIT_REQ is set, a commit followed in the

@@ -281,14 +281,17 @@ void ReleaseChecker::core_ar(int core, const AxiAx &ax, uint64_t cycle) {
 
 // The open epoch is dropped. Reads not yet sent may never be sent. Both
 // cores' records are padded to one length, so that the transfers of the
-// restarted program pair up again.
-void ReleaseChecker::discard() {
+// restarted program pair up again. The padding waits until core 1 has made
+// its last handshakes of the dropped epoch, because a pad placed before them
+// would pair core 0's last read with a pad.
+void ReleaseChecker::discard(bool pad_records) {
   for (int c = 0; c < 2; ++c) {
     // A non-idempotent write may still leave once its beats compared clean.
     for (size_t i = next_write_; i < writes_[c].size(); ++i)
       if (writes_[c][i].epoch >= commits_ && (!writes_[c][i].ni || !identical(i))) writes_[c][i].discarded = true;
     for (size_t i = next_read_; i < reads_[c].size(); ++i) read_dropped_[c][i] = true;
   }
+  if (!pad_records) return;
   WriteRecord pad;
   pad.discarded = true;
   pad.ax.len    = 0xff;
@@ -459,8 +462,11 @@ void LineChecker::check(uint64_t cycle, int core, const RequestLines &seen, cons
                      " (" + row + ")");
 }
 
-// The hold-off is high from the discard cycle to the cycle before the
-// commit. Core 1's lock-mode lines are checked from 64 cycles after the
+// The hold-off is high from the discard cycle to the resume pulse that ends
+// the recovery and falls in the next cycle. When the open epoch had taken a
+// non-idempotent access, its repeat is due after the recovery, and the
+// hold-off may then fall at any cycle from the resume to 16 cycles after the
+// repeat's handshake, but never rises again before the next discard. Core 1's lock-mode lines are checked from 64 cycles after the
 // reset, when the start-up restart has taken the skew. The lock exit is
 // told from a plain commit by the clear row in the cycle after it, and a
 // lock entry may show either mode's row until the cores resume in lock mode.
@@ -468,10 +474,10 @@ void LineChecker::check(uint64_t cycle, int core, const RequestLines &seen, cons
 // cycle after the resume that ends it. When a non-idempotent access waits in
 // the replay slot for its repeat, the hold-off stays high, across the close
 // that the repeat starts, until core 0's address handshake of the repeat, and
-// falls within REPEAT_LIMIT cycles of it.
+// falls within REPEAT_LIMIT cycles of it. A lock exit's commit ends it.
 void LineChecker::hold_step(const LineSample &s, uint64_t cycle) {
   constexpr uint64_t REPEAT_LIMIT = 16;
-  if (s.ni_sent || (s.ni_repeat && awaiting_ && resumed_)) slot_held_ = true;
+  if (s.ni_sent || (s.ni_taken && awaiting_ && resumed_)) slot_held_ = true;
   if (s.discard) {
     if (hold_ == Hold::LOW) holdoffs_++;
     hold_     = Hold::HELD;
@@ -482,7 +488,7 @@ void LineChecker::hold_step(const LineSample &s, uint64_t cycle) {
   }
   bool waiting = hold_ == Hold::HELD && awaiting_;
   if (s.commit) slot_held_ = false;
-  if (s.commit && !waiting) hold_ = Hold::LOW;
+  if (s.commit && (!waiting || mode_ == Mode::EXIT)) hold_ = Hold::LOW;
   switch (hold_) {
     case Hold::LOW: break;
     case Hold::HELD:
@@ -490,7 +496,7 @@ void LineChecker::hold_step(const LineSample &s, uint64_t cycle) {
         if (resumed_) hold_ = Hold::LOW;
         if (s.resume) resumed_ = true;
       } else {
-        if (resumed_ && s.ni_repeat) {
+        if (resumed_ && s.ni_taken) {
           hold_         = Hold::FREE;
           repeat_cycle_ = cycle;
         }

@@ -155,7 +155,8 @@ class ReleaseChecker {
   void core_w(int core, const AxiW &w);
   void core_ar(int core, const AxiAx &ax, uint64_t cycle);
   void commit() { commits_++; }
-  void discard();
+  // Marks the open epoch dropped, and with pad lines both cores' records up
+  void discard(bool pad = true);
   void mismatch(uint64_t cycle) {
     if (!mismatch_seen_) first_mismatch_ = cycle;
     mismatch_seen_ = true;
@@ -215,15 +216,16 @@ struct LineSample {
   bool commit    = false;
   bool resume    = false;
   bool split_req = false;
+  // Core 0 AW or AR handshake inside an enabled non-idempotent region
+  bool ni_taken  = false;
   int  lock_src  = 0;
   std::array<uint64_t, 2> irq_in{0, 0};
   std::array<bool, 2>     dbg_in{false, false};
   std::array<uint64_t, 2> irq_out{0, 0};
   std::array<bool, 2>     dbg_out{false, false};
   std::array<bool, 2>     hold_out{false, false};
-  // Non-idempotent address handshakes on system port 0 and on core 0's port
+  // Non-idempotent address handshake on system port 0
   bool ni_sent   = false;
-  bool ni_repeat = false;
 };
 
 struct RequestLines {

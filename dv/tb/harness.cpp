@@ -444,17 +444,16 @@ void Harness::sample_and_step() {
     l.commit    = top_->o_tb_commit;
     l.resume    = in0.resume;
     l.split_req = ctrl & reg::CTRL_SPLIT_REQ;
+    l.ni_taken  = (core_driven_[0].aw_valid && in0.aw_ready && regs_.in_ni_region(core_driven_[0].aw.addr)) ||
+                 (core_driven_[0].ar_valid && in0.ar_ready && regs_.in_ni_region(core_driven_[0].ar.addr));
     l.lock_src  = ctrl & reg::CTRL_LOCK_SRC ? 1 : 0;
     l.irq_in    = irq_driven_;
     l.dbg_in    = debug_driven_;
     l.irq_out   = {in0.irq, in1.irq};
     l.dbg_out   = {in0.dbg_req, in1.dbg_req};
     l.hold_out  = {in0.irq_hold, in1.irq_hold};
-    const CoreOut &c0 = core_driven_[0];
-    l.ni_sent = (sys[0].aw_valid && sys_rsp_[0].aw_ready && regs_.in_ni_region(sys[0].aw.addr)) ||
-                (sys[0].ar_valid && sys_rsp_[0].ar_ready && regs_.in_ni_region(sys[0].ar.addr));
-    l.ni_repeat = (c0.aw_valid && in0.aw_ready && regs_.in_ni_region(c0.aw.addr)) ||
-                  (c0.ar_valid && in0.ar_ready && regs_.in_ni_region(c0.ar.addr));
+    l.ni_sent   = (sys[0].aw_valid && sys_rsp_[0].aw_ready && regs_.in_ni_region(sys[0].aw.addr)) ||
+                  (sys[0].ar_valid && sys_rsp_[0].ar_ready && regs_.in_ni_region(sys[0].ar.addr));
     lines_.sample(l, cycle_);
   }
 
@@ -535,9 +534,9 @@ void Harness::sample_and_step() {
     if (sys[1].aw_valid || sys[1].w_valid || sys[1].ar_valid)
       fail("system port 1 presents a request in lock mode");
     // Core 1 makes its last handshakes of the dropped epoch up to S cycles
-    // after the discard, so the records are padded again once it has.
+    // after the discard, so the records are padded once it has.
     if (top_->o_tb_discard) {
-      release_.discard();
+      release_.discard(false);
       repad_cycle_ = cycle_ + uint64_t(options.skew) + 1;
     } else if (cycle_ == repad_cycle_) {
       release_.discard();
