@@ -6,8 +6,9 @@ Hawea-DCLS Design Review
 ===========
 
 The plan was reviewed before design work against the requirements and the
-plan alone, a second time later by reading alone, and a third time after
-the changes listed in section 1.3. Each finding below was shown with a
+plan alone, a second time later by reading alone, a third time after
+the changes listed in section 1.3, and a fourth time after release 1.0
+(section 1.4). Each finding below was shown with a
 concrete failing case. The table gives the case, its severity, the fix now
 in the design or the specification, and the test or run that covers it.
 
@@ -215,13 +216,13 @@ findings are listed in the table below.
      - The answer has the len+1 beats of the repeated request, each SLVERR with zero data, and slot beats past the stored length are not checked. Write beats are compared after correction. Both rules are stated in the interface specification (section 5.5) and the commit buffer architecture (section 4.5).
      - ``unit.cbuf.ni_repeat_length``, ``unit.cbuf.ni_slot_flip_write``
 
-1.4 Channel corrections
------------------------
+1.4 Review of the corrections
+-----------------------------
 
-Two rules of the core ports were corrected after the third review. The
-cases are listed in the table below.
+The corrections made after release 1.0 were reviewed from the
+specification alone. The findings are listed in the table below.
 
-.. list-table:: Channel corrections
+.. list-table:: Review of the corrections
    :header-rows: 1
    :widths: 6 34 8 30 22
 
@@ -234,9 +235,14 @@ cases are listed in the table below.
      - ``o_c0_awready`` and ``o_c0_arready`` follow the address of the same cycle through the region decode, so a non-idempotent access and any other access presented in the first cycle of its valid get different readies, and the path from ``i_c0_araddr`` to ``o_c1_awready`` at skew 0 crosses the block without a register.
      - medium
      - The region hit is registered with the request's wait, and while any region is enabled AW and AR are taken only from a request that waited in the previous cycle. No address is taken while the halt is requested, because a core can halt with its address still waiting. The port assertions ``a_aw_ready_from_state`` and ``a_ar_ready_from_state`` rebuild each ready from the previous cycle.
-     - ``top.chan.ready_first_cycle_s0``, ``top.chan.ready_first_cycle_s3`` (no AW or AR taken in the first cycle of its valid with a region enabled, none taken with halt requested), ``top.dr.dr03_same_id_order``
+     - ``top.chan.ready_first_cycle_s0``, ``top.chan.ready_first_cycle_s3`` (no AW or AR taken in the first cycle of its valid with a region enabled, none taken with halt requested), ``top.dr.dr03_same_id_order``, ``top.post.ready_payload_s0``, ``_s2`` (no ready follows the payload of its cycle)
    * - DR-33
      - The hold line stays high from a recovery to the next commit. A request raised during a recovery with no non-idempotent access to repeat waits for the epoch timer, up to 20,000 cycles.
      - medium
      - The hold falls in the cycle after the resume of the recovery. Only while the replay slot keeps an access that the cores must repeat does it last until the commit buffer has taken that repeat. The latency bounds are given in section 5.7 of the interface specification.
-     - ``top.chan.irq_after_recovery_s1``, ``_s3`` (latency against 1,500 + drain), ``top.chan.irq_after_repeat_s1``, ``_s2`` (hold high until the repeat is taken, latency against 2,100 + drain), ``top.debug.during_recovery``
+     - ``top.chan.irq_after_recovery_s1``, ``_s3`` (latency against 1,500 + drain), ``top.chan.irq_after_repeat_s1``, ``_s2`` (hold high until the repeat is taken, latency against 2,100 + drain), ``top.debug.during_recovery``, ``top.post.irq_latency_s1``, ``_ni_s1``, ``_ni_s3``
+   * - TR-05
+     - The inverted copy of every safety field was loaded from the first copy's next state in every cycle, so an upset of the first copy was copied into the second on the next edge, REG was raised for one cycle and the wrong value stayed in use under every reaction but fail-stop. With copies that load only from writes instead, an upset of a locked field (EPOCH_TIMER in copy B) could not be rewritten, so REG stayed raised until reset and a transient counted as permanent.
+     - medium
+     - Each copy of each stored field, the fault unit's select, check and injection copies included, loads only at reset, from a write of its field and from the other copy, and carries a parity bit over the field. A copy whose parity alone fails is reloaded from the other at the next clock, the outputs take the other copy in that cycle, and REG_CE (source 22) is raised once. A difference that parity cannot resolve, or a reload that does not take, stays on REG (source 16) until the field is written or the block is reset. The sweep's walk masks are applied and removed by each copy on its own contents.
+     - ``top.regs2.repair_*`` (12 tests, six kinds of field, locked and open, either copy), ``top.regs2.unresolved_*`` (8 tests, a bit of each copy or a copy with its parity), ``unit.regs.dstore``, ``unit.regs.repair_locked``, ``unit.regs.repair_sweep``, ``top.faults.reg_*``, ``top.post.reg_*`` (12 tests, six kinds of field, locked and open)
