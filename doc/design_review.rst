@@ -246,3 +246,18 @@ specification alone. The findings are listed in the table below.
      - medium
      - Each copy of each stored field, the fault unit's select, check and injection copies included, loads only at reset, from a write of its field and from the other copy, and carries a parity bit over the field. A copy whose parity alone fails is reloaded from the other at the next clock, the outputs take the other copy in that cycle, and REG_CE (source 22) is raised once. A difference that parity cannot resolve, or a reload that does not take, stays on REG (source 16) until the field is written or the block is reset. The sweep's walk masks are applied and removed by each copy on its own contents.
      - ``top.regs2.repair_*`` (12 tests, six kinds of field, locked and open, either copy), ``top.regs2.unresolved_*`` (8 tests, a bit of each copy or a copy with its parity), ``unit.regs.dstore``, ``unit.regs.repair_locked``, ``unit.regs.repair_sweep``, ``top.faults.reg_*``, ``top.post.reg_*`` (12 tests, six kinds of field, locked and open)
+   * - TR-01
+     - Core 0's write enable, strobes and address reach the TCM bank after the compare tap with no check. A flipped address bit sends a byte store to another word of the bank, and a flipped write enable turns a store into a load, so a write is lost or lands at the wrong word while the comparators see equal cores.
+     - high
+     - The write enables of core 0 and core 1's copy are compared in the cycle after the issue, and each bank compares the registered address and strobes with the copy's. A difference drops the write and raises TCM_REQ (source 23, recover) after a clean compare.
+     - ``unit.tcm.request_check`` (every skew, write enable both ways, strobe, address), ``unit.tcm.write_path`` (copy address), ``top.tcm.request_we0``, ``_we1``, ``_strobe``, ``_addr``
+   * - TR-03
+     - Both check-bit paths merge the one corrected old word from the bank's decoder, so a stuck decoder output bit in a byte that a store does not write is merged into both sets alike and stored as a valid code word. The scrub write-back took data and check bits from the same decoder.
+     - high
+     - Each path decodes the old word, from the array or from the pending-write register, in its own decoder. The pending-write register holds a code word, data bits from the data path and check bits from the check path. A scrub write-back takes data and check bits from different decoders and is dropped when they disagree, which raises TCM_UE.
+     - ``unit.tcm.bank_stick`` (every skew), ``top.tcm.stick_data_decoder``, ``top.tcm.stick_copy_decoder`` (byte stores back to back), ``top.tcm.stick_pending``, ``top.tcm.stick_pending_s3``, ``top.tcm.stick_scrub_data``, ``top.tcm.stick_scrub_copy``
+   * - TR-04
+     - A single-bit error found by a core read was neither counted nor written back. A write-back queued for it must not overwrite a later write to the word, the undo replay included.
+     - medium
+     - A core read that corrects a word raises TCM_CE and queues the word's address. The scrubber reads a queued word again before writing it back, so the queue holds no data, and any write to the word, the replay included, removes the entry. A write-back already read is cancelled by a core write or a replay write to its word.
+     - ``unit.tcm.read_repair``, ``unit.tcm.repair_cancel``, ``top.tcm.read_repair_s0``, ``top.tcm.read_repair_s2``, ``top.tcm.repair_recovery``, ``top.tcm.repair_recovery_s3``, ``top.post.read_ce_data_s1``, ``top.post.read_ce_check_s3``, ``top.post.writeback_s0``, ``_s2``, ``top.post.writeback_scrub_s1``, ``top.faults.read_ce_data``, ``top.faults.read_ce_check``
