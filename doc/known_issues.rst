@@ -8,10 +8,22 @@ found by a probe, a review or by reasoning.
 1.1 Failing tests
 -----------------
 
-No test is known to fail. A failing test is listed here in a table with
-its name in the first column and the reason in the second. The test runner
-reads that table, so a listed failure is reported but does not fail
-``make test``.
+The tests in the table below are known to fail. The test runner reads
+this table, so a listed failure is reported but does not fail ``make
+test``.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``top.post.undo_raw_s1``
+     - The undo log of this RTL still replays a logged uncorrectable word as
+       UNDO_UE and fail-stop. The raw-entry correction is not merged here,
+       because it and the TCM decoder correction change the same lines.
+   * - ``top.post.undo_raw_s3``
+     - As ``top.post.undo_raw_s1``.
 
 1.2 Missed targets
 ------------------
@@ -65,6 +77,25 @@ The following parts are built only in part.
 
 The following weaknesses were found by probes, by reviews or by reasoning,
 and are not fixed.
+
+Tests of the corrections after release 1.0
+
+* ``post_reg_flip`` reaches the fields that ``tb_reg_flip`` numbers. The
+  fault unit's select and check copies are not flipped by it.
+* ``post_writeback_recover`` cannot see whether a write-back was still
+  queued when the replay began. It starts the recovery 0 to 7 cycles after
+  the read and checks the image, which covers the race only if it falls in
+  that span.
+* No test flips the check bits of an undo entry itself, because the
+  testbench has no way into the undo log, so the fail-stop on an
+  uncorrectable entry code is not checked at the top.
+* The line checker takes a non-idempotent address handshake on system port
+  0 as an access kept in the replay slot. A non-idempotent write whose
+  address was taken from the core but not yet sent when a recovery starts
+  is taken as no access to repeat.
+* The payload probe of ``post_ready_payload`` checks the AXI readies of both
+  cores. The TCM readies depend on the address of their cycle by design and
+  are not probed.
 
 Self-test and fault unit
 

@@ -418,8 +418,10 @@ monitors stay on.
 4. Test Plan
 ============
 
-The top-level tests are listed in ``dv/tests/cases/top.list`` and summarized
-in the table below. The harness option ``--test`` selects the test.
+The top-level tests are listed in ``dv/tests/cases/top.list`` and the other
+``top_*.list`` files, and summarized in the table below. The ``post_*``
+tests are listed in ``top_post.list``. The harness option ``--test`` selects
+the test.
 
 .. list-table:: Top-level tests
    :header-rows: 1
