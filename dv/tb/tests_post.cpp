@@ -17,8 +17,8 @@
 #include "test_common.h"
 
 // Flips one stored bit of a register field copy once, or its parity with
-// index -1. The weak declaration lets the harness link before the register
-// block exports it, and a missing export fails the test that needs it.
+// index -1. The weak declaration lets the harness link against a testbench
+// that does not export it, and then the test that needs it fails.
 extern "C" int tb_reg_flip(int copy, int field, int index) __attribute__((weak));
 
 using namespace hwd;
