@@ -322,6 +322,39 @@ FaultOutcome expected_outcome(const RegisterModel &regs, uint64_t status) {
 }
 
 // ----------------------------------------------------------------------------
+// Register copies
+// ----------------------------------------------------------------------------
+void RegCopyModel::reset() {
+  for (int c = 0; c < 2; ++c) {
+    flipped_[size_t(c)].clear();
+    parity_flip_[size_t(c)] = false;
+  }
+}
+
+void RegCopyModel::flip(int copy, int index) {
+  if (index < 0) {
+    parity_flip_[size_t(copy)] = !parity_flip_[size_t(copy)];
+    return;
+  }
+  std::set<int> &bits = flipped_[size_t(copy)];
+  if (!bits.erase(index)) bits.insert(index);
+}
+
+bool RegCopyModel::parity_bad(int copy) const {
+  return ((flipped_[size_t(copy)].size() & 1) != 0) != parity_flip_[size_t(copy)];
+}
+
+CopyState RegCopyModel::settle() {
+  if (!differ()) return CopyState::EQUAL;
+  bool bad0 = parity_bad(0), bad1 = parity_bad(1);
+  if (bad0 == bad1) return CopyState::UNRESOLVED;
+  int good = bad0 ? 1 : 0;
+  flipped_[size_t(1 - good)]     = flipped_[size_t(good)];
+  parity_flip_[size_t(1 - good)] = parity_flip_[size_t(good)];
+  return CopyState::CORRECTED;
+}
+
+// ----------------------------------------------------------------------------
 // Release checker
 // ----------------------------------------------------------------------------
 void ReleaseChecker::error(uint64_t cycle, const std::string &text) {
@@ -565,6 +598,46 @@ void LineChecker::check(uint64_t cycle, int core, const RequestLines &seen, cons
 // reset, when the start-up restart has taken the skew. The lock exit is
 // told from a plain commit by the clear row in the cycle after it, and a
 // lock entry may show either mode's row until the cores resume in lock mode.
+// The hold-off rises in the cycle after a recovery starts and falls in the
+// cycle after the resume that ends it. When a non-idempotent access waits in
+// the replay slot for its repeat, the hold-off stays high, across the close
+// that the repeat starts, until core 0's address handshake of the repeat, and
+// falls within REPEAT_LIMIT cycles of it. A lock exit's commit ends it.
+void LineChecker::hold_step(const LineSample &s, uint64_t cycle) {
+  constexpr uint64_t REPEAT_LIMIT = 16;
+  if (s.ni_sent || (s.ni_taken && awaiting_ && resumed_)) slot_held_ = true;
+  if (s.discard) {
+    if (hold_ == Hold::LOW) holdoffs_++;
+    hold_     = Hold::HELD;
+    awaiting_ = slot_held_;
+    resumed_  = false;
+    holdoff_  = true;
+    return;
+  }
+  bool waiting = hold_ == Hold::HELD && awaiting_;
+  if (s.commit) slot_held_ = false;
+  if (s.commit && (!waiting || mode_ == Mode::EXIT)) hold_ = Hold::LOW;
+  switch (hold_) {
+    case Hold::LOW: break;
+    case Hold::HELD:
+      if (!awaiting_) {
+        if (resumed_) hold_ = Hold::LOW;
+        if (s.resume) resumed_ = true;
+      } else {
+        if (resumed_ && s.ni_taken) {
+          hold_         = Hold::FREE;
+          repeat_cycle_ = cycle;
+        }
+        if (s.resume) resumed_ = true;
+      }
+      break;
+    case Hold::FREE:
+      if (!s.hold_out[0] || cycle > repeat_cycle_ + REPEAT_LIMIT) hold_ = Hold::LOW;
+      break;
+  }
+  holdoff_ = hold_ == Hold::HELD || (hold_ == Hold::FREE && s.hold_out[0]);
+}
+
 void LineChecker::sample(const LineSample &s, uint64_t cycle) {
   std::array<RequestLines, 2> seen;
   for (int c = 0; c < 2; ++c) seen[c] = {s.irq_out[c], s.dbg_out[c], s.hold_out[c]};
@@ -576,10 +649,9 @@ void LineChecker::sample(const LineSample &s, uint64_t cycle) {
       error(cycle, "core 1 request lines high during the block reset");
     since_reset_ = 0;
     holdoff_     = false;
-    hold_fall_   = false;
-    ni_in_epoch_ = false;
-    repeat_due_  = false;
-    hold_free_   = false;
+    hold_        = Hold::LOW;
+    slot_held_   = false;
+    awaiting_    = false;
     mode_        = Mode::LOCK;
     source_      = 0;
     core0_.clear();
@@ -588,45 +660,7 @@ void LineChecker::sample(const LineSample &s, uint64_t cycle) {
   }
   since_reset_++;
 
-  // Hold-off
-  bool exit_done = mode_ == Mode::EXIT && s.commit;
-  if (hold_fall_) {
-    holdoff_   = false;
-    hold_fall_ = false;
-  }
-  if (s.discard) {
-    if (!holdoff_) holdoffs_++;
-    holdoff_ = true;
-    hold_free_   = false;
-    repeat_due_  = repeat_due_ || ni_in_epoch_;
-    ni_in_epoch_ = false;
-  } else if (exit_done) {
-    holdoff_ = false;
-    hold_free_  = false;
-    repeat_due_ = false;
-  } else if (holdoff_ && s.resume && !hold_free_) {
-    if (repeat_due_) {
-      hold_free_       = true;
-      hold_free_until_ = ~0ull;
-    } else {
-      hold_fall_ = true;
-    }
-  }
-  if (s.commit) ni_in_epoch_ = false;
-  if (s.ni_taken) {
-    ni_in_epoch_ = true;
-    if (repeat_due_ && !s.discard) {
-      repeat_due_ = false;
-      if (hold_free_) hold_free_until_ = cycle + 16;
-    }
-  }
-  if (hold_free_) {
-    if (!s.hold_out[0]) holdoff_ = false;
-    if (cycle >= hold_free_until_) {
-      holdoff_   = false;
-      hold_free_ = false;
-    }
-  }
+  hold_step(s, cycle);
 
   // Mode
   bool exit_commit = mode_ == Mode::EXIT && cycle == last_commit_ + 1;
