@@ -377,19 +377,23 @@ formal-task/%:
 	@job=$(firstword $(subst /, ,$*)); task=$(lastword $(subst /, ,$*)); \
 	TMPDIR=/tmp sby -f --prefix $(FORMAL_DIR)/$$job-$$task/$$job dv/formal/$$job.sby $$task \
 	  > $(FORMAL_DIR)/$${job}_$$task.log 2>&1; \
-	grep -h 'DONE (' $(FORMAL_DIR)/$${job}_$$task.log | sed 's/^SBY [0-9:]* //' \
+	grep -h 'DONE (' $(FORMAL_DIR)/$${job}_$$task.log | sed 's/^SBY *[0-9:]* //' \
 	  > $(FORMAL_DIR)/$${job}_$$task.result; \
 	times > $(FORMAL_DIR)/$${job}_$$task.times; \
 	$(CPU_SECONDS) $(FORMAL_DIR)/$${job}_$$task.times > $(FORMAL_DIR)/$${job}_$$task.cpu
 
 # A waived mutant against the original, on a mutant copy made from its row
 # of the mutant table. A partition input that one side leaves undriven reads
-# as undefined and can hide a difference, so it fails the run.
+# as undefined and can hide a difference, so it fails the run. A black box
+# whose instances differ in width has some ports cut to the width of another
+# instance, which leaves bits unproved, so that fails the run as well.
 formal-eqy/%:
 	@$(PYTHON) dv/eqy/mutate.py --table dv/mutants/table.tsv --id $$(echo $* | tr a-z A-Z) \
 	  --out-dir $(EQY_DIR)/$* > $(EQY_DIR)/$*.log 2>&1 && \
 	eqy -f -j $(JOBS) -d $(EQY_DIR)/$*/work dv/eqy/$*.eqy >> $(EQY_DIR)/$*.log 2>&1; \
 	times > $(EQY_DIR)/$*.times; $(CPU_SECONDS) $(EQY_DIR)/$*.times > $(EQY_DIR)/$*.cpu; \
-	grep -h 'DONE (' $(EQY_DIR)/$*.log | sed 's/^EQY [0-9:]* //; s/^/[eqy $*] /' > $(EQY_DIR)/$*.result; \
+	grep -h 'DONE (' $(EQY_DIR)/$*.log | sed 's/^EQY *[0-9:]* //; s/^/[eqy $*] /' > $(EQY_DIR)/$*.result; \
 	if grep -q 'contains [0-9]* unused' $(EQY_DIR)/$*.log; then \
-	  echo "[eqy $*] FAILED, a partition has an undriven input" > $(EQY_DIR)/$*.result; fi
+	  echo "[eqy $*] FAILED, a partition has an undriven input" > $(EQY_DIR)/$*.result; fi; \
+	if grep -q 'Resizing cell port' $(EQY_DIR)/$*.log; then \
+	  echo "[eqy $*] FAILED, a black box port was cut to another width" > $(EQY_DIR)/$*.result; fi

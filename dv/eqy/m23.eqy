@@ -12,27 +12,22 @@
 # The RAM wrapper is replaced by a register of its inputs, so the two designs
 # are equal only if they drive the array alike.
 
+# The codecs and the check-bit compare are the same on both sides. They are
+# kept as black boxes, so their inputs are proved equal and their outputs are
+# shared. Each of them has one parameter set in this bank, which the frontend
+# gives to the box's ports.
+
 [gold]
-read_slang -D SYNTHESIS -Wno-error=range-oob rtl/hwd_pkg.sv rtl/hwd_secded_enc.sv rtl/hwd_secded_dec.sv rtl/hwd_tcm_check_cmp.sv rtl/hwd_tcm_bank.sv dv/eqy/hwd_ram_sp_box.sv --top hwd_tcm_bank
+read_slang -D SYNTHESIS -Wno-error=range-oob rtl/hwd_pkg.sv rtl/hwd_secded_enc.sv rtl/hwd_secded_dec.sv rtl/hwd_tcm_check_cmp.sv rtl/hwd_tcm_bank.sv dv/eqy/hwd_ram_sp_box.sv --top hwd_tcm_bank --blackboxed-module hwd_secded_enc --blackboxed-module hwd_secded_dec --blackboxed-module hwd_tcm_check_cmp
 prep -top hwd_tcm_bank
 
 [gate]
-read_slang -D SYNTHESIS -Wno-error=range-oob rtl/hwd_pkg.sv rtl/hwd_secded_enc.sv rtl/hwd_secded_dec.sv rtl/hwd_tcm_check_cmp.sv build/eqy/m23/hwd_tcm_bank.sv dv/eqy/hwd_ram_sp_box.sv --top hwd_tcm_bank
+read_slang -D SYNTHESIS -Wno-error=range-oob rtl/hwd_pkg.sv rtl/hwd_secded_enc.sv rtl/hwd_secded_dec.sv rtl/hwd_tcm_check_cmp.sv build/eqy/m23/hwd_tcm_bank.sv dv/eqy/hwd_ram_sp_box.sv --top hwd_tcm_bank --blackboxed-module hwd_secded_enc --blackboxed-module hwd_secded_dec --blackboxed-module hwd_tcm_check_cmp
 prep -top hwd_tcm_bank
 
-# The codec's internal nets are not matched. The mutant changes how the
-# address slices are shared with them, and a net matched on one side only
-# enters a partition undriven, where it reads as undefined and hides a
-# difference. The make target also fails on any such unused input.
-[match *]
-gold-nomatch u_enc.*
-gold-nomatch u_dec.*
-gate-nomatch u_enc.*
-gate-nomatch u_dec.*
-gold-nomatch u_copy_dec.*
-gold-nomatch u_copy_enc.*
-gate-nomatch u_copy_dec.*
-gate-nomatch u_copy_enc.*
+# Bits of one net
+[collect hwd_tcm_bank]
+join *
 
 # Partitions are proved by SymbiYosys rather than by the built-in SAT
 # strategy. That strategy starts from undefined register values and passes a
