@@ -658,20 +658,76 @@ goto repetition, which the simulator does not check.
 6. Mutant Equivalence
 =====================
 
-Mutant M23 of the mutant table widens the slice that loads ``pend_row_r``
-in ``hwd_tcm_bank`` past the top of ``rmw_addr_r``, and it is waived as
-equivalent because the assignment truncates the slice. The equivalence run
-``dv/eqy/m23.eqy`` proves it. ``dv/eqy/mutate.py`` writes the mutant copy
-from the row of the table, and the run compares the bank with its copy.
+Two rows of the mutant table are waived as equivalent, because the
+assignment truncates a select that the mutant widens past the top of its
+source. Each waiver is proved by an equivalence run in ``make formal``.
+``dv/eqy/mutate.py`` writes the mutant copy from the row of the table, and
+the run compares every output of the unit with its copy. The runs are
+listed in the following table.
 
-The RAM wrapper is replaced on both sides by a register of its inputs
-(``dv/eqy/hwd_ram_sp_box.sv``), so the two banks are equal only if they
-drive the array alike. The internal nets of the encoder and decoder are not
-matched, and the run fails when a partition has an input that one side
-leaves unused. Partitions are proved by SymbiYosys. The built-in SAT
-strategy was tried first, and it passed a control mutant that drops an
-address bit, because it ignores bits whose original value is undefined.
-The control mutant fails with the committed settings.
+.. list-table:: Equivalence runs
+   :header-rows: 1
+   :widths: 12 10 18 34 26
+
+   * - Run
+     - Mutant
+     - Unit
+     - Change
+     - Black boxes
+   * - ``dv/eqy/m23.eqy``
+     - M23
+     - ``hwd_tcm_bank``
+     - slice that loads ``pend_row_r`` widened past the top of
+       ``rmw_addr_r``
+     - ``hwd_secded_enc``, ``hwd_secded_dec``, ``hwd_tcm_check_cmp``
+   * - ``dv/eqy/m31.eqy``
+     - M31
+     - ``hwd_chan_port``
+     - select of the restore data widened two bits past its top
+     - ``hwd_region``, ``hwd_chan_credit``
+
+The submodules in the last column are the same on both sides and are read
+as black boxes. Their inputs are nets of the unit and are proved equal, and
+their outputs are taken as equal, so every output of the unit is still
+proved. All bits of a net are proved in one partition. A box takes the port
+widths of one instance, so a module whose instances differ in width (the
+presentation stages of the port) stays in the design, and the run fails when
+the frontend cuts a box port to another width. The run also fails when a
+partition has an input that one side leaves unused.
+
+The RAM wrapper of the bank is replaced on both sides by a register of its
+inputs (``dv/eqy/hwd_ram_sp_box.sv``), so the two banks are equal only if
+they drive the array alike.
+
+Partitions are proved by SymbiYosys with Yices in prove mode at depth 10.
+The built-in SAT strategy was tried first, and it passed a control mutant
+that drops an address bit, because it ignores bits whose original value is
+undefined. With the committed settings, a control copy of the bank that
+loads ``pend_row_r`` from ``rmw_addr_r[TCM_HALF_BIT:3]`` and a control copy
+of the port that takes the restore data from ``rest_data[REST_W-2:0]`` both
+fail.
+
+The run sizes are given in the following table. The earlier settings matched
+every internal net of the codecs and presentation stages bit by bit. The
+processor times are those of ``make formal-eqy/m23 formal-eqy/m31 JOBS=3``
+on the shared 8-core machine.
+
+.. list-table:: Size of the equivalence runs
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Run
+     - Partitions, earlier settings
+     - Partitions
+     - Processor time
+   * - ``m23``
+     - 543
+     - 58
+     - 41.4 s
+   * - ``m31``
+     - 1,794
+     - 94
+     - 63.4 s
 
 7. Running
 ==========
