@@ -319,15 +319,21 @@ Layout and equivalence
 
 Verification
 
-* Five unit tests run in ``make test`` but not in the coverage run, with
-  their reasons in ``dv/coverage/skip.txt``.
+* The top tests run twice in CI, on the simulator in ``make test`` and on
+  a Verilator build in ``make coverage``, because the simulator builds no
+  coverage counters. The second pass costs about 930 s of processor time
+  (192 s build, about 740 s of runs).
 * A clean-clone run of ``.ci/run`` took 54 minutes on a shared 8-core
   machine (test 925 s, mutants 272 s, coverage 910 s, formal 837 s,
-  stuck-at 229 s), above the half hour aimed at. The checks have been made
-  shorter since (``doc/verification.rst``, section 8.2), but no clean-clone
-  run has been timed on a quiet machine with eight or with two cores.
-* The processor time of the ``m31`` equivalence run has not been measured
-  in full. About 950 s was scaled from its first 126 of 1,752 partitions.
+  stuck-at 229 s), above the half hour aimed at. The expected wall times in
+  ``doc/verification.rst`` (section 8.2) are about 23 minutes on eight
+  cores and 73 minutes on two, but they are estimates from processor time.
+  No clean-clone run has been timed on a quiet machine with eight or with
+  two cores.
+* ``dv/tests/cases/times.tsv`` holds the run times of the top tests on the
+  Verilator build, about a sixth of their times on the simulator. The order
+  of the tests is still longest first, but the tests added since have no
+  entry and start before all others.
 * Verilator gives continuous assignments no line points, so the line figure
   overstates how much of files such as ``hwd_dcls.sv`` is exercised. Toggle
   and expression coverage are not measured.

@@ -1389,11 +1389,9 @@ listed below.
 8. Running
 ==========
 
-``make test`` runs every list in ``dv/tests/cases``. Its top tests run on
-the Verilator build of the harness that also counts coverage (section 5),
-and the tests of ``dv/coverage/skip.txt`` run on the simulator's harness.
-``make tb`` builds the simulator's harness alone, and ``make run-tests``
-runs named tests on it. A single test is run by its options, for example:
+``make test`` runs every list in ``dv/tests/cases`` on the simulator, the
+top tests on the simulator's harness. ``make tb`` builds that harness alone,
+and ``make run-tests`` runs named tests on it. A single test is run by its options, for example:
 
 .. code-block:: sh
 
@@ -1448,8 +1446,9 @@ keeps four states. A unit whose testbench has no ``dut`` row, or names a
 module that is not in its sources, is not run and counts as failed. The
 simulator options are in ``tools/``.
 
-Coverage is measured by ``make coverage`` (section 5). It uses the same
-lists and seeds, on Verilator builds.
+Coverage is measured by ``make coverage`` (section 5). The simulator builds
+no coverage counters, so that target runs the same lists and seeds again on
+Verilator builds, with the top tests of ``dv/coverage/skip.txt`` left out.
 
 Tests start longest first, by the processor seconds of each test in
 ``dv/tests/cases/times.tsv``, and a test with no entry starts before all
@@ -1486,94 +1485,75 @@ The figures below are processor seconds (user and system time of every
 process of a check), measured with ``JOBS=3`` on the shared 8-core machine.
 Wall times there were two to seven times longer than the processor time
 divided by the jobs, because of the load of other work, so they are not
-given. Figures marked as summed were not measured as one run before the
-change. They are the measured parts of the old run, as the notes below the
-table say.
+given. Figures marked as estimated were not measured as one run. They are
+built from the measured parts that the notes below the table name.
 
 .. list-table:: Processor time of each check
    :header-rows: 1
-   :widths: 16 18 18 24 24
+   :widths: 22 26 26 26
 
    * - Check
-     - Before
-     - After
+     - Processor time
      - Expected wall time, 8 cores
      - Expected wall time, 2 cores
    * - ``lint``
      - 22.5 s
-     - 22.5 s
      - 30 s
      - 30 s
    * - ``test``
-     - 3,921 s
-     - 841 s
-     - 3 min
-     - 8 min
+     - 5,090 s (estimated)
+     - 12 min
+     - 44 min
    * - ``elab``
-     - 1.4 s
      - 1.4 s
      - 15 s
      - 15 s
    * - ``mutants``
-     - 862 s (summed)
      - 284 s
      - 1.5 min
      - 3 min
    * - ``coverage``
-     - 1,520 s (summed)
-     - 423 s
-     - 1.5 min
-     - 4 min
+     - 1,360 s (estimated)
+     - 4.5 min
+     - 13 min
    * - ``formal``, 19 proof tasks
-     - over 773 s
      - 454 s
-     - 5 min
-     - 15 min
+     - 3 min
+     - 6 min
    * - ``formal``, ``eqy m23``
-     - 266 s
-     - 266 s
+     - 41.4 s
      -
      -
    * - ``formal``, ``eqy m31``
-     - about 950 s (estimated)
-     - about 950 s (estimated)
+     - 63.4 s
      -
      -
    * - ``stuckat``
      - 493 s
-     - 493 s
      - 4 min
      - 6 min
 
-The test figure before the change is the simulator's harness build (82 s)
-and all 375 tests on it (3,839 s), of which the 265 top tests took 3,745 s.
-After the change the top tests run on the Verilator build (192 s to build,
-564 s for 255 top tests), and the simulator's harness (82 s) serves the ten
-tests of ``dv/coverage/skip.txt``. The coverage figure before is the old
-Verilator build of the harness (589 s, with the constructors compiled at
-``-O1`` in three large files), the unit builds and runs and the merge
-(367 s), and the 255 top runs (564 s) that the coverage run made itself. The
-mutant figure before adds the cold harness build of each of the 11 copies
-with a top test (62.8 s each) in place of the shared cache, which cost one
-cold build and 4.5 s for each copy. Every mutant gave the same result as
-before (28 killed, 2 waived). The proof figures are the engines' processor
-times that SymbiYosys reports, and the equivalence runs were timed by the
-make target itself. On its former engine the commit buffer's beat data
-task (``cbuf_data_w``) reached its 1,800 s wall-clock timeout, at a load
-average of 25 to 31, after about 240 s of processor time (the 740 s of the
-whole run less the 497 s of the other 18 tasks), so the figure before is a
-lower bound. It now runs on Bitwuzla in 32.8 s, the address data task in
-71.8 s against 148 s, and the fence induction in 12 s against 48 s. On
-eight cores ``make formal`` is then set by the ``m31`` equivalence run,
-which has 1,752 partitions. Its figure is scaled from the first 126 of
-them, which took about 0.55 s each. The stuck-at figure includes the virtual
-environment and its package installs.
+The simulator's harness build (82 s) and 375 tests on the simulator
+(3,839 s) were measured, and of these the 265 top tests took 3,745 s. The
+lists now hold 464 tests, and the 82 top tests and 7 unit tests added since
+are counted at the measured mean of their kind (14.1 s and 0.9 s). The
+simulator builds no coverage counters, so ``make coverage`` runs the top
+tests again on its own Verilator build of the harness. Its figure adds that
+build (192 s), the 265 measured top runs (564 s) and the 82 newer ones at
+their mean (2.1 s) to the 423 s that the unit builds, unit runs and merge
+took when the coverage run still took up the top-test databases of ``make
+test``. The proof figures are the engines' processor times that
+SymbiYosys reports, and the equivalence runs were timed by the make target
+itself (section 6 of ``doc/formal.rst``). The stuck-at figure includes the
+virtual environment and its package installs.
 
 The expected wall times divide the processor time by the cores, and add the
 parts that cannot be spread: the harness builds before the first test, the
 longest test, and the longest proof task. They are estimates for a quiet
-machine, and they add up to about 16 minutes on eight cores and 37 minutes
-on two.
+machine, not measurements, and they add up to about 26 minutes on eight
+cores and 73 minutes on two. ``make test`` on the simulator takes most of
+that time. The shares of the CI limit in ``README.md`` were set from these
+estimates.
 
 The timed clean-clone runs of ``.ci/run`` on a quiet machine go in the
 table below. None has been made yet.

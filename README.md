@@ -80,22 +80,27 @@ make gls-top    # a top-level lockstep test on the netlist (outside CI)
 CI runs `bash .ci/run`, which installs what it needs and runs `make lint
 test elab mutants coverage formal stuckat`. A test or a missed target that
 is listed in `doc/known_issues.rst` is reported but does not fail CI.
+`make test` runs the top tests on the simulator. The simulator builds no
+coverage counters, so `make coverage` runs them again on a Verilator build
+of its own.
 
 One CI run may take 7,200 s, and it must fit on a machine with two cores.
 Each check therefore has a share of that limit, given in the table below,
 and `.ci/run` fails a check that runs longer than its share, even when the
-check itself passed. The shares add up to 7,020 s. The run ends with a line
-`N passed, N failed` that counts the checks.
+check itself passed. The shares add up to 7,020 s and follow the expected
+wall times on two cores in `doc/verification.rst` (section 8.2), which are
+estimates. The run ends with a line `N passed, N failed` that counts the
+checks.
 
 | Check | Share of the CI limit |
 | --- | --- |
 | `make lint` | 300 s |
-| `make test` | 1,500 s |
+| `make test` | 3,300 s |
 | `make elab` | 120 s |
 | `make mutants` | 600 s |
-| `make coverage` | 600 s |
-| `make formal` | 2,700 s |
-| `make stuckat` | 1,200 s |
+| `make coverage` | 1,000 s |
+| `make formal` | 900 s |
+| `make stuckat` | 800 s |
 
 The block is laid out whole by `make pnr`, from `syn/config.mk` and
 `syn/hwd_dcls.sdc`, with no reduced sizes and the macros at the fixed
