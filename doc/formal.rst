@@ -757,7 +757,8 @@ check has run. On the changed write side every commit buffer task and
 ``secded_addr1`` were run again with ``sby`` outside ``make formal`` and
 pass (data_w in 759 seconds at a load average of about 20). The
 ``fence_prove``, ``cbuf_data_w`` and ``cbuf_data_aw`` times are from later
-runs with Bitwuzla, at a load average of 25 to 31.
+runs with Bitwuzla, at a load average of 25 to 31. The two equivalence rows
+give the processor time of the runs in section 6.
 
 .. list-table:: Tasks
    :header-rows: 1
@@ -860,9 +861,14 @@ runs with Bitwuzla, at a load average of 25 to 31.
      - 2 s each
    * - ``eqy m23``
      - equivalence
-     - SymbiYosys per partition
+     - smtbmc Yices per partition
      - 10
-     - 1,126 s
+     - 41.4 s
+   * - ``eqy m31``
+     - equivalence
+     - smtbmc Yices per partition
+     - 10
+     - 63.4 s
 
 8. Simulation
 =============
