@@ -1058,18 +1058,16 @@ may leave.
 ===========
 
 Line and branch coverage are counted by Verilator, because the simulator
-counts none. ``make test`` builds the top harness with Verilator's
+counts none. ``make coverage`` builds the top harness with Verilator's
 ``--coverage-line --coverage-user``, ``--assert`` and the harness's other
-options, and runs every top test once on that build, with its list seed and
-a random initial state. Each run writes its databases to
-``build/coverage/top``. ``make coverage`` takes those databases up, builds
-every unit testbench with ``verilator --binary --timing`` and the same
-coverage options, runs every unit row of the lists on these builds and
-merges all databases with ``verilator_coverage``. A unit row with ``-G``
-overrides gets a build of its own. When the top harness is older than a
-file of ``rtl``, ``dv/tb``, ``dv/model`` or ``dv/coverage``, or a top test
-has no database from the current build, ``make coverage`` builds the harness
-and runs the top tests itself. The script is ``dv/scripts/coverage.py``,
+options, and runs every top test on that build, with its list seed and a
+random initial state. ``make test`` runs the same top tests on the
+simulator's harness, so each top test runs twice in CI. ``make coverage``
+also builds every unit testbench with ``verilator --binary --timing`` and
+the same coverage options, runs every unit row of the lists on these builds
+and merges all databases with ``verilator_coverage``. A unit row with
+``-G`` overrides gets a build of its own. The script is
+``dv/scripts/coverage.py``,
 and it writes the report, the merged database and an lcov file to
 ``build/coverage``.
 
@@ -1102,8 +1100,7 @@ report prints each exclusion with the number of points it removed.
 When ``dv/coverage/skip.txt`` exists, the top tests named in it are left
 out of the coverage run, and the report lists them. The file gives the
 reason for each. Each of them needs a force that Verilator refuses, so the
-coverage build leaves that force out, and ``make test`` runs them on the
-simulator's own harness instead.
+coverage build leaves that force out. They still run in ``make test``.
 
 The unit testbenches run under Verilator's timing support. The commit
 buffer testbench needed one change for it, because Verilator does not take a
