@@ -1514,15 +1514,15 @@ built from the measured parts that the notes below the table name.
      - 4.5 min
      - 13 min
    * - ``formal``, 19 proof tasks
-     - 454 s
+     - 361 s
      - 3 min
      - 6 min
    * - ``formal``, ``eqy m23``
-     - 41.4 s
+     - 40.1 s
      -
      -
    * - ``formal``, ``eqy m31``
-     - 63.4 s
+     - 57.3 s
      -
      -
    * - ``stuckat``
@@ -1539,9 +1539,10 @@ tests again on its own Verilator build of the harness. Its figure adds that
 build (192 s), the 265 measured top runs (564 s) and the 82 newer ones at
 their mean (2.1 s) to the 423 s that the unit builds, unit runs and merge
 took when the coverage run still took up the top-test databases of ``make
-test``. The proof figures are the engines' processor times that
-SymbiYosys reports, and the equivalence runs were timed by the make target
-itself (section 6 of ``doc/formal.rst``). The stuck-at figure includes the
+test``. The proof figures are from one ``make formal JOBS=3``, which passed every
+task in 444 s of wall time at a load average of 16 to 20. They are the
+processor times that the make target reads for each task and each
+equivalence run, as ``dv/formal/times.tsv`` holds them. The stuck-at figure includes the
 virtual environment and its package installs.
 
 The expected wall times divide the processor time by the cores, and add the
