@@ -198,47 +198,10 @@ def run_one(test, options, data_dir, log_dir, unit_binaries):
     return test
 
 
-def written(test, data_dir, reused):
+def written(test, data_dir):
     if test.kind == "top":
-        folder = reused / test.name if test.reused else data_dir / test.name
-        return any(folder.glob("*.dat"))
+        return any((data_dir / test.name).glob("*.dat"))
     return (data_dir / f"{test.name}.dat").exists()
-
-
-def newest_source(folders):
-    newest = 0
-    for folder in folders:
-        for path in Path(folder).rglob("*"):
-            if path.is_file():
-                newest = max(newest, path.stat().st_mtime_ns)
-    return newest
-
-
-def take_up(tests, options):
-    """Results of the top tests from the run of make test, when that run
-    covered every one of them on a harness newer than its sources. Returns
-    a note, or None when the top tests must run here."""
-    runs_path = Path(options.reuse) / "runs.tsv" if options.reuse else None
-    if not tests or runs_path is None or not runs_path.exists():
-        return None
-    binary = Path(options.top_bin)
-    if not binary.exists():
-        return None
-    stamp = binary.stat().st_mtime_ns
-    if newest_source(options.source_folder) > stamp:
-        return None
-    runs = {}
-    for line in runs_path.read_text().splitlines():
-        fields = line.split("\t")
-        if len(fields) == 5:
-            runs[fields[0]] = fields
-    if any(test.name not in runs or runs[test.name][4] != str(stamp) for test in tests):
-        return None
-    for test in tests:
-        _, status, seconds, cpu, _ = runs[test.name]
-        test.status, test.seconds, test.cpu, test.reused = status, float(seconds), float(cpu), True
-        test.detail = "" if status == "pass" else f"{status} in make test"
-    return f"taken from the run of make test in {options.reuse}"
 
 
 # ----------------------------------------------------------------------------
@@ -363,12 +326,7 @@ def main():
     parser.add_argument("--timeout", type=float, default=600.0)
     parser.add_argument("--build-timeout", type=float, default=3600.0)
     parser.add_argument("--out", default="build/coverage")
-    parser.add_argument("--reuse", default="",
-                        help="folder where make test left the databases of the top tests")
-    parser.add_argument("--source-folder", action="append", default=[],
-                        help="sources of the harness; a newer file stops the reuse")
     options = parser.parse_args()
-    options.source_folder = options.source_folder or ["rtl", "dv/tb", "dv/model", "dv/coverage"]
 
     out_dir = Path(options.out)
     data_dir, log_dir = out_dir / "data", out_dir / "logs"
@@ -414,16 +372,13 @@ def main():
         print(f"{test.status.upper():6} {test.name:40} {test.seconds:7.1f} s"
               f"{'  (' + test.detail + ')' if test.detail else ''}", flush=True)
 
-    for test in selected:
-        test.reused = False
     top_tests = [test for test in selected if test.kind == "top"]
-    reuse_note = take_up(top_tests, options)
     times = run_tests.read_times(options.times)
 
     with concurrent.futures.ThreadPoolExecutor(1) as top_pool, \
             concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        if reuse_note or not top_tests:
-            top_future = top_pool.submit(lambda: reuse_note or "not needed, no top test selected")
+        if not top_tests:
+            top_future = top_pool.submit(lambda: "not needed, no top test selected")
         else:
             top_future = top_pool.submit(build_top, options, out_dir)
         for key, result in zip(units, pool.map(lambda key: build_unit(key, units, options, out_dir),
@@ -437,7 +392,7 @@ def main():
         top_note = top_future.result()
         print(f"top harness      {top_note}", flush=True)
         for test in top_tests:
-            if not test.reused and not os.path.exists(options.top_bin):
+            if not os.path.exists(options.top_bin):
                 test.status, test.detail = "norun", "no coverage build of the harness"
         futures = [pool.submit(run_one, test, options, data_dir, log_dir, unit_binaries)
                    for test in run_tests.longest_first(top_tests, times) if test.status is None]
@@ -461,7 +416,7 @@ def main():
     # A top test may build no model of the design (the model self-test), so
     # it is only listed, while a unit run always writes one.
     for test in selected:
-        if test.status == "pass" and not written(test, data_dir, Path(options.reuse)):
+        if test.status == "pass" and not written(test, data_dir):
             if test.kind == "top":
                 report.append(f"NOTE   {test.name} passed and wrote no database, it built no model")
             else:
@@ -476,17 +431,11 @@ def main():
     cpu = sum(test.cpu for test in selected)
     report.append(f"{len(selected) - len(failed)} of {len(selected)} tests passed, "
                   f"{seconds:.0f} s of test time, {cpu:.0f} s CPU")
-    reused = [test for test in selected if test.reused]
-    if reused:
-        report.append(f"{len(reused)} top tests taken from the run of make test")
     if skipped:
         report.append("left out: " + " ".join(sorted(skipped)))
 
     # Merge
     databases = sorted(str(path) for path in data_dir.rglob("*.dat"))
-    for test in selected:
-        if test.reused:
-            databases += sorted(str(path) for path in (Path(options.reuse) / test.name).glob("*.dat"))
     merged = out_dir / "merged.dat"
     if merged.exists():
         merged.unlink()

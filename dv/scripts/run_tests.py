@@ -214,39 +214,6 @@ def expand(template, **fields):
     return words
 
 
-def build_counted_top(options, out_dir):
-    """Builds the harness with coverage counters, returns an error or None."""
-    binary = Path(options.cov_top_bin)
-    if binary.exists():
-        binary.unlink()
-    binary.parent.mkdir(parents=True, exist_ok=True)
-    code, _, seconds, cpu = run_command(shlex.split(options.cov_top_build), out_dir / "build.top.log",
-                                        options.build_timeout)
-    if code == 0 and binary.exists():
-        print(f"top harness built in {seconds:.0f} s ({cpu:.0f} s CPU)", flush=True)
-        return None
-    reason = "timeout" if code is None else f"exit code {code}"
-    return f"top harness did not build ({reason}), see {out_dir}/build.top.log"
-
-
-def read_skip(path):
-    names = set()
-    if path and os.path.exists(path):
-        for line in Path(path).read_text().splitlines():
-            word = line.split("#", 1)[0].strip()
-            if word:
-                names.add(word)
-    return names
-
-
-def write_runs(path, tests, binary):
-    """Top runs that wrote coverage, for the coverage report to take up."""
-    stamp = os.stat(binary).st_mtime_ns if os.path.exists(binary) else 0
-    with open(path, "w") as runs:
-        for test in tests:
-            runs.write(f"{test.name}\t{test.status}\t{test.seconds:.1f}\t{test.cpu:.1f}\t{stamp}\n")
-
-
 def build_units(units, options, out_dir):
     """Checks that each unit testbench compiles, returns {unit: error or None}."""
     results = {}
@@ -272,25 +239,10 @@ def build_units(units, options, out_dir):
     return results
 
 
-def counted(test, options):
-    """Top tests that run on the harness built with coverage counters."""
-    return test.kind == "top" and bool(options.cov_top_bin) and test.name not in options.cov_skip
-
-
 def run_test(test, options, out_dir, unit_errors):
     log_path = out_dir / f"{test.name}.log"
     seed = str(test_seed(test.name))
-    if counted(test, options):
-        if not os.path.exists(options.cov_top_bin):
-            test.status, test.detail = "norun", f"{options.cov_top_bin} was not built"
-            return test
-        folder = Path(options.cov_data) / test.name
-        folder.mkdir(parents=True, exist_ok=True)
-        for old in folder.glob("*.dat"):
-            old.unlink()
-        command = ["env", f"HWD_COVERAGE_DIR={folder}"] + \
-            expand(options.cov_top_run, args=test.args, seed=seed)
-    elif test.kind == "top":
+    if test.kind == "top":
         if not os.path.exists(options.top_bin):
             test.status, test.detail = "norun", f"{options.top_bin} was not built"
             return test
@@ -338,14 +290,6 @@ def main():
                         help="CPU seconds of each test, longest run first")
     parser.add_argument("--record-times", action="store_true",
                         help="write the CPU seconds of this run back to --times")
-    parser.add_argument("--cov-top-bin", default="", help="harness with coverage counters")
-    parser.add_argument("--cov-top-build", default="", help="command that builds --cov-top-bin")
-    parser.add_argument("--cov-top-run", default="")
-    parser.add_argument("--cov-data", default="build/coverage/top",
-                        help="folder of the databases, one folder a test")
-    parser.add_argument("--cov-skip", default="",
-                        help="top tests that run on --top-bin, because the counted build cannot hold them")
-    parser.add_argument("--build-timeout", type=float, default=3600.0)
     options = parser.parse_args()
 
     out_dir = Path(options.out)
@@ -376,37 +320,12 @@ def main():
         print(f"{label[test.status]:6} {test.name:40} {test.seconds:7.1f} s "
               f"{test.cpu:7.1f} s CPU{note}{listed}", flush=True)
 
-    # The counted harness is the longest build, so the other tests run while
-    # it compiles, and the counted top tests start once it is there.
-    options.cov_skip = read_skip(options.cov_skip)
     times = read_times(options.times)
-    first = [test for test in selected if not counted(test, options)]
-    second = [test for test in selected if counted(test, options)]
-    with concurrent.futures.ThreadPoolExecutor(1) as build_pool, \
-            concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        build = None
-        if second and options.cov_top_build:
-            build = build_pool.submit(build_counted_top, options, out_dir)
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         futures = [pool.submit(run_test, test, options, out_dir, unit_errors)
-                   for test in longest_first(first, times)]
+                   for test in longest_first(selected, times)]
         for future in concurrent.futures.as_completed(futures):
             show(future.result())
-        build_error = build.result() if build else None
-        if build_error:
-            print(f"ERROR  {build_error}")
-            for test in second:
-                test.status, test.detail = "norun", build_error
-                show(test)
-            second = []
-        futures = [pool.submit(run_test, test, options, out_dir, unit_errors)
-                   for test in longest_first(second, times)]
-        for future in concurrent.futures.as_completed(futures):
-            show(future.result())
-
-    if options.cov_top_bin:
-        Path(options.cov_data).mkdir(parents=True, exist_ok=True)
-        write_runs(Path(options.cov_data) / "runs.tsv",
-                   [test for test in selected if counted(test, options)], options.cov_top_bin)
 
     if options.results:
         with open(options.results, "w") as results:
