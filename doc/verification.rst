@@ -1388,7 +1388,8 @@ listed below.
 
 ``make test`` runs every list in ``dv/tests/cases`` on the simulator, the
 top tests on the simulator's harness. ``make tb`` builds that harness alone,
-and ``make run-tests`` runs named tests on it. A single test is run by its options, for example:
+and ``make run-tests`` runs named tests on it. A single test is run by its
+options, for example:
 
 .. code-block:: sh
 
@@ -1533,17 +1534,17 @@ built from the measured parts that the notes below the table name.
 The simulator's harness build (82 s) and 375 tests on the simulator
 (3,839 s) were measured, and of these the 265 top tests took 3,745 s. The
 lists now hold 464 tests, and the 82 top tests and 7 unit tests added since
-are counted at the measured mean of their kind (14.1 s and 0.9 s). The
-simulator builds no coverage counters, so ``make coverage`` runs the top
-tests again on its own Verilator build of the harness. Its figure adds that
-build (192 s), the 265 measured top runs (564 s) and the 82 newer ones at
-their mean (2.1 s) to the 423 s that the unit builds, unit runs and merge
-took when the coverage run still took up the top-test databases of ``make
-test``. The proof figures are from one ``make formal JOBS=3``, which passed every
-task in 444 s of wall time at a load average of 16 to 20. They are the
-processor times that the make target reads for each task and each
-equivalence run, as ``dv/formal/times.tsv`` holds them. The stuck-at figure includes the
-virtual environment and its package installs.
+are counted at the measured mean of their kind (14.1 s and 0.9 s).
+``make coverage`` runs the top tests again on its own Verilator build of the
+harness. Its figure adds that build (192 s), the 265 measured top runs
+(564 s) and the 82 newer ones at their mean (2.1 s) to the 423 s that the
+unit builds, unit runs and merge took when the coverage run still took up
+the top-test databases of ``make test``. The proof figures are from one
+``make formal JOBS=3``, which passed every task in 444 s of wall time at a
+load average of 16 to 20. They are the processor times that the make target
+reads for each task and each equivalence run, as ``dv/formal/times.tsv``
+holds them. The stuck-at figure includes the virtual environment and its
+package installs.
 
 The expected wall times divide the processor time by the cores, and add the
 parts that cannot be spread: the harness builds before the first test, the
