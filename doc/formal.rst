@@ -702,10 +702,10 @@ they drive the array alike.
 Partitions are proved by SymbiYosys with Yices in prove mode at depth 10.
 The built-in SAT strategy was tried first, and it passed a control mutant
 that drops an address bit, because it ignores bits whose original value is
-undefined. With the committed settings, a control copy of the bank that
-loads ``pend_row_r`` from ``rmw_addr_r[TCM_HALF_BIT:3]`` and a control copy
-of the port that takes the restore data from ``rest_data[REST_W-2:0]`` both
-fail.
+undefined. With the committed settings, three control copies fail: the
+bank loading ``pend_row_r`` from ``rmw_addr_r[TCM_HALF_BIT:3]``, the bank
+with ``merged`` in place of ``copy_merged`` at the boxed copy encoder, and
+the port taking the restore data from ``rest_data[REST_W-2:0]``.
 
 The run sizes are given in the following table. The earlier settings matched
 every internal net of the codecs and presentation stages bit by bit. The
