@@ -213,9 +213,9 @@ TCM
 * The bank cancels a scrub or queued write-back on a replay write to the
   same row in the cycle after the read, but the replay cannot write then,
   because it drains for at least three cycles after the scrubber is
-  blocked. No test can fail without that cancel. The replay does not yet
-  wait on ``writeback_busy`` itself, and the assertion
-  ``a_replay_clear_of_writeback`` is what checks the timing.
+  blocked. No test can fail without that cancel. The replay also waits
+  until no write-back is in flight (``writeback_busy``), which the
+  assertion ``a_replay_clear_of_writeback`` checks.
 * The read check adds a decoder behind the bank multiplexer in the read
   return cycle, the merge cycle gains a second decoder beside the first, and
   the scrub address passes a select of the write-back queue ahead of the
@@ -223,17 +223,10 @@ TCM
   only the core clock constrained. The estimate of the layout leaves 21 ps
   of the 2,353-ps period against 54 ps before these changes, on the merge
   path from the forward select to the stored check bits, and the block
-  grows by 3,792 cells and 134 registers. The whole block has not been
-  synthesized or laid out again.
-* The compare of the two check-bit sets is not self-tested. Stuck at agree,
-  it lets the next single fault on either path be corrected towards core
-  1's copy.
-  core's request, so a fault ahead of the TCM port is not found.
+  grows by 3,792 cells and 134 registers.
 * The self-test select in front of the TCM check-bit compare adds one
   multiplexer to the merge-cycle path of every bank, and the undo entry
-  decoder now corrects 86 bits in the cycle after the log read. Synthesis
-  was not run after either change, so neither path has been timed again at
-  425 MHz.
+  decoder now corrects 86 bits in the cycle after the log read.
 * The self-test selects in front of the TCM check-bit compare and the
   registers that carry the test pairs and verdicts are outside the
   ``make stuckat`` netlists. Their faults are covered by reasoning only
@@ -267,9 +260,6 @@ Checkpoint
 * The checkpoint path tests hold the bit inverted for a whole save or
   restore stream. A fault on a single word is covered only by the buffer
   flip tests.
-* The per-core restore decoders and the second save encoder have not been
-  through synthesis or layout. They sit behind a register, as the TCM read
-  decoders do, but their slack was not measured.
 
 Lines to the cores
 
@@ -299,6 +289,16 @@ Layout and equivalence
   and with small RTL edits. The RTL of the last layout gives +8.2 ps with 4
   threads and -64.8 ps with 2, on the descriptor write of the commit buffer
   (``make synth``). Only the layout figures are signed off.
+* The corrections made after release 1.0 (per-path TCM decoders, request
+  check, read write-back, raw undo entries, check-bit compare self-test,
+  per-core restore decoders, register copies with parity, registered region
+  decode) were synthesized together once with 4 threads (``make synth``).
+  Before buffer repair the core clock misses by 105.2 ps on the descriptor
+  write of the commit buffer, and the estimate of the layout meets it with
+  36 ps to spare, its latest path running through the merge cycle of a TCM
+  bank into the request and data compare. The block has 188,480 cells and
+  88,767 um2. This RTL has not been laid out, so the layout, equivalence
+  and gate-level figures of the README are those of release 1.0.
 * Hold is repaired on estimated wires with an 80 ps margin, because the
   extracted paths come out faster. The margin adds 43,452 hold buffers,
   about a quarter of the cells. The stock flow has no hold repair on the
