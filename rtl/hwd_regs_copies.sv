@@ -102,7 +102,15 @@ module hwd_regs_copies #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign o_copy      = copy_r;
+  // A copy about to be reloaded is replaced on its lines by the other copy,
+  // with its own sweep flip, so the fault unit's line checks never see the
+  // upset.
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_line
+    localparam int OTHER = COPIES - 1 - copy;
+
+    assign o_copy[copy] = reload[copy] ? ~stored[OTHER] ^ i_flip[copy] : copy_r[copy];
+  end
+
   // The value in use takes the other copy in the cycle before a reload of
   // copy 0, so an upset of copy 0 never reaches the outputs.
   assign o_value     = reload[0] ? ~stored[1] : stored[0];
@@ -123,6 +131,10 @@ module hwd_regs_copies #(
 
   a_unresolved_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) disturbed && !correctable |-> o_error);
+
+  a_lines_agree_in_repair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      correctable |-> (o_copy[0] ^ i_flip[0]) == ~(o_copy[1] ^ i_flip[1]));
 
   a_report_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_corrected |=> !o_corrected);
