@@ -42,6 +42,8 @@ const std::vector<FieldCase> &field_cases() {
       {"react", 12, reg::FCU_REACT + 4 * (SPARE_SOURCE_FIRST / 8), 0x01230123},
       {"inject", 13, reg::FCU_INJECT_LO, 0},
       {"wdt_max", 16, reg::WDT_WINDOW_MAX, 0x00c0ffee & 0xffffff},
+      {"select", RegisterCopies::FIELD_SELECT, reg::FCU_REACT + 4 * (SPARE_SOURCE_FIRST / 8), 0x01230123},
+      {"gate", RegisterCopies::FIELD_GATE, reg::FCU_INJECT_LO, 0},
   };
   return cases;
 }
@@ -60,8 +62,10 @@ int pick(const Options &o, int salt, int span) { return int(mix(o.seed * 613 + u
 int case_bit(const Options &o, const FieldCase &c, int salt) {
   switch (c.field) {
     case 10: return SPARE_REGION * REGION_BITS + pick(o, salt, REGION_BITS);
-    case 12: return (SPARE_SOURCE_FIRST + pick(o, salt, SPARE_SOURCES)) * 3 + pick(o, salt + 1, 3);
-    case 13: return SPARE_SOURCE_FIRST + pick(o, salt, SPARE_SOURCES);
+    case 12:
+    case RegisterCopies::FIELD_SELECT: return (SPARE_SOURCE_FIRST + pick(o, salt, SPARE_SOURCES)) * 3 + pick(o, salt + 1, 3);
+    case 13:
+    case RegisterCopies::FIELD_GATE: return SPARE_SOURCE_FIRST + pick(o, salt, SPARE_SOURCES);
     default: return pick(o, salt, RegisterCopies::width(c.field));
   }
 }
@@ -211,16 +215,24 @@ void test_reg_repair(const Options &o, int argc, char **argv, Failures &failures
 // ----------------------------------------------------------------------------
 // Differences that parity cannot resolve
 // ----------------------------------------------------------------------------
-// Either a bit of each copy (both parities fail) or a bit of one copy with its
-// parity (both pass). REG, set to the interrupt, stays raised and nothing is
-// repaired. An open field is then written and REG ends. A locked field
-// refuses the write, so REG lasts until the block reset. The filter is
-// field:both or field:parity, then :locked or :open.
+// A bit of each copy (both parities fail), the same bit of both copies (both
+// fail, the copies agree) or a bit of one copy with its parity (both pass).
+// REG, set to the interrupt, stays raised and nothing is repaired. An open
+// field is then written and REG ends. A locked field refuses the write, so
+// REG lasts until the block reset. Where the fault unit's select or
+// injection lines are left apart from their checks, its line checks give
+// fail-stop as well, and the case ends with the block reset. The filter is
+// field:both, field:same or field:parity, then :locked or :open.
+bool lines_apart(Harness &h, int field) {
+  if (field != RegisterCopies::FIELD_SELECT && field != RegisterCopies::FIELD_GATE) return false;
+  return h.regs().copies.flips(0, field) != h.regs().copies.flips(1, field);
+}
+
 void test_reg_unresolved(const Options &o, int argc, char **argv, Failures &failures) {
   Harness h(o, workload(o), system_config(o), argc, argv);
   auto words = split(o.filter);
   const FieldCase *c = words.size() == 3 ? find_case(h, words[0]) : nullptr;
-  if (!c) h.fail("filter " + o.filter + " is not field:both or field:parity with :locked or :open");
+  if (!c) h.fail("filter " + o.filter + " is not field:both, field:same or field:parity with :locked or :open");
   bool locked = c && words[2] == "locked";
   if (c && start(h, *c, locked, REACT_IRQ)) {
     int  first  = case_bit(o, *c, 11);
@@ -231,10 +243,13 @@ void test_reg_unresolved(const Options &o, int argc, char **argv, Failures &fail
     if (words[1] == "both") {
       int second = case_bit(o, *c, 13);
       done = upset(h, 0, c->field, first) && upset(h, 1, c->field, second);
+    } else if (words[1] == "same") {
+      done = upset(h, 0, c->field, first) && upset(h, 1, c->field, first);
     } else {
       int copy = pick(o, 17, 2);
       done = upset(h, copy, c->field, first) && upset(h, copy, c->field, -1);
     }
+    bool apart = done && lines_apart(h, c->field);
     if (done) {
       h.run(SETTLE_CYCLES);
       int repaired = h.regs().copies.settle();
@@ -250,14 +265,21 @@ void test_reg_unresolved(const Options &o, int argc, char **argv, Failures &fail
       if ((h.fault_status() & (reg_bit | 1ull << SRC_REG_CE)) != reg_bit)
         h.fail("REG not raised again " + std::to_string(QUIET_CYCLES) + " cycles after it was cleared");
       if (!h.irq()) h.fail("interrupt low while REG is raised");
-
+      if (apart && !h.failstop()) h.fail("no fail-stop with the fault unit's lines apart from their checks");
+    }
+    if (done && apart) {
+      power_up(h);
+      h.run(400);
+      if (h.fault_status() != 0) h.fail("fault status " + hex(h.fault_status()) + " after the block reset");
+      if (h.failstop()) h.fail("fail-stop after the block reset");
+    } else if (done) {
       // Write of the field, refused under the lock
       uint32_t value = h.regs().value(c->addr);
       h.apb_write(c->addr, value);
       h.run(SETTLE_CYCLES);
       clear_status(h);
       h.run(QUIET_CYCLES);
-      uint64_t want = h.regs().copies.error() ? reg_bit : 0;
+      uint64_t want = h.regs().copies.error() ? 1ull << SRC_REG : 0;
       if (h.fault_status() != want)
         h.fail("fault status " + hex(h.fault_status()) + " after the write, expected " + hex(want));
       if (locked && !want) h.fail("the model ended the difference through a locked field");

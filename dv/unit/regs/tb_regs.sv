@@ -1230,6 +1230,65 @@ module tb_regs;
     expect_lines("after the select write", '0, '0);
   endtask
 
+  // Lines in the repair cycle
+  // The select, check and gate lines keep the configuration in every cycle
+  // of a repair, so the fault unit's line checks never see the upset. One
+  // case lands on the edge that applies a walk mask.
+  task automatic expect_lines_held(string what, int copy, int field, int index);
+    int ce_mark;
+    int reg_mark;
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    stage(copy, field, index);
+    @(posedge clk);
+    upset_mask   = staged_mask;
+    upset_parity = staged_parity;
+    @(posedge clk);
+    clear_upsets();
+    repeat (4) begin
+      @(negedge clk);
+      expect_lines(what, '0, '0);
+    end
+    expect_repaired(what, ce_mark, reg_mark);
+  endtask
+
+  task automatic test_repair_lines();
+    int ce_mark;
+    int reg_mark;
+    wait_ref_up();
+    write_reg(offset_of("FCU_REACT", 0), SWEEP_CODES);
+    write_reg(offset_of("FCU_INJECT_LO"), SWEEP_INJECT);
+    expect_quiet("sweep configuration");
+
+    expect_lines_held("select copy of source 3", 0, F_SELECT, 3 * 3 + 2);
+    expect_lines_held("check copy of source 5", 1, F_SELECT, 3 * 5);
+    expect_lines_held("injection copy of source 1", 0, F_GATE, 1);
+    expect_lines_held("injection check copy of source 0", 1, F_GATE, 0);
+
+    // Upset and walk mask on one edge
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    stage(0, F_SELECT, 3 * 7 + 1);
+    stage(1, F_GATE, 4);
+    @(posedge clk);
+    upset_mask   = staged_mask;
+    upset_parity = staged_parity;
+    @(negedge clk);
+    sweep_flip = 3'b011;
+    sweep_walk = NUM_SRC'(1) << 6;
+    @(posedge clk);
+    clear_upsets();
+    @(negedge clk);
+    sweep_flip = '0;
+    sweep_walk = '0;
+    expect_lines("walk step with upsets", 3'b011, NUM_SRC'(1) << 6);
+    repeat (3) begin
+      @(negedge clk);
+      expect_lines("after the walk step with upsets", '0, '0);
+    end
+    expect_repaired("upsets in a walk step", ce_mark, reg_mark);
+  endtask
+
   // Watchdog windows in reference cycles. The margin covers the kick's
   // crossing into the reference domain and the alarm's way back.
   localparam int WDT_MIN = 100;
@@ -1569,6 +1628,7 @@ module tb_regs;
       "dstore":  test_dstore();
       "repair_locked": test_repair_locked();
       "repair_sweep": test_repair_sweep();
+      "repair_lines": test_repair_lines();
       "wdt":     test_wdt();
       "clkmon":  test_clkmon();
       "refrst":  test_refrst();
