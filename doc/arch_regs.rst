@@ -554,6 +554,18 @@ The reactions (``o_react``), the configured injections (``o_inject``) and
 the fail-stop select of the second flag decode (``o_stop_check``) are taken
 from the two stored copies, which the sweep never changes.
 
+In the cycle before a copy is reloaded, the lines of that copy carry the
+other copy, with the kept mask of their own drive set applied. The select
+and gate outputs and their checks therefore agree with the configuration in
+every cycle of a repair, and the upset gives REG_CE alone. The same holds
+for ``o_stop_check``, which reads the second stored copy of FCU_REACT. The
+parity trees of both copies (192 code bits or 64 injection bits each) and
+the repair multiplexer sit in the path from the copies to the fault unit.
+A difference that parity cannot resolve is left on the lines. Where it sets
+a line apart from its check, the fault unit's column or root check gives
+fail-stop as well as REG. An upset of the same bit in both copies keeps
+each line equal to its check, so REG alone is raised.
+
 The fault unit drives the select sweep on two input sets, ``i_sweep_*`` and
 ``i_check_*``, decoded from separate copies of its sweep state. The first
 set feeds ``o_select``, ``o_gate_inject``, ``select_r`` and ``gate_r``, and
@@ -641,6 +653,11 @@ following table.
        the edge that applies a walk mask, and a select copy with its parity
        held on REG until FCU_REACT is written
      - pass
+   * - ``unit.regs.repair_lines``
+     - Select, check and injection lines equal to the configuration in every
+       cycle of a repair of each of the four copies, also on the edge that
+       applies a walk mask, with one REG_CE each
+     - pass in the simulator, not run under Verilator
    * - ``unit.regs.wdt``
      - Good kicks, early kick, missing kick, bad kick value, disabled,
        counter copies forced apart
@@ -675,12 +692,25 @@ The unit testbench makes an upset by forcing the next state of a copy
 (``copy_nxt`` or ``parity_nxt`` of one ``hwd_regs_copies``) over one clock
 edge, from a block clocked on the falling edge. The top-level testbench
 offers the same as the DPI function ``tb_reg_flip``, and the top tests of
-``dv/tests/cases/top_regs.list`` check upsets of six kinds of field, locked
-and open, against the register model of ``dv/model``. On the RTL of release
-1.0, with ``tb_reg_flip`` made as a force of the stored copy held over one
-clock edge, all 20 of them failed. An upset of the first copy there raised
-REG instead of REG_CE and stayed in use, and a difference that parity cannot
-resolve was overwritten from the first copy.
+``dv/tests/cases/top_regs.list`` check upsets of six kinds of field and of
+the select and injection copies, locked and open, against the register
+model of ``dv/model``. On the RTL of release 1.0, with ``tb_reg_flip`` made
+as a force of the stored copy held over one clock edge, the first 20 of
+them failed. An upset of the first copy there raised REG instead of REG_CE
+and stayed in use, and a difference that parity cannot resolve was
+overwritten from the first copy.
+
+The eight top tests of single upsets in the select and injection copies
+(``top.regs2.repair_select_*`` and ``top.regs2.repair_gate_*``) and
+``unit.regs.repair_lines`` failed on the RTL that passed the copies to the
+lines without the repair multiplexer. The top tests stopped on the fault
+unit's assertions ``a_root_column`` and ``a_gate_copies_agree`` in the
+cycle before the repair. Two of them were run again with assertions off
+(``select:0:open`` and ``gate:1:open``), and both saw REG_CE followed by a
+closed fence. The five tests of unresolved differences in these copies
+(``top.regs2.unresolved_select_*`` and ``top.regs2.unresolved_gate_*``)
+pass on both, because the repair multiplexer acts only on a copy whose
+parity alone fails.
 
 Eighteen one-line faults were placed by hand in the RTL (limits, lock guard,
 error rules, copy compare, stop limit, settle logic of the event
