@@ -37,9 +37,12 @@ module hwd_regs_copies #(
   logic                         correctable;
   logic [COPIES-1:0]            reload;
 
+  // The parity of the flip mask is folded in at the end of each tree, to keep
+  // the wide fan-out of the kept masks off the repair path into the fault
+  // unit.
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_check
     assign stored[copy] = copy_r[copy] ^ i_flip[copy];
-    assign bad[copy]    = ^{stored[copy], parity_r[copy]};
+    assign bad[copy]    = ^{copy_r[copy], parity_r[copy]} ^ (^i_flip[copy]);
   end
 
   assign differ      = stored[0] != ~stored[1];
