@@ -76,9 +76,7 @@ Self-test and fault unit
 
 * The fault unit's sweep timer, the second fail-stop decode, the second
   copy of the sweep state and the loading of the select and injection
-  copies are outside every measured netlist, and the select path, the
-  copies and the combinational reaction decode have not been timed again
-  at 425 MHz.
+  copies are outside every measured netlist.
 * The stuck-at target is met with 9 faults to spare (99.02% of 40,908,
   ``make stuckat``). The 94 undetected select faults are sweep codes whose
   effect moves an even number of sources per tree, which the column parity
@@ -98,15 +96,18 @@ Self-test and fault unit
 
 Register block
 
-* An upset of the fault unit's select, check or injection copies is
-  repaired and reported on REG_CE, but in the cycle before the repair the
-  fault unit's root and column checks see its select or injection lines
-  disagree with their checks and give fail-stop without a status bit. Probe
-  runs of the top test ``reg_repair`` on fields 21 and 22, copy 0 and copy
-  1, showed this, so no top test of these fields is listed. The stored
-  fields avoid it because their outputs take the other copy in that cycle.
-  Doing the same for the select lines would put the parity trees into the
-  select path and into the measured select netlist.
+* In the cycle before a repair, the fault unit's select, check and
+  injection lines take the other copy through a repair multiplexer behind
+  the parity trees of the copies. The select netlist of ``make stuckat`` is
+  cut at the multiplexer outputs, which carry the names ``select_r``,
+  ``check_inv_r``, ``gate_r`` and ``gate_inv_r`` that ``doc/stuckat.rst``
+  gives to the copies, so the multiplexers and parity trees are not
+  measured. Their other-copy inputs and select lines act only in a repair
+  cycle, which the self-test never makes, and a select stuck at the other
+  copy passes the same values during the walk. By reasoning, more than 2,000
+  faults of these 512 multiplexers would stay undetected within one period,
+  far more than the 409 that the 99% target allows on 40,908 faults. A
+  stuck parity or reload line is found only by the next upset.
 * The parity trees (up to 225 inputs for REGION_BASE and REGION_LIMIT), the
   comparison of the copies and the multiplexer that gives the outputs the
   other copy before a repair sit between the configuration registers and
@@ -116,7 +117,18 @@ Register block
   own constraints do. It met 425 MHz with +99.1 ps before buffer repair,
   the worst path running from ``i_psel`` through the write enable into the
   parity of the written field, and it took 22,864 cells and 2,817 um2.
-  The whole block was not synthesized or laid out again.
+* The repair multiplexer of the select and injection copies adds the
+  parity trees of both copies to the path from the copies through the
+  fault unit's trees into its column check. The whole block was
+  synthesized at the slow corner with 4 threads (``make JOBS=4 synth``).
+  With the kept sweep masks taken off each copy ahead of its parity tree,
+  this path was the worst of the core clock at -70.8 ps. With the parity of
+  the masks folded in at the end of each tree instead, it left the list of
+  the worst paths, and the core clock gave -109.2 ps on a TCM path from
+  ``i_c0_tcm_addr`` into ``rmw_cancel_r`` of bank 0, which this change did
+  not touch. That run took 189,530 cells and 88,897 um2, and its estimate
+  of the layout met the 2,353-ps period with 70 ps to spare. The block was
+  not laid out again.
 * Parity covers a whole field, so upsets in two elements of one array
   field, one in each copy, fail both parities and stay on REG until both
   elements are written, although each element alone could have been
