@@ -657,7 +657,7 @@ following table.
      - Select, check and injection lines equal to the configuration in every
        cycle of a repair of each of the four copies, also on the edge that
        applies a walk mask, with one REG_CE each
-     - pass in the simulator, not run under Verilator
+     - pass
    * - ``unit.regs.wdt``
      - Good kicks, early kick, missing kick, bad kick value, disabled,
        counter copies forced apart
