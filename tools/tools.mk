@@ -16,6 +16,9 @@ ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --no-latches \
 	$(addprefix --blackbox ,$(ELAB_BLACKBOXES)) \
 	-f $(RTL_F)
 
+# The same check on another value of CORES
+ELAB_CHECK_CORES = $(ELAB_CHECK) -G CORES=$(1)
+
 # ----------------------------------------------------------------------------
 # Top harness
 # ----------------------------------------------------------------------------
