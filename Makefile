@@ -56,13 +56,19 @@ SLANG_LINT = slang --top $(TOP) -Weverything -Werror -q \
 	$(addprefix -f ,$(wildcard rtl/lint/slang.f)) \
 	-f $(RTL_F) $(addprefix -f ,$(MACROS_LIST))
 
+VERILATOR_LINT_3 = $(VERILATOR_LINT) -GCORES=3
+SLANG_LINT_3     = $(SLANG_LINT) -G CORES=3
+
 RTL_FILES := $(wildcard rtl/*.sv rtl/macros/*.sv)
 
-# Both linters and the format check run, and any one fails the target.
+# Both linters run on the 2-core and the 3-core build, the format check on
+# every file, and any one fails the target.
 lint:
 	@mkdir -p $(BUILD); status=0; \
 	echo "$(VERILATOR_LINT)"; $(VERILATOR_LINT) || status=1; \
 	echo "$(SLANG_LINT)"; $(SLANG_LINT) || status=1; \
+	echo "$(VERILATOR_LINT_3)"; $(VERILATOR_LINT_3) || status=1; \
+	echo "$(SLANG_LINT_3)"; $(SLANG_LINT_3) || status=1; \
 	command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format not found"; status=1; }; \
 	for file in $(RTL_FILES); do \
 	  if ! verible-verilog-format $$file > $(BUILD)/lint.formatted 2> $(BUILD)/lint.syntax || [ -s $(BUILD)/lint.syntax ]; then \
@@ -77,6 +83,7 @@ lint:
 # ----------------------------------------------------------------------------
 elab:
 	$(ELAB_CHECK)
+	$(call ELAB_CHECK_CORES,3)
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # ----------------------------------------------------------------------------

@@ -37,6 +37,8 @@ The unit contains the modules listed in the following table.
      - Read address register and SECDED decoder of one core
    * - ``hwd_chan_rest``
      - Restore word SECDED decoder of one core
+   * - ``hwd_chan_vote``
+     - Bitwise two-of-three majority, used only with three cores
    * - ``hwd_chan_outstanding``
      - Outstanding AXI read and write count of one core
    * - ``hwd_region``
@@ -303,3 +305,79 @@ fail-stop reaction of CKPT_UE the cores are held in reset before they leave
 halt. A word with the wrong last flag, from a cut capture or a flipped flag
 on the restore path, decodes as uncorrectable.
 
+
+2.11 Three cores
+----------------
+
+With ``CORES`` = 3 the unit serves three cores in lock mode at skew 0. The
+skew lines are kept but their tap is fixed at 0, whatever ``i_skew`` holds.
+The generate blocks on ``CORES`` add the parts listed in the following table.
+With two cores none of them is built, and the unit is as in sections 2.1 to
+2.10.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Function
+   * - ``g_tcm_vote``
+     - TCM first majority (``u_tcm_first``) of the three core output
+       vectors, which feeds the port unit in lock mode, and TCM second
+       majority (``u_tcm_second``) of the three TCM requests, which leaves as
+       ``o_tcm_copy``
+   * - ``g_core2_in``
+     - Core 2's input vector
+   * - ``g_sys_vote``
+     - System first majority (``u_sys_first``) and second majority
+       (``u_sys_second``) of the three staged vectors
+   * - ``g_tcm_err_vote``
+     - Majority of the three TCM read error flags for ``o_src_tcm_rd``
+   * - ``g_halted_vote``
+     - Halted status of the cores that are not masked
+   * - ``g_retire``
+     - Per-core hold of the core reset
+
+Every majority instance is a ``hwd_chan_vote`` module, the bitwise function
+(a AND b) OR (a AND c) OR (b AND c), so the two instances of a pair share
+no gate. The port unit reads the readies' inputs (valids, pages, ready
+lines, save valid and restore ready) and the TCM request from the TCM first
+majority, so the readies and responses given to the cores depend only on
+credit and voted values. In split mode the port unit reads core 0's own
+vector as with two cores. ``o_tcm_copy`` is core 1's request with two
+cores and the TCM second majority with three. The TCM controller takes it
+as ``i_copy`` for its request check and check bits.
+
+Core 2's input vector is core 0's line of section 2.9 in the same cycle,
+so its responses, TCM ready, code word, request lines and sequencer
+controls equal core 0's. It takes the flag clear of a lock exit, because
+core 2 is never the lock-entry source. In split mode core 2's vector is
+zero except for the halt request, so the core is held in reset with halt
+requested and is given no valid or ready. Each core decodes the TCM read
+data and the restore stream in its own decoder, as cores 0 and 1 do.
+
+The system first majority of the three staged vectors takes the place of
+core 0's staged vector in the forward pipeline (``hwd_chan_stage``), and
+the second majority takes the place of core 1's copy. The forwarded
+transfers, the non-idempotent path and the capture therefore carry the
+first majority, and the check bits and parities of write data, save words,
+addresses and IDs come from the second. In split mode core 2's vector is
+replaced by core 0's staged vector, so both majorities equal core 0's
+vector and the save-source swap of section 2.7 still applies.
+
+In lock mode ``o_halted`` rises once every core whose ``i_mask`` bit is
+clear reports halted. Core N's reset output is low while the common reset
+is low or ``i_core_hold[N]`` is set. The outstanding-transaction counts of
+section 2.6 are kept for cores 0 and 1 only, because core 2 mirrors core 0.
+
+The TCM read error of a single core is not a TCM_RD source with three
+cores. ``o_src_tcm_rd`` is raised when at least two cores' decoders report
+an uncorrectable word in the same cycle. The restore reports stay the OR of
+all three decoders.
+
+The assertions of the 3-core build check that the forwarded vector and the
+copy equal the bitwise majority of the three staged vectors, that the TCM
+request given to the port unit in lock mode is the majority of the three
+requests, that a held core's reset is low, that core 2 is held in reset
+with halt requested in split mode, and that core 2's responses equal core
+0's in lock mode.

@@ -25,10 +25,10 @@ sections 2 to 8 with the registers of ``hwd_regs`` added.
    * - Unit
      - Change
    * - ``hwd_chan``
-     - Three input registers after the last shared register, one per core,
-       so a flip in one copy reaches one core only. Three output staging
-       registers, no skew line, the system first and second majority
-       instances, and the three per-core TCM and restore decoders.
+     - Core 2's input vector, which is core 0's line in the same cycle,
+       skew tap fixed at 0, the TCM and system majority instances, the
+       three per-core TCM and restore decoders, the per-core reset hold,
+       and core 2 held in reset with halt requested in split mode.
    * - ``hwd_cmp``
      - Each copy registers three vectors, forms its own majority and
        reduces three two-rail trees, one per core. The verdict stage of
@@ -38,15 +38,15 @@ sections 2 to 8 with the registers of ``hwd_regs`` added.
        A minority verdict is not a close term.
    * - ``hwd_tcm``
      - The TCM first instance feeds the banks, the undo log and the data
-       path. The second instance feeds the check-bit path, and a register
-       compare of both requests cancels the write slot and flags the read.
+       path. The second instance takes the place of core 1's request as
+       ``i_copy``, so it feeds the check-bit path and the request check of
+       the 2-core build at skew 0.
    * - ``hwd_ckpt``
-     - Capture check bits come from the system second instance.
+     - Capture check bits come from the system second instance, through
+       the copy path of the forward pipeline.
    * - ``hwd_rsq``
      - Masks, forward-recovery counts and retirement in both copies, the
        forward recovery sequence and one reset output per core.
-   * - ``hwd_split``
-     - Core 2 is held in reset with halt requested in split mode.
    * - ``hwd_fcu``
      - Sources 24 to 29 are driven, and source 21 takes the voted decoder
        flags.
@@ -89,11 +89,11 @@ only by the constant ports and the three new registers.
 9.3 Majority instances
 ----------------------
 
-Every majority is the bitwise function (a AND b) OR (a AND c) OR (b AND c)
-of three registered values. The first and second instance of each pair
-read separate registers, are kept apart by the ``keep`` attribute, and have
-no gate in common. The instances and their timing for a transfer made in
-cycle t are given in the table below.
+Every majority is the bitwise function (a AND b) OR (a AND c) OR (b AND c),
+built as its own ``hwd_chan_vote`` instance. The first and second instance
+of each pair read the same core values and have no gate in common. The
+instances and their timing for a transfer made in cycle t are given in the
+table below.
 
 .. list-table:: Majority instances and timing
    :header-rows: 1
@@ -106,25 +106,27 @@ cycle t are given in the table below.
      - t, from the core inputs
      - the compare with the TCM second instance in t + 1
    * - TCM second
-     - t + 1, from registered requests
-     - the same compare, and the check bits of the stored word
+     - t, from the core inputs
+     - the request check of the TCM controller, and the check bits of the
+       stored word
    * - System first
-     - t + 1
+     - t, from the staged vectors, registered by the forward pipeline in
+       t + 1
      - the check bits and parities of the system second instance at the
        system port and at the descriptor
    * - System second
-     - t + 1
+     - t, as the system first
      - as above
    * - Comparator copy 0, copy 1
      - t + 1
      - the cross-copy name compare and the self-test
 
-The TCM first instance adds one majority gate to the request path of the
-2-core build, between the core inputs and the bank request. The two voted
-requests are compared in t + 1, before the write slot in t + 2, so a
-cancelled write never reaches the array. A read whose voted requests differ
-has its data returned in t + 1 with the error flag set, which each core
-takes as an uncorrectable word.
+The TCM first instance adds one majority gate and one mode multiplexer to
+the request path of the 2-core build, between the core inputs and the bank
+request. The TCM controller checks the two voted requests as it checks core
+0's request against core 1's copy at skew 0. Write enables that differ
+cancel the write slot and raise source 23, and a differing address or
+strobe is found in the bank.
 
 With a core masked or retired the instances keep all three inputs. Where
 the two other cores agree the majority equals their value, whatever the

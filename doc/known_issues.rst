@@ -59,18 +59,43 @@ The following parts are built only in part.
   netlists and not the block's own.
 * Only fault-free smoke tests run on a netlist, because the fault campaign
   forces nets inside the units.
-* The triple-core configuration (interface specification section 11) has
-  its specification and reference model only. Its RTL, including the
-  CONFIG, CORE_STATUS and RESYNC_COUNT registers and the core 2 ports of
-  the 2-core build, is not yet built. The reference model therefore keeps
-  the release 1.0 register map with two cores, where these three registers
-  end with PSLVERR, and maps them only with three.
+* The triple-core configuration (interface specification section 11) is
+  built in part. The top has the parameter ``CORES`` and the ports of core
+  2, which the 2-core build ties as section 11.1 gives them. With three
+  cores the channel forms the TCM and system majorities, core 2's inputs,
+  the per-core TCM and restore decoders and the per-core reset hold, and
+  the build lints and elaborates. The parts in the list below are not yet
+  built, and no 3-core test has run.
+
+  * Each core's inputs from a register of its own after the last shared
+    register. Core 2 takes core 0's line in the same cycle, and cores 0
+    and 1 share it at skew 0 as in the 2-core build, so a flip on that
+    line reaches all three cores.
+  * The registered TCM second majority and its compare in the next cycle.
+    The second majority is formed in the request cycle and checked by the
+    request check of the 2-core build at skew 0, and a read whose voted
+    requests differ is not returned with the error flag.
+  * The three-vector comparators and verdicts, the masks, the forward
+    recovery, the counts, the retirement, sources 24 to 29 and the CONFIG,
+    CORE_STATUS and RESYNC_COUNT registers. The channel's per-core hold and
+    mask inputs are tied to 0 at the top until the sequencer drives them,
+    and core 2's staged vector reaches no comparator.
+  * The reference model keeps the release 1.0 register map with two cores,
+    where these three registers end with PSLVERR, and maps them only with
+    three.
 
 1.4 Weaknesses
 --------------
 
 The following weaknesses were found by probes, by reviews or by reasoning,
 and are not fixed.
+
+Triple-core build
+
+* The 3-core build has been neither synthesized nor timed. Its TCM first
+  majority and the split-mode multiplexer behind it sit between the core
+  outputs and the port unit's readies and bank request, which are already
+  long paths at 425 MHz.
 
 Self-test and fault unit
 

@@ -4,25 +4,27 @@
 
 module hwd_chan
   import hwd_pkg::*;
-(
+#(
+    parameter int CORES = 2
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Cores
-    input  core_out_t               i_core_out       [NUM_CORES],
+    input  core_out_t               i_core_out       [    CORES],
     input  logic      [NUM_IRQ-1:0] i_soc_irq        [NUM_CORES],
     input  logic                    i_soc_dbg_req    [NUM_CORES],
-    output axi_rsp_t                o_core_rsp       [NUM_CORES],
-    output tcm_rsp_t                o_core_tcm       [NUM_CORES],
-    output logic      [NUM_IRQ-1:0] o_core_irq       [NUM_CORES],
-    output logic                    o_core_dbg_req   [NUM_CORES],
-    output logic                    o_core_irq_hold  [NUM_CORES],
-    output logic                    o_core_halt_req  [NUM_CORES],
-    output logic                    o_core_resume    [NUM_CORES],
-    output logic                    o_core_rst_n     [NUM_CORES],
-    output logic                    o_core_save_req  [NUM_CORES],
-    output logic                    o_core_save_ready[NUM_CORES],
-    output stream_t                 o_core_rest      [NUM_CORES],
+    output axi_rsp_t                o_core_rsp       [    CORES],
+    output tcm_rsp_t                o_core_tcm       [    CORES],
+    output logic      [NUM_IRQ-1:0] o_core_irq       [    CORES],
+    output logic                    o_core_dbg_req   [    CORES],
+    output logic                    o_core_irq_hold  [    CORES],
+    output logic                    o_core_halt_req  [    CORES],
+    output logic                    o_core_resume    [    CORES],
+    output logic                    o_core_rst_n     [    CORES],
+    output logic                    o_core_save_req  [    CORES],
+    output logic                    o_core_save_ready[    CORES],
+    output stream_t                 o_core_rest      [    CORES],
 
     // Mode and sequencer controls
     input  logic              i_split,
@@ -35,6 +37,8 @@ module hwd_chan
     input  logic              i_flag_clear,
     input  logic              i_quiesce,
     output logic              o_quiet,
+    input  logic [ CORES-1:0] i_core_hold,
+    input  logic [ CORES-1:0] i_mask,
 
     // Comparators and fence
     output logic [CMP_W-1:0] o_cmp_a,
@@ -69,6 +73,7 @@ module hwd_chan
 
     // TCM
     output tcm_req_t  o_tcm_req  [NUM_CORES],
+    output tcm_req_t  o_tcm_copy,
     input  logic      i_tcm_ready[NUM_CORES],
     input  tcm_code_t i_tcm_code [NUM_CORES],
 
@@ -107,10 +112,50 @@ module hwd_chan
   logic              line_src;
 
   assign lock        = !i_split;
-  assign skew        = i_split ? '0 : i_skew;
+  assign skew        = (CORES == 3 || i_split) ? '0 : i_skew;
   assign core0_rst_n = i_rst_n & i_core_rst_n;
   assign save_core1  = i_split & i_save_src;
   assign line_src    = lock & i_save_src;
+
+  // ==========================================================================
+  // TCM votes
+  // ==========================================================================
+  // The port unit serves core 0 with two cores. With three it takes the TCM
+  // first majority, and core 1's request is replaced by the second majority
+  // as the check copy. The two instances read the same core outputs but share
+  // no gate.
+  /* verilator lint_off UNUSEDSIGNAL */
+  core_out_t port_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (CORES == 3) begin : g_tcm_vote
+    core_out_t port_vote;
+    tcm_req_t  tcm_second;
+
+    hwd_chan_vote #(
+        .WIDTH($bits(core_out_t))
+    ) u_tcm_first (
+        .i_a(i_core_out[0]),
+        .i_b(i_core_out[1]),
+        .i_c(i_core_out[2]),
+        .o_z(port_vote)
+    );
+
+    hwd_chan_vote #(
+        .WIDTH($bits(tcm_req_t))
+    ) u_tcm_second (
+        .i_a(i_core_out[0].tcm),
+        .i_b(i_core_out[1].tcm),
+        .i_c(i_core_out[2].tcm),
+        .o_z(tcm_second)
+    );
+
+    assign port_view  = i_split ? i_core_out[0] : port_vote;
+    assign o_tcm_copy = tcm_second;
+  end else begin : g_tcm_copy
+    assign port_view  = i_core_out[0];
+    assign o_tcm_copy = i_core_out[1].tcm;
+  end
 
   // ==========================================================================
   // Core 0 port
@@ -131,17 +176,17 @@ module hwd_chan
       .i_core_rst_n  (core0_rst_n),
       .i_lock        (lock),
       .i_skew        (skew),
-      .i_aw_valid    (i_core_out[0].axi.aw_valid),
-      .i_aw_page     (i_core_out[0].axi.aw.addr[AXI_ADDR_W-1:REGION_GRAIN]),
-      .i_w_valid     (i_core_out[0].axi.w_valid),
-      .i_w_last      (i_core_out[0].axi.w.last),
-      .i_b_ready     (i_core_out[0].axi.b_ready),
-      .i_ar_valid    (i_core_out[0].axi.ar_valid),
-      .i_ar_page     (i_core_out[0].axi.ar.addr[AXI_ADDR_W-1:REGION_GRAIN]),
-      .i_r_ready     (i_core_out[0].axi.r_ready),
-      .i_tcm         (i_core_out[0].tcm),
-      .i_save_valid  (i_core_out[0].save.valid),
-      .i_rest_ready  (i_core_out[0].rest_ready),
+      .i_aw_valid    (port_view.axi.aw_valid),
+      .i_aw_page     (port_view.axi.aw.addr[AXI_ADDR_W-1:REGION_GRAIN]),
+      .i_w_valid     (port_view.axi.w_valid),
+      .i_w_last      (port_view.axi.w.last),
+      .i_b_ready     (port_view.axi.b_ready),
+      .i_ar_valid    (port_view.axi.ar_valid),
+      .i_ar_page     (port_view.axi.ar.addr[AXI_ADDR_W-1:REGION_GRAIN]),
+      .i_r_ready     (port_view.axi.r_ready),
+      .i_tcm         (port_view.tcm),
+      .i_save_valid  (port_view.save.valid),
+      .i_rest_ready  (port_view.rest_ready),
       .o_rsp         (port_rsp),
       .o_aw_ni       (port_aw_ni),
       .o_ar_ni       (port_ar_ni),
@@ -278,15 +323,36 @@ module hwd_chan
   // ==========================================================================
   // TCM read decode
   // ==========================================================================
-  core_in_t                  core_in   [NUM_CORES];
-  logic     [TCM_DATA_W-1:0] tcm_rdata [NUM_CORES];
-  logic                      tcm_err   [NUM_CORES];
+  core_in_t                  core_in     [CORES];
+  logic     [TCM_DATA_W-1:0] tcm_rdata   [CORES];
+  logic                      tcm_err     [CORES];
+  logic                      tcm_err_any;
   logic                      tcm_err_r;
 
   assign core_in[0] = core0_in;
   assign core_in[1] = core1_in;
 
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_tcm
+  // Core 2 takes core 0's line in lock mode. In split mode it is held in
+  // reset with halt requested, and nothing valid or ready reaches it.
+  if (CORES == 3) begin : g_core2_in
+    always_comb begin
+      core_in[2] = core0_line;
+      if (i_split) begin
+        core_in[2]          = '0;
+        core_in[2].halt_req = 1'b1;
+      end
+      if (i_rst_n && i_flag_clear) begin
+        core_in[2].irq      = '0;
+        core_in[2].dbg_req  = 1'b0;
+        core_in[2].irq_hold = 1'b1;
+      end
+      if (!i_rst_n) begin
+        core_in[2] = '0;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CORES; c++) begin : g_tcm
     hwd_chan_tcm u_tcm (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
@@ -302,22 +368,32 @@ module hwd_chan
     if (!i_rst_n) begin
       tcm_err_r <= 1'b0;
     end else begin
-      tcm_err_r <= tcm_err[0] | tcm_err[1];
+      tcm_err_r <= tcm_err_any;
     end
   end
 
   assign o_src_tcm_rd = '{t: ~tcm_err_r, f: 1'b0};
 
+  // An uncorrectable word seen by one core alone is that core's minority
+  if (CORES == 3) begin : g_tcm_err_vote
+    assign tcm_err_any = (tcm_err[0] & tcm_err[1]) | (tcm_err[0] & tcm_err[2]) |
+        (tcm_err[1] & tcm_err[2]);
+  end else begin : g_tcm_err_pair
+    assign tcm_err_any = tcm_err[0] | tcm_err[1];
+  end
+
   // ==========================================================================
   // Restore decode
   // ==========================================================================
-  stream_t rest_word [NUM_CORES];
-  logic    rest_ce   [NUM_CORES];
-  logic    rest_ue   [NUM_CORES];
+  stream_t rest_word [CORES];
+  logic    rest_ce   [CORES];
+  logic    rest_ue   [CORES];
+  logic    rest_ce_any;
+  logic    rest_ue_any;
   logic    rest_ce_r;
   logic    rest_ue_r;
 
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_rest
+  for (genvar c = 0; c < CORES; c++) begin : g_rest
     hwd_chan_rest u_rest (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -334,8 +410,17 @@ module hwd_chan
       rest_ce_r <= 1'b0;
       rest_ue_r <= 1'b0;
     end else begin
-      rest_ce_r <= rest_ce[0] | rest_ce[1];
-      rest_ue_r <= rest_ue[0] | rest_ue[1];
+      rest_ce_r <= rest_ce_any;
+      rest_ue_r <= rest_ue_any;
+    end
+  end
+
+  always_comb begin
+    rest_ce_any = 1'b0;
+    rest_ue_any = 1'b0;
+    for (int c = 0; c < CORES; c++) begin
+      rest_ce_any |= rest_ce[c];
+      rest_ue_any |= rest_ue[c];
     end
   end
 
@@ -345,7 +430,18 @@ module hwd_chan
   // ==========================================================================
   // Core outputs
   // ==========================================================================
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+  logic core_hold[CORES];
+
+  // A retired core is held in reset beyond the common reset
+  for (genvar c = 0; c < CORES; c++) begin : g_hold
+    if (CORES == 3) begin : g_retire
+      assign core_hold[c] = i_core_hold[c];
+    end else begin : g_none
+      assign core_hold[c] = 1'b0;
+    end
+  end
+
+  for (genvar c = 0; c < CORES; c++) begin : g_core
     assign o_core_rsp[c] = core_in[c].axi;
     assign o_core_tcm[c] = '{ready: core_in[c].tcm_ready, rdata: tcm_rdata[c], err: tcm_err[c]};
     assign o_core_irq[c] = core_in[c].irq;
@@ -353,21 +449,24 @@ module hwd_chan
     assign o_core_irq_hold[c] = core_in[c].irq_hold;
     assign o_core_halt_req[c] = core_in[c].halt_req;
     assign o_core_resume[c] = core_in[c].resume;
-    assign o_core_rst_n[c] = core_in[c].rst_n;
+    assign o_core_rst_n[c] = core_in[c].rst_n & !core_hold[c];
     assign o_core_save_req[c] = core_in[c].save_req;
     assign o_core_save_ready[c] = core_in[c].save_ready;
     assign o_core_rest[c] = rest_word[c];
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_split_port
     assign o_split_req[c] = i_split ? i_core_out[c].axi : '0;
   end
 
   // ==========================================================================
   // Output staging
   // ==========================================================================
-  core_given_t given             [NUM_CORES];
+  core_given_t given             [CORES];
   core_out_t   staged_core;
   core_given_t staged_core_given;
 
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_given
+  for (genvar c = 0; c < CORES; c++) begin : g_given
     assign given[c] = '{
             aw_ready: core_in[c].axi.aw_ready,
             w_ready: core_in[c].axi.w_ready,
@@ -417,8 +516,41 @@ module hwd_chan
   logic        [NI_W-1:0] staged_ni;
   logic                   halted;
 
-  assign {staged_out, staged_given} = o_cmp_a;
-  assign copy_out = o_cmp_b[CMP_W-1:CORE_GIVEN_W];
+  // With three cores the system first majority replaces core 0's staged
+  // vector and the second majority replaces core 1's copy.
+  if (CORES == 3) begin : g_sys_vote
+    logic [CMP_W-1:0] cmp_c;
+    logic [CMP_W-1:0] sys_first;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [CMP_W-1:0] sys_second;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign cmp_c = i_split ? o_cmp_a : {i_core_out[2], given[2]};
+
+    hwd_chan_vote #(
+        .WIDTH(CMP_W)
+    ) u_sys_first (
+        .i_a(o_cmp_a),
+        .i_b(o_cmp_b),
+        .i_c(cmp_c),
+        .o_z(sys_first)
+    );
+
+    hwd_chan_vote #(
+        .WIDTH(CMP_W)
+    ) u_sys_second (
+        .i_a(o_cmp_a),
+        .i_b(o_cmp_b),
+        .i_c(cmp_c),
+        .o_z(sys_second)
+    );
+
+    assign {staged_out, staged_given} = sys_first;
+    assign copy_out = sys_second[CMP_W-1:CORE_GIVEN_W];
+  end else begin : g_sys_pair
+    assign {staged_out, staged_given} = o_cmp_a;
+    assign copy_out = o_cmp_b[CMP_W-1:CORE_GIVEN_W];
+  end
 
   hwd_chan_skew #(
       .WIDTH(NI_W)
@@ -430,7 +562,21 @@ module hwd_chan
       .o_data (staged_ni)
   );
 
-  assign halted = i_split ? i_core_out[0].halted & i_core_out[1].halted : staged_out.halted;
+  // A masked core's halted status is left out
+  if (CORES == 3) begin : g_halted_vote
+    logic halted_lock;
+
+    always_comb begin
+      halted_lock = 1'b1;
+      for (int c = 0; c < CORES; c++) begin
+        halted_lock &= i_core_out[c].halted | i_mask[c];
+      end
+    end
+
+    assign halted = i_split ? i_core_out[0].halted & i_core_out[1].halted : halted_lock;
+  end else begin : g_halted_pair
+    assign halted = i_split ? i_core_out[0].halted & i_core_out[1].halted : staged_out.halted;
+  end
 
   hwd_chan_stage u_stage (
       .i_clk           (i_clk),
@@ -548,8 +694,39 @@ module hwd_chan
                      o_core_rest[c].last == core_in[c].rest.last);
   end
 
-  a_save_source_only :
-  assert property (i_split |-> !o_core_save_ready[!i_save_src] && !o_core_save_req[!i_save_src]);
+  if (CORES == 3) begin : g_vote_checks
+    logic     [CMP_W-1:0] vector_c;
+    logic     [CMP_W-1:0] vote_model;
+    tcm_req_t             tcm_vote_model;
+
+    assign vector_c = i_split ? o_cmp_a : {i_core_out[2], given[2]};
+    assign vote_model = (o_cmp_a & o_cmp_b) | (o_cmp_a & vector_c) | (o_cmp_b & vector_c);
+    assign tcm_vote_model = (i_core_out[0].tcm & i_core_out[1].tcm) |
+        (i_core_out[0].tcm & i_core_out[2].tcm) | (i_core_out[1].tcm & i_core_out[2].tcm);
+
+    a_forward_is_majority :
+    assert property ({staged_out, staged_given} == vote_model &&
+                     copy_out == core_out_t'(vote_model[CMP_W-1:CORE_GIVEN_W]));
+
+    a_tcm_request_is_majority :
+    assert property (lock |-> port_view.tcm == tcm_vote_model);
+
+    for (genvar c = 0; c < CORES; c++) begin : g_retired
+      a_retired_core_in_reset :
+      assert property (i_core_hold[c] |-> !o_core_rst_n[c]);
+    end
+
+    a_core2_held_in_split :
+    assert property (i_split |-> !o_core_rst_n[2] && o_core_halt_req[2]);
+
+    a_core2_same_inputs :
+    assert property (lock |-> o_core_rsp[2] == o_core_rsp[0] && o_core_tcm[2].ready == o_core_tcm[0].ready);
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_save_source
+    a_save_source_only :
+    assert property (i_split && c != int'(i_save_src) |-> !o_core_save_ready[c] && !o_core_save_req[c]);
+  end
 `endif
 
 endmodule

@@ -18,6 +18,7 @@ rtl/hwd_chan_credit.sv
 rtl/hwd_chan_present.sv
 rtl/hwd_chan_tcm.sv
 rtl/hwd_chan_rest.sv
+rtl/hwd_chan_vote.sv
 rtl/hwd_chan_outstanding.sv
 rtl/hwd_chan_port.sv
 rtl/hwd_chan_stage.sv

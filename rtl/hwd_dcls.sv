@@ -5,7 +5,9 @@
 module hwd_dcls
   import hwd_pkg::*;
   import hwd_tr_tree_pkg::*;
-(
+#(
+    parameter int CORES = 2
+) (
     // Clocks and resets
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -145,6 +147,73 @@ module hwd_dcls
     input  logic                     i_c1_rest_ready,
     output logic [             63:0] o_c1_rest_data,
     output logic                     o_c1_rest_last,
+    // Core 2 AXI4 subordinate
+    input  logic                     i_c2_awvalid,
+    output logic                     o_c2_awready,
+    input  logic [     AXI_ID_W-1:0] i_c2_awid,
+    input  logic [   AXI_ADDR_W-1:0] i_c2_awaddr,
+    input  logic [    AXI_LEN_W-1:0] i_c2_awlen,
+    input  logic [              2:0] i_c2_awsize,
+    input  logic [              1:0] i_c2_awburst,
+    input  logic                     i_c2_awlock,
+    input  logic [              3:0] i_c2_awcache,
+    input  logic [              2:0] i_c2_awprot,
+    input  logic [              3:0] i_c2_awqos,
+    input  logic                     i_c2_wvalid,
+    output logic                     o_c2_wready,
+    input  logic [   AXI_DATA_W-1:0] i_c2_wdata,
+    input  logic [   AXI_STRB_W-1:0] i_c2_wstrb,
+    input  logic                     i_c2_wlast,
+    output logic                     o_c2_bvalid,
+    input  logic                     i_c2_bready,
+    output logic [     AXI_ID_W-1:0] o_c2_bid,
+    output logic [              1:0] o_c2_bresp,
+    input  logic                     i_c2_arvalid,
+    output logic                     o_c2_arready,
+    input  logic [     AXI_ID_W-1:0] i_c2_arid,
+    input  logic [   AXI_ADDR_W-1:0] i_c2_araddr,
+    input  logic [    AXI_LEN_W-1:0] i_c2_arlen,
+    input  logic [              2:0] i_c2_arsize,
+    input  logic [              1:0] i_c2_arburst,
+    input  logic                     i_c2_arlock,
+    input  logic [              3:0] i_c2_arcache,
+    input  logic [              2:0] i_c2_arprot,
+    input  logic [              3:0] i_c2_arqos,
+    output logic                     o_c2_rvalid,
+    input  logic                     i_c2_rready,
+    output logic [     AXI_ID_W-1:0] o_c2_rid,
+    output logic [   AXI_DATA_W-1:0] o_c2_rdata,
+    output logic [              1:0] o_c2_rresp,
+    output logic                     o_c2_rlast,
+    // Core 2 TCM port
+    input  logic                     i_c2_tcm_req,
+    input  logic                     i_c2_tcm_we,
+    input  logic [   TCM_ADDR_W-1:0] i_c2_tcm_addr,
+    input  logic [   TCM_DATA_W-1:0] i_c2_tcm_wdata,
+    input  logic [   TCM_STRB_W-1:0] i_c2_tcm_wstrb,
+    output logic                     o_c2_tcm_ready,
+    output logic [   TCM_DATA_W-1:0] o_c2_tcm_rdata,
+    output logic                     o_c2_tcm_err,
+    // Core 2 interrupts and control
+    input  logic [      NUM_IRQ-1:0] i_c2_irq_in,
+    output logic [      NUM_IRQ-1:0] o_c2_irq,
+    input  logic                     i_c2_dbg_req_in,
+    output logic                     o_c2_dbg_req,
+    output logic                     o_c2_irq_hold,
+    output logic                     o_c2_halt_req,
+    input  logic                     i_c2_halted,
+    output logic                     o_c2_resume,
+    output logic                     o_c2_rst_n,
+    // Core 2 state save and restore
+    output logic                     o_c2_save_req,
+    input  logic                     i_c2_save_valid,
+    output logic                     o_c2_save_ready,
+    input  logic [             63:0] i_c2_save_data,
+    input  logic                     i_c2_save_last,
+    output logic                     o_c2_rest_valid,
+    input  logic                     i_c2_rest_ready,
+    output logic [             63:0] o_c2_rest_data,
+    output logic                     o_c2_rest_last,
     // System AXI4 manager 0
     output logic                     o_s0_awvalid,
     input  logic                     i_s0_awready,
@@ -240,24 +309,28 @@ module hwd_dcls
     output logic [              1:0] o_failsafe
 );
 
+  if (CORES != 2 && CORES != 3) begin : g_cores_check
+    $error("hwd_dcls: CORES must be 2 or 3");
+  end
+
   // ==========================================================================
   // Core-side bundles
   // ==========================================================================
 
-  core_out_t                              core_out                [      NUM_CORES];
-  axi_rsp_t                               core_rsp                [      NUM_CORES];
-  tcm_rsp_t                               core_tcm                [      NUM_CORES];
+  core_out_t                              core_out                [          CORES];
+  axi_rsp_t                               core_rsp                [          CORES];
+  tcm_rsp_t                               core_tcm                [          CORES];
   logic       [              NUM_IRQ-1:0] soc_irq                 [      NUM_CORES];
-  logic       [              NUM_IRQ-1:0] core_irq                [      NUM_CORES];
+  logic       [              NUM_IRQ-1:0] core_irq                [          CORES];
   logic                                   soc_dbg_req             [      NUM_CORES];
-  logic                                   core_dbg_req            [      NUM_CORES];
-  logic                                   core_irq_hold           [      NUM_CORES];
-  logic                                   core_halt_req           [      NUM_CORES];
-  logic                                   core_resume             [      NUM_CORES];
-  logic                                   core_rst_n              [      NUM_CORES];
-  logic                                   core_save_req           [      NUM_CORES];
-  logic                                   core_save_ready         [      NUM_CORES];
-  stream_t                                core_rest               [      NUM_CORES];
+  logic                                   core_dbg_req            [          CORES];
+  logic                                   core_irq_hold           [          CORES];
+  logic                                   core_halt_req           [          CORES];
+  logic                                   core_resume             [          CORES];
+  logic                                   core_rst_n              [          CORES];
+  logic                                   core_save_req           [          CORES];
+  logic                                   core_save_ready         [          CORES];
+  stream_t                                core_rest               [          CORES];
 
   axi_req_t                               sys_req                 [      NUM_CORES];
   axi_rsp_t                               sys_rsp                 [      NUM_CORES];
@@ -272,6 +345,9 @@ module hwd_dcls
 
   logic       [                CMP_W-1:0] cmp_a;
   logic       [                CMP_W-1:0] cmp_b;
+  logic       [                CORES-1:0] core_hold;
+  logic       [                CORES-1:0] core_mask;
+  tcm_req_t                               tcm_copy;
   tr_t                                    cmp_alarm               [              2];
   logic                                   cmp_test_busy;
   logic                                   cmp_test_abort;
@@ -635,6 +711,103 @@ module hwd_dcls
   assign o_c1_rest_data = core_rest[1].data;
   assign o_c1_rest_last = core_rest[1].last;
 
+  // ==========================================================================
+  // Core 2 ports
+  // ==========================================================================
+  if (CORES == 3) begin : g_core2
+    // Core 2 outputs
+    assign core_out[2].axi.aw.id = i_c2_awid;
+    assign core_out[2].axi.aw.addr = i_c2_awaddr;
+    assign core_out[2].axi.aw.len = i_c2_awlen;
+    assign core_out[2].axi.aw.size = i_c2_awsize;
+    assign core_out[2].axi.aw.burst = i_c2_awburst;
+    assign core_out[2].axi.aw.lock = i_c2_awlock;
+    assign core_out[2].axi.aw.cache = i_c2_awcache;
+    assign core_out[2].axi.aw.prot = i_c2_awprot;
+    assign core_out[2].axi.aw.qos = i_c2_awqos;
+    assign core_out[2].axi.aw_valid = i_c2_awvalid;
+    assign core_out[2].axi.w.data = i_c2_wdata;
+    assign core_out[2].axi.w.strb = i_c2_wstrb;
+    assign core_out[2].axi.w.last = i_c2_wlast;
+    assign core_out[2].axi.w_valid = i_c2_wvalid;
+    assign core_out[2].axi.b_ready = i_c2_bready;
+    assign core_out[2].axi.ar.id = i_c2_arid;
+    assign core_out[2].axi.ar.addr = i_c2_araddr;
+    assign core_out[2].axi.ar.len = i_c2_arlen;
+    assign core_out[2].axi.ar.size = i_c2_arsize;
+    assign core_out[2].axi.ar.burst = i_c2_arburst;
+    assign core_out[2].axi.ar.lock = i_c2_arlock;
+    assign core_out[2].axi.ar.cache = i_c2_arcache;
+    assign core_out[2].axi.ar.prot = i_c2_arprot;
+    assign core_out[2].axi.ar.qos = i_c2_arqos;
+    assign core_out[2].axi.ar_valid = i_c2_arvalid;
+    assign core_out[2].axi.r_ready = i_c2_rready;
+    assign core_out[2].tcm.req = i_c2_tcm_req;
+    assign core_out[2].tcm.we = i_c2_tcm_we;
+    assign core_out[2].tcm.addr = i_c2_tcm_addr;
+    assign core_out[2].tcm.wdata = i_c2_tcm_wdata;
+    assign core_out[2].tcm.wstrb = i_c2_tcm_wstrb;
+    assign core_out[2].halted = i_c2_halted;
+    assign core_out[2].save.valid = i_c2_save_valid;
+    assign core_out[2].save.data = i_c2_save_data;
+    assign core_out[2].save.last = i_c2_save_last;
+    assign core_out[2].rest_ready = i_c2_rest_ready;
+
+    // Core 2 inputs
+    assign o_c2_awready = core_rsp[2].aw_ready & port_rst_n;
+    assign o_c2_wready = core_rsp[2].w_ready & port_rst_n;
+    assign o_c2_bvalid = core_rsp[2].b_valid & port_rst_n;
+    assign o_c2_bid = core_rsp[2].b.id;
+    assign o_c2_bresp = core_rsp[2].b.resp;
+    assign o_c2_arready = core_rsp[2].ar_ready & port_rst_n;
+    assign o_c2_rvalid = core_rsp[2].r_valid & port_rst_n;
+    assign o_c2_rid = core_rsp[2].r.id;
+    assign o_c2_rdata = core_rsp[2].r.data;
+    assign o_c2_rresp = core_rsp[2].r.resp;
+    assign o_c2_rlast = core_rsp[2].r.last;
+    assign o_c2_tcm_ready = core_tcm[2].ready & port_rst_n;
+    assign o_c2_tcm_rdata = core_tcm[2].rdata;
+    assign o_c2_tcm_err = core_tcm[2].err & port_rst_n;
+    assign o_c2_irq = core_irq[2] & {NUM_IRQ{port_rst_n}};
+    assign o_c2_dbg_req = core_dbg_req[2] & port_rst_n;
+    assign o_c2_irq_hold = core_irq_hold[2] & port_rst_n;
+    assign o_c2_halt_req = core_halt_req[2] & port_rst_n;
+    assign o_c2_resume = core_resume[2] & port_rst_n;
+    assign o_c2_rst_n = core_rst_n[2] & port_rst_n;
+    assign o_c2_save_req = core_save_req[2] & port_rst_n;
+    assign o_c2_save_ready = core_save_ready[2] & port_rst_n;
+    assign o_c2_rest_valid = core_rest[2].valid & port_rst_n;
+    assign o_c2_rest_data = core_rest[2].data;
+    assign o_c2_rest_last = core_rest[2].last;
+  end else begin : g_core2_tie
+    // Core 2 held in reset
+    assign o_c2_awready = '0;
+    assign o_c2_wready = '0;
+    assign o_c2_bvalid = '0;
+    assign o_c2_bid = '0;
+    assign o_c2_bresp = '0;
+    assign o_c2_arready = '0;
+    assign o_c2_rvalid = '0;
+    assign o_c2_rid = '0;
+    assign o_c2_rdata = '0;
+    assign o_c2_rresp = '0;
+    assign o_c2_rlast = '0;
+    assign o_c2_tcm_ready = '0;
+    assign o_c2_tcm_rdata = '0;
+    assign o_c2_tcm_err = '0;
+    assign o_c2_irq = '0;
+    assign o_c2_dbg_req = '0;
+    assign o_c2_irq_hold = '0;
+    assign o_c2_halt_req = '0;
+    assign o_c2_resume = '0;
+    assign o_c2_rst_n = '0;
+    assign o_c2_save_req = '0;
+    assign o_c2_save_ready = '0;
+    assign o_c2_rest_valid = '0;
+    assign o_c2_rest_data = '0;
+    assign o_c2_rest_last = '0;
+  end
+
   // System port 0
   assign o_s0_awid = sys_req[0].aw.id;
   assign o_s0_awaddr = sys_req[0].aw.addr;
@@ -717,7 +890,9 @@ module hwd_dcls
   // Channel port unit
   // ==========================================================================
 
-  hwd_chan u_chan (
+  hwd_chan #(
+      .CORES(CORES)
+  ) u_chan (
       .i_clk            (i_clk),
       .i_rst_n          (block_rst_n_r),
       .i_core_out       (core_out),
@@ -744,6 +919,8 @@ module hwd_dcls
       .i_flag_clear     (seq_flag_clear),
       .i_quiesce        (seq_quiesce),
       .o_quiet          (chan_quiet),
+      .i_core_hold      (core_hold),
+      .i_mask           (core_mask),
       .o_cmp_a          (cmp_a),
       .o_cmp_b          (cmp_b),
       .i_admit          (fence_admit),
@@ -771,6 +948,7 @@ module hwd_dcls
       .i_ni_allow       (seq_ni_allow),
       .i_save_src       (save_src),
       .o_tcm_req        (tcm_req),
+      .o_tcm_copy       (tcm_copy),
       .i_tcm_ready      (tcm_ready),
       .i_tcm_code       (tcm_code),
       .o_save_valid     (save_valid),
@@ -786,6 +964,10 @@ module hwd_dcls
       .o_src_rest_ce    (src_rest_ce),
       .o_src_rest_ue    (src_rest_ue)
   );
+
+  // The sequencer has no per-core hold or mask yet
+  assign core_hold = '0;
+  assign core_mask = '0;
 
   // ==========================================================================
   // Duplicated comparator and fence gate
@@ -909,7 +1091,7 @@ module hwd_dcls
       .i_req        (tcm_req),
       .o_ready      (tcm_ready),
       .o_code       (tcm_code),
-      .i_copy       (core_out[1].tcm),
+      .i_copy       (tcm_copy),
       .i_split      (split),
       .i_skew       (skew),
       .i_half_swap  (half_swap),
