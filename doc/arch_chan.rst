@@ -372,8 +372,10 @@ section 2.6 are kept for cores 0 and 1 only, because core 2 mirrors core 0.
 
 The TCM read error of a single core is not a TCM_RD source with three
 cores. ``o_src_tcm_rd`` is raised when at least two cores' decoders report
-an uncorrectable word in the same cycle. The restore reports stay the OR of
-all three decoders.
+an uncorrectable word in the same cycle. The two voted requests of a lock
+mode read are compared when the read is accepted, and a difference sets the
+error flag of all three cores in the data cycle and raises
+``o_src_tcm_rd``. The restore reports stay the OR of all three decoders.
 
 The assertions of the 3-core build check that the forwarded vector and the
 copy equal the bitwise majority of the three staged vectors, that the TCM

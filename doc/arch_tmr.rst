@@ -126,7 +126,9 @@ the request path of the 2-core build, between the core inputs and the bank
 request. The TCM controller checks the two voted requests as it checks core
 0's request against core 1's copy at skew 0. Write enables that differ
 cancel the write slot and raise source 23, and a differing address or
-strobe is found in the bank.
+strobe is found in the bank. The channel compares the two voted requests of
+an accepted read and returns its data in the next cycle with the error flag
+set to all three cores, which each core takes as an uncorrectable word.
 
 With a core masked or retired the instances keep all three inputs. Where
 the two other cores agree the majority equals their value, whatever the

@@ -73,8 +73,9 @@ The following parts are built only in part.
     line reaches all three cores.
   * The registered TCM second majority and its compare in the next cycle.
     The second majority is formed in the request cycle and checked by the
-    request check of the 2-core build at skew 0, and a read whose voted
-    requests differ is not returned with the error flag.
+    request check of the 2-core build at skew 0. A read whose voted
+    requests differ is returned with the error flag to all three cores, but
+    it raises source 21 (TCM_RD) rather than source 23 (TCM_REQ).
   * The three-vector comparators and verdicts, the masks, the forward
     recovery, the counts, the retirement, sources 24 to 29 and the CONFIG,
     CORE_STATUS and RESYNC_COUNT registers. The channel's per-core hold and

@@ -323,10 +323,11 @@ module hwd_chan
   // ==========================================================================
   // TCM read decode
   // ==========================================================================
-  core_in_t                  core_in     [CORES];
-  logic     [TCM_DATA_W-1:0] tcm_rdata   [CORES];
-  logic                      tcm_err     [CORES];
+  core_in_t                  core_in      [CORES];
+  logic     [TCM_DATA_W-1:0] tcm_rdata    [CORES];
+  logic                      tcm_err      [CORES];
   logic                      tcm_err_any;
+  logic                      tcm_vote_err;
   logic                      tcm_err_r;
 
   assign core_in[0] = core0_in;
@@ -374,12 +375,30 @@ module hwd_chan
 
   assign o_src_tcm_rd = '{t: ~tcm_err_r, f: 1'b0};
 
-  // An uncorrectable word seen by one core alone is that core's minority
+  // An uncorrectable word seen by one core alone is that core's minority.
+  // A read whose two voted requests differ is returned to every core with
+  // the error flag in the data cycle, so no core takes data of an address
+  // that only one majority named.
   if (CORES == 3) begin : g_tcm_err_vote
+    logic read_accept;
+    logic vote_differ_r;
+
+    assign read_accept = lock & port_view.tcm.req & port_tcm_ready & !port_view.tcm.we;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        vote_differ_r <= 1'b0;
+      end else begin
+        vote_differ_r <= read_accept & (g_tcm_vote.port_vote.tcm != g_tcm_vote.tcm_second);
+      end
+    end
+
+    assign tcm_vote_err = vote_differ_r;
     assign tcm_err_any = (tcm_err[0] & tcm_err[1]) | (tcm_err[0] & tcm_err[2]) |
-        (tcm_err[1] & tcm_err[2]);
+        (tcm_err[1] & tcm_err[2]) | vote_differ_r;
   end else begin : g_tcm_err_pair
-    assign tcm_err_any = tcm_err[0] | tcm_err[1];
+    assign tcm_vote_err = 1'b0;
+    assign tcm_err_any  = tcm_err[0] | tcm_err[1];
   end
 
   // ==========================================================================
@@ -443,7 +462,11 @@ module hwd_chan
 
   for (genvar c = 0; c < CORES; c++) begin : g_core
     assign o_core_rsp[c] = core_in[c].axi;
-    assign o_core_tcm[c] = '{ready: core_in[c].tcm_ready, rdata: tcm_rdata[c], err: tcm_err[c]};
+    assign o_core_tcm[c] = '{
+            ready: core_in[c].tcm_ready,
+            rdata: tcm_rdata[c],
+            err: tcm_err[c] | tcm_vote_err
+        };
     assign o_core_irq[c] = core_in[c].irq;
     assign o_core_dbg_req[c] = core_in[c].dbg_req;
     assign o_core_irq_hold[c] = core_in[c].irq_hold;
