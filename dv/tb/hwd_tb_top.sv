@@ -1171,4 +1171,84 @@ module hwd_tb_top
   endfunction
 `endif
 
+  // --------------------------------------------------------------------------
+  // Majority instance forces
+  // --------------------------------------------------------------------------
+  // One output bit of a majority instance is held inverted while the force is
+  // on: TCM first (0), TCM second (1), system first (2), system second (3).
+  // The forced value is the instance's own majority of its inputs, computed
+  // here, because a forced net cannot be read for its driven value.
+  export "DPI-C" function tb_vote_force;
+
+  localparam int VOTE_POINTS = 4;
+  localparam int VOTE_W = hwd_pkg::CMP_W;
+  localparam int VOTE_CORES = $bits(u_dut.core_hold);
+
+  logic [VOTE_POINTS-1:0] vote_force_on = '0;
+  logic [     VOTE_W-1:0] vote_mask    [VOTE_POINTS];
+  int                     vote_width   [VOTE_POINTS];
+
+  initial begin
+    for (int point = 0; point < VOTE_POINTS; point++) vote_mask[point] = '0;
+  end
+
+  function automatic logic [VOTE_W-1:0] vote(input logic [VOTE_W-1:0] a, input logic [VOTE_W-1:0] b,
+                                             input logic [VOTE_W-1:0] c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
+
+`ifndef GATE_LEVEL
+  if (VOTE_CORES == 3) begin : g_vote_force
+    localparam int TCM_REQ_W = $bits(tcm_req_t);
+
+    logic [TCM_REQ_W-1:0] tcm_model;
+    logic [   VOTE_W-1:0] sys_model;
+
+    assign tcm_model = TCM_REQ_W'(vote(VOTE_W'(u_dut.core_out[0].tcm), VOTE_W'(u_dut.core_out[1].tcm),
+                                       VOTE_W'(u_dut.core_out[2].tcm)));
+    assign sys_model = vote(u_dut.u_chan.o_cmp_a, u_dut.u_chan.o_cmp_b,
+                            u_dut.u_chan.g_sys_vote.cmp_c);
+
+    initial begin
+      vote_width[0] = TCM_REQ_W;
+      vote_width[1] = TCM_REQ_W;
+      vote_width[2] = VOTE_W;
+      vote_width[3] = VOTE_W;
+    end
+
+    always @(*) begin
+      if (vote_force_on[0])
+        force u_dut.u_chan.g_tcm_vote.port_vote.tcm = tcm_model ^ vote_mask[0][TCM_REQ_W-1:0];
+      else release u_dut.u_chan.g_tcm_vote.port_vote.tcm;
+      if (vote_force_on[1])
+        force u_dut.u_chan.g_tcm_vote.tcm_second = tcm_model ^ vote_mask[1][TCM_REQ_W-1:0];
+      else release u_dut.u_chan.g_tcm_vote.tcm_second;
+      if (vote_force_on[2])
+        force u_dut.u_chan.g_sys_vote.sys_first = sys_model ^ vote_mask[2];
+      else release u_dut.u_chan.g_sys_vote.sys_first;
+      if (vote_force_on[3])
+        force u_dut.u_chan.g_sys_vote.sys_second = sys_model ^ vote_mask[3];
+      else release u_dut.u_chan.g_sys_vote.sys_second;
+    end
+  end else begin : g_vote_none
+    initial begin
+      for (int point = 0; point < VOTE_POINTS; point++) vote_width[point] = 0;
+    end
+  end
+`else
+  initial begin
+    for (int point = 0; point < VOTE_POINTS; point++) vote_width[point] = 0;
+  end
+`endif
+
+  // Called as tb_vote_force(instance, bit, enable). Returns 0 for an instance
+  // that this build does not have.
+  function automatic int tb_vote_force(input int point, input int position, input int enable);
+    if (point < 0 || point >= VOTE_POINTS) return 0;
+    if (position < 0 || position >= vote_width[point]) return 0;
+    vote_mask[point] = VOTE_W'(1) << position;
+    vote_force_on[point] = enable != 0;
+    return 1;
+  endfunction
+
 endmodule
