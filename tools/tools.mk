@@ -31,6 +31,15 @@ TB_BUILD = poppy verilate --cc --exe --build -j $(JOBS) \
 # The runner fills in {args} and {seed}.
 TB_RUN = $(TB_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{seed}
 
+# The same harness with three cores
+TB3_BUILD = poppy verilate --cc --exe --build -j $(JOBS) \
+	--assert --x-assign unique --x-initial unique -Wno-fatal -GCORES=3 \
+	--top-module $(TB_TOP) --Mdir $(TB3_DIR) -o $(notdir $(TB3_BIN)) \
+	-CFLAGS "-O2 $(addprefix -I,$(abspath $(TB_INCLUDES)))" \
+	-f $(RTL_F) $(addprefix -f ,$(MACROS_LIST)) $(TB_SOURCES)
+
+TB3_RUN = $(TB3_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{seed}
+
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
