@@ -34,6 +34,8 @@ TB_SOURCES  := $(wildcard dv/tb/*.cpp dv/tb/*.sv dv/model/*.cpp)
 TB_INCLUDES := dv/tb dv/model
 TB_DIR      := $(BUILD)/tb
 TB_BIN      := $(TB_DIR)/V$(TB_TOP)
+TB3_DIR     := $(BUILD)/tb3
+TB3_BIN     := $(TB3_DIR)/V$(TB_TOP)
 
 SYNTH_DIR := $(BUILD)/synth
 PNR_DIR   := $(BUILD)/pnr
@@ -120,10 +122,19 @@ tb:
 	else \
 	  tail -n 40 $(TB_DIR)/build.log; echo "tb: build failed, see $(TB_DIR)/build.log"; \
 	fi
+	@mkdir -p $(TB3_DIR)
+	@rm -f $(TB3_BIN)
+	@if [ -z "$(filter %.cpp,$(TB_SOURCES))" ]; then \
+	  echo "tb: no harness sources in dv/tb, 3-core tests cannot run"; \
+	elif $(TB3_BUILD) > $(TB3_DIR)/build.log 2>&1; then \
+	  echo "tb: built $(TB3_BIN)"; \
+	else \
+	  tail -n 40 $(TB3_DIR)/build.log; echo "tb: 3-core build failed, see $(TB3_DIR)/build.log"; \
+	fi
 
 RUN_TESTS = $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	--out $(BUILD)/tests --top-bin $(TB_BIN) \
-	--top-run '$(TB_RUN)' --unit-build '$(UNIT_BUILD)' --unit-run '$(UNIT_RUN)' \
+	--out $(BUILD)/tests --top-bin $(TB_BIN) --top-run '$(TB_RUN)' \
+	--top3-bin $(TB3_BIN) --top3-run '$(TB3_RUN)' --unit-build '$(UNIT_BUILD)' --unit-run '$(UNIT_RUN)' \
 	--unit-dut '$(UNIT_DUT)' --rtl $(RTL_F) $(addprefix --rtl ,$(MACROS_LIST)) $(RUNNER_ARGS) $(TESTS)
 
 test: tb

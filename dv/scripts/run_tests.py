@@ -48,8 +48,8 @@ def read_lists(pattern, duts=None):
                     errors.append(f"{origin}: expected dut DIR MODULE...")
                 elif duts is not None:
                     duts.setdefault(os.path.normpath(words[1]), []).extend(words[2:])
-            elif len(words) < 2 or words[1] not in ("unit", "top"):
-                errors.append(f"{origin}: expected NAME unit|top ARGS")
+            elif len(words) < 2 or words[1] not in ("unit", "top", "top3"):
+                errors.append(f"{origin}: expected NAME unit|top|top3 ARGS")
             elif words[0] in tests:
                 errors.append(f"{origin}: {words[0]} is also at {tests[words[0]].origin}")
             else:
@@ -295,6 +295,11 @@ def run_test(test, options, out_dir, unit_errors):
             test.status, test.detail = "norun", f"{options.top_bin} was not built"
             return test
         command = expand(options.top_run, args=test.args, seed=seed)
+    elif test.kind == "top3":
+        if not options.top3_bin or not os.path.exists(options.top3_bin):
+            test.status, test.detail = "norun", f"the 3-core harness {options.top3_bin} was not built"
+            return test
+        command = expand(options.top3_run, args=test.args, seed=seed)
     else:
         if not test.args:
             test.status, test.detail = "norun", "no testbench folder given"
@@ -328,6 +333,8 @@ def main():
     parser.add_argument("--out", default="build/tests")
     parser.add_argument("--top-bin", required=True)
     parser.add_argument("--top-run", required=True)
+    parser.add_argument("--top3-bin", default="", help="harness built with three cores")
+    parser.add_argument("--top3-run", default="")
     parser.add_argument("--unit-build", required=True)
     parser.add_argument("--unit-run", required=True)
     parser.add_argument("--unit-dut", default="",

@@ -9,13 +9,25 @@
 #include <cstdio>
 
 #include "Vhwd_tb_top.h"
+#include "svdpi.h"
 #include "verilated.h"
+
+extern "C" int tb_core_count() __attribute__((weak));
 
 namespace hwd {
 
 namespace {
 
 constexpr uint64_t CORE_PERIOD_PS = 2353;  // 425 MHz
+
+// A harness without the count is a 2-core build.
+int read_core_count() {
+  if (!tb_core_count) return 2;
+  svScope scope = svGetScopeFromName("TOP.hwd_tb_top");
+  if (!scope) return 2;
+  svSetScope(scope);
+  return tb_core_count() == 3 ? 3 : 2;
+}
 
 }  // namespace
 
@@ -34,6 +46,7 @@ Harness::Harness(const Options &opts, const ProgramConfig &prog, const Subordina
   context_->commandArgs(argc, argv);
   context_->fatalOnError(false);
   top_ = std::make_unique<Vhwd_tb_top>(context_.get());
+  core_count_ = read_core_count();
 
   for (int c = 0; c < 2; ++c) {
     cores_[c] = std::make_unique<CoreModel>(prog);
@@ -45,6 +58,7 @@ Harness::Harness(const Options &opts, const ProgramConfig &prog, const Subordina
     stream_monitor_[c]     = std::make_unique<StreamMonitor>("core " + std::to_string(c) + " save stream");
     stream_monitor_[c + 2] = std::make_unique<StreamMonitor>("core " + std::to_string(c) + " restore stream");
   }
+  if (core_count_ == 3) cores_[2] = std::make_unique<CoreModel>(prog);
   rst_asserted_     = true;
   ref_rst_asserted_ = true;
   set_ref_period(opts.ref_period);
@@ -225,7 +239,7 @@ bool Harness::run_until(const std::function<bool()> &done, uint64_t limit, const
 
 void Harness::drive() {
   // Core outputs, with any flip scheduled for this cycle
-  for (int c = 0; c < 2; ++c) {
+  for (int c = 0; c < core_count_; ++c) {
     CoreOut o = cores_[c]->out();
     for (const Flip &f : flips_)
       if (f.core == c && f.cycle == cycle_) {
@@ -241,7 +255,7 @@ void Harness::drive() {
           std::printf("flip core %d bit %d (%s) at cycle %llu\n", c, f.bit, inj.field.c_str(),
                       (unsigned long long)cycle_);
       }
-    uint64_t lag = c == 1 ? tcm_override_lag_ : 0;
+    uint64_t lag = c != 0 ? tcm_override_lag_ : 0;
     if (cycle_ >= tcm_override_from_ + lag && cycle_ < tcm_override_until_ + lag) {
       o.tcm_req   = tcm_override_.tcm_req;
       o.tcm_we    = tcm_override_.tcm_we;
@@ -261,13 +275,16 @@ void Harness::drive() {
   bool debug = false;
   for (const auto &p : debug_)
     if (cycle_ >= p.cycle && cycle_ < p.cycle + p.length) debug = true;
-  for (int c = 0; c < 2; ++c) {
+  for (int c = 0; c < core_count_; ++c) {
     irq_driven_[c]   = irq_lines | core_irq_[c];
     debug_driven_[c] = debug || core_debug_[c];
   }
 
   DRIVE_CORE(c0, core_driven_[0], irq_driven_[0], debug_driven_[0])
   DRIVE_CORE(c1, core_driven_[1], irq_driven_[1], debug_driven_[1])
+  if (core_count_ == 3) {
+    DRIVE_CORE(c2, core_driven_[2], irq_driven_[2], debug_driven_[2])
+  }
   DRIVE_SYSTEM(s0, system_[0]->out())
   DRIVE_SYSTEM(s1, system_[1]->out())
 
@@ -394,7 +411,7 @@ void Harness::probe_payload_step() {
 
   std::array<bool, 6> base = readies();
   for (int k = 0; k < TRIES; ++k) {
-    std::array<CoreOut, 2> other = core_driven_;
+    std::array<CoreOut, 2> other = {core_driven_[0], core_driven_[1]};
     for (auto &o : other) {
       shuffle(o.aw);
       shuffle(o.ar);
@@ -416,6 +433,9 @@ void Harness::probe_payload_step() {
   }
   DRIVE_PAYLOAD(c0, core_driven_[0])
   DRIVE_PAYLOAD(c1, core_driven_[1])
+  if (core_count_ == 3) {
+    DRIVE_PAYLOAD(c2, core_driven_[2])
+  }
   top_->eval();
 }
 
@@ -427,6 +447,9 @@ void Harness::sample_and_step() {
   CoreIn &in1 = core_in_[1];
   SAMPLE_CORE(c0, in0)
   SAMPLE_CORE(c1, in1)
+  if (core_count_ == 3) {
+    SAMPLE_CORE(c2, core_in_[2])
+  }
   std::array<AxiReq, 2> sys;
   SAMPLE_SYSTEM(s0, sys[0])
   SAMPLE_SYSTEM(s1, sys[1])
@@ -447,8 +470,8 @@ void Harness::sample_and_step() {
     l.ni_taken  = (core_driven_[0].aw_valid && in0.aw_ready && regs_.in_ni_region(core_driven_[0].aw.addr)) ||
                  (core_driven_[0].ar_valid && in0.ar_ready && regs_.in_ni_region(core_driven_[0].ar.addr));
     l.lock_src  = ctrl & reg::CTRL_LOCK_SRC ? 1 : 0;
-    l.irq_in    = irq_driven_;
-    l.dbg_in    = debug_driven_;
+    l.irq_in    = {irq_driven_[0], irq_driven_[1]};
+    l.dbg_in    = {debug_driven_[0], debug_driven_[1]};
     l.irq_out   = {in0.irq, in1.irq};
     l.dbg_out   = {in0.dbg_req, in1.dbg_req};
     l.hold_out  = {in0.irq_hold, in1.irq_hold};
@@ -557,8 +580,8 @@ void Harness::sample_and_step() {
     probe_.resume            = top_->o_tb_resume;
     probe_.undo_count        = top_->o_tb_undo_count;
     probe_.reads_outstanding = in_reset ? 0 : std::max(reads, 0);
-    probe_.core_in           = core_in_;
-    probe_.core_out          = core_driven_;
+    probe_.core_in           = {core_in_[0], core_in_[1]};
+    probe_.core_out          = {core_driven_[0], core_driven_[1]};
   }
 
   if (!in_reset) {
@@ -675,7 +698,7 @@ void Harness::sample_and_step() {
   }
 
   // Models
-  for (int c = 0; c < 2; ++c) cores_[c]->step(core_in_[c]);
+  for (int c = 0; c < core_count_; ++c) cores_[c]->step(core_in_[c]);
   for (int s = 0; s < 2; ++s) system_[s]->step(sys[s]);
 }
 
@@ -804,6 +827,8 @@ uint64_t Harness::fault_status() {
 // End of test
 // ----------------------------------------------------------------------------
 void Harness::collect_errors() {
+  if (core_count_ == 3)
+    for (const auto &e : cores_[2]->errors()) fail("core model 2: " + e);
   for (int c = 0; c < 2; ++c) {
     for (const auto &e : cores_[c]->errors()) fail("core model " + std::to_string(c) + ": " + e);
     for (const auto &e : core_monitor_[c]->errors()) fail(e);

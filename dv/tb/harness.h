@@ -141,6 +141,9 @@ class Harness {
   bool in_selftest() const;
   bool system_write_stalled() const;
   const CoreModel &core(int c) const { return *cores_[c]; }
+  int core_count() const { return core_count_; }
+  const CoreIn &core_in(int c) const { return core_in_[c]; }
+  const CoreOut &core_driven(int c) const { return core_driven_[c]; }
   const SystemSpace &space() const { return space_; }
   RegisterModel &regs() { return regs_; }
   ReleaseChecker &release() { return release_; }
@@ -230,9 +233,10 @@ class Harness {
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vhwd_tb_top> top_;
-  std::array<std::unique_ptr<CoreModel>, 2> cores_;
-  std::array<CoreIn, 2> core_in_;
-  std::array<CoreOut, 2> core_driven_;
+  std::array<std::unique_ptr<CoreModel>, 3> cores_;
+  std::array<CoreIn, 3> core_in_;
+  std::array<CoreOut, 3> core_driven_;
+  int core_count_ = 2;
   SystemSpace space_;
   SystemSpace split_space_;
   bool split_ = false;
@@ -241,11 +245,11 @@ class Harness {
   std::array<uint64_t, 2> system_beats_{0, 0};
   std::array<AxiReq, 2> sys_req_;
   std::array<AxiRsp, 2> sys_rsp_;
-  std::array<uint64_t, 2> core_irq_{0, 0};
-  std::array<bool, 2> core_debug_{false, false};
+  std::array<uint64_t, 3> core_irq_{0, 0, 0};
+  std::array<bool, 3> core_debug_{false, false, false};
   std::vector<IrqPulse> debug_;
-  std::array<uint64_t, 2> irq_driven_{0, 0};
-  std::array<bool, 2> debug_driven_{false, false};
+  std::array<uint64_t, 3> irq_driven_{0, 0, 0};
+  std::array<bool, 3> debug_driven_{false, false, false};
   bool check_lines_ = false;
   LineChecker lines_;
   std::function<void()> observer_;

@@ -4,7 +4,9 @@
 
 module hwd_tb_top
   import hwd_pkg::*;
-(
+#(
+    parameter int CORES = 2
+) (
     // Clocks and resets
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -144,6 +146,73 @@ module hwd_tb_top
     input  logic                     i_c1_rest_ready,
     output logic [             63:0] o_c1_rest_data,
     output logic                     o_c1_rest_last,
+    // Core 2 AXI4 subordinate
+    input  logic                     i_c2_awvalid,
+    output logic                     o_c2_awready,
+    input  logic [     AXI_ID_W-1:0] i_c2_awid,
+    input  logic [   AXI_ADDR_W-1:0] i_c2_awaddr,
+    input  logic [    AXI_LEN_W-1:0] i_c2_awlen,
+    input  logic [              2:0] i_c2_awsize,
+    input  logic [              1:0] i_c2_awburst,
+    input  logic                     i_c2_awlock,
+    input  logic [              3:0] i_c2_awcache,
+    input  logic [              2:0] i_c2_awprot,
+    input  logic [              3:0] i_c2_awqos,
+    input  logic                     i_c2_wvalid,
+    output logic                     o_c2_wready,
+    input  logic [   AXI_DATA_W-1:0] i_c2_wdata,
+    input  logic [   AXI_STRB_W-1:0] i_c2_wstrb,
+    input  logic                     i_c2_wlast,
+    output logic                     o_c2_bvalid,
+    input  logic                     i_c2_bready,
+    output logic [     AXI_ID_W-1:0] o_c2_bid,
+    output logic [              1:0] o_c2_bresp,
+    input  logic                     i_c2_arvalid,
+    output logic                     o_c2_arready,
+    input  logic [     AXI_ID_W-1:0] i_c2_arid,
+    input  logic [   AXI_ADDR_W-1:0] i_c2_araddr,
+    input  logic [    AXI_LEN_W-1:0] i_c2_arlen,
+    input  logic [              2:0] i_c2_arsize,
+    input  logic [              1:0] i_c2_arburst,
+    input  logic                     i_c2_arlock,
+    input  logic [              3:0] i_c2_arcache,
+    input  logic [              2:0] i_c2_arprot,
+    input  logic [              3:0] i_c2_arqos,
+    output logic                     o_c2_rvalid,
+    input  logic                     i_c2_rready,
+    output logic [     AXI_ID_W-1:0] o_c2_rid,
+    output logic [   AXI_DATA_W-1:0] o_c2_rdata,
+    output logic [              1:0] o_c2_rresp,
+    output logic                     o_c2_rlast,
+    // Core 2 TCM port
+    input  logic                     i_c2_tcm_req,
+    input  logic                     i_c2_tcm_we,
+    input  logic [   TCM_ADDR_W-1:0] i_c2_tcm_addr,
+    input  logic [   TCM_DATA_W-1:0] i_c2_tcm_wdata,
+    input  logic [   TCM_STRB_W-1:0] i_c2_tcm_wstrb,
+    output logic                     o_c2_tcm_ready,
+    output logic [   TCM_DATA_W-1:0] o_c2_tcm_rdata,
+    output logic                     o_c2_tcm_err,
+    // Core 2 interrupts and control
+    input  logic [      NUM_IRQ-1:0] i_c2_irq_in,
+    output logic [      NUM_IRQ-1:0] o_c2_irq,
+    input  logic                     i_c2_dbg_req_in,
+    output logic                     o_c2_dbg_req,
+    output logic                     o_c2_irq_hold,
+    output logic                     o_c2_halt_req,
+    input  logic                     i_c2_halted,
+    output logic                     o_c2_resume,
+    output logic                     o_c2_rst_n,
+    // Core 2 state save and restore
+    output logic                     o_c2_save_req,
+    input  logic                     i_c2_save_valid,
+    output logic                     o_c2_save_ready,
+    input  logic [             63:0] i_c2_save_data,
+    input  logic                     i_c2_save_last,
+    output logic                     o_c2_rest_valid,
+    input  logic                     i_c2_rest_ready,
+    output logic [             63:0] o_c2_rest_data,
+    output logic                     o_c2_rest_last,
     // System AXI4 manager 0
     output logic                     o_s0_awvalid,
     input  logic                     i_s0_awready,
@@ -263,7 +332,9 @@ module hwd_tb_top
     output logic [   UNDO_PTR_W-1:0] o_tb_undo_count
 );
 
-  hwd_dcls u_dut (
+  hwd_dcls #(
+      .CORES(CORES)
+  ) u_dut (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_ref_clk(i_ref_clk),
@@ -394,6 +465,69 @@ module hwd_tb_top
       .i_c1_rest_ready(i_c1_rest_ready),
       .o_c1_rest_data(o_c1_rest_data),
       .o_c1_rest_last(o_c1_rest_last),
+      .i_c2_awvalid(i_c2_awvalid),
+      .o_c2_awready(o_c2_awready),
+      .i_c2_awid(i_c2_awid),
+      .i_c2_awaddr(i_c2_awaddr),
+      .i_c2_awlen(i_c2_awlen),
+      .i_c2_awsize(i_c2_awsize),
+      .i_c2_awburst(i_c2_awburst),
+      .i_c2_awlock(i_c2_awlock),
+      .i_c2_awcache(i_c2_awcache),
+      .i_c2_awprot(i_c2_awprot),
+      .i_c2_awqos(i_c2_awqos),
+      .i_c2_wvalid(i_c2_wvalid),
+      .o_c2_wready(o_c2_wready),
+      .i_c2_wdata(i_c2_wdata),
+      .i_c2_wstrb(i_c2_wstrb),
+      .i_c2_wlast(i_c2_wlast),
+      .o_c2_bvalid(o_c2_bvalid),
+      .i_c2_bready(i_c2_bready),
+      .o_c2_bid(o_c2_bid),
+      .o_c2_bresp(o_c2_bresp),
+      .i_c2_arvalid(i_c2_arvalid),
+      .o_c2_arready(o_c2_arready),
+      .i_c2_arid(i_c2_arid),
+      .i_c2_araddr(i_c2_araddr),
+      .i_c2_arlen(i_c2_arlen),
+      .i_c2_arsize(i_c2_arsize),
+      .i_c2_arburst(i_c2_arburst),
+      .i_c2_arlock(i_c2_arlock),
+      .i_c2_arcache(i_c2_arcache),
+      .i_c2_arprot(i_c2_arprot),
+      .i_c2_arqos(i_c2_arqos),
+      .o_c2_rvalid(o_c2_rvalid),
+      .i_c2_rready(i_c2_rready),
+      .o_c2_rid(o_c2_rid),
+      .o_c2_rdata(o_c2_rdata),
+      .o_c2_rresp(o_c2_rresp),
+      .o_c2_rlast(o_c2_rlast),
+      .i_c2_tcm_req(i_c2_tcm_req),
+      .i_c2_tcm_we(i_c2_tcm_we),
+      .i_c2_tcm_addr(i_c2_tcm_addr),
+      .i_c2_tcm_wdata(i_c2_tcm_wdata),
+      .i_c2_tcm_wstrb(i_c2_tcm_wstrb),
+      .o_c2_tcm_ready(o_c2_tcm_ready),
+      .o_c2_tcm_rdata(o_c2_tcm_rdata),
+      .o_c2_tcm_err(o_c2_tcm_err),
+      .i_c2_irq_in(i_c2_irq_in),
+      .o_c2_irq(o_c2_irq),
+      .i_c2_dbg_req_in(i_c2_dbg_req_in),
+      .o_c2_dbg_req(o_c2_dbg_req),
+      .o_c2_irq_hold(o_c2_irq_hold),
+      .o_c2_halt_req(o_c2_halt_req),
+      .i_c2_halted(i_c2_halted),
+      .o_c2_resume(o_c2_resume),
+      .o_c2_rst_n(o_c2_rst_n),
+      .o_c2_save_req(o_c2_save_req),
+      .i_c2_save_valid(i_c2_save_valid),
+      .o_c2_save_ready(o_c2_save_ready),
+      .i_c2_save_data(i_c2_save_data),
+      .i_c2_save_last(i_c2_save_last),
+      .o_c2_rest_valid(o_c2_rest_valid),
+      .i_c2_rest_ready(i_c2_rest_ready),
+      .o_c2_rest_data(o_c2_rest_data),
+      .o_c2_rest_last(o_c2_rest_last),
       .o_s0_awvalid(o_s0_awvalid),
       .i_s0_awready(i_s0_awready),
       .o_s0_awid(o_s0_awid),
@@ -1185,6 +1319,15 @@ module hwd_tb_top
     return 0;
   endfunction
 `endif
+
+  // --------------------------------------------------------------------------
+  // Core count
+  // --------------------------------------------------------------------------
+  export "DPI-C" function tb_core_count;
+
+  function automatic int tb_core_count();
+    return CORES;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Majority instance forces
