@@ -158,6 +158,7 @@ void test_tmr3_transient(const Options &o, int argc, char **argv, Failures &fail
 
   if (start_triple(h)) {
     h.run(3000 + o.seed * 97 % 1000);
+    h.run_until([&] { return !h.in_selftest(); }, 2000, "the end of a self-test window");
     uint64_t at = h.now() + 1;
     check_together(h, watch, at);
 
@@ -166,7 +167,7 @@ void test_tmr3_transient(const Options &o, int argc, char **argv, Failures &fail
       h.flip_state(core, int(o.seed % STATE_WORDS), int(o.seed * 7 % 64));
     } else {
       // A field that the core drives in the cycle of the flip
-      const char *field = o.filter == "tcm" ? "tcm.req" : o.filter == "save" ? "save.valid" : "axi.ar_valid";
+      const char *field = o.filter == "tcm" ? "tcm.wdata[0]" : o.filter == "save" ? "save.data[17]" : "axi.ar[20]";
       int bit           = output_bit(field);
       if (bit < 0) h.fail(std::string("no output field ") + field);
       else h.flip_output(core, bit, at);
@@ -213,17 +214,29 @@ void test_tmr3_double(const Options &o, int argc, char **argv, Failures &failure
 
   if (start_triple(h)) {
     h.run(3000 + o.seed * 89 % 1000);
+    h.run_until([&] { return !h.in_selftest(); }, 2000, "the end of a self-test window");
     uint64_t at = h.now() + 1;
     check_together(h, watch, at);
 
-    // Different bits of the address channel
-    h.flip_output(first, output_bit("axi.ar_valid"), at);
-    h.flip_output(other, output_bit("axi.aw_valid"), at);
+    // Different bits of the read address
+    size_t measured = h.fence().injections.size();
+    h.flip_output(first, output_bit("axi.ar[20]"), at);
+    h.flip_output(other, output_bit("axi.ar[21]"), at);
     watch.armed = true;
 
-    h.run(8);
-    if (!watch.closed) h.fail("fence still open 8 cycles after a flip in two cores");
-    else if (watch.first > at + 3) h.fail("fence closed " + std::to_string(watch.first - at) + " cycles after the flips");
+    // Fence latency at the admission gate, as the 2-core fence campaign
+    // counts it
+    h.run(70);
+    int64_t admit = -1, open = -1;
+    for (size_t k = measured; k < h.fence().injections.size(); ++k) {
+      const Injection &injection = h.fence().injections[k];
+      if (injection.admit_latency >= 0 && (admit < 0 || injection.admit_latency < admit))
+        admit = injection.admit_latency;
+      if (injection.open_latency >= 0 && (open < 0 || injection.open_latency < open)) open = injection.open_latency;
+    }
+    std::printf("fence after the flips: admit %lld, open %lld cycles\n", (long long)admit, (long long)open);
+    if (admit < 0) h.fail("admission still open 64 cycles after a flip in two cores");
+    else if (admit > 3) h.fail("admission closed " + std::to_string(admit) + " cycles after the flips");
 
     h.finish(expected, false);
     if (h.failstop()) h.fail("fail-stop after one no-majority fault");
@@ -236,8 +249,8 @@ void test_tmr3_double(const Options &o, int argc, char **argv, Failures &failure
 // Forced majority instances
 // ----------------------------------------------------------------------------
 // Instance by --source: TCM first (0), TCM second (1), system first (2),
-// system second (3). A forced bit must raise a fault and no corrupted write
-// may leave.
+// system second (3), comparator copy 0 (4) and copy 1 (5). A forced bit must
+// raise a fault and no corrupted write may leave.
 void test_tmr3_vote_force(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = triple_workload(o);
   program.bstore_pm     = 20;
@@ -277,6 +290,34 @@ void test_tmr3_vote_force(const Options &o, int argc, char **argv, Failures &fai
 }
 
 // ----------------------------------------------------------------------------
+// Stall at the default timer
+// ----------------------------------------------------------------------------
+void test_tmr3_stall(const Options &o, int argc, char **argv, Failures &failures) {
+  ProgramConfig program = triple_workload(o);
+  program.ops           = o.cycles ? uint32_t(o.cycles) : 100000;
+  program.readback      = false;
+  program.init_tcm      = false;
+  Harness h(o, program, triple_system(o), argc, argv);
+
+  if (start_triple(h)) {
+    uint64_t start  = h.now();
+    uint64_t stall0 = read_register(h, reg::STALL_CYCLES);
+    uint64_t seen0  = h.observed_stall();
+    h.run_until([&] { return h.core(0).finished(); }, 40ull * program.ops, "the end of the workload");
+    uint64_t cycles  = h.now() - start;
+    uint64_t stall   = read_register(h, reg::STALL_CYCLES) - stall0;
+    uint64_t seen    = h.observed_stall() - seen0;
+    double   percent = 100.0 * double(stall) / double(cycles);
+    double   seen_percent = 100.0 * double(seen) / double(cycles);
+    std::printf("stall workload: %llu cycles\n", (unsigned long long)cycles);
+    std::printf("  STALL_CYCLES          %llu (%.2f%%)\n", (unsigned long long)stall, percent);
+    std::printf("  stall seen at core 0  %llu (%.2f%%), target 3%%\n", (unsigned long long)seen, seen_percent);
+    if (percent > 3.0 || seen_percent > 3.0) h.fail("stall above 3% of cycles");
+  }
+  for (const auto &f : h.failures()) failures.push_back(f);
+}
+
+// ----------------------------------------------------------------------------
 // Register map
 // ----------------------------------------------------------------------------
 void test_tmr3_regs(const Options &o, int argc, char **argv, Failures &failures) {
@@ -305,6 +346,7 @@ struct TripleRegistrar {
     r["tmr3_double"]     = test_tmr3_double;
     r["tmr3_vote_force"] = test_tmr3_vote_force;
     r["tmr3_regs"]       = test_tmr3_regs;
+    r["tmr3_stall"]      = test_tmr3_stall;
   }
 } triple_registrar;
 
