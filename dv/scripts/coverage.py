@@ -396,7 +396,11 @@ def main():
                     problems.append(f"{options.skip}: {word} is in no list")
                 skipped.add(word)
     names = options.names or sorted(tests)
-    selected = [tests[name] for name in names if name in tests and name not in skipped]
+    # The 3-core harness has no counted build yet, so its tests are named in
+    # the report and left out of the counts.
+    uncounted = sorted(name for name in names if name in tests and tests[name].kind == "top3")
+    selected = [tests[name] for name in names
+                if name in tests and name not in skipped and name not in uncounted]
     problems += [f"{name} is in no list" for name in names if name not in tests]
     known = run_tests.read_known_issues(options.known_issues)
 
@@ -458,6 +462,9 @@ def main():
             problems.append(f"unit testbench {build_name(key)} {note}")
 
     section("Tests")
+    if uncounted:
+        report.append(f"NOTE   {len(uncounted)} tests of the 3-core harness not counted, "
+                      f"it has no counted build: {' '.join(uncounted)}")
     # A top test may build no model of the design (the model self-test), so
     # it is only listed, while a unit run always writes one.
     for test in selected:
