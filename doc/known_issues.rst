@@ -24,6 +24,53 @@ test``.
        because it and the TCM decoder correction change the same lines.
    * - ``top.post.undo_raw_s3``
      - As ``top.post.undo_raw_s1``.
+   * - ``top3.smoke``
+     - The channel assertion ``a_core2_held_in_split`` fails in the first
+       clock of the block reset. It depends on the random reset values, so
+       some seeds of every 3-core test meet it.
+   * - ``top3.transient_axi_c0``
+     - As ``top3.smoke``, and no forward recovery is built, so the
+       transient closes the fence and rolls back, RESYNC_COUNT stays 0 and
+       no MINOR bit is set.
+   * - ``top3.transient_axi_c1``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_axi_c2``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_tcm_c0``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_tcm_c1``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_tcm_c2``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_save_c0``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_save_c1``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_save_c2``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_state_c0``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_state_c1``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_state_c2``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.double_c01``
+     - As ``top3.smoke``.
+   * - ``top3.vote_tcm_second``
+     - As ``top3.smoke``.
+   * - ``top3.vote_sys_first``
+     - A system majority held with one bit inverted for 400 cycles raises
+       no fault source, where source 11 or 12 is expected.
+   * - ``top3.vote_sys_second``
+     - As ``top3.vote_sys_first``.
+   * - ``top3.vote_cmp_copy0``
+     - The comparator copies have no majority yet, so ``tb_vote_force``
+       refuses instances 4 and 5.
+   * - ``top3.vote_cmp_copy1``
+     - As ``top3.vote_cmp_copy0``.
+   * - ``top3.regs``
+     - CONFIG reads 0 instead of 3, and SKEW takes a write in the 3-core
+       build. The registers of interface section 11.8 are not built.
 
 1.2 Missed targets
 ------------------
@@ -77,7 +124,7 @@ The following parts are built only in part.
   cores the channel forms the TCM and system majorities, core 2's inputs,
   the per-core TCM and restore decoders and the per-core reset hold, and
   the build lints and elaborates. The parts in the list below are not yet
-  built, and no 3-core test has run.
+  built, and the 3-core tests that need them fail as listed in section 1.1.
 
   * Each core's inputs from a register of its own after the last shared
     register. Core 2 takes core 0's line in the same cycle, and cores 0
@@ -96,6 +143,21 @@ The following parts are built only in part.
   * The reference model keeps the release 1.0 register map with two cores,
     where these three registers end with PSLVERR, and maps them only with
     three.
+
+* The 3-core tests in the list below are not yet written. The harness
+  drives and checks three cores, so each can be added as a row of
+  ``dv/tests/cases/top3.list``.
+
+  * A second core's transient in each step of a forward recovery.
+  * A permanent fault in one core through retirement to fail-stop.
+  * A comparator copy stuck at equal, found by the next self-test.
+  * An uncorrectable word in one core's TCM decoder.
+  * The corner cases of the requirements on three cores.
+  * The split-mode round trip from each source core.
+
+* ``make coverage`` counts only the 2-core harness. The tests of
+  ``top3.list`` are named in its report and not run there, so the lines that
+  only the 3-core build elaborates are not measured.
 
 1.4 Weaknesses
 --------------

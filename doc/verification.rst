@@ -1054,6 +1054,57 @@ may leave.
        cache bits 0 and 1 under log. CBUF_UE must be raised within 4
        cycles.
 
+4.3 Tests of the triple-core build
+----------------------------------
+
+The 3-core tests run on a second harness, built from the same sources with
+``CORES`` set to 3, and are listed in ``dv/tests/cases/top3.list`` with the
+kind ``top3``. ``make test`` builds both harnesses, and the 2-core lists run
+on the 2-core harness unchanged. The harness reads the core count from the
+testbench, drives core 2 from a third program model and checks every cycle
+that the TCM requests, the TCM responses, the resets and the halt requests
+of cores 1 and 2 equal those of core 0 until a fault is injected. Expected
+images come from the fault-free reference run. The tests are given in the
+table below.
+
+.. list-table:: Triple-core tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Covers
+   * - ``tmr3_smoke``
+     - Fault-free run of three cores, once without and once with core and
+       system backpressure. The images must equal the reference run, the
+       pins must toggle and RESYNC_COUNT must read 0.
+   * - ``tmr3_transient``
+     - A one-cycle flip in the core given by ``--source`` on ``axi.ar[20]``,
+       ``tcm.wdata[0]`` or ``save.data[17]``, or on a seeded state word
+       (``--filter``), outside a self-test window. The fence must stay open, one forward recovery must
+       end within 1,500 cycles plus the wait, and the figure is printed as
+       ``forward recovery: N cycles``. RESYNC_COUNT must read 1, the MINOR
+       bit of that core must be set, and the images must equal the
+       reference run.
+   * - ``tmr3_double``
+     - ``axi.ar[20]`` in one core and ``axi.ar[21]`` in the next flipped in
+       one cycle. The fence must close within 3 cycles, counted as in the
+       2-core fence campaign at the admission gate, no forward
+       recovery may start, and the rollback must end in the reference
+       images without fail-stop.
+   * - ``tmr3_vote_force``
+     - One seeded bit of the majority instance given by ``--source`` held
+       inverted for 400 cycles through ``tb_vote_force``. A fault source
+       must be raised and no corrupted write may leave. Assertions are off
+       while the bit is held, because the block's own check of the voted
+       request fires on the force.
+   * - ``tmr3_stall``
+     - The stall workload of ``stall`` at the default timer on three cores.
+       STALL_CYCLES and the stall seen at core 0 are printed and must each
+       be at most 3% of cycles.
+   * - ``tmr3_regs``
+     - CONFIG reads 3, SKEW reads 0 and ignores a write, CORE_STATUS and
+       RESYNC_COUNT read 0 after a fault-free start.
+
 5. Coverage
 ===========
 
@@ -1104,6 +1155,10 @@ out of the coverage run, and the report lists them. The file gives the
 reason for each. Each of them needs a force that Verilator refuses, so the
 coverage build leaves that force out, and ``make test`` runs them on the
 simulator's own harness instead.
+
+The tests of ``top3.list`` are not counted, because the coverage run builds
+only the 2-core harness. The report names them, and the lines that only
+the 3-core build elaborates are not measured.
 
 The unit testbenches run under Verilator's timing support. The commit
 buffer testbench needed one change for it, because Verilator does not take a
