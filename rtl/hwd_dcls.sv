@@ -273,6 +273,7 @@ module hwd_dcls
   logic       [                CMP_W-1:0] cmp_a;
   logic       [                CMP_W-1:0] cmp_b;
   tr_t                                    cmp_alarm               [              2];
+  logic       [                      2:0] cmp_minor               [              2];
   logic                                   cmp_test_busy;
   logic                                   cmp_test_abort;
   logic                                   cmp_test_done;
@@ -796,6 +797,9 @@ module hwd_dcls
       .i_rst_n              (block_rst_n_r),
       .i_a                  (cmp_a),
       .i_b                  (cmp_b),
+      .i_c                  ('0),
+      .i_mask               ('{default: '0}),
+      .o_minor              (cmp_minor),
       .i_test_start         (seq_test_start),
       .i_test_abort         (cmp_test_abort),
       .o_test_busy          (cmp_test_busy),
@@ -1332,6 +1336,10 @@ module hwd_dcls
     assert property (@(posedge i_clk) disable iff (!block_rst_n_r)
         failstop_any && w_first |-> bursts_owed_q + int'(aw_taken) > 0);
   end
+
+  a_no_minority_of_two :
+  assert property (@(posedge i_clk) disable iff (!block_rst_n_r)
+      cmp_minor[0] == '0 && cmp_minor[1] == '0);
 `endif
 
 endmodule

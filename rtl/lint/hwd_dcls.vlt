@@ -16,3 +16,10 @@ lint_off -file "*rtl/macros/*"
 // The package constants are shared with the testbenches, and not every one
 // is read by the RTL.
 lint_off -rule UNUSEDPARAM -file "*rtl/hwd_pkg.sv"
+
+// ----------------------------------------------------------------------------
+// Comparator with two cores
+// ----------------------------------------------------------------------------
+// Core 2's vector and the sequencer masks are read only with three cores.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_cmp.sv" -match "*'i_c'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_cmp.sv" -match "*'i_mask'*"
