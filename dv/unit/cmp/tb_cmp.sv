@@ -54,6 +54,14 @@ module tb_tree_watch
   int unsigned        samples;
   int unsigned        clear_seen;
   int unsigned        check_seen;
+  bit                 in_triple;
+
+  function automatic bit path_has(string path, string part);
+    for (int first = 0; first + part.len() <= path.len(); first++) begin
+      if (path.substr(first, first + part.len() - 1) == part) return 1;
+    end
+    return 0;
+  endfunction
 
   // Cell inputs follow the same shape rule as the design, from the test side
   initial begin
@@ -82,9 +90,11 @@ module tb_tree_watch
     samples = 0;
     clear_seen = 0;
     check_seen = 0;
+    // The 3-core comparator's trees are left out of the 2-core cell counts
+    in_triple = path_has($sformatf("%m"), "u_cmp3");
   end
 
-  always @(negedge i_clk) begin
+  always @(negedge i_clk) if (!in_triple) begin
     tr_t        a;
     tr_t        b;
     logic [3:0] hot;
@@ -244,6 +254,9 @@ module tb_cmp;
       .i_rst_n              (rst_n),
       .i_a                  (vec_a),
       .i_b                  (vec_b),
+      .i_c                  ('0),
+      .i_mask               ('{default: '0}),
+      .o_minor              (),
       .i_test_start         (test_start),
       .i_test_abort         (close),
       .o_test_busy          (test_busy),
@@ -404,6 +417,116 @@ module tb_cmp;
   );
 
   // --------------------------------------------------------------------------
+  // Comparator with three cores, with its own fence and bank compares
+  // --------------------------------------------------------------------------
+  logic [        CMP_W-1:0] vec3             [      3];
+  logic [              2:0] mask3            [      2];
+  logic                     test3_start;
+  logic                     test3_abort;
+  logic                     test3_active;
+  logic                     reopen3          [      2];
+  logic                     test3_busy;
+  logic                     test3_done;
+  logic                     test3_pass;
+  logic                     test3_failed;
+  tr_t                      alarm3           [      2];
+  tr_t                      src3_alarm       [      2];
+  tr_t                      src3_test;
+  logic [              2:0] minor3           [      2];
+  logic                     gate3_test;
+  logic                     gate3_probe      [      2];
+  logic                     test3_reopen     [      2];
+  logic                     test3_failstop   [      2];
+  logic                     test3_close;
+  logic                     test3_failstop_only;
+  logic                     fence3_reopen    [      2];
+  logic                     open3            [      2];
+  logic                     admit3           [      2];
+  logic [              1:0] failsafe3;
+  tr_t                      src3_fence;
+  logic                     check3_test;
+  logic [  ECC_CHECK_W-1:0] check3_a;
+  logic [  ECC_CHECK_W-1:0] check3_b;
+  logic [    TCM_BANKS-1:0] check3_diff;
+  logic                     bank3_test_r;
+  logic [  ECC_CHECK_W-1:0] bank3_a_r;
+  logic [  ECC_CHECK_W-1:0] bank3_b_r;
+  logic [    TCM_BANKS-1:0] bank3_differ;
+
+  hwd_cmp #(
+      .CORES(3)
+  ) u_cmp3 (
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_a                  (vec3[0]),
+      .i_b                  (vec3[1]),
+      .i_c                  (vec3[2]),
+      .i_mask               (mask3),
+      .o_minor              (minor3),
+      .i_test_start         (test3_start),
+      .i_test_abort         (test3_abort),
+      .o_test_busy          (test3_busy),
+      .o_test_done          (test3_done),
+      .o_test_pass          (test3_pass),
+      .o_alarm              (alarm3),
+      .o_src_alarm          (src3_alarm),
+      .o_src_test           (src3_test),
+      .o_test_failed        (test3_failed),
+      .o_gate_test          (gate3_test),
+      .i_gate_probe         (gate3_probe),
+      .o_fence_reopen       (test3_reopen),
+      .o_fence_failstop     (test3_failstop),
+      .o_fence_close        (test3_close),
+      .o_fence_failstop_test(test3_failstop_only),
+      .o_check_test         (check3_test),
+      .o_check_a            (check3_a),
+      .o_check_b            (check3_b),
+      .i_check_diff         (check3_diff)
+  );
+
+  always_ff @(posedge clk) begin
+    bank3_test_r <= check3_test;
+    bank3_a_r    <= check3_a;
+    bank3_b_r    <= check3_b;
+    check3_diff  <= bank3_differ;
+  end
+
+  for (genvar bank = 0; bank < TCM_BANKS; bank++) begin : g_check_bank3
+    hwd_tcm_check_cmp u_check_cmp (
+        .i_test      (bank3_test_r),
+        .i_test_a    (bank3_a_r),
+        .i_test_b    (bank3_b_r),
+        .i_data_check('0),
+        .i_copy_check('0),
+        .o_differ    (bank3_differ[bank])
+    );
+  end
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_fence3_term
+    assign fence3_reopen[copy] = reopen3[copy] | test3_reopen[copy];
+  end
+
+  hwd_fence u_fence3 (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_alarm        (alarm3),
+      .i_reopen       (fence3_reopen),
+      .i_failstop     (test3_failstop),
+      .i_close        (test3_abort | test3_close),
+      .i_recover      (test3_abort),
+      .i_test_active  (test3_active),
+      .i_test_failstop(test3_failstop_only),
+      .i_test_failed  (test3_failed),
+      .i_test_busy    (test3_busy),
+      .i_gate_test    (gate3_test),
+      .o_open         (open3),
+      .o_admit        (admit3),
+      .o_gate_probe   (gate3_probe),
+      .o_failsafe     (failsafe3),
+      .o_src_fence    (src3_fence)
+  );
+
+  // --------------------------------------------------------------------------
   // Reporting
   // --------------------------------------------------------------------------
   string       test_name;
@@ -439,6 +562,46 @@ module tb_cmp;
   bit         model_open;
   bit         model_failstop;
 
+  // Verdict model of the 3-core comparator. Names come from the bitwise
+  // majority of the shown vectors. A forced tree word adds or hides a name in
+  // one copy at the cycle the verdict is registered.
+  bit         tmr_model_on;
+  logic [2:0] name3_history     [3];
+  logic [2:0] name3_shown       [2];
+  logic [2:0] name3_hidden      [2];
+  logic [2:0] model3_minor      [2];
+  int         rows3_seen        [5];
+  string      ROW3_NAME         [5] = '{
+      "copies disagree",
+      "masked core and another named",
+      "two or three named",
+      "minority",
+      "pass"
+  };
+
+  function automatic logic [2:0] names_of(logic [CMP_W-1:0] a, logic [CMP_W-1:0] b,
+                                          logic [CMP_W-1:0] c);
+    logic [CMP_W-1:0] major;
+    major = (a & b) | (a & c) | (b & c);
+    return {c != major, b != major, a != major};
+  endfunction
+
+  // Row of the verdict table that applies, and the minority it names
+  function automatic int verdict_row(logic [2:0] own, logic [2:0] other, logic [2:0] aside,
+                                     output logic [2:0] minority);
+    int named;
+    minority = '0;
+    named = $countones(own);
+    if (own != other) return 0;
+    if (aside != '0 && (own & ~aside) != '0) return 1;
+    if (named >= 2) return 2;
+    if (named == 1 && (own & aside) == '0) begin
+      minority = own;
+      return 3;
+    end
+    return 4;
+  endfunction
+
   task automatic tick();
     bit alarm_error;
     bit reopen_both;
@@ -446,6 +609,17 @@ module tb_cmp;
     bit sticky_in;
     bit reset_in;
     bit differ_in;
+    logic [2:0] names3_in;
+    logic [2:0] mask3_in[2];
+    logic [2:0] shown_in[2];
+    logic [2:0] hidden_in[2];
+
+    names3_in = names_of(vec3[0], vec3[1], vec3[2]);
+    for (int copy = 0; copy < 2; copy++) begin
+      mask3_in[copy]  = mask3[copy];
+      shown_in[copy]  = name3_shown[copy];
+      hidden_in[copy] = name3_hidden[copy];
+    end
 
     // Taken from the driven values, since the joined terms settle later
     alarm_error = !is_code(alarm[0]) || !is_code(alarm[1]) || close || test_close;
@@ -481,6 +655,43 @@ module tb_cmp;
         if (!u_cmp.src_mask && src_alarm[copy] !== alarm[copy]) begin
           fail($sformatf("source alarm %0d differs from alarm", copy));
         end
+      end
+    end
+
+    name3_history = '{name3_history[1], name3_history[2], names3_in};
+    if (reset_in) begin
+      model3_minor  = '{default: '0};
+      name3_history = '{default: '0};
+    end else begin
+      logic [2:0] own [2];
+      logic [2:0] minority;
+      int         row;
+      for (int copy = 0; copy < 2; copy++) begin
+        own[copy] = (name3_history[0] & ~hidden_in[copy]) | shown_in[copy];
+      end
+      for (int copy = 0; copy < 2; copy++) begin
+        row = verdict_row(own[copy], own[1-copy], mask3_in[copy] | model3_minor[copy], minority);
+        if (tmr_model_on && rst_n) begin
+          checks++;
+          rows3_seen[row]++;
+          if (is_code(alarm3[copy]) != (row >= 3)) begin
+            fail($sformatf(
+                 "3-core copy %0d word %b, expected %s (%s, names %b, other %b, set aside %b)",
+                 copy,
+                 alarm3[copy],
+                 row >= 3 ? "code" : "non-code",
+                 ROW3_NAME[row],
+                 own[copy],
+                 own[1-copy],
+                 mask3_in[copy] | model3_minor[copy]
+                 ));
+          end
+          if (minor3[copy] !== minority) begin
+            fail($sformatf("3-core copy %0d minority %b, expected %b (%s)", copy, minor3[copy],
+                           minority, ROW3_NAME[row]));
+          end
+        end
+        model3_minor[copy] = minority;
       end
     end
 
@@ -534,6 +745,14 @@ module tb_cmp;
     close          = 1'b0;
     link_selftest  = 0;
     differ_history = '0;
+    vec3           = '{default: '0};
+    mask3          = '{default: '0};
+    test3_start    = 1'b0;
+    test3_abort    = 1'b0;
+    test3_active   = 1'b0;
+    reopen3        = '{default: 1'b0};
+    name3_shown    = '{default: '0};
+    name3_hidden   = '{default: '0};
     ticks(4);
     rst_n     = 1'b1;
     fcu_rst_n = 1'b1;
@@ -1734,6 +1953,382 @@ module tb_cmp;
   endtask
 
   // --------------------------------------------------------------------------
+  // Comparator with three cores
+  // --------------------------------------------------------------------------
+  localparam int TMR_TEST_LENGTH = 27;
+
+  task automatic reopen_fence3();
+    reopen3 = '{default: 1'b1};
+    tick();
+    reopen3 = '{default: 1'b0};
+    tick();
+    if (!open3[0] || !open3[1]) begin
+      fail("3-core fence did not reopen");
+    end
+  endtask
+
+  // Shows one vector to all cores and flips bits in the cores of the set.
+  // Each core gets its own positions, so the majority stays the shown vector.
+  task automatic show_triple(logic [2:0] cores, int flips);
+    logic [CMP_W-1:0] base;
+    int               position;
+    base = random_vector();
+    vec3 = '{default: base};
+    for (int core = 0; core < 3; core++) begin
+      if (cores[core]) begin
+        for (int flip = 0; flip < flips; flip++) begin
+          position = $urandom_range(CMP_W / 3 - 1) * 3 + core;
+          vec3[core][position] = ~base[position];
+        end
+      end
+    end
+  endtask
+
+  task automatic show_triple_equal();
+    vec3 = '{default: random_vector()};
+  endtask
+
+  task automatic expect_rows3(logic [4:0] rows);
+    for (int row = 0; row < 5; row++) begin
+      if (rows[row] && rows3_seen[row] == 0) begin
+        fail($sformatf("verdict row '%s' never reached", ROW3_NAME[row]));
+      end
+    end
+    $display("verdict rows: %0d %0d %0d %0d %0d", rows3_seen[0], rows3_seen[1], rows3_seen[2],
+             rows3_seen[3], rows3_seen[4]);
+  endtask
+
+  // Every name set under every mask, with the fence closing exactly on a
+  // no majority
+  task automatic test_tmr_verdict_table();
+    logic [2:0] masks[4] = '{3'b000, 3'b001, 3'b010, 3'b100};
+    logic [2:0] minority;
+    int         row;
+    apply_reset();
+    tmr_model_on = 1;
+    reopen_fence3();
+    foreach (masks[index]) begin
+      mask3 = '{default: masks[index]};
+      show_triple_equal();
+      ticks(3);
+      for (int cores = 0; cores < 8; cores++) begin
+        for (int flips = 1; flips <= 3; flips++) begin
+          row = verdict_row(3'(cores), 3'(cores), masks[index], minority);
+          show_triple(3'(cores), flips);
+          tick();
+          show_triple_equal();
+          ticks(2);
+          if (admit3[0] != (row >= 3) || admit3[1] != (row >= 3)) begin
+            fail($sformatf("names %b mask %b: admission %b%b in the verdict cycle", cores,
+                           masks[index], admit3[1], admit3[0]));
+          end
+          tick();
+          if (open3[0] != (row >= 3)) begin
+            fail($sformatf("names %b mask %b: fence open %b after a %s", cores, masks[index],
+                           open3[0], ROW3_NAME[row]));
+          end
+          ticks(2);
+          if (!open3[0]) begin
+            reopen_fence3();
+          end
+        end
+      end
+    end
+    expect_rows3(5'b11110);
+  endtask
+
+  // Random vectors with faults in up to three cores, on shared or own bits,
+  // and masks that change at random and may differ between the copies
+  task automatic test_tmr_verdict_random();
+    logic [2:0] cores;
+    apply_reset();
+    tmr_model_on = 1;
+    for (int cycle_index = 0; cycle_index < 4000; cycle_index++) begin
+      if ($urandom_range(40) == 0) begin
+        mask3[0] = 3'(1 << $urandom_range(2)) & {3{$urandom_range(2) != 0}};
+        mask3[1] = $urandom_range(5) == 0 ? 3'($urandom_range(7)) : mask3[0];
+      end
+      cores = 3'($urandom_range(7));
+      case ($urandom_range(5))
+        0, 1: show_triple_equal();
+        2, 3: show_triple(cores, $urandom_range(1, 4));
+        default: begin
+          show_triple_equal();
+          for (int core = 0; core < 3; core++) begin
+            if (cores[core]) vec3[core] = random_vector();
+          end
+        end
+      endcase
+      tick();
+    end
+    expect_rows3(5'b11110);
+  endtask
+
+  // Forces need constant selects, so each tree word and majority bit is named
+  task automatic hold_word_equal(int copy, int core);
+    case (copy * 3 + core)
+      0: force u_cmp3.g_triple.word[0][0] = TR_OK;
+      1: force u_cmp3.g_triple.word[0][1] = TR_OK;
+      2: force u_cmp3.g_triple.word[0][2] = TR_OK;
+      3: force u_cmp3.g_triple.word[1][0] = TR_OK;
+      4: force u_cmp3.g_triple.word[1][1] = TR_OK;
+      5: force u_cmp3.g_triple.word[1][2] = TR_OK;
+      default: fail("no such tree");
+    endcase
+  endtask
+
+  task automatic hold_word_differ(int copy, int core);
+    case (copy * 3 + core)
+      0: force u_cmp3.g_triple.word[0][0] = 2'b00;
+      1: force u_cmp3.g_triple.word[0][1] = 2'b00;
+      2: force u_cmp3.g_triple.word[0][2] = 2'b00;
+      3: force u_cmp3.g_triple.word[1][0] = 2'b00;
+      4: force u_cmp3.g_triple.word[1][1] = 2'b00;
+      5: force u_cmp3.g_triple.word[1][2] = 2'b00;
+      default: fail("no such tree");
+    endcase
+  endtask
+
+  task automatic free_word(int copy, int core);
+    case (copy * 3 + core)
+      0: release u_cmp3.g_triple.word[0][0];
+      1: release u_cmp3.g_triple.word[0][1];
+      2: release u_cmp3.g_triple.word[0][2];
+      3: release u_cmp3.g_triple.word[1][0];
+      4: release u_cmp3.g_triple.word[1][1];
+      5: release u_cmp3.g_triple.word[1][2];
+      default: fail("no such tree");
+    endcase
+  endtask
+
+  localparam int MAJOR_BITS = 4;
+  localparam int MAJOR_BIT_A = 137;
+  localparam int MAJOR_BIT_B = 250;
+
+  task automatic hold_major(int copy, int index, bit value);
+    case ({copy[0], index[1:0], value})
+      4'b0000: force u_cmp3.g_triple.copy0_major[0] = 1'b0;
+      4'b0001: force u_cmp3.g_triple.copy0_major[0] = 1'b1;
+      4'b0010: force u_cmp3.g_triple.copy0_major[CMP_W - 1] = 1'b0;
+      4'b0011: force u_cmp3.g_triple.copy0_major[CMP_W - 1] = 1'b1;
+      4'b0100: force u_cmp3.g_triple.copy0_major[MAJOR_BIT_A] = 1'b0;
+      4'b0101: force u_cmp3.g_triple.copy0_major[MAJOR_BIT_A] = 1'b1;
+      4'b0110: force u_cmp3.g_triple.copy0_major[MAJOR_BIT_B] = 1'b0;
+      4'b0111: force u_cmp3.g_triple.copy0_major[MAJOR_BIT_B] = 1'b1;
+      4'b1000: force u_cmp3.g_triple.copy1_major_n[0] = 1'b0;
+      4'b1001: force u_cmp3.g_triple.copy1_major_n[0] = 1'b1;
+      4'b1010: force u_cmp3.g_triple.copy1_major_n[CMP_W - 1] = 1'b0;
+      4'b1011: force u_cmp3.g_triple.copy1_major_n[CMP_W - 1] = 1'b1;
+      4'b1100: force u_cmp3.g_triple.copy1_major_n[MAJOR_BIT_A] = 1'b0;
+      4'b1101: force u_cmp3.g_triple.copy1_major_n[MAJOR_BIT_A] = 1'b1;
+      4'b1110: force u_cmp3.g_triple.copy1_major_n[MAJOR_BIT_B] = 1'b0;
+      4'b1111: force u_cmp3.g_triple.copy1_major_n[MAJOR_BIT_B] = 1'b1;
+      default: fail("no such majority bit");
+    endcase
+  endtask
+
+  task automatic free_major(int copy, int index);
+    case ({copy[0], index[1:0]})
+      3'b000: release u_cmp3.g_triple.copy0_major[0];
+      3'b001: release u_cmp3.g_triple.copy0_major[CMP_W - 1];
+      3'b010: release u_cmp3.g_triple.copy0_major[MAJOR_BIT_A];
+      3'b011: release u_cmp3.g_triple.copy0_major[MAJOR_BIT_B];
+      3'b100: release u_cmp3.g_triple.copy1_major_n[0];
+      3'b101: release u_cmp3.g_triple.copy1_major_n[CMP_W - 1];
+      3'b110: release u_cmp3.g_triple.copy1_major_n[MAJOR_BIT_A];
+      3'b111: release u_cmp3.g_triple.copy1_major_n[MAJOR_BIT_B];
+      default: fail("no such majority bit");
+    endcase
+  endtask
+
+  // A tree word forced in one copy makes the copies disagree
+  task automatic test_tmr_copies_disagree();
+    apply_reset();
+    tmr_model_on = 1;
+    $assertoff(0, tb_cmp.u_cmp3.g_triple_check);
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int core = 0; core < 3; core++) begin
+        show_triple_equal();
+        ticks(3);
+        name3_shown[copy][core] = 1'b1;
+        hold_word_differ(copy, core);
+        ticks(4);
+        free_word(copy, core);
+        name3_shown[copy][core] = 1'b0;
+        ticks(3);
+        name3_hidden[copy][core] = 1'b1;
+        hold_word_equal(copy, core);
+        for (int shown = 0; shown < 6; shown++) begin
+          show_triple(3'(1 << core), 1);
+          tick();
+        end
+        show_triple_equal();
+        ticks(3);
+        free_word(copy, core);
+        name3_hidden[copy][core] = 1'b0;
+        ticks(3);
+      end
+    end
+    expect_rows3(5'b10001);
+  endtask
+
+  // A named core is set aside from the next verdict on, before any mask
+  task automatic test_tmr_set_aside();
+    logic [2:0] cores;
+    apply_reset();
+    tmr_model_on = 1;
+    for (int core = 0; core < 3; core++) begin
+      for (int other = 0; other < 3; other++) begin
+        show_triple_equal();
+        ticks(3);
+        show_triple(3'(1 << core), 2);
+        tick();
+        show_triple(3'(1 << other), 2);
+        tick();
+        show_triple_equal();
+        tick();
+        if (minor3[0] != 3'(1 << core) || minor3[1] != 3'(1 << core)) begin
+          fail($sformatf("core %0d not named as the minority", core));
+        end
+        tick();
+        if ((other == core) == !is_code(alarm3[0])) begin
+          fail($sformatf("core %0d then core %0d: word %b", core, other, alarm3[0]));
+        end
+        ticks(2);
+      end
+    end
+    expect_rows3(5'b11010);
+  endtask
+
+  // Runs one 3-core self-test and returns its verdict and length
+  task automatic run_selftest3(output bit passed, output int length);
+    test3_start  = 1'b1;
+    test3_active = 1'b1;
+    tick();
+    test3_start = 1'b0;
+    length      = 1;
+    while (!test3_done) begin
+      if (!test3_busy) begin
+        fail("3-core self-test not busy before done");
+      end
+      if (src3_alarm[0] !== TR_OK || src3_alarm[1] !== TR_OK) begin
+        fail("3-core alarm toward the fault unit not masked during the self-test");
+      end
+      if (length >= CMP_LAT && (minor3[0] != '0 || minor3[1] != '0)) begin
+        fail("minority reported from a test load");
+      end
+      length++;
+      if (length > TEST_LENGTH_MAX) begin
+        fail("3-core self-test did not finish");
+      end
+      tick();
+    end
+    passed = test3_pass;
+    tick();
+    if (test3_busy) begin
+      fail("3-core self-test still busy after done");
+    end
+    test3_active = 1'b0;
+  endtask
+
+  task automatic test_tmr_selftest_pass();
+    bit         passed;
+    int         length;
+    logic [2:0] masks[4] = '{3'b000, 3'b001, 3'b010, 3'b100};
+    apply_reset();
+    reopen_fence3();
+    foreach (masks[index]) begin
+      mask3 = '{default: masks[index]};
+      show_triple_equal();
+      ticks(4);
+      run_selftest3(passed, length);
+      if (!passed) begin
+        fail($sformatf("3-core self-test failed on a healthy design with mask %b", masks[index]));
+      end
+      if (length != TMR_TEST_LENGTH) begin
+        fail($sformatf("3-core self-test took %0d cycles, expected %0d", length, TMR_TEST_LENGTH));
+      end
+      if (open3[0] || open3[1]) begin
+        fail("3-core fence not closed by the self-test");
+      end
+      if (!is_code(src3_test) || !is_code(src3_fence)) begin
+        fail("self-test or fence source raised after a pass");
+      end
+      reopen_fence3();
+      tmr_model_on = 1;
+      for (int shown = 0; shown < 50; shown++) begin
+        show_triple(3'($urandom_range(7)) & ~masks[index], $urandom_range(1, 2));
+        tick();
+      end
+      show_triple_equal();
+      ticks(3);
+      tmr_model_on = 0;
+      if (!open3[0]) begin
+        reopen_fence3();
+      end
+    end
+  endtask
+
+  task automatic expect_failed_test3(string what);
+    bit passed;
+    int length;
+    show_triple_equal();
+    ticks(4);
+    run_selftest3(passed, length);
+    if (passed) begin
+      fail($sformatf("3-core self-test passed with %s", what));
+    end
+    tick();
+    if (is_code(src3_test)) begin
+      fail($sformatf("self-test source not raised with %s", what));
+    end
+  endtask
+
+  task automatic expect_passed_test3(string what);
+    bit passed;
+    int length;
+    show_triple_equal();
+    ticks(4);
+    run_selftest3(passed, length);
+    if (!passed) begin
+      fail($sformatf("3-core self-test failed after %s", what));
+    end
+  endtask
+
+  // Each of the six trees held at equal fails the test
+  task automatic test_tmr_selftest_tree_stuck();
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int core = 0; core < 3; core++) begin
+        apply_reset();
+        reopen_fence3();
+        hold_word_equal(copy, core);
+        expect_failed_test3($sformatf("the tree of core %0d in copy %0d stuck at equal", core, copy));
+        free_word(copy, core);
+        tick();
+        expect_passed_test3("the stuck tree was released");
+      end
+    end
+  endtask
+
+  // A bit of either majority forced to 0 or 1 fails the test
+  task automatic test_tmr_selftest_major_stuck();
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int index = 0; index < MAJOR_BITS; index++) begin
+        for (int value = 0; value < 2; value++) begin
+          $assertoff(0, tb_cmp.u_cmp3.g_triple_check);
+          apply_reset();
+          hold_major(copy, index, 1'(value));
+          expect_failed_test3($sformatf("majority %0d bit %0d held at %0d", copy, index, value));
+          free_major(copy, index);
+          ticks(CMP_LAT);
+          $asserton(0, tb_cmp.u_cmp3.g_triple_check);
+          expect_passed_test3("the forced majority bit was released");
+        end
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
   initial begin
@@ -1743,6 +2338,12 @@ module tb_cmp;
     fence_model_on = 0;
     model_open     = 0;
     model_failstop = 0;
+    tmr_model_on   = 0;
+    rows3_seen     = '{default: 0};
+    model3_minor   = '{default: '0};
+    name3_history  = '{default: '0};
+    name3_shown    = '{default: '0};
+    name3_hidden   = '{default: '0};
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "random_equal";
     end
@@ -1780,6 +2381,13 @@ module tb_cmp;
       "sweep_timer":          test_sweep_timer();
       "sweep_copy_stuck":     test_sweep_copy_stuck();
       "sweep_walk_reaction":  test_sweep_walk_reaction();
+      "tmr_verdict_table":    test_tmr_verdict_table();
+      "tmr_verdict_random":   test_tmr_verdict_random();
+      "tmr_copies_disagree":  test_tmr_copies_disagree();
+      "tmr_set_aside":        test_tmr_set_aside();
+      "tmr_selftest_pass":    test_tmr_selftest_pass();
+      "tmr_selftest_tree_stuck": test_tmr_selftest_tree_stuck();
+      "tmr_selftest_major_stuck": test_tmr_selftest_major_stuck();
       default:                fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d cycles, %0d model checks", test_name, cycle, checks);
