@@ -25,7 +25,8 @@ The units contain the modules listed in the following table.
    * - ``hwd_tr_tree_pkg``
      - Tree shape and the test columns of the leaves (constant functions)
    * - ``hwd_cmp``
-     - Two comparator copies, their alarm registers and the self-test
+     - Two comparator copies, their alarm registers and the self-test,
+       with three trees and a verdict stage per copy for three cores
    * - ``hwd_fence``
      - Two fence state copies, admission, gate probes and fail-safe pins
    * - ``hwd_fcu``
@@ -640,3 +641,195 @@ the TCM check-bit compare within one self-test period is measured by
 99.02% overall, which meets the target of 99%. The cell counts and areas above were taken before the
 fence terms and the fault unit column check were duplicated and before the
 self-test was extended, and were not measured again.
+
+3.8 Comparator with three cores
+-------------------------------
+
+With ``CORES`` = 3 each comparator copy registers the vectors of cores 0, 1
+and 2, forms its own bitwise majority of them and reduces three trees, one
+per core. The tree of core N takes the pairs (vector N, inverted majority),
+so it gives a code word exactly when core N agrees with the copy's
+majority. Copy 1 stores all three vectors inverted and forms the majority
+of the inverted vectors, which is the inverted majority. The vector
+registers and both majorities carry the ``keep`` attribute. Core 0's tree
+is the tree of the 2-core build with the majority in place of core 1's
+vector. With ``CORES`` = 2 (the default) the generate blocks for the third
+core are left out, and the unit is the one of sections 3.2 and 3.3.
+
+The ports added for three cores are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 15 55
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_c``
+     - in
+     - ``CMP_W``
+     - Core 2's output vector, ignored with two cores
+   * - ``i_mask[k]``
+     - in
+     - 3
+     - Cores that sequencer copy k sets aside (masked or retired), ignored
+       with two cores
+   * - ``o_minor[k]``
+     - out
+     - 3
+     - Minority core named by copy k, one-hot, 0 for a pass, a no majority
+       and with two cores
+   * - ``o_alarm[k]``
+     - out
+     - ``tr_t``
+     - No-majority word of copy k, in place of the mismatch alarm
+
+The verdict stage of copy k reads the three words of its own trees and the
+three of the other copy. A core is named by a copy when its word is
+non-code. The stage applies the verdict table of section 11.3 of the
+interface specification to its own names, the other copy's names and the
+cores it sets aside, and registers the result. The no-majority word is
+(1, 0) for a pass or a minority and (0, 0) for a no majority, so the fence
+and sources 0 and 1 read it as they read the mismatch alarm. A copy sets
+aside the cores of ``i_mask[k]`` and the core of its own registered
+minority. The named core is therefore set aside from the next verdict on,
+one cycle before the sequencer's mask holds it.
+
+The timing of one vector is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Event
+   * - T
+     - Vectors on ``i_a``, ``i_b`` and ``i_c``
+   * - T + 1
+     - Vector registers of both copies hold them, and both majorities are
+       formed
+   * - T + 2
+     - Pipeline registers of the six trees hold levels 1 to 5
+   * - T + 3
+     - No-majority words and ``o_minor`` are registered, and admission of
+       both fence copies is low for a no majority
+   * - T + 4
+     - Both fence copies are closed after a no majority
+
+3.8.1 Self-test with three cores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The self-test takes 27 cycles. Three steps are added in which copy 0
+inverts core s and copy 1 core s + 1 (mod 3), and the loads of section 3.3
+from step 13 on follow three steps later. The loads are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 42 43
+
+   * - Step
+     - Copy 0 loads
+     - Copy 1 loads
+   * - 0 to 12
+     - as in section 3.3, with core 2 loading core 0's value
+     - as in section 3.3, with core 2 loading core 0's value
+   * - 13 + s (s = 0, 1, 2)
+     - code pattern of phase (step mod 4), core s inverted
+     - code pattern of phase (step mod 4), core s + 1 (mod 3) inverted
+   * - 16 to 22
+     - code pattern of phase (step mod 4)
+     - code pattern of phase (step mod 4)
+   * - 23 to 26
+     - live vectors
+     - live vectors
+
+The checks run from step 3 to step 25 and read the registered names of
+each copy together with the no-majority words. They are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Step
+     - Names of copy k
+     - No-majority words
+   * - 7, 13 (copy 0), 10, 15 (copy 1)
+     - core 1 in the copy that loaded the complement, none in the other
+     - both non-code, because the copies disagree
+   * - 16 + s
+     - the core that copy k inverted
+     - both non-code
+   * - all other steps
+     - none
+     - both code
+
+Each copy's minority must stay 0 in every checked step. ``o_minor`` is held
+at 0 from step 3 to step 25 and for 3 cycles after an abort, so that a
+fault which makes a test load look like an agreed minority does not reach
+the sequencer. The fence terms of section 3.3 from step 16 on move by
+three: the reopen of step 16 to step 19, the fail-stop pulses to steps 20
+and 22, the reopens of steps 18 and 20 to steps 21 and 23, and the recover
+close and its open step to step 24. ``o_gate_test`` is high from step 4 to
+step 25. The TCM check-bit pairs keep steps 4 to 13.
+
+Note that the added checks fall in steps 16 to 18, while the fence is
+closed after the non-code words of step 15 and before the reopen of step
+19. Non-code words in a reopen step would block the reopen and hide the
+fail-stop pulse that follows it.
+
+Across the added steps each majority sees every input in both the deciding
+and the outvoted position. A tree held at equal misses its inverted core,
+a majority bit held at either value names all three cores of that copy in
+a step where the pattern bit has the other value, and a verdict stage that
+hides a no majority leaves a code word where a non-code word is expected.
+
+3.8.2 Verification with three cores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench holds a second comparator with ``CORES`` = 3, its own
+fence and its own bank compares. A model in the testbench forms the names
+from the bitwise majority of the shown vectors, applies the verdict table
+to the names of both copies and the set-aside cores, and checks both
+no-majority words and both minorities in every cycle. A tree word forced
+in one copy adds or hides a name in the model of that copy. The tests are
+listed in the following table, and all of them pass in the simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Checks
+   * - ``tmr_verdict_table``
+     - Every set of named cores under no mask and a mask on each core,
+       with one to three flipped bits per core. Admission is low in the
+       verdict cycle and the fence closes exactly on a no majority.
+   * - ``tmr_verdict_random``
+     - 4,000 cycles of random faults in up to three cores, on own or
+       shared bits, with random masks that may differ between the copies
+   * - ``tmr_copies_disagree``
+     - Each of the six tree words forced to non-code with equal vectors,
+       and to code while its core is the minority, gives a no majority in
+       both copies
+   * - ``tmr_set_aside``
+     - A minority followed by a difference of the same core passes, and by
+       a difference of another core gives a no majority
+   * - ``tmr_selftest_pass``
+     - The self-test takes 27 cycles and passes with no mask and with each
+       core masked, keeps the alarms toward the fault unit masked and no
+       minority on ``o_minor``, and the verdicts are checked again after
+       it
+   * - ``tmr_selftest_tree_stuck``
+     - Each of the six tree words forced to (1, 0) fails the test and
+       raises ``o_src_test``, and the released tree passes
+   * - ``tmr_selftest_major_stuck``
+     - Bits 0, 137, 250 and 379 of each majority, forced to 0 and to 1,
+       fail the test, and the released bit passes
+
+The watch module of section 3.7 leaves the trees of the 3-core comparator
+out of its cell counts. The stuck-at coverage of the 3-core comparator
+has not been measured, and the unit has not been synthesized with three
+cores.

@@ -59,6 +59,9 @@ The following parts are built only in part.
   netlists and not the block's own.
 * Only fault-free smoke tests run on a netlist, because the fault campaign
   forces nets inside the units.
+* The stuck-at coverage of the 3-core comparator, its majorities and its
+  verdict stages (target 99%, interface specification section 11.11) has
+  not been measured, because ``make stuckat`` builds the 2-core comparator.
 * The triple-core configuration (interface specification section 11) has
   its specification and reference model only. Its RTL, including the
   CONFIG, CORE_STATUS and RESYNC_COUNT registers and the core 2 ports of
@@ -95,6 +98,24 @@ Self-test and fault unit
   for 3 cycles. A live mismatch that reaches the alarm register in those
   cycles closes the fence but sets neither CMP0 nor CMP1. The recovery or
   fail-stop that caused the abort is already under way.
+
+Comparator with three cores
+
+* The added self-test steps are checked in steps 16 to 18 and the fence
+  steps move by three from step 16 on. Section 9.4 of the triple-core
+  architecture places the added steps after step 16 and moves the fence
+  steps that follow it. Checks in steps 17 to 19 would meet the reopen of
+  step 16 with non-code words, close the fence and hide the fail-stop pulse
+  of copy 0.
+* A line of ``o_minor`` held at 0 after the verdict register is not found
+  by the self-test, because the test holds ``o_minor`` at 0. It shows only
+  as a disagreement of the sequencer copies at the next minority.
+* The false rail of each no-majority word is the constant 0, so the word
+  is checked as a two-rail word only by the inserted and complementary
+  steps of the self-test.
+* The 3-core comparator has not been synthesized or timed at 425 MHz. Its
+  verdict stage adds the name decode and the verdict table behind four
+  cell levels of the trees, ahead of the word register.
 
 Register block
 
