@@ -356,7 +356,9 @@ zero except for the halt request, so the core is held in reset with halt
 requested and is given no valid or ready. Each core decodes the TCM read
 data and the restore stream in its own decoder, as cores 0 and 1 do.
 
-The system first majority of the three staged vectors takes the place of
+Core 2's staged vector leaves as ``o_cmp_c`` to the comparator beside
+``o_cmp_a`` and ``o_cmp_b``, and it is 0 with two cores. The system first
+majority of the three staged vectors takes the place of
 core 0's staged vector in the forward pipeline (``hwd_chan_stage``), and
 the second majority takes the place of core 1's copy. The forwarded
 transfers, the non-idempotent path and the capture therefore carry the

@@ -345,10 +345,12 @@ module hwd_dcls
 
   logic       [                CMP_W-1:0] cmp_a;
   logic       [                CMP_W-1:0] cmp_b;
+  logic       [                CMP_W-1:0] cmp_c;
   logic       [                CORES-1:0] core_hold;
   logic       [                CORES-1:0] core_mask;
   tcm_req_t                               tcm_copy;
   tr_t                                    cmp_alarm               [              2];
+  logic       [                      2:0] cmp_minor               [              2];
   logic                                   cmp_test_busy;
   logic                                   cmp_test_abort;
   logic                                   cmp_test_done;
@@ -923,6 +925,7 @@ module hwd_dcls
       .i_mask           (core_mask),
       .o_cmp_a          (cmp_a),
       .o_cmp_b          (cmp_b),
+      .o_cmp_c          (cmp_c),
       .i_admit          (fence_admit),
       .i_fence_open     (fence_open_all),
       .o_fwd_aw_valid   (fwd_aw_valid),
@@ -973,11 +976,16 @@ module hwd_dcls
   // Duplicated comparator and fence gate
   // ==========================================================================
 
-  hwd_cmp u_cmp (
+  hwd_cmp #(
+      .CORES(CORES)
+  ) u_cmp (
       .i_clk                (i_clk),
       .i_rst_n              (block_rst_n_r),
       .i_a                  (cmp_a),
       .i_b                  (cmp_b),
+      .i_c                  (cmp_c),
+      .i_mask               ('{default: '0}),
+      .o_minor              (cmp_minor),
       .i_test_start         (seq_test_start),
       .i_test_abort         (cmp_test_abort),
       .o_test_busy          (cmp_test_busy),
@@ -1513,6 +1521,13 @@ module hwd_dcls
     a_failstop_no_new_write :
     assert property (@(posedge i_clk) disable iff (!block_rst_n_r)
         failstop_any && w_first |-> bursts_owed_q + int'(aw_taken) > 0);
+  end
+
+  // Two cores cannot name a minority
+  if (CORES == 2) begin : g_pair_checks
+    a_no_minority_of_two :
+    assert property (@(posedge i_clk) disable iff (!block_rst_n_r)
+        cmp_minor[0] == '0 && cmp_minor[1] == '0);
   end
 `endif
 

@@ -1175,12 +1175,14 @@ module hwd_tb_top
   // Majority instance forces
   // --------------------------------------------------------------------------
   // One output bit of a majority instance is held inverted while the force is
-  // on: TCM first (0), TCM second (1), system first (2), system second (3).
+  // on: TCM first (0), TCM second (1), system first (2), system second (3),
+  // comparator copy 0 (4) and copy 1 (5). Copy 1 holds inverted vectors, so
+  // its majority is the inverted majority.
   // The forced value is the instance's own majority of its inputs, computed
   // here, because a forced net cannot be read for its driven value.
   export "DPI-C" function tb_vote_force;
 
-  localparam int VOTE_POINTS = 4;
+  localparam int VOTE_POINTS = 6;
   localparam int VOTE_W = hwd_pkg::CMP_W;
   localparam int VOTE_CORES = $bits(u_dut.core_hold);
 
@@ -1203,17 +1205,24 @@ module hwd_tb_top
 
     logic [TCM_REQ_W-1:0] tcm_model;
     logic [   VOTE_W-1:0] sys_model;
+    logic [   VOTE_W-1:0] copy0_model;
+    logic [   VOTE_W-1:0] copy1_model;
 
     assign tcm_model = TCM_REQ_W'(vote(VOTE_W'(u_dut.core_out[0].tcm), VOTE_W'(u_dut.core_out[1].tcm),
                                        VOTE_W'(u_dut.core_out[2].tcm)));
-    assign sys_model = vote(u_dut.u_chan.o_cmp_a, u_dut.u_chan.o_cmp_b,
-                            u_dut.u_chan.g_sys_vote.cmp_c);
+    assign sys_model = vote(u_dut.u_chan.o_cmp_a, u_dut.u_chan.o_cmp_b, u_dut.u_chan.o_cmp_c);
+    assign copy0_model = vote(u_dut.u_cmp.copy0_a_r, u_dut.u_cmp.copy0_b_r,
+                              u_dut.u_cmp.g_triple.copy0_c_r);
+    assign copy1_model = vote(u_dut.u_cmp.copy1_a_n_r, u_dut.u_cmp.copy1_b_n_r,
+                              u_dut.u_cmp.g_triple.copy1_c_n_r);
 
     initial begin
       vote_width[0] = TCM_REQ_W;
       vote_width[1] = TCM_REQ_W;
       vote_width[2] = VOTE_W;
       vote_width[3] = VOTE_W;
+      vote_width[4] = VOTE_W;
+      vote_width[5] = VOTE_W;
     end
 
     always @(*) begin
@@ -1229,6 +1238,10 @@ module hwd_tb_top
       if (vote_force_on[3])
         force u_dut.u_chan.g_sys_vote.sys_second = sys_model ^ vote_mask[3];
       else release u_dut.u_chan.g_sys_vote.sys_second;
+      if (vote_force_on[4]) force u_dut.u_cmp.g_triple.copy0_major = copy0_model ^ vote_mask[4];
+      else release u_dut.u_cmp.g_triple.copy0_major;
+      if (vote_force_on[5]) force u_dut.u_cmp.g_triple.copy1_major_n = copy1_model ^ vote_mask[5];
+      else release u_dut.u_cmp.g_triple.copy1_major_n;
     end
   end else begin : g_vote_none
     initial begin
