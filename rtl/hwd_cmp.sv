@@ -46,8 +46,8 @@ module hwd_cmp
   // alarm register.
   localparam int TREE_PIPE_LEVEL = 5;
 
-  // Three cores add three steps before step 16, and the schedule from there
-  // on moves by three
+  // Three cores add three checked steps at step 16, and the schedule from
+  // there on moves by three
   localparam bit TRIPLE = (CORES == 3);
   localparam int INSERTED = TRIPLE ? 3 : 0;
   localparam int INSERT_CHECK_FIRST = 16;
@@ -75,7 +75,8 @@ module hwd_cmp
   endfunction
 
   // Loads that make each copy non-code on its own, and those of them that
-  // carry a = 1 rather than a = 0
+  // carry a = 1 rather than a = 0. With three cores they name core 1 in one
+  // copy only, so both no-majority words are non-code.
   localparam logic [STEP_SPAN-1:0] DIFF_LOAD[2] = '{
       step_bit(4) | step_bit(10),
       step_bit(7) | step_bit(12)
@@ -84,7 +85,8 @@ module hwd_cmp
 
   // Fence terms driven by the test, by step. Each non-code alarm word meets
   // an open fence, each close term blocks a reopen or closes an open fence,
-  // and the fence is open with code alarms in steps 4 to 6 and 21.
+  // and the fence is open with code alarms in steps 4 to 6 and 21 (24 with
+  // three cores).
   localparam logic [STEP_SPAN-1:0] REOPEN_EARLY = step_bit(3) | step_bit(9) | step_bit(12);
   localparam logic [STEP_SPAN-1:0] REOPEN_LATE = step_bit(14) | step_bit(16) | step_bit(18);
   localparam logic [STEP_SPAN-1:0] REOPEN_BOTH = REOPEN_EARLY | REOPEN_LATE | step_bit(20);
