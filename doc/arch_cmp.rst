@@ -828,8 +828,11 @@ listed in the following table, and all of them pass in the simulator.
    * - ``tmr_selftest_major_stuck``
      - Bits 0, 137, 250 and 379 of each majority, forced to 0 and to 1,
        fail the test, and the released bit passes
+   * - ``tmr_cell_cover``
+     - Every cell of the six trees sees all four code words during one
+       self-test (2,274 cells)
 
-The watch module of section 3.7 leaves the trees of the 3-core comparator
-out of its cell counts. The stuck-at coverage of the 3-core comparator
+The watch module of section 3.7 counts the cells of the 3-core comparator
+apart from those of ``cell_cover``. The stuck-at coverage of the 3-core comparator
 has not been measured, and the unit has not been synthesized with three
 cores.

@@ -16,6 +16,9 @@ package tb_cmp_pkg;
   // Incremented to clear the comparator cells' records, and to check them
   int unsigned cmp_watch_clear;
   int unsigned cmp_watch_check;
+  int unsigned cmp3_watch_clear;
+  int unsigned cmp3_watch_check;
+  int unsigned cmp3_cells_checked;
 
   int unsigned watch_misses;
   int unsigned cmp_cells_checked;
@@ -90,11 +93,19 @@ module tb_tree_watch
     samples = 0;
     clear_seen = 0;
     check_seen = 0;
-    // The 3-core comparator's trees are left out of the 2-core cell counts
+    // The 3-core comparator's trees keep counts of their own
     in_triple = path_has($sformatf("%m"), "u_cmp3");
   end
 
-  always @(negedge i_clk) if (!in_triple) begin
+  function automatic int unsigned clear_count();
+    return in_triple ? cmp3_watch_clear : cmp_watch_clear;
+  endfunction
+
+  function automatic int unsigned check_count();
+    return in_triple ? cmp3_watch_check : cmp_watch_check;
+  endfunction
+
+  always @(negedge i_clk) begin
     tr_t        a;
     tr_t        b;
     logic [3:0] hot;
@@ -106,8 +117,8 @@ module tb_tree_watch
       samples++;
     end
 
-    if (!IS_FCU && cmp_watch_clear != clear_seen) begin
-      clear_seen = cmp_watch_clear;
+    if (!IS_FCU && clear_count() != clear_seen) begin
+      clear_seen = clear_count();
       for (int node = 0; node < NODES; node++) begin
         ever_full[node] = 0;
       end
@@ -135,11 +146,12 @@ module tb_tree_watch
       end
     end
 
-    if (!IS_FCU && cmp_watch_check != check_seen) begin
-      check_seen = cmp_watch_check;
+    if (!IS_FCU && check_count() != check_seen) begin
+      check_seen = check_count();
       for (int node = 0; node < NODES; node++) begin
         if (is_cell[node]) begin
-          cmp_cells_checked++;
+          if (in_triple) cmp3_cells_checked++;
+          else cmp_cells_checked++;
           if (!ever_full[node]) begin
             note_miss($sformatf("%m"), node, "never saw all four code words");
           end
@@ -2295,6 +2307,30 @@ module tb_cmp;
     end
   endtask
 
+  // Every cell of the six trees sees all four code words in the test
+  task automatic test_tmr_cell_cover();
+    bit passed;
+    int length;
+    apply_reset();
+    reopen_fence3();
+    show_triple_equal();
+    ticks(8);
+    cmp3_watch_clear++;
+    run_selftest3(passed, length);
+    cmp3_watch_check++;
+    ticks(2);
+    if (!passed) begin
+      fail("3-core self-test failed on a healthy design");
+    end
+    if (watch_misses != 0) begin
+      fail($sformatf("%0d 3-core checker cells without all four code words", watch_misses));
+    end
+    if (cmp3_cells_checked != 6 * (CMP_W - 1)) begin
+      fail($sformatf("cell watch covered %0d 3-core comparator cells", cmp3_cells_checked));
+    end
+    $display("cell watch: %0d 3-core comparator cells", cmp3_cells_checked);
+  endtask
+
   // Each of the six trees held at equal fails the test
   task automatic test_tmr_selftest_tree_stuck();
     for (int copy = 0; copy < 2; copy++) begin
@@ -2388,6 +2424,7 @@ module tb_cmp;
       "tmr_selftest_pass":    test_tmr_selftest_pass();
       "tmr_selftest_tree_stuck": test_tmr_selftest_tree_stuck();
       "tmr_selftest_major_stuck": test_tmr_selftest_major_stuck();
+      "tmr_cell_cover":       test_tmr_cell_cover();
       default:                fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d cycles, %0d model checks", test_name, cycle, checks);
