@@ -417,6 +417,19 @@ The ports of ``hwd_regs`` are given in the following table. All are on
      - in
      - 1
      - Reference state known since the core-domain reset, from ``hwd_clkmon``
+   * - ``i_core_mask``, ``i_core_retired``
+     - in
+     - 3 each
+     - Masked and retired cores, from ``hwd_rsq`` (read with three cores)
+   * - ``i_fwd_count[3]``
+     - in
+     - 3 each
+     - Forward-recovery count per core, from ``hwd_rsq`` (read with three
+       cores)
+   * - ``i_resync_count``
+     - in
+     - 32
+     - Forward recoveries started, from ``hwd_rsq`` (read with three cores)
    * - ``o_src_reg``
      - out
      - ``tr_t``
@@ -520,7 +533,44 @@ are on ``i_clk``.
      - ``tr_t``
      - Fault source 20
 
-8.8 Select copies
+8.8 Core configuration
+----------------------
+
+The parameter ``CORES`` (2 or 3) selects the register map of the build.
+CONFIG, CORE_STATUS and RESYNC_COUNT are decoded in both builds and are
+read only, so a write to any of them ends with PSLVERR. The differences
+between the builds are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Register or field
+     - ``CORES`` = 2
+     - ``CORES`` = 3
+   * - CONFIG.CORES
+     - 2
+     - 3
+   * - CORE_STATUS
+     - 0, inputs not read
+     - mask, retirement and the three counts from ``hwd_rsq``
+   * - RESYNC_COUNT
+     - 0, inputs not read
+     - ``i_resync_count``
+   * - SKEW
+     - read and written as in section 8.1
+     - reads 0. A write that the lock allows ends without PSLVERR and
+       leaves both copies unchanged
+   * - FCU_REACT 3 reset value
+     - 0x00000000
+     - 0x00111000 (interrupt on sources 27 to 29)
+
+The 3-core reset value comes from the package function ``cfg_reset``,
+which both stored copies take at elaboration. A SKEW write with three cores
+passes the access checks and only its write mask is cleared, so the lock
+still refuses it with PSLVERR.
+
+8.9 Select copies
 -----------------
 
 The fault unit's reaction select and injection gates read two more pairs
@@ -593,8 +643,8 @@ fail-stop. The double-storage check and the reactions are not affected by
 the walk, so a fault raised during it takes its configured reaction in the
 same cycles as outside the sweep.
 
-8.9 Verification
-----------------
+8.10 Verification
+-----------------
 
 The testbench ``tb_regs`` drives ``hwd_regs``, ``hwd_wdt`` and
 ``hwd_clkmon`` together. It reads every address, field mask and reset value
@@ -670,6 +720,21 @@ following table.
        parts. Reactions, injections, the fail-stop select and the double
        storage stay unchanged
      - pass in the simulator, not run under Verilator
+   * - ``unit.regs.cores_pair``
+     - 2-core build: CONFIG gives 2, CORE_STATUS and RESYNC_COUNT read 0
+       with their inputs driven, writes to all three refused, SKEW written,
+       FCU_REACT 3 reset value
+     - pass in the simulator
+   * - ``unit.regs.cores_three``
+     - 3-core build: CONFIG gives 3, reset values, CORE_STATUS fields and
+       RESYNC_COUNT from driven inputs, writes refused, SKEW reads 0 and
+       ignores every value, a locked SKEW write refused, FCU_REACT 3 reset
+       value and the reactions of sources 24 to 31
+     - pass in the simulator
+
+The 3-core tests run on a second instance with ``CORES`` = 3 that shares
+the APB bus of the first, and the driver reads its response while the
+test selects it.
 
 The unit testbench makes an upset by forcing the next state of a copy
 (``copy_nxt`` or ``parity_nxt`` of one ``hwd_regs_copies``) over one clock

@@ -96,6 +96,25 @@
 #define HWD_LOCK_FCU_MASK                   0x00000002u
 
 // ----------------------------------------------------------------------------
+// Core configuration
+// ----------------------------------------------------------------------------
+// CORE_STATUS and RESYNC_COUNT read 0 in the 2-core build.
+#define HWD_CONFIG_OFFSET                   0x02Cu
+#define HWD_CONFIG_RESET                    0x00000002u
+#define HWD_CONFIG_RESET_3CORE              0x00000003u
+#define HWD_CONFIG_CORES_SHIFT              0u
+#define HWD_CONFIG_CORES_MASK               0x00000003u
+
+#define HWD_CORE_STATUS_OFFSET              0x030u
+#define HWD_CORE_STATUS_RESET               0x00000000u
+#define HWD_CORE_STATUS_MASK_SHIFT          0u
+#define HWD_CORE_STATUS_MASK_MASK           0x00000007u
+#define HWD_CORE_STATUS_RETIRED_SHIFT       4u
+#define HWD_CORE_STATUS_RETIRED_MASK        0x00000070u
+#define HWD_CORE_STATUS_FWD_COUNT_SHIFT(n)  (0x8u + 0x4u * (n))
+#define HWD_CORE_STATUS_FWD_COUNT_MASK      0x00000007u
+
+// ----------------------------------------------------------------------------
 // Non-idempotent regions
 // ----------------------------------------------------------------------------
 // Base and limit hold address bits 39:12. The limit is inclusive.
@@ -128,6 +147,7 @@
 #define HWD_FCU_REACT1_RESET                0x14444040u
 #define HWD_FCU_REACT2_RESET                0x30341424u
 #define HWD_FCU_REACT3_RESET                0x00000000u
+#define HWD_FCU_REACT3_RESET_3CORE          0x00111000u
 #define HWD_FCU_REACT4_RESET                0x11111111u
 #define HWD_FCU_REACT5_RESET                0x11111111u
 #define HWD_FCU_REACT6_RESET                0x11111111u
@@ -178,6 +198,8 @@
 #define HWD_SRC_REF_RST                     19u
 #define HWD_SRC_REF_STOP                    20u
 #define HWD_SRC_TCM_RD                      21u
+#define HWD_SRC_MINOR0                      24u
+#define HWD_SRC_RETIRE0                     27u
 #define HWD_SRC_EXT0                        32u
 
 // ----------------------------------------------------------------------------
@@ -201,6 +223,8 @@
 #define HWD_SELFTEST_COUNT_RESET            0x00000000u
 #define HWD_RECOVERY_COUNT_OFFSET           0x160u
 #define HWD_RECOVERY_COUNT_RESET            0x00000000u
+#define HWD_RESYNC_COUNT_OFFSET             0x164u
+#define HWD_RESYNC_COUNT_RESET              0x00000000u
 
 // ----------------------------------------------------------------------------
 // Watchdog and clock monitor

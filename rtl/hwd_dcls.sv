@@ -1223,6 +1223,10 @@ module hwd_dcls
       .i_clkmon_count   (clkmon_count),
       .i_ref_in_reset   (ref_in_reset),
       .i_ref_known      (ref_known),
+      .i_core_mask      ('0),
+      .i_core_retired   ('0),
+      .i_fwd_count      ('{default: '0}),
+      .i_resync_count   ('0),
       .o_src_reg        (src_reg),
       .o_src_reg_ce     (src_reg_ce)
   );

@@ -147,6 +147,7 @@ package hwd_pkg;
   // Core interface
   // --------------------------------------------------------------------------
   localparam int NUM_CORES = 2;
+  localparam int MAX_CORES = 3;
   localparam int NUM_IRQ = 64;
   localparam int SKEW_W = 2;
   localparam int MAX_SKEW = 3;
@@ -274,6 +275,12 @@ package hwd_pkg;
   localparam int SRC_TCM_RD = 21;
   localparam int SRC_REG_CE = 22;
   localparam int SRC_TCM_REQ = 23;
+  localparam int SRC_MINOR0 = 24;
+  localparam int SRC_MINOR1 = 25;
+  localparam int SRC_MINOR2 = 26;
+  localparam int SRC_RETIRE0 = 27;
+  localparam int SRC_RETIRE1 = 28;
+  localparam int SRC_RETIRE2 = 29;
   localparam int SRC_EXT0 = 32;
 
   typedef enum logic [2:0] {
@@ -290,11 +297,12 @@ package hwd_pkg;
   // Epoch close causes
   // --------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    CLOSE_TIMER = 3'd0,
-    CLOSE_CBUF  = 3'd1,
-    CLOSE_UNDO  = 3'd2,
-    CLOSE_SW    = 3'd3,
-    CLOSE_NI    = 3'd4
+    CLOSE_TIMER  = 3'd0,
+    CLOSE_CBUF   = 3'd1,
+    CLOSE_UNDO   = 3'd2,
+    CLOSE_SW     = 3'd3,
+    CLOSE_NI     = 3'd4,
+    CLOSE_RESYNC = 3'd5
   } close_cause_e;
 
   localparam int NUM_CLOSE_CAUSE = 5;

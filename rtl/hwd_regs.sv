@@ -6,7 +6,9 @@ module hwd_regs
   import hwd_pkg::*;
   import hwd_regs_pkg::*;
   import hwd_tr_tree_pkg::*;
-(
+#(
+    parameter int CORES = 2
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_apb_rst_n,
@@ -96,6 +98,15 @@ module hwd_regs
     input logic                      i_ref_in_reset,
     input logic                      i_ref_known,
 
+    // Core configuration, read only with three cores
+    // The 2-core build reads none of these
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [  MAX_CORES-1:0] i_core_mask,
+    input logic [  MAX_CORES-1:0] i_core_retired,
+    input logic [FWD_COUNT_W-1:0] i_fwd_count   [MAX_CORES],
+    input logic [  COUNTER_W-1:0] i_resync_count,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Double-storage check
     output tr_t o_src_reg,
     output tr_t o_src_reg_ce
@@ -113,6 +124,9 @@ module hwd_regs
   } guard_e;
 
   typedef logic [WORD_W-4:0] block_t;
+
+  localparam safe_cfg_t CFG_RESET = cfg_reset(CORES);
+  localparam logic [1:0] CORES_VALUE = 2'(CORES);
 
   function automatic block_t block_of(reg_addr_t addr);
     return block_t'(addr >> 5);
@@ -141,6 +155,30 @@ module hwd_regs
   logic            read_only;
   guard_e          guard;
   data_t           read_value;
+  data_t           core_status;
+  data_t           resync_count;
+  logic            skew_writable;
+
+  // Core configuration
+  // With two cores the status inputs are left unread and both registers read
+  // 0. With three the skew is fixed at 0, so a SKEW write is taken and
+  // dropped.
+  if (CORES == MAX_CORES) begin : g_core_status
+    always_comb begin
+      core_status = '0;
+      core_status[CORE_STATUS_MASK+:MAX_CORES] = i_core_mask;
+      core_status[CORE_STATUS_RETIRED+:MAX_CORES] = i_core_retired;
+      for (int core = 0; core < MAX_CORES; core++) begin
+        core_status[CORE_STATUS_COUNT+core*CORE_STATUS_STRIDE+:FWD_COUNT_W] = i_fwd_count[core];
+      end
+    end
+    assign resync_count  = i_resync_count;
+    assign skew_writable = 1'b0;
+  end else begin : g_no_core_status
+    assign core_status   = '0;
+    assign resync_count  = '0;
+    assign skew_writable = 1'b1;
+  end
 
   assign aligned = {i_paddr[APB_ADDR_W-1:2], 2'b00};
   assign block   = i_paddr[APB_ADDR_W-1:5];
@@ -192,6 +230,14 @@ module hwd_regs
         ADDR_SKEW: begin
           guard                  = GUARD_CFG;
           read_value[SKEW_W-1:0] = cfg.skew;
+        end
+        ADDR_CONFIG: begin
+          read_only       = 1'b1;
+          read_value[1:0] = CORES_VALUE;
+        end
+        ADDR_CORE_STATUS: begin
+          read_only  = 1'b1;
+          read_value = core_status;
         end
         ADDR_EPOCH_TIMER: begin
           guard      = GUARD_CFG;
@@ -277,6 +323,10 @@ module hwd_regs
         ADDR_RECOVERY_COUNT: begin
           read_only  = 1'b1;
           read_value = i_recovery_count;
+        end
+        ADDR_RESYNC_COUNT: begin
+          read_only  = 1'b1;
+          read_value = resync_count;
         end
         ADDR_WDT_CTRL: begin
           guard         = GUARD_CFG;
@@ -450,7 +500,7 @@ module hwd_regs
             selftest_req_nxt    = i_pwdata[CTRL_SELFTEST_REQ];
           end
           ADDR_SKEW: begin
-            write_mask.skew = '1;
+            write_mask.skew = {SKEW_W{skew_writable}};
             write_data.skew = i_pwdata[SKEW_W-1:0];
           end
           ADDR_EPOCH_TIMER: begin
@@ -614,7 +664,7 @@ module hwd_regs
   for (genvar field = 0; field < NUM_FIELDS; field++) begin : g_field
     localparam int LSB = field_lsb(field);
     localparam int W = FIELD_W[field];
-    localparam logic [W-1:0] RESET = SAFE_CFG_RESET[LSB+:W];
+    localparam logic [W-1:0] RESET = CFG_RESET[LSB+:W];
 
     logic [  1:0][W-1:0] flip;
     logic [  1:0][W-1:0] flip_nxt;

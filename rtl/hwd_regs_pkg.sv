@@ -42,6 +42,8 @@ package hwd_regs_pkg;
   localparam reg_addr_t ADDR_UNDO_HW = 12'h020;
   localparam reg_addr_t ADDR_SELFTEST_PERIOD = 12'h024;
   localparam reg_addr_t ADDR_LOCK = 12'h028;
+  localparam reg_addr_t ADDR_CONFIG = 12'h02C;
+  localparam reg_addr_t ADDR_CORE_STATUS = 12'h030;
   localparam reg_addr_t ADDR_REGION_BASE = 12'h040;
   localparam reg_addr_t ADDR_REGION_LIMIT = 12'h060;
   localparam reg_addr_t ADDR_REGION_EN = 12'h080;
@@ -56,6 +58,7 @@ package hwd_regs_pkg;
   localparam reg_addr_t ADDR_CLOSE_COUNT = 12'h148;
   localparam reg_addr_t ADDR_SELFTEST_COUNT = 12'h15C;
   localparam reg_addr_t ADDR_RECOVERY_COUNT = 12'h160;
+  localparam reg_addr_t ADDR_RESYNC_COUNT = 12'h164;
   localparam reg_addr_t ADDR_WDT_CTRL = 12'h180;
   localparam reg_addr_t ADDR_WDT_WINDOW_MIN = 12'h184;
   localparam reg_addr_t ADDR_WDT_WINDOW_MAX = 12'h188;
@@ -87,6 +90,13 @@ package hwd_regs_pkg;
   // LOCK bits
   localparam int LOCK_CFG = 0;
   localparam int LOCK_FCU = 1;
+
+  // CORE_STATUS fields
+  localparam int CORE_STATUS_MASK = 0;
+  localparam int CORE_STATUS_RETIRED = 4;
+  localparam int CORE_STATUS_COUNT = 8;
+  localparam int CORE_STATUS_STRIDE = 4;
+  localparam int FWD_COUNT_W = 3;
 
   // --------------------------------------------------------------------------
   // Safety fields, each stored twice
@@ -238,5 +248,17 @@ package hwd_regs_pkg;
       clkmon_low: CLKMON_COUNT_W'(4000),
       clkmon_high: CLKMON_COUNT_W'(4500)
   };
+
+  // Sources 27 to 29 interrupt by default once three cores can retire one
+  function automatic safe_cfg_t cfg_reset(int cores);
+    safe_cfg_t value;
+    value = SAFE_CFG_RESET;
+    if (cores == MAX_CORES) begin
+      for (int source = SRC_RETIRE0; source <= SRC_RETIRE2; source++) begin
+        value.react[source] = R_IRQ;
+      end
+    end
+    return value;
+  endfunction
 
 endpackage

@@ -75,13 +75,9 @@ void RegisterModel::reset() {
   for (uint32_t c = 0; c < 5; ++c) add(CLOSE_COUNT + 4 * c, 0, 0, 0);
   add(SELFTEST_COUNT, 0, 0, 0);
   add(RECOVERY_COUNT, 0, 0, 0);
-  // The 2-core map stays that of the built RTL, which does not yet decode
-  // the core configuration registers
-  if (cores_ == 3) {
-    add(CONFIG, 0, uint32_t(cores_), 0);
-    add(CORE_STATUS, 0, 0, 0);
-    add(RESYNC_COUNT, 0, 0, 0);
-  }
+  add(CONFIG, 0, uint32_t(cores_), 0);
+  add(CORE_STATUS, 0, 0, 0);
+  add(RESYNC_COUNT, 0, 0, 0);
   add(WDT_CTRL, 0x1, 0, 'L', true);
   add(WDT_WINDOW_MIN, 0xffffff, 0, 'L', true);
   add(WDT_WINDOW_MAX, 0xffffff, 0xffffff, 'L', true);

@@ -502,9 +502,9 @@ void check_policy(Failures &failures) {
 void check_registers(Failures &failures) {
   auto fail = [&](const std::string &text) { failures.push_back("registers: " + text); };
   RegisterModel three(3), two;
-  if (three.read(reg::CONFIG).data != 3) fail("CONFIG.CORES");
-  if (!two.read(reg::CONFIG).slverr || !two.read(reg::CORE_STATUS).slverr || !two.read(reg::RESYNC_COUNT).slverr)
-    fail("2-core map changed before its RTL decodes the core configuration registers");
+  if (three.read(reg::CONFIG).data != 3 || two.read(reg::CONFIG).data != 2) fail("CONFIG.CORES");
+  if (two.read(reg::CORE_STATUS).slverr || two.read(reg::RESYNC_COUNT).slverr)
+    fail("core configuration registers not mapped with two cores");
   if (!three.write(reg::CONFIG, 1, 0xf).slverr) fail("CONFIG written");
   if (three.write(reg::SKEW, 2, 0xf).slverr || three.read(reg::SKEW).data != 0) fail("SKEW with three cores");
   if (two.write(reg::SKEW, 2, 0xf).slverr || two.read(reg::SKEW).data != 2) fail("SKEW with two cores");

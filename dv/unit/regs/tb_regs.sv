@@ -51,6 +51,9 @@ module tb_regs;
   logic   [           31:0] prdata;
   logic                     pready;
   logic                     pslverr;
+  logic   [           31:0] pair_prdata;
+  logic                     pair_pready;
+  logic                     pair_pslverr;
 
   logic   [            1:0] skew;
   logic   [           31:0] epoch_timer;
@@ -105,9 +108,14 @@ module tb_regs;
   logic   [           31:0] close_count         [NUM_CLOSE_CAUSE];
   logic   [           31:0] selftest_count = '0;
   logic   [           31:0] recovery_count = '0;
+  logic   [            2:0] core_mask = '0;
+  logic   [            2:0] core_retired = '0;
+  logic   [            2:0] fwd_count           [        3];
+  logic   [           31:0] resync_count = '0;
 
   initial begin
     foreach (close_count[cause]) close_count[cause] = '0;
+    foreach (fwd_count[core]) fwd_count[core] = '0;
   end
 
   // Select sweep drive, both copies driven alike
@@ -134,9 +142,9 @@ module tb_regs;
       .i_pwdata         (pwdata),
       .i_pstrb          (pstrb),
       .i_pprot          (3'b000),
-      .o_prdata         (prdata),
-      .o_pready         (pready),
-      .o_pslverr        (pslverr),
+      .o_prdata         (pair_prdata),
+      .o_pready         (pair_pready),
+      .o_pslverr        (pair_pslverr),
       .o_skew           (skew),
       .o_epoch_timer    (epoch_timer),
       .o_fault_limit    (fault_limit),
@@ -200,9 +208,149 @@ module tb_regs;
       .i_clkmon_count   (clkmon_count),
       .i_ref_in_reset   (ref_in_reset),
       .i_ref_known      (ref_known),
+      .i_core_mask      (core_mask),
+      .i_core_retired   (core_retired),
+      .i_fwd_count      (fwd_count),
+      .i_resync_count   (resync_count),
       .o_src_reg        (src_reg),
       .o_src_reg_ce     (src_reg_ce)
   );
+
+  // --------------------------------------------------------------------------
+  // Register block of the 3-core build
+  // --------------------------------------------------------------------------
+  // It sees every access of the APB driver, and its response is read only
+  // while use_three is set.
+  bit                         use_three = 1'b0;
+  logic   [             31:0] three_prdata;
+  logic                       three_pready;
+  logic                       three_pslverr;
+  logic   [              1:0] three_skew;
+  react_e                     three_react          [  NUM_SRC];
+  tr_t                        three_src_reg;
+  tr_t                        three_src_reg_ce;
+  logic   [             31:0] three_epoch_timer;
+  logic   [              2:0] three_fault_limit;
+  logic   [              7:0] three_clear_epochs;
+  logic   [              6:0] three_hw_bursts;
+  logic   [              9:0] three_hw_beats;
+  logic   [              9:0] three_undo_hw;
+  logic   [             15:0] three_selftest_period;
+  logic                       three_scrub_en;
+  logic                       three_split_req;
+  logic                       three_lock_src;
+  logic                       three_sw_close;
+  logic                       three_selftest_req;
+  logic   [             27:0] three_region_base    [NUM_REGIONS];
+  logic   [             27:0] three_region_limit   [NUM_REGIONS];
+  logic   [  NUM_REGIONS-1:0] three_region_en;
+  logic   [      NUM_SRC-1:0] three_inject;
+  logic   [      NUM_SRC-1:0] three_status_clear;
+  logic   [     SELECT_W-1:0] three_select         [  NUM_SRC];
+  logic   [     SELECT_W-1:0] three_select_check   [  NUM_SRC];
+  logic   [      NUM_SRC-1:0] three_gate_inject;
+  logic   [      NUM_SRC-1:0] three_gate_check;
+  logic   [      NUM_SRC-1:0] three_stop_check;
+  logic                       three_wdt_enable;
+  logic   [             23:0] three_wdt_min;
+  logic   [             23:0] three_wdt_max;
+  logic                       three_wdt_kick;
+  logic                       three_wdt_bad_kick;
+  logic                       three_clkmon_enable;
+  logic   [             15:0] three_clkmon_window;
+  logic   [             23:0] three_clkmon_low;
+  logic   [             23:0] three_clkmon_high;
+
+  hwd_regs #(
+      .CORES(3)
+  ) u_regs_three (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_apb_rst_n      (rst_n),
+      .i_psel           (psel),
+      .i_penable        (penable),
+      .i_pwrite         (pwrite),
+      .i_paddr          (paddr),
+      .i_pwdata         (pwdata),
+      .i_pstrb          (pstrb),
+      .i_pprot          (3'b000),
+      .o_prdata         (three_prdata),
+      .o_pready         (three_pready),
+      .o_pslverr        (three_pslverr),
+      .o_skew           (three_skew),
+      .o_epoch_timer    (three_epoch_timer),
+      .o_fault_limit    (three_fault_limit),
+      .o_clear_epochs   (three_clear_epochs),
+      .o_hw_bursts      (three_hw_bursts),
+      .o_hw_beats       (three_hw_beats),
+      .o_undo_hw        (three_undo_hw),
+      .o_selftest_period(three_selftest_period),
+      .o_scrub_en       (three_scrub_en),
+      .o_split_req      (three_split_req),
+      .o_lock_src       (three_lock_src),
+      .o_sw_close       (three_sw_close),
+      .o_selftest_req   (three_selftest_req),
+      .o_region_base    (three_region_base),
+      .o_region_limit   (three_region_limit),
+      .o_region_en      (three_region_en),
+      .o_react          (three_react),
+      .o_inject         (three_inject),
+      .o_status_clear   (three_status_clear),
+      .i_sweep          (sweep),
+      .i_sweep_spread   (sweep_spread),
+      .i_sweep_select   (sweep_select),
+      .i_sweep_inject   (sweep_inject),
+      .i_sweep_flip     (sweep_flip),
+      .i_sweep_walk     (sweep_walk),
+      .i_check_sweep    (sweep),
+      .i_check_spread   (sweep_spread),
+      .i_check_select   (sweep_select),
+      .i_check_inject   (sweep_inject),
+      .i_check_flip     (sweep_flip),
+      .i_check_walk     (sweep_walk),
+      .o_select         (three_select),
+      .o_select_check   (three_select_check),
+      .o_gate_inject    (three_gate_inject),
+      .o_gate_check     (three_gate_check),
+      .o_stop_check     (three_stop_check),
+      .o_wdt_enable     (three_wdt_enable),
+      .o_wdt_min        (three_wdt_min),
+      .o_wdt_max        (three_wdt_max),
+      .o_wdt_kick       (three_wdt_kick),
+      .o_wdt_bad_kick   (three_wdt_bad_kick),
+      .o_clkmon_enable  (three_clkmon_enable),
+      .o_clkmon_window  (three_clkmon_window),
+      .o_clkmon_low     (three_clkmon_low),
+      .o_clkmon_high    (three_clkmon_high),
+      .i_mode           (mode),
+      .i_failstop       (failstop),
+      .i_fence_open     (fence_open),
+      .i_active_ckpt    (active_ckpt),
+      .i_seq_state      (seq_state),
+      .i_fault_count    (fault_count),
+      .i_ckpt_words     (ckpt_words),
+      .i_fcu_status     (fcu_status),
+      .i_first_valid    (first_valid),
+      .i_first_src      (first_src),
+      .i_epoch_count    (epoch_count),
+      .i_stall_cycles   (stall_cycles),
+      .i_close_count    (close_count),
+      .i_selftest_count (selftest_count),
+      .i_recovery_count (recovery_count),
+      .i_clkmon_count   (clkmon_count),
+      .i_ref_in_reset   (ref_in_reset),
+      .i_ref_known      (ref_known),
+      .i_core_mask      (core_mask),
+      .i_core_retired   (core_retired),
+      .i_fwd_count      (fwd_count),
+      .i_resync_count   (resync_count),
+      .o_src_reg        (three_src_reg),
+      .o_src_reg_ce     (three_src_reg_ce)
+  );
+
+  assign prdata  = use_three ? three_prdata : pair_prdata;
+  assign pready  = use_three ? three_pready : pair_pready;
+  assign pslverr = use_three ? three_pslverr : pair_pslverr;
 
   hwd_wdt u_wdt (
       .i_clk       (clk),
@@ -437,6 +585,8 @@ module tb_regs;
     add("UNDO_HW", RW_CFG);
     add("SELFTEST_PERIOD", RW_CFG);
     add("LOCK", WO1);
+    add("CONFIG", RO);
+    add("CORE_STATUS", RO);
     add("REGION_BASE", RW_CFG, 8);
     add("REGION_LIMIT", RW_CFG, 8);
     add("REGION_EN", RW_CFG);
@@ -451,6 +601,7 @@ module tb_regs;
     add("CLOSE_COUNT", RO, 5);
     add("SELFTEST_COUNT", RO);
     add("RECOVERY_COUNT", RO);
+    add("RESYNC_COUNT", RO);
     add("WDT_CTRL", RW_CFG);
     add("WDT_WINDOW_MIN", RW_CFG);
     add("WDT_WINDOW_MAX", RW_CFG);
@@ -607,7 +758,7 @@ module tb_regs;
   task automatic test_access();
     logic [31:0] data;
     logic [31:0] patterns[3] = '{32'hFFFF_FFFF, 32'hA5A5_5A5A, 32'h0000_0000};
-    logic [11:0] unmapped[4] = '{12'h02C, 12'h0A0, 12'h1B0, 12'hFFC};
+    logic [11:0] unmapped[4] = '{12'h034, 12'h0A0, 12'h1B0, 12'hFFC};
     wait_ref_up();
 
     // RW registers take every field bit and nothing else
@@ -1551,6 +1702,100 @@ module tb_regs;
   endtask
 
   // --------------------------------------------------------------------------
+  // Core configuration registers
+  // --------------------------------------------------------------------------
+  function automatic logic [31:0] core_status_of(logic [2:0] mask, logic [2:0] retired,
+                                                  logic [2:0] counts[3]);
+    logic [31:0] value;
+    value = field("CORE_STATUS", "MASK", mask) | field("CORE_STATUS", "RETIRED", retired);
+    for (int core = 0; core < 3; core++) begin
+      value |= 32'((longint'(counts[core]) & value_of("HWD_CORE_STATUS_FWD_COUNT_MASK")) <<
+                   (value_of("HWD_CORE_STATUS_FWD_COUNT_SHIFT") +
+                    longint'(core) * value_of("HWD_CORE_STATUS_FWD_COUNT_SHIFT#STRIDE")));
+    end
+    return value;
+  endfunction
+
+  task automatic drive_core_status();
+    core_mask    = 3'b010;
+    core_retired = 3'b100;
+    fwd_count[0] = 3'd1;
+    fwd_count[1] = 3'd2;
+    fwd_count[2] = 3'd7;
+    resync_count = 32'hC0DE_0005;
+  endtask
+
+  // The pair build decodes the registers and reads 0 whatever the inputs
+  task automatic test_cores_pair();
+    logic [2:0] zero_counts[3] = '{3'd0, 3'd0, 3'd0};
+    wait_ref_up();
+    drive_core_status();
+    check_reg("CONFIG", offset_of("CONFIG"), 32'(value_of("HWD_CONFIG_RESET")));
+    expect_equal("CONFIG.CORES", value_of("HWD_CONFIG_RESET") & value_of("HWD_CONFIG_CORES_MASK"),
+                 2);
+    check_reg("CORE_STATUS", offset_of("CORE_STATUS"), core_status_of('0, '0, zero_counts));
+    check_reg("RESYNC_COUNT", offset_of("RESYNC_COUNT"), 32'h0);
+    write_reg(offset_of("CONFIG"), 32'h3, 1'b1);
+    write_reg(offset_of("CORE_STATUS"), 32'hFFFF_FFFF, 1'b1);
+    write_reg(offset_of("RESYNC_COUNT"), 32'hFFFF_FFFF, 1'b1);
+    write_reg(offset_of("SKEW"), field("SKEW", "SKEW", 2));
+    check_reg("SKEW", offset_of("SKEW"), field("SKEW", "SKEW", 2));
+    expect_equal("o_skew", skew, 2);
+    check_reg("FCU_REACT3", offset_of("FCU_REACT", 3), 32'(value_of("HWD_FCU_REACT3_RESET")));
+  endtask
+
+  task automatic test_cores_three();
+    logic [ 2:0] counts[3] = '{3'd1, 3'd2, 3'd7};
+    logic [31:0] word;
+    use_three = 1'b1;
+    wait_ref_up();
+
+    // Reset values of the 3-core build
+    check_reg("CONFIG", offset_of("CONFIG"), 32'(value_of("HWD_CONFIG_RESET_3CORE")));
+    expect_equal("CONFIG.CORES", value_of("HWD_CONFIG_RESET_3CORE") & value_of(
+                 "HWD_CONFIG_CORES_MASK"), 3);
+    check_reg("CORE_STATUS at reset", offset_of("CORE_STATUS"), 32'(value_of(
+              "HWD_CORE_STATUS_RESET")));
+    check_reg("RESYNC_COUNT at reset", offset_of("RESYNC_COUNT"), 32'(value_of(
+              "HWD_RESYNC_COUNT_RESET")));
+    word = 32'(value_of("HWD_FCU_REACT3_RESET_3CORE"));
+    check_reg("FCU_REACT3", offset_of("FCU_REACT", 3), word);
+    for (int source = 24; source < 32; source++) begin
+      expect_equal($sformatf("o_react[%0d]", source), three_react[source], source >= value_of(
+                   "HWD_SRC_RETIRE0") && source < value_of("HWD_SRC_RETIRE0") + 3 ?
+                   value_of("HWD_REACT_IRQ") : value_of("HWD_REACT_LOG"));
+    end
+    for (int source = 0; source < 24; source++) begin
+      expect_equal($sformatf("o_react[%0d] as the pair build", source), three_react[source],
+                   react[source]);
+    end
+
+    // Status fields
+    drive_core_status();
+    @(posedge clk);
+    check_reg("CORE_STATUS", offset_of("CORE_STATUS"), core_status_of(3'b010, 3'b100, counts));
+    check_reg("RESYNC_COUNT", offset_of("RESYNC_COUNT"), 32'hC0DE_0005);
+    write_reg(offset_of("CONFIG"), 32'h2, 1'b1);
+    write_reg(offset_of("CORE_STATUS"), 32'h0, 1'b1);
+    write_reg(offset_of("RESYNC_COUNT"), 32'h0, 1'b1);
+    check_reg("CONFIG after a write", offset_of("CONFIG"), 32'h3);
+    check_reg("RESYNC_COUNT after a write", offset_of("RESYNC_COUNT"), 32'hC0DE_0005);
+
+    // SKEW takes a write without an error and keeps 0
+    for (int value = 0; value < 4; value++) begin
+      write_reg(offset_of("SKEW"), field("SKEW", "SKEW", value));
+      check_reg("SKEW", offset_of("SKEW"), 32'h0);
+      expect_equal("o_skew", three_skew, 0);
+    end
+
+    // A locked SKEW still refuses the write
+    write_reg(offset_of("LOCK"), field("LOCK", "CFG", 1));
+    write_reg(offset_of("SKEW"), field("SKEW", "SKEW", 1), 1'b1);
+    check_reg("locked SKEW", offset_of("SKEW"), 32'h0);
+    if (three_src_reg != TR_OK) fail("o_src_reg raised in the 3-core block");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
   initial begin
@@ -1575,6 +1820,8 @@ module tb_regs;
       "corerst": test_corerst();
       "refstop": test_refstop();
       "sweep_copies": test_sweep_copies();
+      "cores_pair": test_cores_pair();
+      "cores_three": test_cores_three();
       default:   fail({"unknown test ", test_name});
     endcase
 
