@@ -43,6 +43,9 @@ reach it by name.
        including the recovery and fail-stop overrides
    * - ``hwd_rsq_seq_stats``
      - Epoch, close, stall, self-test and recovery counters of section 6.5
+   * - ``hwd_rsq_seq_core``
+     - Masks, retirement and forward-recovery counts of three cores
+       (section 6.6), present only with ``CORES`` = 3
 
 The state and sequence codes (``rsq_state_e``, ``rsq_seq_e``) are defined
 in ``hwd_pkg``.
@@ -473,3 +476,139 @@ The fault count adds one at every recovery and clears once
 that would make it reach ``i_fault_limit`` goes to FAILSTOP, and the count
 then shows the limit. Such a recovery pulses no ``o_discard`` and is not
 counted in ``o_recovery_count``, which steps with ``o_discard``.
+
+6.6 Three cores
+---------------
+
+With ``CORES`` = 3 each copy holds a ``hwd_rsq_seq_core`` in a generate
+block. With 2 the block is left out, its outputs are tied to 0 and every
+output of the sequencer is as in sections 6.1 to 6.5. The core state of
+each copy is given in the table below. All of it is compared between the
+copies in the same way as the rest of the copy state, through its own
+chunk flags into ``o_src_rsq``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Content
+   * - ``mask_r``
+     - core masked by a minority, until the end of REOPEN in the second half
+       of its forward recovery or the first cycle of a recovery
+   * - ``retired_r``
+     - core retired, until block reset
+   * - ``count_r[3]``
+     - forward-recovery count per core
+   * - ``clean_r[3]``, ``skip_r[3]``
+     - commits since the last forward recovery of the core, and the flag
+       that leaves out the commit of that forward recovery
+   * - ``pending_r``, ``second_r``
+     - forward recovery waiting to start, and second half under way
+   * - ``resync_count_r``
+     - forward recoveries started (RESYNC_COUNT)
+
+The new ports of ``hwd_rsq`` are listed in the next table. With two cores
+``i_minor`` is not read and every output is 0 (``TR_OK`` for the sources).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_minor[2]``
+     - in
+     - 3 each
+     - core named as a minority by comparator copy k, one-hot, into
+       sequencer copy k
+   * - ``o_mask_cmp[2]``
+     - out
+     - 3 each
+     - masked or retired cores of sequencer copy k, to comparator copy k
+   * - ``o_mask``
+     - out
+     - 3
+     - masked or retired cores, OR of both copies, to the channel
+   * - ``o_core_hold``
+     - out
+     - 3
+     - retired cores held in reset, OR of both copies
+   * - ``o_src_minor[3]``, ``o_src_retire[3]``
+     - out
+     - ``tr_t``
+     - sources 24 to 26 (one cycle per minority taken) and 27 to 29 (level)
+   * - ``o_fwd_count[3]``, ``o_resync_count``
+     - out
+     - 3 each, 32
+     - CORE_STATUS counts and RESYNC_COUNT, from copy 0
+
+A minority is taken when exactly one core is named, no core is set aside
+and the sequencer is neither in split mode nor between a reset hold and the
+resume of a start or a recovery. The name of the masked core is ignored. A
+name given anywhere else, a second core named while one is set aside, or
+any name during a mode change is taken as a no majority and joins the
+recover request of the fault unit.
+
+A minority that would bring the count of its core to ``i_fault_limit``
+retires the core, sets the count to the limit and starts no sequence. The
+retirement bit reaches ``o_core_hold`` one cycle after the name. Any other
+minority adds one to the count, sets the mask and starts a forward
+recovery (sequence ``SEQ_RESYNC``). The count clears once
+``i_clear_epochs`` commits have followed, without the commit of the
+forward recovery itself.
+
+The forward recovery leaves RUN in the cycle after the minority and takes
+the path RUN, HALT, QUIESCE, TEST, REOPEN, CAPTURE, COMMIT, RESET, HALT,
+RESTORE, QUIESCE, TEST, REOPEN, RESUME, RUN. The first half is an epoch
+close with no close count, and the second half is the reset hold and
+restore of a start. A minority during an epoch close, before its commit,
+turns the commit into the entry to the second half. A minority during a
+periodic self-test waits in ``pending_r`` until the test returns to RUN.
+A recover request in either half aborts the capture or the restore and
+rolls back as in section 6.2, clearing the mask and keeping the count.
+Every cycle of the forward recovery outside RUN counts in
+``o_stall_cycles``.
+
+The directed testbench ``tb_rsq`` drives ``hwd_rsq`` with ``CORES`` = 3 and
+simple neighbour models. Its expected paths and values come from sections
+11.4 to 11.6 of the interface specification and section 9.5 of the
+triple-core architecture. The tests and their results in the simulator are
+given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Test
+     - Checks
+     - Result
+   * - ``unit.rsq.forward``
+     - minority of core 1: mask on both comparator copies, MINOR1, count 1,
+       RESYNC_COUNT 1, the state path above, one commit, capture and
+       restore, no discard, replay or abort, mask cleared at the resume,
+       EPOCH_COUNT plus 1, close counts unchanged, a repeated name of the
+       masked core ignored
+     - pass
+   * - ``unit.rsq.retire``
+     - counts 1 and 2 with forward recoveries, retirement at a limit of 3
+       with no sequence, RETIRE2, hold, a pair difference rolled back with
+       the retirement kept, retirement cleared by block reset
+     - pass
+   * - ``unit.rsq.clear``
+     - count cleared after two commits at a CLEAR_EPOCHS of 2, the forward
+       recovery's own commit not counted
+     - pass
+   * - ``unit.rsq.no_majority``
+     - recover request in the capture and in the restore of a forward
+       recovery: rollback path, one discard and abort, no commit, mask
+       cleared, count kept
+     - pass
+   * - ``unit.rsq.copies``
+     - copies given different names: ``o_src_rsq`` raised within 4 cycles
+     - pass
+
+The proofs of ``dv/formal/rsq.sby`` and the simulation wrapper
+``fv_rsq`` run on the 2-core build only.

@@ -59,12 +59,19 @@ The following parts are built only in part.
   netlists and not the block's own.
 * Only fault-free smoke tests run on a netlist, because the fault campaign
   forces nets inside the units.
-* The triple-core configuration (interface specification section 11) has
-  its specification and reference model only. Its RTL, including the
-  CONFIG, CORE_STATUS and RESYNC_COUNT registers and the core 2 ports of
-  the 2-core build, is not yet built. The reference model therefore keeps
-  the release 1.0 register map with two cores, where these three registers
-  end with PSLVERR, and maps them only with three.
+* The triple-core configuration (interface specification section 11) is
+  built in the sequencer and the register block only. ``hwd_rsq`` and
+  ``hwd_regs`` take ``CORES``, and CONFIG, CORE_STATUS and RESYNC_COUNT are
+  decoded and mapped by the register model in both builds. The other units
+  of section 9.1 of the triple-core architecture, the core 2 ports and the
+  parameter of ``hwd_dcls`` are not yet built, so the 3-core sequencer and
+  registers are tested only by the unit tests ``unit.rsq.*`` and
+  ``unit.regs.cores_three``.
+* The sequencer takes a minority during a lock exit, before its commit, as
+  a no majority, which is fail-stop there. Interface specification section
+  11.7 asks for a forward recovery merged with the exit instead.
+* The sequencer proofs of ``dv/formal/rsq.sby`` run on the 2-core build
+  only. No proof covers the masks, counts or retirement of three cores.
 
 1.4 Weaknesses
 --------------

@@ -970,6 +970,14 @@ module hwd_dcls
   // ==========================================================================
   // Recovery and resynchronization sequencer
   // ==========================================================================
+  logic [MAX_CORES-1:0] core_mask;
+  logic [MAX_CORES-1:0] core_retired;
+  logic [          2:0] fwd_count    [MAX_CORES];
+  logic [         31:0] resync_count;
+  logic [MAX_CORES-1:0] core_mask_cmp[        2];
+  tr_t                  src_minor    [MAX_CORES];
+  tr_t                  src_retire   [MAX_CORES];
+
 
   hwd_rsq u_rsq (
       .i_clk            (i_clk),
@@ -1030,7 +1038,15 @@ module hwd_dcls
       .o_close_count    (close_count),
       .o_selftest_count (selftest_count),
       .o_recovery_count (recovery_count),
-      .o_state          (seq_state)
+      .o_state          (seq_state),
+      .i_minor          ('{default: '0}),
+      .o_mask_cmp       (core_mask_cmp),
+      .o_mask           (core_mask),
+      .o_core_hold      (core_retired),
+      .o_src_minor      (src_minor),
+      .o_src_retire     (src_retire),
+      .o_fwd_count      (fwd_count),
+      .o_resync_count   (resync_count)
   );
 
   // ==========================================================================
@@ -1095,6 +1111,10 @@ module hwd_dcls
     src[SRC_REF_STOP] = src_ref_stop;
     src[SRC_TCM_RD]   = src_tcm_rd;
     src[SRC_TCM_REQ]  = src_tcm_req;
+    for (int core = 0; core < MAX_CORES; core++) begin
+      src[SRC_MINOR0+core]  = src_minor[core];
+      src[SRC_RETIRE0+core] = src_retire[core];
+    end
     for (int alarm = 0; alarm < NUM_EXT_ALARM; alarm++) begin
       src[SRC_EXT0+alarm] = '{t: alarm_t_sync[alarm], f: alarm_f_sync[alarm]};
     end
@@ -1223,10 +1243,10 @@ module hwd_dcls
       .i_clkmon_count   (clkmon_count),
       .i_ref_in_reset   (ref_in_reset),
       .i_ref_known      (ref_known),
-      .i_core_mask      ('0),
-      .i_core_retired   ('0),
-      .i_fwd_count      ('{default: '0}),
-      .i_resync_count   ('0),
+      .i_core_mask      (core_mask),
+      .i_core_retired   (core_retired),
+      .i_fwd_count      (fwd_count),
+      .i_resync_count   (resync_count),
       .o_src_reg        (src_reg),
       .o_src_reg_ce     (src_reg_ce)
   );
@@ -1336,6 +1356,11 @@ module hwd_dcls
     assert property (@(posedge i_clk) disable iff (!block_rst_n_r)
         failstop_any && w_first |-> bursts_owed_q + int'(aw_taken) > 0);
   end
+
+  // The pair build never sets a core aside
+  a_no_core_masked :
+  assert property (@(posedge i_clk) disable iff (!block_rst_n_r)
+      core_mask_cmp[0] == '0 && core_mask_cmp[1] == '0);
 `endif
 
 endmodule

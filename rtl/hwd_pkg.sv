@@ -336,7 +336,8 @@ package hwd_pkg;
     SEQ_SELFTEST = 3'd2,
     SEQ_RECOVER  = 3'd3,
     SEQ_EXIT     = 3'd4,
-    SEQ_ENTER    = 3'd5
+    SEQ_ENTER    = 3'd5,
+    SEQ_RESYNC   = 3'd6
   } rsq_seq_e;
 
   // --------------------------------------------------------------------------

@@ -10,7 +10,8 @@ module hwd_rsq
     parameter int FAULT_W  = 3,
     parameter int CLEAR_W  = 8,
     parameter int STAT_W   = 32,
-    parameter int STATE_W  = 4
+    parameter int STATE_W  = 4,
+    parameter int CORES    = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,6 +44,9 @@ module hwd_rsq
     // Fault unit
     input logic i_recover_req,
     input logic i_failstop,
+
+    // Minority verdicts, one per comparator copy
+    input logic [MAX_CORES-1:0] i_minor[2],
 
     // Requests
     input logic i_selftest_req,
@@ -92,7 +96,16 @@ module hwd_rsq
     output logic [  STAT_W-1:0] o_close_count   [NUM_CLOSE_CAUSE],
     output logic [  STAT_W-1:0] o_selftest_count,
     output logic [  STAT_W-1:0] o_recovery_count,
-    output logic [ STATE_W-1:0] o_state
+    output logic [ STATE_W-1:0] o_state,
+
+    // Cores
+    output logic [MAX_CORES-1:0] o_mask_cmp    [        2],
+    output logic [MAX_CORES-1:0] o_mask,
+    output logic [MAX_CORES-1:0] o_core_hold,
+    output tr_t                  o_src_minor   [MAX_CORES],
+    output tr_t                  o_src_retire  [MAX_CORES],
+    output logic [  FAULT_W-1:0] o_fwd_count   [MAX_CORES],
+    output logic [   STAT_W-1:0] o_resync_count
 );
 
   // ==========================================================================
@@ -135,11 +148,28 @@ module hwd_rsq
 
   localparam int SEQ_OUT_W = $bits(seq_out_t);
 
-  seq_out_t seq           [2];
+  // Core state of one copy, all zero with two cores
+  typedef struct packed {
+    logic [MAX_CORES-1:0]              mask;
+    logic [MAX_CORES-1:0]              retired;
+    logic [MAX_CORES-1:0][FAULT_W-1:0] fwd_count;
+    logic [STAT_W-1:0]                 resync_count;
+    logic [MAX_CORES-1:0]              minor_raise;
+    logic [MAX_CORES-1:0]              skip;
+    logic [MAX_CORES-1:0][CLEAR_W-1:0] clean;
+    logic                              resync_due;
+    logic                              resync_second;
+  } core_state_t;
+
+  localparam int CORE_STATE_W = $bits(core_state_t);
+
+  core_state_t core          [2];
+
+  seq_out_t    seq           [2];
 
   // The reset release of each copy is its own net, so that a stuck value
   // forced on one copy's port is what the AND and the compare below read.
-  logic     seq_core_rst_n[2];
+  logic        seq_core_rst_n[2];
 
   hwd_rsq_seq #(
       .TIMER_W (TIMER_W),
@@ -147,7 +177,8 @@ module hwd_rsq
       .FAULT_W (FAULT_W),
       .CLEAR_W (CLEAR_W),
       .STAT_W  (STAT_W),
-      .STATE_W (STATE_W)
+      .STATE_W (STATE_W),
+      .CORES   (CORES)
   ) u_seq0 (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -172,6 +203,7 @@ module hwd_rsq
       .i_test_pass      (i_test_pass),
       .i_recover_req    (i_recover_req),
       .i_failstop       (i_failstop),
+      .i_minor          (i_minor[0]),
       .i_selftest_req   (i_selftest_req),
       .i_split_req      (i_split_req),
       .i_split_src      (i_split_src),
@@ -205,7 +237,16 @@ module hwd_rsq
       .o_close_count    (seq[0].close_count),
       .o_selftest_count (seq[0].selftest_count),
       .o_recovery_count (seq[0].recovery_count),
-      .o_state          (seq[0].state)
+      .o_state          (seq[0].state),
+      .o_mask           (core[0].mask),
+      .o_retired        (core[0].retired),
+      .o_fwd_count      (core[0].fwd_count),
+      .o_resync_count   (core[0].resync_count),
+      .o_minor_raise    (core[0].minor_raise),
+      .o_skip           (core[0].skip),
+      .o_clean          (core[0].clean),
+      .o_resync_due     (core[0].resync_due),
+      .o_resync_second  (core[0].resync_second)
   );
 
   hwd_rsq_seq #(
@@ -214,7 +255,8 @@ module hwd_rsq
       .FAULT_W (FAULT_W),
       .CLEAR_W (CLEAR_W),
       .STAT_W  (STAT_W),
-      .STATE_W (STATE_W)
+      .STATE_W (STATE_W),
+      .CORES   (CORES)
   ) u_seq1 (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -239,6 +281,7 @@ module hwd_rsq
       .i_test_pass      (i_test_pass),
       .i_recover_req    (i_recover_req),
       .i_failstop       (i_failstop),
+      .i_minor          (i_minor[1]),
       .i_selftest_req   (i_selftest_req),
       .i_split_req      (i_split_req),
       .i_split_src      (i_split_src),
@@ -272,7 +315,16 @@ module hwd_rsq
       .o_close_count    (seq[1].close_count),
       .o_selftest_count (seq[1].selftest_count),
       .o_recovery_count (seq[1].recovery_count),
-      .o_state          (seq[1].state)
+      .o_state          (seq[1].state),
+      .o_mask           (core[1].mask),
+      .o_retired        (core[1].retired),
+      .o_fwd_count      (core[1].fwd_count),
+      .o_resync_count   (core[1].resync_count),
+      .o_minor_raise    (core[1].minor_raise),
+      .o_skip           (core[1].skip),
+      .o_clean          (core[1].clean),
+      .o_resync_due     (core[1].resync_due),
+      .o_resync_second  (core[1].resync_second)
   );
 
   assign seq[0].core_rst_n = seq_core_rst_n[0];
@@ -291,11 +343,40 @@ module hwd_rsq
   logic [     PAD_W-1:0] diff;
   logic [NUM_CHUNKS-1:0] chunk_diff_r;
   logic                  mismatch_r;
+  logic                  core_diff;
+  logic                  core_mismatch;
 
   logic                  copies_differ;
 
   assign diff = PAD_W'(seq[0] ^ seq[1]);
-  assign copies_differ = |diff;
+  assign copies_differ = |diff || core_diff;
+
+  // Core state compare, folded the same way
+  if (CORES == MAX_CORES) begin : g_core_compare
+    localparam int CORE_CHUNKS = (CORE_STATE_W + CHUNK_W - 1) / CHUNK_W;
+    localparam int CORE_PAD_W = CORE_CHUNKS * CHUNK_W;
+
+    logic [ CORE_PAD_W-1:0] core_bits;
+    logic [CORE_CHUNKS-1:0] core_chunk_r;
+
+    assign core_bits = CORE_PAD_W'(core[0] ^ core[1]);
+    assign core_diff = |core_bits;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        core_chunk_r <= '0;
+      end else begin
+        for (int c = 0; c < CORE_CHUNKS; c++) begin
+          core_chunk_r[c] <= |core_bits[c*CHUNK_W+:CHUNK_W];
+        end
+      end
+    end
+
+    assign core_mismatch = |core_chunk_r;
+  end else begin : g_no_core_compare
+    assign core_diff     = 1'b0;
+    assign core_mismatch = 1'b0;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,7 +386,7 @@ module hwd_rsq
       for (int c = 0; c < NUM_CHUNKS; c++) begin
         chunk_diff_r[c] <= |diff[c*CHUNK_W+:CHUNK_W];
       end
-      mismatch_r <= |chunk_diff_r;
+      mismatch_r <= |chunk_diff_r || core_mismatch;
     end
   end
 
@@ -358,6 +439,26 @@ module hwd_rsq
   end
 
   // ==========================================================================
+  // Cores
+  // ==========================================================================
+  // A mask or a retirement in either copy sets the core aside, so a copy that
+  // fails alone can only hold a core out until the compare stops the block.
+  for (genvar k = 0; k < 2; k++) begin : g_mask_cmp
+    assign o_mask_cmp[k] = core[k].mask | core[k].retired;
+  end
+
+  assign o_mask      = o_mask_cmp[0] | o_mask_cmp[1];
+  assign o_core_hold = core[0].retired | core[1].retired;
+
+  for (genvar n = 0; n < MAX_CORES; n++) begin : g_core_status
+    assign o_src_minor[n]  = '{t: !(core[0].minor_raise[n] || core[1].minor_raise[n]), f: 1'b0};
+    assign o_src_retire[n] = '{t: !(core[0].retired[n] || core[1].retired[n]), f: 1'b0};
+    assign o_fwd_count[n]  = core[0].fwd_count[n];
+  end
+
+  assign o_resync_count = core[0].resync_count;
+
+  // ==========================================================================
   // Mode
   // ==========================================================================
 
@@ -395,6 +496,18 @@ module hwd_rsq
   a_split_both :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_split |-> seq[0].split && seq[1].split);
+
+  a_mask_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      o_mask_cmp[0]
+  ) && $onehot0(
+      o_mask_cmp[1]
+  ));
+
+  a_retired_until_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (~o_core_hold & $past(
+      o_core_hold
+  )) == '0);
 
   a_capture_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_save_req |-> i_idle);

@@ -10,7 +10,8 @@ module hwd_rsq_seq
     parameter int FAULT_W  = 3,
     parameter int CLEAR_W  = 8,
     parameter int STAT_W   = 32,
-    parameter int STATE_W  = 4
+    parameter int STATE_W  = 4,
+    parameter int CORES    = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,6 +44,11 @@ module hwd_rsq_seq
     // Fault unit
     input logic i_recover_req,
     input logic i_failstop,
+
+    // Verdict of this copy, read by the 3-core build only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [MAX_CORES-1:0] i_minor,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Requests
     input logic i_selftest_req,
@@ -90,7 +96,18 @@ module hwd_rsq_seq
     output logic [NUM_CLOSE_CAUSE-1:0][STAT_W-1:0] o_close_count,
     output logic [         STAT_W-1:0]             o_selftest_count,
     output logic [         STAT_W-1:0]             o_recovery_count,
-    output logic [        STATE_W-1:0]             o_state
+    output logic [        STATE_W-1:0]             o_state,
+
+    // Cores
+    output logic [MAX_CORES-1:0]              o_mask,
+    output logic [MAX_CORES-1:0]              o_retired,
+    output logic [MAX_CORES-1:0][FAULT_W-1:0] o_fwd_count,
+    output logic [   STAT_W-1:0]              o_resync_count,
+    output logic [MAX_CORES-1:0]              o_minor_raise,
+    output logic [MAX_CORES-1:0]              o_skip,
+    output logic [MAX_CORES-1:0][CLEAR_W-1:0] o_clean,
+    output logic                              o_resync_due,
+    output logic                              o_resync_second
 );
 
   // --------------------------------------------------------------------------
@@ -242,6 +259,15 @@ module hwd_rsq_seq
   // --------------------------------------------------------------------------
   logic enter_flush;
   logic enter_failstop;
+  // Steps that only the 3-core build reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic resync_start;
+  logic enter_second;
+  logic mask_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic resync_due;
+  logic resync_second;
+  logic minor_fail;
   logic limit_stop;
   logic enter_hold;
   logic enter_split;
@@ -280,6 +306,8 @@ module hwd_rsq_seq
       .i_cause           (cause),
       .i_test_due        (period_due || test_pending_r),
       .i_limit_hit       (limit_hit),
+      .i_resync_due      (resync_due),
+      .i_resync_second   (resync_second),
       .i_halted          (i_halted),
       .i_idle            (i_idle),
       .i_quiet           (i_quiet),
@@ -290,7 +318,7 @@ module hwd_rsq_seq
       .i_test_pass       (i_test_pass),
       .i_split_req       (i_split_req),
       .i_split_src       (i_split_src),
-      .i_recover_req     (i_recover_req),
+      .i_recover_req     (i_recover_req || minor_fail),
       .i_failstop        (i_failstop),
       .o_state_nxt       (state_nxt),
       .o_kind_nxt        (kind_nxt),
@@ -311,8 +339,61 @@ module hwd_rsq_seq
       .o_rest_start_nxt  (rest_start_nxt),
       .o_discard_nxt     (discard_nxt),
       .o_replay_nxt      (replay_nxt),
-      .o_resume_nxt      (resume_nxt)
+      .o_resume_nxt      (resume_nxt),
+      .o_resync_start    (resync_start),
+      .o_enter_second    (enter_second),
+      .o_mask_clear      (mask_clear)
   );
+
+  // --------------------------------------------------------------------------
+  // Third core
+  // --------------------------------------------------------------------------
+  if (CORES == MAX_CORES) begin : g_cores
+    hwd_rsq_seq_core #(
+        .FAULT_W(FAULT_W),
+        .CLEAR_W(CLEAR_W),
+        .STAT_W (STAT_W)
+    ) u_core (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_fault_limit   (i_fault_limit),
+        .i_clear_epochs  (i_clear_epochs),
+        .i_minor         (i_minor),
+        .i_state         (state_r),
+        .i_kind          (kind_r),
+        .i_mode_change   (mode_change_r),
+        .i_commit_nxt    (commit_nxt),
+        .i_enter_flush   (enter_flush),
+        .i_enter_failstop(enter_failstop),
+        .i_resync_start  (resync_start),
+        .i_enter_second  (enter_second),
+        .i_mask_clear    (mask_clear),
+        .o_resync_due    (resync_due),
+        .o_resync_second (resync_second),
+        .o_minor_fail    (minor_fail),
+        .o_mask          (o_mask),
+        .o_retired       (o_retired),
+        .o_fwd_count     (o_fwd_count),
+        .o_resync_count  (o_resync_count),
+        .o_minor_raise   (o_minor_raise),
+        .o_skip          (o_skip),
+        .o_clean         (o_clean)
+    );
+  end else begin : g_pair
+    assign resync_due     = 1'b0;
+    assign resync_second  = 1'b0;
+    assign minor_fail     = 1'b0;
+    assign o_mask         = '0;
+    assign o_retired      = '0;
+    assign o_fwd_count    = '0;
+    assign o_resync_count = '0;
+    assign o_minor_raise  = '0;
+    assign o_skip         = '0;
+    assign o_clean        = '0;
+  end
+
+  assign o_resync_due    = resync_due;
+  assign o_resync_second = resync_second;
 
   // --------------------------------------------------------------------------
   // Counters and flags
@@ -483,7 +564,7 @@ module hwd_rsq_seq
     end
 
     // Cycles that core 0 is held by the epoch machinery
-    stall_nxt = (((kind_r == SEQ_CLOSE) || (kind_r == SEQ_SELFTEST)) &&
+    stall_nxt = (((kind_r == SEQ_CLOSE) || (kind_r == SEQ_SELFTEST) || (kind_r == SEQ_RESYNC)) &&
                  (state_r != ST_RUN) && (state_r != ST_TEST_FAIL) &&
                  (state_r != ST_FAILSTOP)) ||
         ((state_r == ST_RUN) && (i_cbuf_hw || i_undo_hw || ni_arm_r));

@@ -34,6 +34,8 @@ module hwd_rsq_seq_step
     input close_cause_e i_cause,
     input logic         i_test_due,
     input logic         i_limit_hit,
+    input logic         i_resync_due,
+    input logic         i_resync_second,
 
     // Unit status
     input logic i_halted,
@@ -71,7 +73,10 @@ module hwd_rsq_seq_step
     output logic o_rest_start_nxt,
     output logic o_discard_nxt,
     output logic o_replay_nxt,
-    output logic o_resume_nxt
+    output logic o_resume_nxt,
+    output logic o_resync_start,
+    output logic o_enter_second,
+    output logic o_mask_clear
 );
 
   // --------------------------------------------------------------------------
@@ -97,6 +102,14 @@ module hwd_rsq_seq_step
   logic         discard_nxt;
   logic         replay_nxt;
   logic         resume_nxt;
+  logic         resync_start;
+  logic         enter_second;
+  logic         mask_clear;
+  logic         close_first;
+
+  // First half of a forward recovery runs as an epoch close
+  assign close_first = (i_kind == SEQ_CLOSE) || (i_kind == SEQ_EXIT) ||
+      ((i_kind == SEQ_RESYNC) && !i_resync_second);
 
   always_comb begin
     state_nxt = i_state;
@@ -120,6 +133,9 @@ module hwd_rsq_seq_step
     discard_nxt = 1'b0;
     replay_nxt = 1'b0;
     resume_nxt = 1'b0;
+    resync_start = 1'b0;
+    enter_second = 1'b0;
+    mask_clear = 1'b0;
 
     case (i_state)
       // Cores held in reset after block reset
@@ -138,7 +154,7 @@ module hwd_rsq_seq_step
 
       ST_HALT: begin
         if (i_halted && i_halt_settled) begin
-          if ((i_kind == SEQ_CLOSE) || (i_kind == SEQ_EXIT)) begin
+          if (close_first) begin
             state_nxt = ST_QUIESCE;
           end else if (i_kind == SEQ_ENTER) begin
             if (i_idle) begin
@@ -191,6 +207,16 @@ module hwd_rsq_seq_step
               state_nxt  = ST_RESUME;
               resume_nxt = 1'b1;
             end
+            SEQ_RESYNC: begin
+              if (i_resync_second) begin
+                state_nxt  = ST_RESUME;
+                resume_nxt = 1'b1;
+                mask_clear = 1'b1;
+              end else begin
+                state_nxt = ST_CAPTURE;
+                cap_start_nxt = 1'b1;
+              end
+            end
           endcase
         end
       end
@@ -211,6 +237,13 @@ module hwd_rsq_seq_step
           state_nxt  = ST_RESET;
           kind_nxt   = SEQ_START;
           enter_hold = 1'b1;
+        end else if ((i_kind == SEQ_RESYNC) || i_resync_due) begin
+          // A minority during a close makes it the first half of the forward
+          // recovery, so the new checkpoint is loaded into every core
+          state_nxt    = ST_RESET;
+          kind_nxt     = SEQ_RESYNC;
+          enter_hold   = 1'b1;
+          enter_second = 1'b1;
         end else begin
           state_nxt  = ST_RESUME;
           resume_nxt = 1'b1;
@@ -222,7 +255,11 @@ module hwd_rsq_seq_step
       end
 
       ST_RUN: begin
-        if (i_split_req) begin
+        if (i_resync_due) begin
+          state_nxt    = ST_HALT;
+          kind_nxt     = SEQ_RESYNC;
+          resync_start = 1'b1;
+        end else if (i_split_req) begin
           state_nxt = ST_HALT;
           kind_nxt  = SEQ_EXIT;
         end else if (i_close_due) begin
@@ -299,6 +336,9 @@ module hwd_rsq_seq_step
       resume_nxt = 1'b0;
       enter_hold = 1'b0;
       enter_split = 1'b0;
+      resync_start = 1'b0;
+      enter_second = 1'b0;
+      mask_clear = 1'b0;
       abort_nxt = i_cap_open || i_rest_busy;
       discard_nxt = enter_flush;
       replay_nxt = enter_flush && !i_replay_busy;
@@ -328,6 +368,9 @@ module hwd_rsq_seq_step
   assign o_discard_nxt      = discard_nxt;
   assign o_replay_nxt       = replay_nxt;
   assign o_resume_nxt       = resume_nxt;
+  assign o_resync_start     = resync_start;
+  assign o_enter_second     = enter_second;
+  assign o_mask_clear       = mask_clear;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -342,6 +385,12 @@ module hwd_rsq_seq_step
   a_recovery_alone :
   assert property (disable iff (!i_rst_n) enter_flush || enter_failstop |->
       !(commit_nxt || resume_nxt || reopen_nxt || test_start_nxt || cap_start_nxt));
+
+  a_resync_from_run :
+  assert property (disable iff (!i_rst_n) resync_start |-> i_state == ST_RUN);
+
+  a_mask_clear_resumes :
+  assert property (disable iff (!i_rst_n) mask_clear |-> resume_nxt && i_kind == SEQ_RESYNC);
 
   a_failstop_kept :
   assert property (disable iff (!i_rst_n) i_state == ST_FAILSTOP |-> state_nxt == ST_FAILSTOP);

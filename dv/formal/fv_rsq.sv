@@ -85,6 +85,13 @@ module fv_rsq
   logic [ STAT_W-1:0] selftest_count;
   logic [ STAT_W-1:0] recovery_count;
   logic [        3:0] state;
+  logic [MAX_CORES-1:0] mask_cmp      [        2];
+  logic [MAX_CORES-1:0] mask;
+  logic [MAX_CORES-1:0] core_hold;
+  tr_t                  src_minor     [MAX_CORES];
+  tr_t                  src_retire    [MAX_CORES];
+  logic [  FAULT_W-1:0] fwd_count     [MAX_CORES];
+  logic [   STAT_W-1:0] resync_count;
 
   hwd_rsq #(
       .TIMER_W (8),
@@ -150,7 +157,15 @@ module fv_rsq
       .o_close_count    (close_count),
       .o_selftest_count (selftest_count),
       .o_recovery_count (recovery_count),
-      .o_state          (state)
+      .o_state          (state),
+      .i_minor          ('{default: '0}),
+      .o_mask_cmp       (mask_cmp),
+      .o_mask           (mask),
+      .o_core_hold      (core_hold),
+      .o_src_minor      (src_minor),
+      .o_src_retire     (src_retire),
+      .o_fwd_count      (fwd_count),
+      .o_resync_count   (resync_count)
   );
 
   // ==========================================================================
