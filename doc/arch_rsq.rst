@@ -609,6 +609,12 @@ given in the table below.
    * - ``unit.rsq.copies``
      - copies given different names: ``o_src_rsq`` raised within 4 cycles
      - pass
+   * - ``unit.rsq.collide``
+     - minority during a software close: the close keeps its count and
+       becomes the first half (same state path, one commit), and a minority
+       in the restore of a start taken as a no majority (one discard, no
+       count)
+     - pass
 
 The proofs of ``dv/formal/rsq.sby`` and the simulation wrapper
 ``fv_rsq`` run on the 2-core build only.

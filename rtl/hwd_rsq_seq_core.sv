@@ -74,7 +74,7 @@ module hwd_rsq_seq_core
 
   assign excluded = mask_r | retired_r;
   assign named = |i_minor;
-  assign one_named = $onehot(i_minor);
+  assign one_named = named && ((i_minor & (i_minor - 1'b1)) == '0);
   assign ignored = |(i_minor & excluded);
 
   // A start or a rollback has no checkpoint of its own to resynchronize from

@@ -508,6 +508,48 @@ module tb_rsq;
     expect_equal("copy 1 comparator mask", mask_cmp[1], 3'b000);
   endtask
 
+  // A minority during a close makes it the first half of the forward
+  // recovery, and one during the restore of a start is a no majority
+  task automatic test_collide();
+    rsq_state_e wanted[$];
+    logic [STAT_W-1:0] software_closes;
+    block_reset();
+    software_closes = close_count[CLOSE_SW];
+    start_record();
+    @(negedge clk);
+    sw_close = 1'b1;
+    @(negedge clk);
+    sw_close = 1'b0;
+    wait_state(ST_QUIESCE);
+    name_minor(0);
+    wait_running();
+    record = 1'b0;
+    wanted = RESYNC_PATH;
+    expect_path("close taken over", wanted);
+    expect_equal("commits", commits, 1);
+    expect_equal("software closes", close_count[CLOSE_SW], software_closes + 1);
+    expect_equal("RESYNC_COUNT", resync_count, 1);
+    expect_equal("count of core 0", fwd_count[0], 1);
+    expect_equal("discards", discards, 0);
+    expect_equal("mask after the resume", mask, 0);
+
+    // Start after block reset, minority in its restore
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    start_record();
+    wait_state(ST_RESTORE);
+    name_minor(2);
+    wait_running();
+    record = 1'b0;
+    expect_equal("discards after a minority in the start", discards, 1);
+    expect_equal("count of core 2", fwd_count[2], 0);
+    expect_equal("RESYNC_COUNT", resync_count, 0);
+    expect_equal("mask", mask, 0);
+    expect_equal("MINOR2 not raised", src_minor[2] != TR_OK, 0);
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -521,6 +563,7 @@ module tb_rsq;
       "clear":       test_clear();
       "no_majority": test_no_majority();
       "copies":      test_copies();
+      "collide":     test_collide();
       default:       fail({"unknown test ", test_name});
     endcase
 
