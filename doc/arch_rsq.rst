@@ -616,5 +616,6 @@ given in the table below.
        count)
      - pass
 
-The proofs of ``dv/formal/rsq.sby`` and the simulation wrapper
-``fv_rsq`` run on the 2-core build only.
+The proofs of ``dv/formal/rsq.sby`` and the simulation wrapper ``fv_rsq``
+run on the 2-core build. The job ``dv/formal/rsq_tmr.sby`` proves the mask,
+retirement and count invariants of the 3-core build.

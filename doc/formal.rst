@@ -192,6 +192,41 @@ exactly 67 cycles, which shows the bound tight for these neighbours. With
 other bounds the parameters of ``fv_rsq`` are changed, and the induction
 depth must stay above the new bound.
 
+The job ``rsq_tmr.sby`` proves the core state of the 3-core sequencer on the
+wrapper ``fv_rsq_tmr``, which builds ``hwd_rsq`` with ``CORES`` = 3 and
+leaves every input free except a static ``i_fault_limit``. Both comparator
+copies are given the same name, and each property is stated for each
+sequencer copy. The properties are listed in the table below.
+
+.. list-table:: Sequencer properties with three cores
+   :header-rows: 1
+   :widths: 24 56 10 10
+
+   * - Property
+     - Statement
+     - Proof
+     - Result
+   * - ``p_one_aside``
+     - at most one core is masked or retired
+     - full, 8
+     - pass
+   * - ``p_comparator_mask``
+     - ``o_mask_cmp[k]`` is the mask OR the retirement of copy k
+     - full, 8
+     - pass
+   * - ``p_retired_kept``
+     - a retired core stays retired until block reset
+     - full, 8
+     - pass
+   * - ``p_count_bounded``
+     - every forward-recovery count stays at or below ``i_fault_limit``
+     - full, 8
+     - pass
+   * - ``p_close_cause``
+     - no close is counted with the cause RESYNC
+     - full, 8
+     - pass
+
 2.5 Covers
 ----------
 
@@ -781,6 +816,11 @@ pass (data_w in 759 seconds at a load average of about 20).
      - smtbmc Yices
      - 71
      - 27 s
+   * - ``rsq_tmr_prove``
+     - prove
+     - smtbmc Yices
+     - 8
+     - 2 s
    * - ``secded_addr1``
      - prove
      - abc pdr

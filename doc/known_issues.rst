@@ -70,8 +70,10 @@ The following parts are built only in part.
 * The sequencer takes a minority during a lock exit, before its commit, as
   a no majority, which is fail-stop there. Interface specification section
   11.7 asks for a forward recovery merged with the exit instead.
-* The sequencer proofs of ``dv/formal/rsq.sby`` run on the 2-core build
-  only. No proof covers the masks, counts or retirement of three cores.
+* The 3-core proofs of ``dv/formal/rsq_tmr.sby`` cover invariants of the
+  masks, counts and retirement only. The forward-recovery path and its
+  bound are checked by the unit tests and not proved, and ``fv_rsq`` runs
+  on the 2-core build only.
 
 1.4 Weaknesses
 --------------
