@@ -66,9 +66,12 @@ The following parts are built only in part.
   built in part. The top has the parameter ``CORES`` and the ports of core
   2, which the 2-core build ties as section 11.1 gives them. With three
   cores the channel forms the TCM and system majorities, core 2's inputs,
-  the per-core TCM and restore decoders and the per-core reset hold, and
-  the build lints and elaborates. The parts in the list below are not yet
-  built, and no 3-core test has run.
+  the per-core TCM and restore decoders and the per-core reset hold, the
+  comparator gives the verdicts, and the sequencer and the register block
+  keep the masks, counts and retirement. The build lints and elaborates,
+  but no top-level test has run on it, so the 3-core sequencer and
+  registers are tested only by the unit tests ``unit.rsq.*`` and
+  ``unit.regs.cores_three``. The parts in the list below are not yet built.
 
   * Each core's inputs from a register of its own after the last shared
     register. Core 2 takes core 0's line in the same cycle, and cores 0
@@ -79,14 +82,13 @@ The following parts are built only in part.
     request check of the 2-core build at skew 0. A read whose voted
     requests differ is returned with the error flag to all three cores, but
     it raises source 21 (TCM_RD) rather than source 23 (TCM_REQ).
-  * The masks, the forward recovery, the counts, the retirement, sources 24
-    to 29 and the CONFIG, CORE_STATUS and RESYNC_COUNT registers. The mask
-    inputs of the channel and the comparator and the channel's per-core
-    hold are tied to 0 at the top until the sequencer drives them, and the
-    comparator's minority names reach no unit.
-  * The reference model keeps the release 1.0 register map with two cores,
-    where these three registers end with PSLVERR, and maps them only with
-    three.
+* The sequencer takes a minority during a lock exit, before its commit, as
+  a no majority, which is fail-stop there. Interface specification section
+  11.7 asks for a forward recovery merged with the exit instead.
+* The 3-core proofs of ``dv/formal/rsq_tmr.sby`` cover invariants of the
+  masks, counts and retirement only. The forward-recovery path and its
+  bound are checked by the unit tests and not proved, and ``fv_rsq`` runs
+  on the 2-core build only.
 
 1.4 Weaknesses
 --------------

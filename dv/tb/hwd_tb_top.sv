@@ -1184,7 +1184,7 @@ module hwd_tb_top
 
   localparam int VOTE_POINTS = 6;
   localparam int VOTE_W = hwd_pkg::CMP_W;
-  localparam int VOTE_CORES = $bits(u_dut.core_hold);
+  localparam int VOTE_CORES = $bits(u_dut.u_chan.i_core_hold);
 
   logic [VOTE_POINTS-1:0] vote_force_on = '0;
   logic [     VOTE_W-1:0] vote_mask    [VOTE_POINTS];

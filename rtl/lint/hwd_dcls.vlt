@@ -36,7 +36,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_chan.sv" -match "*'i_mask'*"
 // Core 2's vector and the sequencer masks are read only with three cores.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_cmp.sv" -match "*'i_c'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_cmp.sv" -match "*'i_mask'*"
-
-// The comparator's minority names have no reader with three cores until the
-// sequencer takes them.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_dcls.sv" -match "*'cmp_minor'*"
