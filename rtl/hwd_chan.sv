@@ -739,7 +739,7 @@ module hwd_chan
     end
 
     a_core2_held_in_split :
-    assert property (i_split |-> !o_core_rst_n[2] && o_core_halt_req[2]);
+    assert property (i_rst_n && i_split |-> !o_core_rst_n[2] && o_core_halt_req[2]);
 
     a_core2_same_inputs :
     assert property (lock |-> o_core_rsp[2] == o_core_rsp[0] && o_core_tcm[2].ready == o_core_tcm[0].ready);
