@@ -369,7 +369,7 @@ module tb_rsq;
     end
     wait_running();
     record = 1'b0;
-    wanted = RESYNC_PATH;
+    foreach (RESYNC_PATH[step]) wanted.push_back(RESYNC_PATH[step]);
     expect_path("forward recovery", wanted);
     expect_equal("commits", commits, 1);
     expect_equal("capture starts", cap_starts, 1);
@@ -524,7 +524,7 @@ module tb_rsq;
     name_minor(0);
     wait_running();
     record = 1'b0;
-    wanted = RESYNC_PATH;
+    foreach (RESYNC_PATH[step]) wanted.push_back(RESYNC_PATH[step]);
     expect_path("close taken over", wanted);
     expect_equal("commits", commits, 1);
     expect_equal("software closes", close_count[CLOSE_SW], software_closes + 1);
