@@ -724,13 +724,13 @@ following table.
      - 2-core build: CONFIG gives 2, CORE_STATUS and RESYNC_COUNT read 0
        with their inputs driven, writes to all three refused, SKEW written,
        FCU_REACT 3 reset value
-     - pass in the simulator
+     - pass
    * - ``unit.regs.cores_three``
      - 3-core build: CONFIG gives 3, reset values, CORE_STATUS fields and
        RESYNC_COUNT from driven inputs, writes refused, SKEW reads 0 and
        ignores every value, a locked SKEW write refused, FCU_REACT 3 reset
        value and the reactions of sources 24 to 31
-     - pass in the simulator
+     - pass
 
 The 3-core tests run on a second instance with ``CORES`` = 3 that shares
 the APB bus of the first, and the driver reads its response while the
