@@ -91,7 +91,8 @@ only by the constant ports and the three new registers.
 
 Every majority is the bitwise function (a AND b) OR (a AND c) OR (b AND c),
 built as its own ``hwd_chan_vote`` instance. The first and second instance
-of each pair read the same core values and have no gate in common. The
+of each pair read the same core values, and their outputs carry the
+``keep`` attribute, so that synthesis does not share their gates. The
 instances and their timing for a transfer made in cycle t are given in the
 table below.
 

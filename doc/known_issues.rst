@@ -101,7 +101,8 @@ Triple-core build
 * The 3-core build has been neither synthesized nor timed. Its TCM first
   majority and the split-mode multiplexer behind it sit between the core
   outputs and the port unit's readies and bank request, which are already
-  long paths at 425 MHz.
+  long paths at 425 MHz. Whether synthesis keeps the two instances of each
+  majority pair apart has not been checked in a netlist.
 
 Self-test and fault unit
 

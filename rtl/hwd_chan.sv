@@ -130,7 +130,11 @@ module hwd_chan
   /* verilator lint_on UNUSEDSIGNAL */
 
   if (CORES == 3) begin : g_tcm_vote
+    // Both majorities are kept, so that synthesis does not share the gates
+    // of the two instances.
+    (* keep *)
     core_out_t port_vote;
+    (* keep *)
     tcm_req_t  tcm_second;
 
     hwd_chan_vote #(
@@ -543,8 +547,10 @@ module hwd_chan
   // With three cores the system first majority replaces core 0's staged
   // vector and the second majority replaces core 1's copy.
   if (CORES == 3) begin : g_sys_vote
+    (* keep *)
     logic [CMP_W-1:0] sys_first;
     /* verilator lint_off UNUSEDSIGNAL */
+    (* keep *)
     logic [CMP_W-1:0] sys_second;
     /* verilator lint_on UNUSEDSIGNAL */
 
