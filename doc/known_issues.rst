@@ -118,13 +118,19 @@ The following parts are built only in part.
   netlists and not the block's own.
 * Only fault-free smoke tests run on a netlist, because the fault campaign
   forces nets inside the units.
+* The stuck-at coverage of the 3-core comparator, its majorities and its
+  verdict stages (target 99%, interface specification section 11.11) has
+  not been measured, because ``make stuckat`` builds the 2-core comparator.
 * The triple-core configuration (interface specification section 11) is
   built in part. The top has the parameter ``CORES`` and the ports of core
   2, which the 2-core build ties as section 11.1 gives them. With three
   cores the channel forms the TCM and system majorities, core 2's inputs,
-  the per-core TCM and restore decoders and the per-core reset hold, and
-  the build lints and elaborates. The parts in the list below are not yet
-  built, and the 3-core tests that need them fail as listed in section 1.1.
+  the per-core TCM and restore decoders and the per-core reset hold, the
+  comparator gives the verdicts, and the sequencer and the register block
+  keep the masks, counts and retirement. The build lints and elaborates,
+  but no top-level test has run on it, so the 3-core sequencer and
+  registers are tested only by the unit tests ``unit.rsq.*`` and
+  ``unit.regs.cores_three``. The parts in the list below are not yet built.
 
   * Each core's inputs from a register of its own after the last shared
     register. Core 2 takes core 0's line in the same cycle, and cores 0
@@ -135,14 +141,13 @@ The following parts are built only in part.
     request check of the 2-core build at skew 0. A read whose voted
     requests differ is returned with the error flag to all three cores, but
     it raises source 21 (TCM_RD) rather than source 23 (TCM_REQ).
-  * The three-vector comparators and verdicts, the masks, the forward
-    recovery, the counts, the retirement, sources 24 to 29 and the CONFIG,
-    CORE_STATUS and RESYNC_COUNT registers. The channel's per-core hold and
-    mask inputs are tied to 0 at the top until the sequencer drives them,
-    and core 2's staged vector reaches no comparator.
-  * The reference model keeps the release 1.0 register map with two cores,
-    where these three registers end with PSLVERR, and maps them only with
-    three.
+* The sequencer takes a minority during a lock exit, before its commit, as
+  a no majority, which is fail-stop there. Interface specification section
+  11.7 asks for a forward recovery merged with the exit instead.
+* The 3-core proofs of ``dv/formal/rsq_tmr.sby`` cover invariants of the
+  masks, counts and retirement only. The forward-recovery path and its
+  bound are checked by the unit tests and not proved, and ``fv_rsq`` runs
+  on the 2-core build only.
 
 * The 3-core tests in the list below are not yet written. The harness
   drives and checks three cores, so each can be added as a row of
@@ -189,7 +194,8 @@ Triple-core build
 * The 3-core build has been neither synthesized nor timed. Its TCM first
   majority and the split-mode multiplexer behind it sit between the core
   outputs and the port unit's readies and bank request, which are already
-  long paths at 425 MHz.
+  long paths at 425 MHz. Whether synthesis keeps the two instances of each
+  majority pair apart has not been checked in a netlist.
 
 Self-test and fault unit
 
@@ -214,6 +220,24 @@ Self-test and fault unit
   for 3 cycles. A live mismatch that reaches the alarm register in those
   cycles closes the fence but sets neither CMP0 nor CMP1. The recovery or
   fail-stop that caused the abort is already under way.
+
+Comparator with three cores
+
+* The added self-test steps are checked in steps 16 to 18 and the fence
+  steps move by three from step 16 on. Section 9.4 of the triple-core
+  architecture places the added steps after step 16 and moves the fence
+  steps that follow it. Checks in steps 17 to 19 would meet the reopen of
+  step 16 with non-code words, close the fence and hide the fail-stop pulse
+  of copy 0.
+* A line of ``o_minor`` held at 0 after the verdict register is not found
+  by the self-test, because the test holds ``o_minor`` at 0. It shows only
+  as a disagreement of the sequencer copies at the next minority.
+* The false rail of each no-majority word is the constant 0, so the word
+  is checked as a two-rail word only by the inserted and complementary
+  steps of the self-test.
+* The 3-core comparator has not been synthesized or timed at 425 MHz. Its
+  verdict stage adds the name decode and the verdict table behind four
+  cell levels of the trees, ahead of the word register.
 
 Register block
 

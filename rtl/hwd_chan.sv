@@ -43,6 +43,7 @@ module hwd_chan
     // Comparators and fence
     output logic [CMP_W-1:0] o_cmp_a,
     output logic [CMP_W-1:0] o_cmp_b,
+    output logic [CMP_W-1:0] o_cmp_c,
     input  logic             i_admit     [NUM_CORES],
     input  logic             i_fence_open,
 
@@ -129,7 +130,11 @@ module hwd_chan
   /* verilator lint_on UNUSEDSIGNAL */
 
   if (CORES == 3) begin : g_tcm_vote
+    // Both majorities are kept, so that synthesis does not share the gates
+    // of the two instances.
+    (* keep *)
     core_out_t port_vote;
+    (* keep *)
     tcm_req_t  tcm_second;
 
     hwd_chan_vote #(
@@ -542,20 +547,21 @@ module hwd_chan
   // With three cores the system first majority replaces core 0's staged
   // vector and the second majority replaces core 1's copy.
   if (CORES == 3) begin : g_sys_vote
-    logic [CMP_W-1:0] cmp_c;
+    (* keep *)
     logic [CMP_W-1:0] sys_first;
     /* verilator lint_off UNUSEDSIGNAL */
+    (* keep *)
     logic [CMP_W-1:0] sys_second;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign cmp_c = i_split ? o_cmp_a : {i_core_out[2], given[2]};
+    assign o_cmp_c = i_split ? o_cmp_a : {i_core_out[2], given[2]};
 
     hwd_chan_vote #(
         .WIDTH(CMP_W)
     ) u_sys_first (
         .i_a(o_cmp_a),
         .i_b(o_cmp_b),
-        .i_c(cmp_c),
+        .i_c(o_cmp_c),
         .o_z(sys_first)
     );
 
@@ -564,13 +570,14 @@ module hwd_chan
     ) u_sys_second (
         .i_a(o_cmp_a),
         .i_b(o_cmp_b),
-        .i_c(cmp_c),
+        .i_c(o_cmp_c),
         .o_z(sys_second)
     );
 
     assign {staged_out, staged_given} = sys_first;
     assign copy_out = sys_second[CMP_W-1:CORE_GIVEN_W];
   end else begin : g_sys_pair
+    assign o_cmp_c = '0;
     assign {staged_out, staged_given} = o_cmp_a;
     assign copy_out = o_cmp_b[CMP_W-1:CORE_GIVEN_W];
   end
@@ -718,12 +725,10 @@ module hwd_chan
   end
 
   if (CORES == 3) begin : g_vote_checks
-    logic     [CMP_W-1:0] vector_c;
     logic     [CMP_W-1:0] vote_model;
     tcm_req_t             tcm_vote_model;
 
-    assign vector_c = i_split ? o_cmp_a : {i_core_out[2], given[2]};
-    assign vote_model = (o_cmp_a & o_cmp_b) | (o_cmp_a & vector_c) | (o_cmp_b & vector_c);
+    assign vote_model = (o_cmp_a & o_cmp_b) | (o_cmp_a & o_cmp_c) | (o_cmp_b & o_cmp_c);
     assign tcm_vote_model = (i_core_out[0].tcm & i_core_out[1].tcm) |
         (i_core_out[0].tcm & i_core_out[2].tcm) | (i_core_out[1].tcm & i_core_out[2].tcm);
 
@@ -740,7 +745,7 @@ module hwd_chan
     end
 
     a_core2_held_in_split :
-    assert property (i_split |-> !o_core_rst_n[2] && o_core_halt_req[2]);
+    assert property (i_rst_n && i_split |-> !o_core_rst_n[2] && o_core_halt_req[2]);
 
     a_core2_same_inputs :
     assert property (lock |-> o_core_rsp[2] == o_core_rsp[0] && o_core_tcm[2].ready == o_core_tcm[0].ready);

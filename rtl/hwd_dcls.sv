@@ -345,10 +345,10 @@ module hwd_dcls
 
   logic       [                CMP_W-1:0] cmp_a;
   logic       [                CMP_W-1:0] cmp_b;
-  logic       [                CORES-1:0] core_hold;
-  logic       [                CORES-1:0] core_mask;
+  logic       [                CMP_W-1:0] cmp_c;
   tcm_req_t                               tcm_copy;
   tr_t                                    cmp_alarm               [              2];
+  logic       [                      2:0] cmp_minor               [              2];
   logic                                   cmp_test_busy;
   logic                                   cmp_test_abort;
   logic                                   cmp_test_done;
@@ -447,6 +447,13 @@ module hwd_dcls
   logic       [                     31:0] close_count             [NUM_CLOSE_CAUSE];
   logic       [                     31:0] selftest_count;
   logic       [                      3:0] seq_state;
+  logic       [            MAX_CORES-1:0] core_mask;
+  logic       [            MAX_CORES-1:0] core_retired;
+  logic       [                      2:0] fwd_count               [      MAX_CORES];
+  logic       [                     31:0] resync_count;
+  logic       [            MAX_CORES-1:0] core_mask_cmp           [              2];
+  tr_t                                    src_minor               [      MAX_CORES];
+  tr_t                                    src_retire              [      MAX_CORES];
 
   // ==========================================================================
   // Faults and configuration
@@ -919,10 +926,11 @@ module hwd_dcls
       .i_flag_clear     (seq_flag_clear),
       .i_quiesce        (seq_quiesce),
       .o_quiet          (chan_quiet),
-      .i_core_hold      (core_hold),
-      .i_mask           (core_mask),
+      .i_core_hold      (core_retired[CORES-1:0]),
+      .i_mask           (core_mask[CORES-1:0]),
       .o_cmp_a          (cmp_a),
       .o_cmp_b          (cmp_b),
+      .o_cmp_c          (cmp_c),
       .i_admit          (fence_admit),
       .i_fence_open     (fence_open_all),
       .o_fwd_aw_valid   (fwd_aw_valid),
@@ -965,19 +973,20 @@ module hwd_dcls
       .o_src_rest_ue    (src_rest_ue)
   );
 
-  // The sequencer has no per-core hold or mask yet
-  assign core_hold = '0;
-  assign core_mask = '0;
-
   // ==========================================================================
   // Duplicated comparator and fence gate
   // ==========================================================================
 
-  hwd_cmp u_cmp (
+  hwd_cmp #(
+      .CORES(CORES)
+  ) u_cmp (
       .i_clk                (i_clk),
       .i_rst_n              (block_rst_n_r),
       .i_a                  (cmp_a),
       .i_b                  (cmp_b),
+      .i_c                  (cmp_c),
+      .i_mask               (core_mask_cmp),
+      .o_minor              (cmp_minor),
       .i_test_start         (seq_test_start),
       .i_test_abort         (cmp_test_abort),
       .o_test_busy          (cmp_test_busy),
@@ -1153,7 +1162,10 @@ module hwd_dcls
   // Recovery and resynchronization sequencer
   // ==========================================================================
 
-  hwd_rsq u_rsq (
+
+  hwd_rsq #(
+      .CORES(CORES)
+  ) u_rsq (
       .i_clk            (i_clk),
       .i_rst_n          (block_rst_n_r),
       .i_epoch_timer    (epoch_timer),
@@ -1212,7 +1224,15 @@ module hwd_dcls
       .o_close_count    (close_count),
       .o_selftest_count (selftest_count),
       .o_recovery_count (recovery_count),
-      .o_state          (seq_state)
+      .o_state          (seq_state),
+      .i_minor          (cmp_minor),
+      .o_mask_cmp       (core_mask_cmp),
+      .o_mask           (core_mask),
+      .o_core_hold      (core_retired),
+      .o_src_minor      (src_minor),
+      .o_src_retire     (src_retire),
+      .o_fwd_count      (fwd_count),
+      .o_resync_count   (resync_count)
   );
 
   // ==========================================================================
@@ -1277,6 +1297,10 @@ module hwd_dcls
     src[SRC_REF_STOP] = src_ref_stop;
     src[SRC_TCM_RD]   = src_tcm_rd;
     src[SRC_TCM_REQ]  = src_tcm_req;
+    for (int core = 0; core < MAX_CORES; core++) begin
+      src[SRC_MINOR0+core]  = src_minor[core];
+      src[SRC_RETIRE0+core] = src_retire[core];
+    end
     for (int alarm = 0; alarm < NUM_EXT_ALARM; alarm++) begin
       src[SRC_EXT0+alarm] = '{t: alarm_t_sync[alarm], f: alarm_f_sync[alarm]};
     end
@@ -1328,7 +1352,9 @@ module hwd_dcls
   // Register block, watchdog and clock monitor
   // ==========================================================================
 
-  hwd_regs u_regs (
+  hwd_regs #(
+      .CORES(CORES)
+  ) u_regs (
       .i_clk            (i_clk),
       .i_rst_n          (block_rst_n_r),
       .i_apb_rst_n      (i_rst_n),
@@ -1405,6 +1431,10 @@ module hwd_dcls
       .i_clkmon_count   (clkmon_count),
       .i_ref_in_reset   (ref_in_reset),
       .i_ref_known      (ref_known),
+      .i_core_mask      (core_mask),
+      .i_core_retired   (core_retired),
+      .i_fwd_count      (fwd_count),
+      .i_resync_count   (resync_count),
       .o_src_reg        (src_reg),
       .o_src_reg_ce     (src_reg_ce)
   );
@@ -1513,6 +1543,17 @@ module hwd_dcls
     a_failstop_no_new_write :
     assert property (@(posedge i_clk) disable iff (!block_rst_n_r)
         failstop_any && w_first |-> bursts_owed_q + int'(aw_taken) > 0);
+  end
+
+  // The pair build names no minority and never sets a core aside
+  if (CORES == 2) begin : g_pair_checks
+    a_no_minority_of_two :
+    assert property (@(posedge i_clk) disable iff (!block_rst_n_r)
+        cmp_minor[0] == '0 && cmp_minor[1] == '0);
+
+    a_no_core_masked :
+    assert property (@(posedge i_clk) disable iff (!block_rst_n_r)
+        core_mask_cmp[0] == '0 && core_mask_cmp[1] == '0);
   end
 `endif
 
