@@ -24,14 +24,11 @@ test``.
        because it and the TCM decoder correction change the same lines.
    * - ``top.post.undo_raw_s3``
      - As ``top.post.undo_raw_s1``.
-   * - ``top3.smoke``
-     - The channel assertion ``a_core2_held_in_split`` fails in the first
-       clock of the block reset. It depends on the random reset values, so
-       some seeds of every 3-core test meet it.
    * - ``top3.transient_axi_c0``
-     - As ``top3.smoke``, and no forward recovery is built, so the
-       transient closes the fence and rolls back, RESYNC_COUNT stays 0 and
-       no MINOR bit is set.
+     - The forward recovery starts, but the testbench's fence probe (both
+       open bits) reads closed for 200 to 260 cycles after it, where no
+       fence is expected. Whether the probe must stay high while all three
+       cores are halted is not settled.
    * - ``top3.transient_axi_c1``
      - As ``top3.transient_axi_c0``.
    * - ``top3.transient_axi_c2``
@@ -49,28 +46,18 @@ test``.
    * - ``top3.transient_save_c2``
      - As ``top3.transient_axi_c0``.
    * - ``top3.transient_state_c0``
-     - As ``top3.transient_axi_c0``.
+     - The harness checks every restore word against core 0's committed
+       checkpoint, which a forward recovery does not restore, so the check
+       fails on the state that the majority cores send.
    * - ``top3.transient_state_c1``
-     - As ``top3.transient_axi_c0``.
+     - As ``top3.transient_state_c0``.
    * - ``top3.transient_state_c2``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.double_c01``
-     - As ``top3.smoke``.
-   * - ``top3.vote_tcm_second``
-     - As ``top3.smoke``.
+     - As ``top3.transient_state_c0``.
    * - ``top3.vote_sys_first``
      - A system majority held with one bit inverted for 400 cycles raises
        no fault source, where source 11 or 12 is expected.
    * - ``top3.vote_sys_second``
      - As ``top3.vote_sys_first``.
-   * - ``top3.vote_cmp_copy0``
-     - The comparator copies have no majority yet, so ``tb_vote_force``
-       refuses instances 4 and 5.
-   * - ``top3.vote_cmp_copy1``
-     - As ``top3.vote_cmp_copy0``.
-   * - ``top3.regs``
-     - CONFIG reads 0 instead of 3, and SKEW takes a write in the 3-core
-       build. The registers of interface section 11.8 are not built.
 
 1.2 Missed targets
 ------------------
@@ -128,9 +115,9 @@ The following parts are built only in part.
   the per-core TCM and restore decoders and the per-core reset hold, the
   comparator gives the verdicts, and the sequencer and the register block
   keep the masks, counts and retirement. The build lints and elaborates,
-  but no top-level test has run on it, so the 3-core sequencer and
-  registers are tested only by the unit tests ``unit.rsq.*`` and
-  ``unit.regs.cores_three``. The parts in the list below are not yet built.
+  and the top-level tests of ``dv/tests/cases/top3.list`` run on it with
+  the failures of section 1.1. The parts in the list below are not yet
+  built.
 
   * Each core's inputs from a register of its own after the last shared
     register. Core 2 takes core 0's line in the same cycle, and cores 0
@@ -160,6 +147,10 @@ The following parts are built only in part.
   * The corner cases of the requirements on three cores.
   * The split-mode round trip from each source core.
 
+* ``tmr3_transient`` prints the cycles from the flip to the first read of
+  a nonzero RESYNC_COUNT, which counts recoveries started, so the printed
+  figure is the start of the forward recovery and not its end, and the
+  1,500-cycle bound is not checked.
 * ``make coverage`` counts only the 2-core harness. The tests of
   ``top3.list`` are named in its report and not run there, so the lines that
   only the 3-core build elaborates are not measured.
