@@ -34,6 +34,8 @@ TB_SOURCES  := $(wildcard dv/tb/*.cpp dv/tb/*.sv dv/model/*.cpp)
 TB_INCLUDES := dv/tb dv/model
 TB_DIR      := $(BUILD)/tb
 TB_BIN      := $(TB_DIR)/V$(TB_TOP)
+TB3_DIR     := $(BUILD)/tb3
+TB3_BIN     := $(TB3_DIR)/V$(TB_TOP)
 
 SYNTH_DIR := $(BUILD)/synth
 PNR_DIR   := $(BUILD)/pnr
@@ -56,13 +58,19 @@ SLANG_LINT = slang --top $(TOP) -Weverything -Werror -q \
 	$(addprefix -f ,$(wildcard rtl/lint/slang.f)) \
 	-f $(RTL_F) $(addprefix -f ,$(MACROS_LIST))
 
+VERILATOR_LINT_3 = $(VERILATOR_LINT) -GCORES=3
+SLANG_LINT_3     = $(SLANG_LINT) -G CORES=3
+
 RTL_FILES := $(wildcard rtl/*.sv rtl/macros/*.sv)
 
-# Both linters and the format check run, and any one fails the target.
+# Both linters run on the 2-core and the 3-core build, the format check on
+# every file, and any one fails the target.
 lint:
 	@mkdir -p $(BUILD); status=0; \
 	echo "$(VERILATOR_LINT)"; $(VERILATOR_LINT) || status=1; \
 	echo "$(SLANG_LINT)"; $(SLANG_LINT) || status=1; \
+	echo "$(VERILATOR_LINT_3)"; $(VERILATOR_LINT_3) || status=1; \
+	echo "$(SLANG_LINT_3)"; $(SLANG_LINT_3) || status=1; \
 	command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format not found"; status=1; }; \
 	for file in $(RTL_FILES); do \
 	  if ! verible-verilog-format $$file > $(BUILD)/lint.formatted 2> $(BUILD)/lint.syntax || [ -s $(BUILD)/lint.syntax ]; then \
@@ -77,6 +85,7 @@ lint:
 # ----------------------------------------------------------------------------
 elab:
 	$(ELAB_CHECK)
+	$(call ELAB_CHECK_CORES,3)
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # ----------------------------------------------------------------------------
@@ -113,10 +122,19 @@ tb:
 	else \
 	  tail -n 40 $(TB_DIR)/build.log; echo "tb: build failed, see $(TB_DIR)/build.log"; \
 	fi
+	@mkdir -p $(TB3_DIR)
+	@rm -f $(TB3_BIN)
+	@if [ -z "$(filter %.cpp,$(TB_SOURCES))" ]; then \
+	  echo "tb: no harness sources in dv/tb, 3-core tests cannot run"; \
+	elif $(TB3_BUILD) > $(TB3_DIR)/build.log 2>&1; then \
+	  echo "tb: built $(TB3_BIN)"; \
+	else \
+	  tail -n 40 $(TB3_DIR)/build.log; echo "tb: 3-core build failed, see $(TB3_DIR)/build.log"; \
+	fi
 
 RUN_TESTS = $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	--out $(BUILD)/tests --top-bin $(TB_BIN) \
-	--top-run '$(TB_RUN)' --unit-build '$(UNIT_BUILD)' --unit-run '$(UNIT_RUN)' \
+	--out $(BUILD)/tests --top-bin $(TB_BIN) --top-run '$(TB_RUN)' \
+	--top3-bin $(TB3_BIN) --top3-run '$(TB3_RUN)' --unit-build '$(UNIT_BUILD)' --unit-run '$(UNIT_RUN)' \
 	--unit-dut '$(UNIT_DUT)' --rtl $(RTL_F) $(addprefix --rtl ,$(MACROS_LIST)) $(RUNNER_ARGS) $(TESTS)
 
 test: tb

@@ -24,6 +24,40 @@ test``.
        because it and the TCM decoder correction change the same lines.
    * - ``top.post.undo_raw_s3``
      - As ``top.post.undo_raw_s1``.
+   * - ``top3.transient_axi_c0``
+     - The forward recovery starts, but the testbench's fence probe (both
+       open bits) reads closed for 200 to 260 cycles after it, where no
+       fence is expected. Whether the probe must stay high while all three
+       cores are halted is not settled.
+   * - ``top3.transient_axi_c1``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_axi_c2``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_tcm_c0``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_tcm_c1``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_tcm_c2``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_save_c0``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_save_c1``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_save_c2``
+     - As ``top3.transient_axi_c0``.
+   * - ``top3.transient_state_c0``
+     - The harness checks every restore word against core 0's committed
+       checkpoint, which a forward recovery does not restore, so the check
+       fails on the state that the majority cores send.
+   * - ``top3.transient_state_c1``
+     - As ``top3.transient_state_c0``.
+   * - ``top3.transient_state_c2``
+     - As ``top3.transient_state_c0``.
+   * - ``top3.vote_sys_first``
+     - A system majority held with one bit inverted for 400 cycles raises
+       no fault source, where source 11 or 12 is expected.
+   * - ``top3.vote_sys_second``
+     - As ``top3.vote_sys_first``.
 
 1.2 Missed targets
 ------------------
@@ -71,12 +105,55 @@ The following parts are built only in part.
   netlists and not the block's own.
 * Only fault-free smoke tests run on a netlist, because the fault campaign
   forces nets inside the units.
-* The triple-core configuration (interface specification section 11) has
-  its specification and reference model only. Its RTL, including the
-  CONFIG, CORE_STATUS and RESYNC_COUNT registers and the core 2 ports of
-  the 2-core build, is not yet built. The reference model therefore keeps
-  the release 1.0 register map with two cores, where these three registers
-  end with PSLVERR, and maps them only with three.
+* The stuck-at coverage of the 3-core comparator, its majorities and its
+  verdict stages (target 99%, interface specification section 11.11) has
+  not been measured, because ``make stuckat`` builds the 2-core comparator.
+* The triple-core configuration (interface specification section 11) is
+  built in part. The top has the parameter ``CORES`` and the ports of core
+  2, which the 2-core build ties as section 11.1 gives them. With three
+  cores the channel forms the TCM and system majorities, core 2's inputs,
+  the per-core TCM and restore decoders and the per-core reset hold, the
+  comparator gives the verdicts, and the sequencer and the register block
+  keep the masks, counts and retirement. The build lints and elaborates,
+  and the top-level tests of ``dv/tests/cases/top3.list`` run on it with
+  the failures of section 1.1. The parts in the list below are not yet
+  built.
+
+  * Each core's inputs from a register of its own after the last shared
+    register. Core 2 takes core 0's line in the same cycle, and cores 0
+    and 1 share it at skew 0 as in the 2-core build, so a flip on that
+    line reaches all three cores.
+  * The registered TCM second majority and its compare in the next cycle.
+    The second majority is formed in the request cycle and checked by the
+    request check of the 2-core build at skew 0. A read whose voted
+    requests differ is returned with the error flag to all three cores, but
+    it raises source 21 (TCM_RD) rather than source 23 (TCM_REQ).
+* The sequencer takes a minority during a lock exit, before its commit, as
+  a no majority, which is fail-stop there. Interface specification section
+  11.7 asks for a forward recovery merged with the exit instead.
+* The 3-core proofs of ``dv/formal/rsq_tmr.sby`` cover invariants of the
+  masks, counts and retirement only. The forward-recovery path and its
+  bound are checked by the unit tests and not proved, and ``fv_rsq`` runs
+  on the 2-core build only.
+
+* The 3-core tests in the list below are not yet written. The harness
+  drives and checks three cores, so each can be added as a row of
+  ``dv/tests/cases/top3.list``.
+
+  * A second core's transient in each step of a forward recovery.
+  * A permanent fault in one core through retirement to fail-stop.
+  * A comparator copy stuck at equal, found by the next self-test.
+  * An uncorrectable word in one core's TCM decoder.
+  * The corner cases of the requirements on three cores.
+  * The split-mode round trip from each source core.
+
+* ``tmr3_transient`` prints the cycles from the flip to the first read of
+  a nonzero RESYNC_COUNT, which counts recoveries started, so the printed
+  figure is the start of the forward recovery and not its end, and the
+  1,500-cycle bound is not checked.
+* ``make coverage`` counts only the 2-core harness. The tests of
+  ``top3.list`` are named in its report and not run there, so the lines that
+  only the 3-core build elaborates are not measured.
 
 1.4 Weaknesses
 --------------
@@ -103,6 +180,14 @@ Tests of the corrections after release 1.0
   cores. The TCM readies depend on the address of their cycle by design and
   are not probed.
 
+Triple-core build
+
+* The 3-core build has been neither synthesized nor timed. Its TCM first
+  majority and the split-mode multiplexer behind it sit between the core
+  outputs and the port unit's readies and bank request, which are already
+  long paths at 425 MHz. Whether synthesis keeps the two instances of each
+  majority pair apart has not been checked in a netlist.
+
 Self-test and fault unit
 
 * The fault unit's sweep timer, the second fail-stop decode, the second
@@ -124,6 +209,24 @@ Self-test and fault unit
   for 3 cycles. A live mismatch that reaches the alarm register in those
   cycles closes the fence but sets neither CMP0 nor CMP1. The recovery or
   fail-stop that caused the abort is already under way.
+
+Comparator with three cores
+
+* The added self-test steps are checked in steps 16 to 18 and the fence
+  steps move by three from step 16 on. Section 9.4 of the triple-core
+  architecture places the added steps after step 16 and moves the fence
+  steps that follow it. Checks in steps 17 to 19 would meet the reopen of
+  step 16 with non-code words, close the fence and hide the fail-stop pulse
+  of copy 0.
+* A line of ``o_minor`` held at 0 after the verdict register is not found
+  by the self-test, because the test holds ``o_minor`` at 0. It shows only
+  as a disagreement of the sequencer copies at the next minority.
+* The false rail of each no-majority word is the constant 0, so the word
+  is checked as a two-rail word only by the inserted and complementary
+  steps of the self-test.
+* The 3-core comparator has not been synthesized or timed at 425 MHz. Its
+  verdict stage adds the name decode and the verdict table behind four
+  cell levels of the trees, ahead of the word register.
 
 Register block
 

@@ -18,6 +18,7 @@ rtl/hwd_chan_credit.sv
 rtl/hwd_chan_present.sv
 rtl/hwd_chan_tcm.sv
 rtl/hwd_chan_rest.sv
+rtl/hwd_chan_vote.sv
 rtl/hwd_chan_outstanding.sv
 rtl/hwd_chan_port.sv
 rtl/hwd_chan_stage.sv
@@ -39,6 +40,7 @@ rtl/hwd_tcm.sv
 rtl/hwd_ckpt.sv
 rtl/hwd_rsq_seq_stats.sv
 rtl/hwd_rsq_seq_step.sv
+rtl/hwd_rsq_seq_core.sv
 rtl/hwd_rsq_seq.sv
 rtl/hwd_rsq.sv
 rtl/hwd_split_slice.sv
