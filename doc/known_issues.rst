@@ -407,13 +407,15 @@ Layout and equivalence
 * The corrections made after release 1.0 (per-path TCM decoders, request
   check, read write-back, raw undo entries, check-bit compare self-test,
   per-core restore decoders, register copies with parity, registered region
-  decode) were synthesized together once with 4 threads (``make synth``).
-  Before buffer repair the core clock misses by 105.2 ps on the descriptor
-  write of the commit buffer, and the estimate of the layout meets it with
-  36 ps to spare, its latest path running through the merge cycle of a TCM
-  bank into the request and data compare. The block has 188,480 cells and
-  88,767 um2. This RTL has not been laid out, so the layout, equivalence
-  and gate-level figures of the README are those of release 1.0.
+  decode) and the 3-core logic were synthesized in the 2-core build with 4
+  threads (``make synth``). The core clock gives +26.1 ps before buffer
+  repair, and the estimate of the layout meets it with 78 ps to spare, its
+  latest path running from a TCM bank's read forward register to
+  ``o_c0_tcm_err``. The block has 190,492 cells and 88,949 um2. An earlier
+  run of the corrections alone gave -105.2 ps on the descriptor write of the
+  commit buffer. This RTL has not been laid out, so the layout, equivalence
+  and gate-level figures of the README are those of release 1.0, and the
+  3-core build has not been synthesized.
 * Hold is repaired on estimated wires with an 80 ps margin, because the
   extracted paths come out faster. The margin adds 43,452 hold buffers,
   about a quarter of the cells. The stock flow has no hold repair on the
