@@ -278,3 +278,8 @@ findings are listed in the table below.
      - medium
      - Each copy of each stored field, the fault unit's select, check and injection copies included, loads only at reset, from a write of its field and from the other copy, and carries a parity bit over the field. A copy whose parity alone fails is reloaded from the other at the next clock, the outputs take the other copy in that cycle, and REG_CE (source 22) is raised once. A difference that parity cannot resolve, or a reload that does not take, stays on REG (source 16) until the field is written or the block is reset. The sweep's walk masks are applied and removed by each copy on its own contents.
      - ``top.regs2.repair_*`` (12 tests, six kinds of field, locked and open, either copy), ``top.regs2.unresolved_*`` (8 tests, a bit of each copy or a copy with its parity), ``unit.regs.dstore``, ``unit.regs.repair_locked``, ``unit.regs.repair_sweep``, ``top.faults.reg_*``
+   * - TR-06
+     - Under a bitwise 2-of-3 vote two identical flips in two cores are the majority, so the good core is outvoted and the flipped value leaves. The test plan asked for such a case to end in a rollback.
+     - note
+     - Identical errors in two cores are outside the single-fault model, and the interface specification says so (section 11.9). The campaign flips different bits in two cores in one cycle, which must give a no majority, a fence and a rollback.
+     - ``top3.double_c01``, ``top3.double_c12``, ``top3.double_c20``; the identical case in the model self-test ``top.model.selftest_tmr``
