@@ -18,12 +18,15 @@ test``.
 
    * - Test
      - Reason
-   * - ``top.post.undo_raw_s1``
-     - The undo log of this RTL still replays a logged uncorrectable word as
-       UNDO_UE and fail-stop. The raw-entry correction is not merged here,
-       because it and the TCM decoder correction change the same lines.
-   * - ``top.post.undo_raw_s3``
-     - As ``top.post.undo_raw_s1``.
+   * - ``unit.cmp.tmr_verdict_table``
+     - Passes in ``make test``. In the Verilator build of ``make coverage``,
+       which starts the unit testbench from random register values, the
+       admission of the 3-core fence in the testbench is low in the verdict
+       cycle of the first row. The cause has not been found.
+   * - ``unit.cmp.tmr_selftest_pass``
+     - Passes in ``make test``. In the Verilator build of ``make coverage``
+       the 3-core fence in the testbench does not reopen after the
+       27-step self-test. The cause has not been found.
    * - ``top3.transient_axi_c0``
      - The forward recovery starts, but the testbench's fence probe (both
        open bits) reads closed for 200 to 260 cycles after it, where no

@@ -8,6 +8,13 @@ epoch commit buffer until a clean checkpoint, and logs TCM writes for undo.
 The target is the ASAP7 flow with a 425 MHz core clock and a 50 MHz
 reference clock.
 
+The top takes a parameter `CORES`, 2 by default. With 3 it serves a third
+core in lockstep at skew 0, votes every output 2 of 3 and resynchronizes a
+minority core by forward recovery (`doc/interface.rst`, section 11). The
+3-core build elaborates and lints clean and runs its own test list, but it
+is not finished: the tests that still fail and the parts not yet built are
+listed in `doc/known_issues.rst`.
+
 ```
             core 0                     core 1 (inputs delayed by S)
               |                           |
@@ -45,15 +52,24 @@ reference clock.
   slot.
 - 128 KiB TCM with SECDED over data and address, check bits taken from
   core 1's copy of each write, scrubbing and a 512-entry undo log that
-  restores each old word as its raw code word.
-- Double-buffered 2 x 2 KiB checkpoints with SECDED.
+  restores each old word as its raw code word. Each write path decodes the
+  old word in its own decoder, the pending write is kept as a code word,
+  and the write enable, strobes and address that reach a bank are checked
+  against core 1's copy. Single-bit errors found by core reads are counted
+  and written back.
+- Double-buffered 2 x 2 KiB checkpoints with SECDED, captured with check
+  bits from core 1's copy and restored as code words that each core's own
+  copy decodes.
 - Duplicated recovery and resynchronization sequencer with a transient and
   permanent fault counter.
 - Split-lock mode changes at run time.
 - Fault unit with 64 two-rail sources, per-source reaction and injection.
 - Interrupt and debug request lines carried to both cores through the skew
-  line, with a hold line during recovery.
-- APB4 register block with double-stored safety fields and a write-once
+  line, with a hold line that ends at the resume after a recovery, or once
+  a held non-idempotent access has been repeated.
+- Core readies that depend only on credit and registered state.
+- APB4 register block with double-stored safety fields, a parity per copy
+  that lets an upset copy be reloaded from the good one, and a write-once
   lock, and a reference-clock watchdog and clock monitor.
 
 ## Running
