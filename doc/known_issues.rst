@@ -443,13 +443,11 @@ Verification
   a Verilator build in ``make coverage``, because the simulator builds no
   coverage counters. The second pass costs about 930 s of processor time
   (192 s build, about 740 s of runs).
-* A clean-clone run of ``.ci/run`` took 54 minutes on a shared 8-core
-  machine (test 925 s, mutants 272 s, coverage 910 s, formal 837 s,
-  stuck-at 229 s), above the half hour aimed at. The expected wall times in
-  ``doc/verification.rst`` (section 8.2) are about 23 minutes on eight
-  cores and 73 minutes on two, but they are estimates from processor time.
-  No clean-clone run has been timed on a quiet machine with eight or with
-  two cores.
+* A clean-clone run of ``.ci/run`` now takes 18 min 45 s on 8 cores
+  (``doc/verification.rst``, section 8.2), against 54 minutes before. No
+  run has been timed on two cores. The estimate from processor time is
+  about 73 minutes there, under the 90 minutes aimed at, and the 3-core
+  tests added since the estimate add about 400 s of processor time.
 * ``dv/tests/cases/times.tsv`` holds the run times of the top tests on the
   Verilator build, about a sixth of their times on the simulator. The order
   of the tests is still longest first, but the tests added since have no

@@ -1616,8 +1616,10 @@ cores and 73 minutes on two. ``make test`` on the simulator takes most of
 that time. The shares of the CI limit in ``README.md`` were set from these
 estimates.
 
-The timed clean-clone runs of ``.ci/run`` on a quiet machine go in the
-table below. None has been made yet.
+The clean-clone runs of ``.ci/run`` that were timed are given in the table
+below. The 8-core run was made on a fresh clone with an empty HOME while
+the machine did no other work of weight. The 2-core run under
+``taskset -c 0,1`` has not been made.
 
 .. list-table:: Clean-clone runs of ``.ci/run``
    :header-rows: 1
@@ -1627,36 +1629,39 @@ table below. None has been made yet.
      - 8 cores
      - 2 cores
    * - ``lint``
-     - not run
+     - 45 s
      - not run
    * - ``test``
-     - not run
+     - 571 s
      - not run
    * - ``elab``
-     - not run
+     - 1 s
      - not run
    * - ``mutants``
-     - not run
+     - 74 s
      - not run
    * - ``coverage``
-     - not run
+     - 289 s
      - not run
    * - ``formal``
-     - not run
+     - 71 s
      - not run
    * - ``stuckat``
-     - not run
+     - 74 s
      - not run
    * - whole run
-     - not run
+     - 18 min 45 s
      - not run
 
 9. Results
 ==========
 
-The full list was run by ``make test`` on the complete top, built from
-``rtl/hwd_dcls.f``, with random initial register values. All 375 tests
-passed. The measured targets are given in the table below.
+The full lists were run by ``make test`` on the complete top, built from
+``rtl/hwd_dcls.f``, with random initial register values. On the 2-core
+build all 494 unit and top-level tests passed. On the 3-core build 11 of
+the 25 tests of ``top3.list`` passed, and the other 14 are listed in
+``doc/known_issues.rst``. The measured targets of the 2-core build are
+given in the table below.
 
 .. list-table:: Measured targets
    :header-rows: 1
@@ -1679,7 +1684,7 @@ passed. The measured targets are given in the table below.
      - 3 per skew, none with a reaction
    * - Stall, stall workload, default timer
      - at most 3%
-     - 2.16% (STALL_CYCLES and core 0 agree), 17 closes in 350,454
+     - 2.18% (STALL_CYCLES, 2.17% seen at core 0), 17 closes in 350,413
        cycles
    * - Cost of one non-idempotent access
      -

@@ -142,30 +142,37 @@ the specification's target are also listed in `doc/known_issues.rst`.
 
 | Item | Specification's target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests | all pass | 375 of 375 passed | `make test` |
+| Unit and top-level tests, 2-core build | all pass | 494 of 494 passed | `make test` |
+| Top-level tests, 3-core build | all pass | 11 of 25 passed, the other 14 listed in `doc/known_issues.rst` | `make test` (`dv/tests/cases/top3.list`) |
 | Planted test bugs (30 one-line mutants) | every one killed, at most two waived | 28 killed, 2 waived as proved equivalent | `make mutants`, `make formal` |
-| Line and branch coverage of the RTL | at least 90% each, every cover point hit | lines 99.7% (1,110 of 1,113), branches 99.8% (882 of 884), 42 of 42 cover points hit; ten top tests left out, with reasons in `dv/coverage/skip.txt` | `make coverage` |
+| Line and branch coverage of the RTL, 2-core build | at least 90% each, every cover point hit | lines 99.9% (1,269 of 1,270), branches 99.6% (968 of 972), 42 of 42 cover points hit, no test left out; the 3-core build is not measured | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
-| Epoch stall at the default timer on the stall workload | at most 3% | 2.16% | `make test` (`top.perf.stall`) |
+| Interrupt hold after a recovery, no access to repeat | 1,500 cycles plus drain (the specification's bound) | 102 cycles at skew 1, 81 at skew 3 | `make test` (`top.chan.irq_after_recovery_s1`, `_s3`) |
+| Epoch stall at the default timer on the stall workload | at most 3% | 2.18% (2-core), 2.13% (3-core) | `make test` (`top.perf.stall`, `top3.stall`) |
 | Commit-buffer throughput (W ingress, release, R) | one beat per cycle | 1.00, 1.00, 1.00 beats per cycle | `make test` (`unit.cbuf.throughput`) |
-| Single stuck-at faults detected in one self-test period | at least 99% | 99.02% of 40,908 over the comparator trees, fence gates and terms, fault-unit trees and select, the register block's select copies and the TCM check-bit compare | `make stuckat` |
+| Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.02% of 40,908 over the comparator trees, fence gates and terms, fault-unit trees and select, the register block's select copies and the TCM check-bit compare; the 3-core build is not measured | `make stuckat` |
 | Formal proofs | every proof decided | every task passes; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
-| Core clock, ASAP7, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +179.7 ps (WC), hold +42.5 ps (BC); outputs +75.1 ps setup, +30.2 ps hold | `make pnr`, `make pnr-check` |
-| Reference clock, after layout | 50 MHz | setup +13,731.0 ps, hold +79.1 ps | `make pnr`, `make pnr-check` |
-| Layout | every net routed, no router DRC violation | 254,428 nets routed, none unrouted, 0 DRC violations | `make pnr`, `make pnr-check` |
-| Equivalence of the netlists with the RTL | proved | synthesized netlist proved in 116 s and routed netlist in 152 s, 1,040 outputs and 4,812 macro pins each, registers matched freely and every read register bit found by name | `make eq` |
-| Gate level | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top`, `make gls` |
-| Size | | 170,614 cells, 86,730 um2 with 56 SRAM macros after synthesis; 249,040 cells after layout | `make synth`, `make pnr` |
+| Core clock, current RTL, 2-core build | 425 MHz (2,353 ps) | +26.1 ps before buffer repair, met with 78 ps to spare by the estimate of the layout; 190,492 cells, 88,949 um2 | `make synth` (4 threads) |
+| Core clock, release 1.0 RTL, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +179.7 ps (WC), hold +42.5 ps (BC); outputs +75.1 ps setup, +30.2 ps hold | `make pnr`, `make pnr-check` |
+| Reference clock, release 1.0 RTL, after layout | 50 MHz | setup +13,731.0 ps, hold +79.1 ps | `make pnr`, `make pnr-check` |
+| Layout, release 1.0 RTL | every net routed, no router DRC violation | 254,428 nets routed, none unrouted, 0 DRC violations | `make pnr`, `make pnr-check` |
+| Equivalence of the netlists with the RTL, release 1.0 RTL | proved | synthesized netlist proved in 116 s and routed netlist in 152 s, 1,040 outputs and 4,812 macro pins each, registers matched freely and every read register bit found by name | `make eq` |
+| Gate level, release 1.0 RTL | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top`, `make gls` |
+| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | 18 min 45 s (lint 45 s, test 571 s, elab 1 s, mutants 74 s, coverage 289 s, formal 71 s, stuck-at 74 s); the 2-core run has not been timed | `bash .ci/run` |
 
-Release 1.0. Every feature of the specification is built, `make pnr` passes
-on the whole block and its routed netlist is proved equal to the RTL. The
-targets still missed and every known weakness are listed in
-`doc/known_issues.rst`.
+Release 1.0 was laid out whole, and its routed netlist was proved equal to
+its RTL. The corrections of single faults after the compare tap, the
+register copies with parity, the registered region decode, the shorter
+interrupt hold and the 3-core build have been merged since. That RTL has
+been synthesized, but not laid out, proved equal to a netlist or run at
+gate level, so the rows marked release 1.0 RTL are not figures of this
+RTL. The targets still missed, the unfinished 3-core build and every known
+weakness are listed in `doc/known_issues.rst`.
 
-The block is laid out whole. Synthesis of this RTL gives +8.2 ps on the
-core clock before buffer repair (`make synth` with 4 threads). That figure
-moves with the thread count, and only the layout figures are signed off.
+The synthesis slack before buffer repair moves with the thread count and
+with small RTL edits (an earlier run of the corrections alone gave
+-105.2 ps), and only layout figures are signed off.
 
 `doc/physical.rst` gives the layout settings, the cause of the remaining DRC
 violations and of the reset paths to the outputs, and the synthesis steps
