@@ -50,4 +50,5 @@ rtl/hwd_regs_copies.sv
 rtl/hwd_regs.sv
 rtl/hwd_wdt.sv
 rtl/hwd_clkmon.sv
+rtl/hwd_ports.sv
 rtl/hwd_dcls.sv

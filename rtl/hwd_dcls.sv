@@ -195,8 +195,14 @@ module hwd_dcls
     output logic [   TCM_DATA_W-1:0] o_c2_tcm_rdata,
     output logic                     o_c2_tcm_err,
     // Core 2 interrupts and control
+    // The lock-mode request source is core 0 or core 1, so core 2's interrupt
+    // and debug request inputs are read in neither build. The attribute waives
+    // them alone in the slang lint.
+    (* maybe_unused *)
     input  logic [      NUM_IRQ-1:0] i_c2_irq_in,
     output logic [      NUM_IRQ-1:0] o_c2_irq,
+    // Not read, as the interrupt input above
+    (* maybe_unused *)
     input  logic                     i_c2_dbg_req_in,
     output logic                     o_c2_dbg_req,
     output logic                     o_c2_irq_hold,
@@ -577,321 +583,296 @@ module hwd_dcls
   // behind them still takes the reset from the registered copy.
   assign port_rst_n = i_rst_n & block_rst_n_r;
 
-  assign o_pready = apb_ready & port_rst_n;
-  assign o_pslverr = apb_slverr & port_rst_n;
-
   // ==========================================================================
   // Port packing
   // ==========================================================================
 
-  // Core 0 outputs
-  assign core_out[0].axi.aw.id = i_c0_awid;
-  assign core_out[0].axi.aw.addr = i_c0_awaddr;
-  assign core_out[0].axi.aw.len = i_c0_awlen;
-  assign core_out[0].axi.aw.size = i_c0_awsize;
-  assign core_out[0].axi.aw.burst = i_c0_awburst;
-  assign core_out[0].axi.aw.lock = i_c0_awlock;
-  assign core_out[0].axi.aw.cache = i_c0_awcache;
-  assign core_out[0].axi.aw.prot = i_c0_awprot;
-  assign core_out[0].axi.aw.qos = i_c0_awqos;
-  assign core_out[0].axi.aw_valid = i_c0_awvalid;
-  assign core_out[0].axi.w.data = i_c0_wdata;
-  assign core_out[0].axi.w.strb = i_c0_wstrb;
-  assign core_out[0].axi.w.last = i_c0_wlast;
-  assign core_out[0].axi.w_valid = i_c0_wvalid;
-  assign core_out[0].axi.b_ready = i_c0_bready;
-  assign core_out[0].axi.ar.id = i_c0_arid;
-  assign core_out[0].axi.ar.addr = i_c0_araddr;
-  assign core_out[0].axi.ar.len = i_c0_arlen;
-  assign core_out[0].axi.ar.size = i_c0_arsize;
-  assign core_out[0].axi.ar.burst = i_c0_arburst;
-  assign core_out[0].axi.ar.lock = i_c0_arlock;
-  assign core_out[0].axi.ar.cache = i_c0_arcache;
-  assign core_out[0].axi.ar.prot = i_c0_arprot;
-  assign core_out[0].axi.ar.qos = i_c0_arqos;
-  assign core_out[0].axi.ar_valid = i_c0_arvalid;
-  assign core_out[0].axi.r_ready = i_c0_rready;
-  assign core_out[0].tcm.req = i_c0_tcm_req;
-  assign core_out[0].tcm.we = i_c0_tcm_we;
-  assign core_out[0].tcm.addr = i_c0_tcm_addr;
-  assign core_out[0].tcm.wdata = i_c0_tcm_wdata;
-  assign core_out[0].tcm.wstrb = i_c0_tcm_wstrb;
-  assign core_out[0].halted = i_c0_halted;
-  assign core_out[0].save.valid = i_c0_save_valid;
-  assign core_out[0].save.data = i_c0_save_data;
-  assign core_out[0].save.last = i_c0_save_last;
-  assign core_out[0].rest_ready = i_c0_rest_ready;
-  assign soc_irq[0] = i_c0_irq_in;
-  assign soc_dbg_req[0] = i_c0_dbg_req_in;
-
-  // Core 0 inputs
-  assign o_c0_awready = core_rsp[0].aw_ready & port_rst_n;
-  assign o_c0_wready = core_rsp[0].w_ready & port_rst_n;
-  assign o_c0_bvalid = core_rsp[0].b_valid & port_rst_n;
-  assign o_c0_bid = core_rsp[0].b.id;
-  assign o_c0_bresp = core_rsp[0].b.resp;
-  assign o_c0_arready = core_rsp[0].ar_ready & port_rst_n;
-  assign o_c0_rvalid = core_rsp[0].r_valid & port_rst_n;
-  assign o_c0_rid = core_rsp[0].r.id;
-  assign o_c0_rdata = core_rsp[0].r.data;
-  assign o_c0_rresp = core_rsp[0].r.resp;
-  assign o_c0_rlast = core_rsp[0].r.last;
-  assign o_c0_tcm_ready = core_tcm[0].ready & port_rst_n;
-  assign o_c0_tcm_rdata = core_tcm[0].rdata;
-  assign o_c0_tcm_err = core_tcm[0].err & port_rst_n;
-  assign o_c0_irq = core_irq[0] & {NUM_IRQ{port_rst_n}};
-  assign o_c0_dbg_req = core_dbg_req[0] & port_rst_n;
-  assign o_c0_irq_hold = core_irq_hold[0] & port_rst_n;
-  assign o_c0_halt_req = core_halt_req[0] & port_rst_n;
-  assign o_c0_resume = core_resume[0] & port_rst_n;
-  assign o_c0_rst_n = core_rst_n[0] & port_rst_n;
-  assign o_c0_save_req = core_save_req[0] & port_rst_n;
-  assign o_c0_save_ready = core_save_ready[0] & port_rst_n;
-  assign o_c0_rest_valid = core_rest[0].valid & port_rst_n;
-  assign o_c0_rest_data = core_rest[0].data;
-  assign o_c0_rest_last = core_rest[0].last;
-
-  // Core 1 outputs
-  assign core_out[1].axi.aw.id = i_c1_awid;
-  assign core_out[1].axi.aw.addr = i_c1_awaddr;
-  assign core_out[1].axi.aw.len = i_c1_awlen;
-  assign core_out[1].axi.aw.size = i_c1_awsize;
-  assign core_out[1].axi.aw.burst = i_c1_awburst;
-  assign core_out[1].axi.aw.lock = i_c1_awlock;
-  assign core_out[1].axi.aw.cache = i_c1_awcache;
-  assign core_out[1].axi.aw.prot = i_c1_awprot;
-  assign core_out[1].axi.aw.qos = i_c1_awqos;
-  assign core_out[1].axi.aw_valid = i_c1_awvalid;
-  assign core_out[1].axi.w.data = i_c1_wdata;
-  assign core_out[1].axi.w.strb = i_c1_wstrb;
-  assign core_out[1].axi.w.last = i_c1_wlast;
-  assign core_out[1].axi.w_valid = i_c1_wvalid;
-  assign core_out[1].axi.b_ready = i_c1_bready;
-  assign core_out[1].axi.ar.id = i_c1_arid;
-  assign core_out[1].axi.ar.addr = i_c1_araddr;
-  assign core_out[1].axi.ar.len = i_c1_arlen;
-  assign core_out[1].axi.ar.size = i_c1_arsize;
-  assign core_out[1].axi.ar.burst = i_c1_arburst;
-  assign core_out[1].axi.ar.lock = i_c1_arlock;
-  assign core_out[1].axi.ar.cache = i_c1_arcache;
-  assign core_out[1].axi.ar.prot = i_c1_arprot;
-  assign core_out[1].axi.ar.qos = i_c1_arqos;
-  assign core_out[1].axi.ar_valid = i_c1_arvalid;
-  assign core_out[1].axi.r_ready = i_c1_rready;
-  assign core_out[1].tcm.req = i_c1_tcm_req;
-  assign core_out[1].tcm.we = i_c1_tcm_we;
-  assign core_out[1].tcm.addr = i_c1_tcm_addr;
-  assign core_out[1].tcm.wdata = i_c1_tcm_wdata;
-  assign core_out[1].tcm.wstrb = i_c1_tcm_wstrb;
-  assign core_out[1].halted = i_c1_halted;
-  assign core_out[1].save.valid = i_c1_save_valid;
-  assign core_out[1].save.data = i_c1_save_data;
-  assign core_out[1].save.last = i_c1_save_last;
-  assign core_out[1].rest_ready = i_c1_rest_ready;
-  assign soc_irq[1] = i_c1_irq_in;
-  assign soc_dbg_req[1] = i_c1_dbg_req_in;
-
-  // Core 1 inputs
-  assign o_c1_awready = core_rsp[1].aw_ready & port_rst_n;
-  assign o_c1_wready = core_rsp[1].w_ready & port_rst_n;
-  assign o_c1_bvalid = core_rsp[1].b_valid & port_rst_n;
-  assign o_c1_bid = core_rsp[1].b.id;
-  assign o_c1_bresp = core_rsp[1].b.resp;
-  assign o_c1_arready = core_rsp[1].ar_ready & port_rst_n;
-  assign o_c1_rvalid = core_rsp[1].r_valid & port_rst_n;
-  assign o_c1_rid = core_rsp[1].r.id;
-  assign o_c1_rdata = core_rsp[1].r.data;
-  assign o_c1_rresp = core_rsp[1].r.resp;
-  assign o_c1_rlast = core_rsp[1].r.last;
-  assign o_c1_tcm_ready = core_tcm[1].ready & port_rst_n;
-  assign o_c1_tcm_rdata = core_tcm[1].rdata;
-  assign o_c1_tcm_err = core_tcm[1].err & port_rst_n;
-  assign o_c1_irq = core_irq[1] & {NUM_IRQ{port_rst_n}};
-  assign o_c1_dbg_req = core_dbg_req[1] & port_rst_n;
-  assign o_c1_irq_hold = core_irq_hold[1] & port_rst_n;
-  assign o_c1_halt_req = core_halt_req[1] & port_rst_n;
-  assign o_c1_resume = core_resume[1] & port_rst_n;
-  assign o_c1_rst_n = core_rst_n[1] & port_rst_n;
-  assign o_c1_save_req = core_save_req[1] & port_rst_n;
-  assign o_c1_save_ready = core_save_ready[1] & port_rst_n;
-  assign o_c1_rest_valid = core_rest[1].valid & port_rst_n;
-  assign o_c1_rest_data = core_rest[1].data;
-  assign o_c1_rest_last = core_rest[1].last;
-
-  // ==========================================================================
-  // Core 2 ports
-  // ==========================================================================
-  if (CORES == 3) begin : g_core2
-    // Core 2 outputs
-    assign core_out[2].axi.aw.id = i_c2_awid;
-    assign core_out[2].axi.aw.addr = i_c2_awaddr;
-    assign core_out[2].axi.aw.len = i_c2_awlen;
-    assign core_out[2].axi.aw.size = i_c2_awsize;
-    assign core_out[2].axi.aw.burst = i_c2_awburst;
-    assign core_out[2].axi.aw.lock = i_c2_awlock;
-    assign core_out[2].axi.aw.cache = i_c2_awcache;
-    assign core_out[2].axi.aw.prot = i_c2_awprot;
-    assign core_out[2].axi.aw.qos = i_c2_awqos;
-    assign core_out[2].axi.aw_valid = i_c2_awvalid;
-    assign core_out[2].axi.w.data = i_c2_wdata;
-    assign core_out[2].axi.w.strb = i_c2_wstrb;
-    assign core_out[2].axi.w.last = i_c2_wlast;
-    assign core_out[2].axi.w_valid = i_c2_wvalid;
-    assign core_out[2].axi.b_ready = i_c2_bready;
-    assign core_out[2].axi.ar.id = i_c2_arid;
-    assign core_out[2].axi.ar.addr = i_c2_araddr;
-    assign core_out[2].axi.ar.len = i_c2_arlen;
-    assign core_out[2].axi.ar.size = i_c2_arsize;
-    assign core_out[2].axi.ar.burst = i_c2_arburst;
-    assign core_out[2].axi.ar.lock = i_c2_arlock;
-    assign core_out[2].axi.ar.cache = i_c2_arcache;
-    assign core_out[2].axi.ar.prot = i_c2_arprot;
-    assign core_out[2].axi.ar.qos = i_c2_arqos;
-    assign core_out[2].axi.ar_valid = i_c2_arvalid;
-    assign core_out[2].axi.r_ready = i_c2_rready;
-    assign core_out[2].tcm.req = i_c2_tcm_req;
-    assign core_out[2].tcm.we = i_c2_tcm_we;
-    assign core_out[2].tcm.addr = i_c2_tcm_addr;
-    assign core_out[2].tcm.wdata = i_c2_tcm_wdata;
-    assign core_out[2].tcm.wstrb = i_c2_tcm_wstrb;
-    assign core_out[2].halted = i_c2_halted;
-    assign core_out[2].save.valid = i_c2_save_valid;
-    assign core_out[2].save.data = i_c2_save_data;
-    assign core_out[2].save.last = i_c2_save_last;
-    assign core_out[2].rest_ready = i_c2_rest_ready;
-
-    // Core 2 inputs
-    assign o_c2_awready = core_rsp[2].aw_ready & port_rst_n;
-    assign o_c2_wready = core_rsp[2].w_ready & port_rst_n;
-    assign o_c2_bvalid = core_rsp[2].b_valid & port_rst_n;
-    assign o_c2_bid = core_rsp[2].b.id;
-    assign o_c2_bresp = core_rsp[2].b.resp;
-    assign o_c2_arready = core_rsp[2].ar_ready & port_rst_n;
-    assign o_c2_rvalid = core_rsp[2].r_valid & port_rst_n;
-    assign o_c2_rid = core_rsp[2].r.id;
-    assign o_c2_rdata = core_rsp[2].r.data;
-    assign o_c2_rresp = core_rsp[2].r.resp;
-    assign o_c2_rlast = core_rsp[2].r.last;
-    assign o_c2_tcm_ready = core_tcm[2].ready & port_rst_n;
-    assign o_c2_tcm_rdata = core_tcm[2].rdata;
-    assign o_c2_tcm_err = core_tcm[2].err & port_rst_n;
-    assign o_c2_irq = core_irq[2] & {NUM_IRQ{port_rst_n}};
-    assign o_c2_dbg_req = core_dbg_req[2] & port_rst_n;
-    assign o_c2_irq_hold = core_irq_hold[2] & port_rst_n;
-    assign o_c2_halt_req = core_halt_req[2] & port_rst_n;
-    assign o_c2_resume = core_resume[2] & port_rst_n;
-    assign o_c2_rst_n = core_rst_n[2] & port_rst_n;
-    assign o_c2_save_req = core_save_req[2] & port_rst_n;
-    assign o_c2_save_ready = core_save_ready[2] & port_rst_n;
-    assign o_c2_rest_valid = core_rest[2].valid & port_rst_n;
-    assign o_c2_rest_data = core_rest[2].data;
-    assign o_c2_rest_last = core_rest[2].last;
-  end else begin : g_core2_tie
-    // Core 2 held in reset
-    assign o_c2_awready = '0;
-    assign o_c2_wready = '0;
-    assign o_c2_bvalid = '0;
-    assign o_c2_bid = '0;
-    assign o_c2_bresp = '0;
-    assign o_c2_arready = '0;
-    assign o_c2_rvalid = '0;
-    assign o_c2_rid = '0;
-    assign o_c2_rdata = '0;
-    assign o_c2_rresp = '0;
-    assign o_c2_rlast = '0;
-    assign o_c2_tcm_ready = '0;
-    assign o_c2_tcm_rdata = '0;
-    assign o_c2_tcm_err = '0;
-    assign o_c2_irq = '0;
-    assign o_c2_dbg_req = '0;
-    assign o_c2_irq_hold = '0;
-    assign o_c2_halt_req = '0;
-    assign o_c2_resume = '0;
-    assign o_c2_rst_n = '0;
-    assign o_c2_save_req = '0;
-    assign o_c2_save_ready = '0;
-    assign o_c2_rest_valid = '0;
-    assign o_c2_rest_data = '0;
-    assign o_c2_rest_last = '0;
-  end
-
-  // System port 0
-  assign o_s0_awid = sys_req[0].aw.id;
-  assign o_s0_awaddr = sys_req[0].aw.addr;
-  assign o_s0_awlen = sys_req[0].aw.len;
-  assign o_s0_awsize = sys_req[0].aw.size;
-  assign o_s0_awburst = sys_req[0].aw.burst;
-  assign o_s0_awlock = sys_req[0].aw.lock;
-  assign o_s0_awcache = sys_req[0].aw.cache;
-  assign o_s0_awprot = sys_req[0].aw.prot;
-  assign o_s0_awqos = sys_req[0].aw.qos;
-  assign o_s0_awvalid = sys_req[0].aw_valid & port_rst_n;
-  assign sys_rsp[0].aw_ready = i_s0_awready;
-  assign o_s0_arid = sys_req[0].ar.id;
-  assign o_s0_araddr = sys_req[0].ar.addr;
-  assign o_s0_arlen = sys_req[0].ar.len;
-  assign o_s0_arsize = sys_req[0].ar.size;
-  assign o_s0_arburst = sys_req[0].ar.burst;
-  assign o_s0_arlock = sys_req[0].ar.lock;
-  assign o_s0_arcache = sys_req[0].ar.cache;
-  assign o_s0_arprot = sys_req[0].ar.prot;
-  assign o_s0_arqos = sys_req[0].ar.qos;
-  assign o_s0_arvalid = sys_req[0].ar_valid & port_rst_n;
-  assign sys_rsp[0].ar_ready = i_s0_arready;
-  assign o_s0_wvalid = sys_req[0].w_valid & port_rst_n;
-  assign o_s0_wdata = sys_req[0].w.data;
-  assign o_s0_wstrb = sys_req[0].w.strb;
-  assign o_s0_wlast = sys_req[0].w.last;
-  assign o_s0_bready = sys_req[0].b_ready & port_rst_n;
-  assign o_s0_rready = sys_req[0].r_ready & port_rst_n;
-  assign sys_rsp[0].w_ready = i_s0_wready;
-  assign sys_rsp[0].b_valid = i_s0_bvalid;
-  assign sys_rsp[0].b.id = i_s0_bid;
-  assign sys_rsp[0].b.resp = i_s0_bresp;
-  assign sys_rsp[0].r_valid = i_s0_rvalid;
-  assign sys_rsp[0].r.id = i_s0_rid;
-  assign sys_rsp[0].r.data = i_s0_rdata;
-  assign sys_rsp[0].r.resp = i_s0_rresp;
-  assign sys_rsp[0].r.last = i_s0_rlast;
-
-  // System port 1
-  assign o_s1_awid = sys_req[1].aw.id;
-  assign o_s1_awaddr = sys_req[1].aw.addr;
-  assign o_s1_awlen = sys_req[1].aw.len;
-  assign o_s1_awsize = sys_req[1].aw.size;
-  assign o_s1_awburst = sys_req[1].aw.burst;
-  assign o_s1_awlock = sys_req[1].aw.lock;
-  assign o_s1_awcache = sys_req[1].aw.cache;
-  assign o_s1_awprot = sys_req[1].aw.prot;
-  assign o_s1_awqos = sys_req[1].aw.qos;
-  assign o_s1_awvalid = sys_req[1].aw_valid & port_rst_n;
-  assign sys_rsp[1].aw_ready = i_s1_awready;
-  assign o_s1_arid = sys_req[1].ar.id;
-  assign o_s1_araddr = sys_req[1].ar.addr;
-  assign o_s1_arlen = sys_req[1].ar.len;
-  assign o_s1_arsize = sys_req[1].ar.size;
-  assign o_s1_arburst = sys_req[1].ar.burst;
-  assign o_s1_arlock = sys_req[1].ar.lock;
-  assign o_s1_arcache = sys_req[1].ar.cache;
-  assign o_s1_arprot = sys_req[1].ar.prot;
-  assign o_s1_arqos = sys_req[1].ar.qos;
-  assign o_s1_arvalid = sys_req[1].ar_valid & port_rst_n;
-  assign sys_rsp[1].ar_ready = i_s1_arready;
-  assign o_s1_wvalid = sys_req[1].w_valid & port_rst_n;
-  assign o_s1_wdata = sys_req[1].w.data;
-  assign o_s1_wstrb = sys_req[1].w.strb;
-  assign o_s1_wlast = sys_req[1].w.last;
-  assign o_s1_bready = sys_req[1].b_ready & port_rst_n;
-  assign o_s1_rready = sys_req[1].r_ready & port_rst_n;
-  assign sys_rsp[1].w_ready = i_s1_wready;
-  assign sys_rsp[1].b_valid = i_s1_bvalid;
-  assign sys_rsp[1].b.id = i_s1_bid;
-  assign sys_rsp[1].b.resp = i_s1_bresp;
-  assign sys_rsp[1].r_valid = i_s1_rvalid;
-  assign sys_rsp[1].r.id = i_s1_rid;
-  assign sys_rsp[1].r.data = i_s1_rdata;
-  assign sys_rsp[1].r.resp = i_s1_rresp;
-  assign sys_rsp[1].r.last = i_s1_rlast;
+  hwd_ports #(
+      .CORES(CORES)
+  ) u_ports (
+      .i_port_rst_n     (port_rst_n),
+      .i_c0_awvalid     (i_c0_awvalid),
+      .o_c0_awready     (o_c0_awready),
+      .i_c0_awid        (i_c0_awid),
+      .i_c0_awaddr      (i_c0_awaddr),
+      .i_c0_awlen       (i_c0_awlen),
+      .i_c0_awsize      (i_c0_awsize),
+      .i_c0_awburst     (i_c0_awburst),
+      .i_c0_awlock      (i_c0_awlock),
+      .i_c0_awcache     (i_c0_awcache),
+      .i_c0_awprot      (i_c0_awprot),
+      .i_c0_awqos       (i_c0_awqos),
+      .i_c0_wvalid      (i_c0_wvalid),
+      .o_c0_wready      (o_c0_wready),
+      .i_c0_wdata       (i_c0_wdata),
+      .i_c0_wstrb       (i_c0_wstrb),
+      .i_c0_wlast       (i_c0_wlast),
+      .o_c0_bvalid      (o_c0_bvalid),
+      .i_c0_bready      (i_c0_bready),
+      .o_c0_bid         (o_c0_bid),
+      .o_c0_bresp       (o_c0_bresp),
+      .i_c0_arvalid     (i_c0_arvalid),
+      .o_c0_arready     (o_c0_arready),
+      .i_c0_arid        (i_c0_arid),
+      .i_c0_araddr      (i_c0_araddr),
+      .i_c0_arlen       (i_c0_arlen),
+      .i_c0_arsize      (i_c0_arsize),
+      .i_c0_arburst     (i_c0_arburst),
+      .i_c0_arlock      (i_c0_arlock),
+      .i_c0_arcache     (i_c0_arcache),
+      .i_c0_arprot      (i_c0_arprot),
+      .i_c0_arqos       (i_c0_arqos),
+      .o_c0_rvalid      (o_c0_rvalid),
+      .i_c0_rready      (i_c0_rready),
+      .o_c0_rid         (o_c0_rid),
+      .o_c0_rdata       (o_c0_rdata),
+      .o_c0_rresp       (o_c0_rresp),
+      .o_c0_rlast       (o_c0_rlast),
+      .i_c0_tcm_req     (i_c0_tcm_req),
+      .i_c0_tcm_we      (i_c0_tcm_we),
+      .i_c0_tcm_addr    (i_c0_tcm_addr),
+      .i_c0_tcm_wdata   (i_c0_tcm_wdata),
+      .i_c0_tcm_wstrb   (i_c0_tcm_wstrb),
+      .o_c0_tcm_ready   (o_c0_tcm_ready),
+      .o_c0_tcm_rdata   (o_c0_tcm_rdata),
+      .o_c0_tcm_err     (o_c0_tcm_err),
+      .i_c0_irq_in      (i_c0_irq_in),
+      .o_c0_irq         (o_c0_irq),
+      .i_c0_dbg_req_in  (i_c0_dbg_req_in),
+      .o_c0_dbg_req     (o_c0_dbg_req),
+      .o_c0_irq_hold    (o_c0_irq_hold),
+      .o_c0_halt_req    (o_c0_halt_req),
+      .i_c0_halted      (i_c0_halted),
+      .o_c0_resume      (o_c0_resume),
+      .o_c0_rst_n       (o_c0_rst_n),
+      .o_c0_save_req    (o_c0_save_req),
+      .i_c0_save_valid  (i_c0_save_valid),
+      .o_c0_save_ready  (o_c0_save_ready),
+      .i_c0_save_data   (i_c0_save_data),
+      .i_c0_save_last   (i_c0_save_last),
+      .o_c0_rest_valid  (o_c0_rest_valid),
+      .i_c0_rest_ready  (i_c0_rest_ready),
+      .o_c0_rest_data   (o_c0_rest_data),
+      .o_c0_rest_last   (o_c0_rest_last),
+      .i_c1_awvalid     (i_c1_awvalid),
+      .o_c1_awready     (o_c1_awready),
+      .i_c1_awid        (i_c1_awid),
+      .i_c1_awaddr      (i_c1_awaddr),
+      .i_c1_awlen       (i_c1_awlen),
+      .i_c1_awsize      (i_c1_awsize),
+      .i_c1_awburst     (i_c1_awburst),
+      .i_c1_awlock      (i_c1_awlock),
+      .i_c1_awcache     (i_c1_awcache),
+      .i_c1_awprot      (i_c1_awprot),
+      .i_c1_awqos       (i_c1_awqos),
+      .i_c1_wvalid      (i_c1_wvalid),
+      .o_c1_wready      (o_c1_wready),
+      .i_c1_wdata       (i_c1_wdata),
+      .i_c1_wstrb       (i_c1_wstrb),
+      .i_c1_wlast       (i_c1_wlast),
+      .o_c1_bvalid      (o_c1_bvalid),
+      .i_c1_bready      (i_c1_bready),
+      .o_c1_bid         (o_c1_bid),
+      .o_c1_bresp       (o_c1_bresp),
+      .i_c1_arvalid     (i_c1_arvalid),
+      .o_c1_arready     (o_c1_arready),
+      .i_c1_arid        (i_c1_arid),
+      .i_c1_araddr      (i_c1_araddr),
+      .i_c1_arlen       (i_c1_arlen),
+      .i_c1_arsize      (i_c1_arsize),
+      .i_c1_arburst     (i_c1_arburst),
+      .i_c1_arlock      (i_c1_arlock),
+      .i_c1_arcache     (i_c1_arcache),
+      .i_c1_arprot      (i_c1_arprot),
+      .i_c1_arqos       (i_c1_arqos),
+      .o_c1_rvalid      (o_c1_rvalid),
+      .i_c1_rready      (i_c1_rready),
+      .o_c1_rid         (o_c1_rid),
+      .o_c1_rdata       (o_c1_rdata),
+      .o_c1_rresp       (o_c1_rresp),
+      .o_c1_rlast       (o_c1_rlast),
+      .i_c1_tcm_req     (i_c1_tcm_req),
+      .i_c1_tcm_we      (i_c1_tcm_we),
+      .i_c1_tcm_addr    (i_c1_tcm_addr),
+      .i_c1_tcm_wdata   (i_c1_tcm_wdata),
+      .i_c1_tcm_wstrb   (i_c1_tcm_wstrb),
+      .o_c1_tcm_ready   (o_c1_tcm_ready),
+      .o_c1_tcm_rdata   (o_c1_tcm_rdata),
+      .o_c1_tcm_err     (o_c1_tcm_err),
+      .i_c1_irq_in      (i_c1_irq_in),
+      .o_c1_irq         (o_c1_irq),
+      .i_c1_dbg_req_in  (i_c1_dbg_req_in),
+      .o_c1_dbg_req     (o_c1_dbg_req),
+      .o_c1_irq_hold    (o_c1_irq_hold),
+      .o_c1_halt_req    (o_c1_halt_req),
+      .i_c1_halted      (i_c1_halted),
+      .o_c1_resume      (o_c1_resume),
+      .o_c1_rst_n       (o_c1_rst_n),
+      .o_c1_save_req    (o_c1_save_req),
+      .i_c1_save_valid  (i_c1_save_valid),
+      .o_c1_save_ready  (o_c1_save_ready),
+      .i_c1_save_data   (i_c1_save_data),
+      .i_c1_save_last   (i_c1_save_last),
+      .o_c1_rest_valid  (o_c1_rest_valid),
+      .i_c1_rest_ready  (i_c1_rest_ready),
+      .o_c1_rest_data   (o_c1_rest_data),
+      .o_c1_rest_last   (o_c1_rest_last),
+      .i_c2_awvalid     (i_c2_awvalid),
+      .o_c2_awready     (o_c2_awready),
+      .i_c2_awid        (i_c2_awid),
+      .i_c2_awaddr      (i_c2_awaddr),
+      .i_c2_awlen       (i_c2_awlen),
+      .i_c2_awsize      (i_c2_awsize),
+      .i_c2_awburst     (i_c2_awburst),
+      .i_c2_awlock      (i_c2_awlock),
+      .i_c2_awcache     (i_c2_awcache),
+      .i_c2_awprot      (i_c2_awprot),
+      .i_c2_awqos       (i_c2_awqos),
+      .i_c2_wvalid      (i_c2_wvalid),
+      .o_c2_wready      (o_c2_wready),
+      .i_c2_wdata       (i_c2_wdata),
+      .i_c2_wstrb       (i_c2_wstrb),
+      .i_c2_wlast       (i_c2_wlast),
+      .o_c2_bvalid      (o_c2_bvalid),
+      .i_c2_bready      (i_c2_bready),
+      .o_c2_bid         (o_c2_bid),
+      .o_c2_bresp       (o_c2_bresp),
+      .i_c2_arvalid     (i_c2_arvalid),
+      .o_c2_arready     (o_c2_arready),
+      .i_c2_arid        (i_c2_arid),
+      .i_c2_araddr      (i_c2_araddr),
+      .i_c2_arlen       (i_c2_arlen),
+      .i_c2_arsize      (i_c2_arsize),
+      .i_c2_arburst     (i_c2_arburst),
+      .i_c2_arlock      (i_c2_arlock),
+      .i_c2_arcache     (i_c2_arcache),
+      .i_c2_arprot      (i_c2_arprot),
+      .i_c2_arqos       (i_c2_arqos),
+      .o_c2_rvalid      (o_c2_rvalid),
+      .i_c2_rready      (i_c2_rready),
+      .o_c2_rid         (o_c2_rid),
+      .o_c2_rdata       (o_c2_rdata),
+      .o_c2_rresp       (o_c2_rresp),
+      .o_c2_rlast       (o_c2_rlast),
+      .i_c2_tcm_req     (i_c2_tcm_req),
+      .i_c2_tcm_we      (i_c2_tcm_we),
+      .i_c2_tcm_addr    (i_c2_tcm_addr),
+      .i_c2_tcm_wdata   (i_c2_tcm_wdata),
+      .i_c2_tcm_wstrb   (i_c2_tcm_wstrb),
+      .o_c2_tcm_ready   (o_c2_tcm_ready),
+      .o_c2_tcm_rdata   (o_c2_tcm_rdata),
+      .o_c2_tcm_err     (o_c2_tcm_err),
+      .o_c2_irq         (o_c2_irq),
+      .o_c2_dbg_req     (o_c2_dbg_req),
+      .o_c2_irq_hold    (o_c2_irq_hold),
+      .o_c2_halt_req    (o_c2_halt_req),
+      .i_c2_halted      (i_c2_halted),
+      .o_c2_resume      (o_c2_resume),
+      .o_c2_rst_n       (o_c2_rst_n),
+      .o_c2_save_req    (o_c2_save_req),
+      .i_c2_save_valid  (i_c2_save_valid),
+      .o_c2_save_ready  (o_c2_save_ready),
+      .i_c2_save_data   (i_c2_save_data),
+      .i_c2_save_last   (i_c2_save_last),
+      .o_c2_rest_valid  (o_c2_rest_valid),
+      .i_c2_rest_ready  (i_c2_rest_ready),
+      .o_c2_rest_data   (o_c2_rest_data),
+      .o_c2_rest_last   (o_c2_rest_last),
+      .o_s0_awvalid     (o_s0_awvalid),
+      .i_s0_awready     (i_s0_awready),
+      .o_s0_awid        (o_s0_awid),
+      .o_s0_awaddr      (o_s0_awaddr),
+      .o_s0_awlen       (o_s0_awlen),
+      .o_s0_awsize      (o_s0_awsize),
+      .o_s0_awburst     (o_s0_awburst),
+      .o_s0_awlock      (o_s0_awlock),
+      .o_s0_awcache     (o_s0_awcache),
+      .o_s0_awprot      (o_s0_awprot),
+      .o_s0_awqos       (o_s0_awqos),
+      .o_s0_wvalid      (o_s0_wvalid),
+      .i_s0_wready      (i_s0_wready),
+      .o_s0_wdata       (o_s0_wdata),
+      .o_s0_wstrb       (o_s0_wstrb),
+      .o_s0_wlast       (o_s0_wlast),
+      .i_s0_bvalid      (i_s0_bvalid),
+      .o_s0_bready      (o_s0_bready),
+      .i_s0_bid         (i_s0_bid),
+      .i_s0_bresp       (i_s0_bresp),
+      .o_s0_arvalid     (o_s0_arvalid),
+      .i_s0_arready     (i_s0_arready),
+      .o_s0_arid        (o_s0_arid),
+      .o_s0_araddr      (o_s0_araddr),
+      .o_s0_arlen       (o_s0_arlen),
+      .o_s0_arsize      (o_s0_arsize),
+      .o_s0_arburst     (o_s0_arburst),
+      .o_s0_arlock      (o_s0_arlock),
+      .o_s0_arcache     (o_s0_arcache),
+      .o_s0_arprot      (o_s0_arprot),
+      .o_s0_arqos       (o_s0_arqos),
+      .i_s0_rvalid      (i_s0_rvalid),
+      .o_s0_rready      (o_s0_rready),
+      .i_s0_rid         (i_s0_rid),
+      .i_s0_rdata       (i_s0_rdata),
+      .i_s0_rresp       (i_s0_rresp),
+      .i_s0_rlast       (i_s0_rlast),
+      .o_s1_awvalid     (o_s1_awvalid),
+      .i_s1_awready     (i_s1_awready),
+      .o_s1_awid        (o_s1_awid),
+      .o_s1_awaddr      (o_s1_awaddr),
+      .o_s1_awlen       (o_s1_awlen),
+      .o_s1_awsize      (o_s1_awsize),
+      .o_s1_awburst     (o_s1_awburst),
+      .o_s1_awlock      (o_s1_awlock),
+      .o_s1_awcache     (o_s1_awcache),
+      .o_s1_awprot      (o_s1_awprot),
+      .o_s1_awqos       (o_s1_awqos),
+      .o_s1_wvalid      (o_s1_wvalid),
+      .i_s1_wready      (i_s1_wready),
+      .o_s1_wdata       (o_s1_wdata),
+      .o_s1_wstrb       (o_s1_wstrb),
+      .o_s1_wlast       (o_s1_wlast),
+      .i_s1_bvalid      (i_s1_bvalid),
+      .o_s1_bready      (o_s1_bready),
+      .i_s1_bid         (i_s1_bid),
+      .i_s1_bresp       (i_s1_bresp),
+      .o_s1_arvalid     (o_s1_arvalid),
+      .i_s1_arready     (i_s1_arready),
+      .o_s1_arid        (o_s1_arid),
+      .o_s1_araddr      (o_s1_araddr),
+      .o_s1_arlen       (o_s1_arlen),
+      .o_s1_arsize      (o_s1_arsize),
+      .o_s1_arburst     (o_s1_arburst),
+      .o_s1_arlock      (o_s1_arlock),
+      .o_s1_arcache     (o_s1_arcache),
+      .o_s1_arprot      (o_s1_arprot),
+      .o_s1_arqos       (o_s1_arqos),
+      .i_s1_rvalid      (i_s1_rvalid),
+      .o_s1_rready      (o_s1_rready),
+      .i_s1_rid         (i_s1_rid),
+      .i_s1_rdata       (i_s1_rdata),
+      .i_s1_rresp       (i_s1_rresp),
+      .i_s1_rlast       (i_s1_rlast),
+      .i_apb_ready      (apb_ready),
+      .i_apb_slverr     (apb_slverr),
+      .o_pready         (o_pready),
+      .o_pslverr        (o_pslverr),
+      .o_core_out       (core_out),
+      .o_soc_irq        (soc_irq),
+      .o_soc_dbg_req    (soc_dbg_req),
+      .i_core_rsp       (core_rsp),
+      .i_core_tcm       (core_tcm),
+      .i_core_irq       (core_irq),
+      .i_core_dbg_req   (core_dbg_req),
+      .i_core_irq_hold  (core_irq_hold),
+      .i_core_halt_req  (core_halt_req),
+      .i_core_resume    (core_resume),
+      .i_core_rst_n     (core_rst_n),
+      .i_core_save_req  (core_save_req),
+      .i_core_save_ready(core_save_ready),
+      .i_core_rest      (core_rest),
+      .i_sys_req        (sys_req),
+      .o_sys_rsp        (sys_rsp)
+  );
 
   // ==========================================================================
   // Channel port unit

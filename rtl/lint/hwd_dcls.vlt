@@ -20,11 +20,15 @@ lint_off -rule UNUSEDPARAM -file "*rtl/hwd_pkg.sv"
 // ----------------------------------------------------------------------------
 // Core 2 ports with two cores
 // ----------------------------------------------------------------------------
-// The third core exists only with CORES = 3. Its outputs are tied to 0 at the
-// top, because a core held in reset gets no valid or ready, and its inputs
-// are unused. Its interrupt and debug request inputs stay unused with three
-// cores as well, because the lock-mode request source is core 0 or core 1.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_dcls.sv" -match "*'i_c2_*"
+// The third core exists only with CORES = 3. Its outputs are tied to 0 by the
+// port unit, because a core held in reset gets no valid or ready, and its
+// inputs are unused there.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_ports.sv" -match "*'i_c2_*"
+
+// Core 2's interrupt and debug request inputs stay unused with three cores as
+// well, because the lock-mode request source is core 0 or core 1.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_dcls.sv" -match "*'i_c2_irq_in'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_dcls.sv" -match "*'i_c2_dbg_req_in'*"
 
 // The per-core hold and mask of the channel act only with three cores.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_chan.sv" -match "*'i_core_hold'*"
