@@ -110,6 +110,12 @@ COV_TB_BUILD = verilator --cc --exe --build -j $(JOBS) $(COV_OPTIONS) --output-g
 	-f $(RTL_F) $(addprefix -f ,$(MACROS_LIST)) $(TB_SOURCES) $(COV_SOURCES)
 COV_TB_RUN   = $(COV_TB_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{seed}
 
+# The 3-core harness, counted into the same figures
+COV_TB3_DIR   := $(COV_DIR)/tb3
+COV_TB3_BIN   := $(COV_TB3_DIR)/V$(TB_TOP)
+COV_TB3_BUILD = $(subst $(COV_TB_DIR),$(COV_TB3_DIR),$(COV_TB_BUILD)) -GCORES=3
+COV_TB3_RUN   = $(COV_TB3_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{seed}
+
 # A harness that fails to build is reported, and the runner then fails every
 # top test as not run, so the closing count is always printed.
 tb:
@@ -168,6 +174,7 @@ coverage:
 	  command -v $$tool > /dev/null || { echo "coverage: $$tool not found"; exit 1; }; done
 	$(PYTHON) dv/scripts/coverage.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(COV_DIR) \
 	  --top-bin $(COV_TB_BIN) --top-build '$(COV_TB_BUILD)' --top-run '$(COV_TB_RUN)' \
+	  --top3-bin $(COV_TB3_BIN) --top3-build '$(COV_TB3_BUILD)' --top3-run '$(COV_TB3_RUN)' \
 	  --unit-build '$(COV_UNIT_BUILD)' --unit-run '$(COV_UNIT_RUN)' \
 	  --rtl $(RTL_F) $(addprefix --rtl ,$(MACROS_LIST)) --shipped $(RTL_F) \
 	  --exclusions dv/coverage/exclusions.txt $(if $(wildcard $(COV_SKIP)),--skip $(COV_SKIP)) \

@@ -154,31 +154,34 @@ def build_unit(key, units, options, out_dir):
     return None, f"did not build ({reason}), see {out_dir}/build.unit.{name}.log"
 
 
-def build_top(options, out_dir):
-    """Returns a note on the build of the harness."""
-    binary = Path(options.top_bin)
+def build_top(binary, build, name, out_dir, timeout):
+    """Returns a note on the build of one harness."""
+    binary = Path(binary)
     if binary.exists():
         binary.unlink()
-    if not options.top_build:
+    if not build:
         return "not built here"
     binary.parent.mkdir(parents=True, exist_ok=True)
-    command = shlex.split(options.top_build)
-    code, _, seconds, _ = run_tests.run_command(command, out_dir / "build.top.log", options.build_timeout)
+    code, _, seconds, cpu = run_tests.run_command(shlex.split(build), out_dir / f"build.{name}.log", timeout)
     if code == 0 and binary.exists():
-        return f"built in {seconds:.0f} s"
+        return f"built in {seconds:.0f} s ({cpu:.0f} s CPU)"
     reason = "timeout" if code is None else f"exit code {code}"
-    return f"did not build ({reason}), see {out_dir}/build.top.log"
+    return f"did not build ({reason}), see {out_dir}/build.{name}.log"
+
+
+HARNESSES = {"top": "top harness", "top3": "3-core harness"}
 
 
 def run_one(test, options, data_dir, log_dir, unit_binaries):
     seed = str(run_tests.test_seed(test.name))
-    if test.kind == "top":
+    if test.kind in HARNESSES:
         folder = data_dir / test.name
         folder.mkdir(parents=True, exist_ok=True)
         for old in folder.glob("*.dat"):
             old.unlink()
+        run = options.top_run if test.kind == "top" else options.top3_run
         command = ["env", f"HWD_COVERAGE_DIR={folder}"] + \
-            run_tests.expand(options.top_run, args=test.args, seed=seed)
+            run_tests.expand(run, args=test.args, seed=seed)
     elif not test.args:
         test.status, test.detail = "norun", "no testbench folder given"
         return test
@@ -199,7 +202,7 @@ def run_one(test, options, data_dir, log_dir, unit_binaries):
 
 
 def written(test, data_dir):
-    if test.kind == "top":
+    if test.kind in HARNESSES:
         return any((data_dir / test.name).glob("*.dat"))
     return (data_dir / f"{test.name}.dat").exists()
 
@@ -318,6 +321,9 @@ def main():
     parser.add_argument("--top-bin", required=True)
     parser.add_argument("--top-build", default="", help="command that builds --top-bin")
     parser.add_argument("--top-run", required=True)
+    parser.add_argument("--top3-bin", required=True, help="harness built with three cores")
+    parser.add_argument("--top3-build", default="", help="command that builds --top3-bin")
+    parser.add_argument("--top3-run", required=True)
     parser.add_argument("--unit-build", required=True)
     parser.add_argument("--unit-run", required=True)
     parser.add_argument("--cover-prefix", action="append", default=[])
@@ -354,16 +360,12 @@ def main():
                     problems.append(f"{options.skip}: {word} is in no list")
                 skipped.add(word)
     names = options.names or sorted(tests)
-    # The 3-core harness has no counted build yet, so its tests are named in
-    # the report and left out of the counts.
-    uncounted = sorted(name for name in names if name in tests and tests[name].kind == "top3")
-    selected = [tests[name] for name in names
-                if name in tests and name not in skipped and name not in uncounted]
+    selected = [tests[name] for name in names if name in tests and name not in skipped]
     problems += [f"{name} is in no list" for name in names if name not in tests]
     known = run_tests.read_known_issues(options.known_issues)
 
-    # Builds and runs. The unit testbenches build and run while the
-    # harness, the longest build, is still compiling.
+    # Builds and runs. The unit testbenches build and run while the two
+    # harnesses, the longest builds, are still compiling.
     section("Builds")
     units = {}
     for test in selected:
@@ -376,15 +378,21 @@ def main():
         print(f"{test.status.upper():6} {test.name:40} {test.seconds:7.1f} s"
               f"{'  (' + test.detail + ')' if test.detail else ''}", flush=True)
 
-    top_tests = [test for test in selected if test.kind == "top"]
+    harness = {"top": (options.top_bin, options.top_build), "top3": (options.top3_bin, options.top3_build)}
+    top_tests = [test for test in selected if test.kind in HARNESSES]
     times = run_tests.read_times(options.times)
+    top_notes = {}
 
-    with concurrent.futures.ThreadPoolExecutor(1) as top_pool, \
+    with concurrent.futures.ThreadPoolExecutor(len(HARNESSES)) as top_pool, \
             concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        if not top_tests:
-            top_future = top_pool.submit(lambda: "not needed, no top test selected")
-        else:
-            top_future = top_pool.submit(build_top, options, out_dir)
+        top_futures = {}
+        for kind in HARNESSES:
+            if not any(test.kind == kind for test in top_tests):
+                top_futures[kind] = top_pool.submit(lambda: "not needed, no test selected")
+            else:
+                binary, build = harness[kind]
+                top_futures[kind] = top_pool.submit(build_top, binary, build, kind, out_dir,
+                                                    options.build_timeout)
         for key, result in zip(units, pool.map(lambda key: build_unit(key, units, options, out_dir),
                                                units)):
             unit_binaries[key] = result
@@ -393,11 +401,12 @@ def main():
                    for test in run_tests.longest_first(selected, times) if test.kind == "unit"]
         for future in concurrent.futures.as_completed(futures):
             show(future.result())
-        top_note = top_future.result()
-        print(f"top harness      {top_note}", flush=True)
+        for kind in HARNESSES:
+            top_notes[kind] = top_futures[kind].result()
+            print(f"{HARNESSES[kind]:16} {top_notes[kind]}", flush=True)
         for test in top_tests:
-            if not os.path.exists(options.top_bin):
-                test.status, test.detail = "norun", "no coverage build of the harness"
+            if not os.path.exists(harness[test.kind][0]):
+                test.status, test.detail = "norun", f"no coverage build of the {HARNESSES[test.kind]}"
         futures = [pool.submit(run_one, test, options, data_dir, log_dir, unit_binaries)
                    for test in run_tests.longest_first(top_tests, times) if test.status is None]
         for future in concurrent.futures.as_completed(futures):
@@ -407,9 +416,10 @@ def main():
     report.append(f"tool             {version or 'verilator --version gave nothing'}")
     if not version:
         problems.append("verilator --version gave nothing")
-    report.append(f"top harness      {top_note}")
-    if top_tests and not os.path.exists(options.top_bin):
-        problems.append(f"the coverage build of the top harness {top_note}")
+    for kind in HARNESSES:
+        report.append(f"{HARNESSES[kind]:16} {top_notes[kind]}")
+        if any(test.kind == kind for test in top_tests) and not os.path.exists(harness[kind][0]):
+            problems.append(f"the coverage build of the {HARNESSES[kind]} {top_notes[kind]}")
     for key in sorted(unit_binaries):
         binary, note = unit_binaries[key]
         report.append(f"unit {build_name(key):11} {note}")
@@ -417,14 +427,11 @@ def main():
             problems.append(f"unit testbench {build_name(key)} {note}")
 
     section("Tests")
-    if uncounted:
-        report.append(f"NOTE   {len(uncounted)} tests of the 3-core harness not counted, "
-                      f"it has no counted build: {' '.join(uncounted)}")
     # A top test may build no model of the design (the model self-test), so
     # it is only listed, while a unit run always writes one.
     for test in selected:
         if test.status == "pass" and not written(test, data_dir):
-            if test.kind == "top":
+            if test.kind in HARNESSES:
                 report.append(f"NOTE   {test.name} passed and wrote no database, it built no model")
             else:
                 test.status, test.detail = "fail", "passed but wrote no coverage database"
