@@ -29,7 +29,7 @@ test``.
        27-step self-test. The cause has not been found.
    * - ``top3.transient_axi_c0``
      - The forward recovery starts, but the testbench's fence probe (both
-       open bits) reads closed for 200 to 260 cycles after it, where no
+       open bits) reads closed for 98 to 140 cycles after it, where no
        fence is expected. Whether the probe must stay high while all three
        cores are halted is not settled.
    * - ``top3.transient_axi_c1``
@@ -164,6 +164,18 @@ The following parts are built only in part.
 The following weaknesses were found by probes, by reviews or by reasoning,
 and are not fixed.
 
+Program lengths of the top tests
+
+* The coverage figures of ``make coverage`` were measured with the program
+  lengths that the lists had before section 4.4 of the verification plan
+  shortened them, and have not been measured again. Fewer operations may
+  leave lines or branches that only the longer programs reached.
+* The 3-core harness costs about 12 s of processor time a test beyond its
+  cycles, so the shorter programs of ``top3.list`` save less than those of
+  the 2-core lists. The cause has not been looked into.
+* Every core-domain reset starts the TCM initialization of 2,048 cycles,
+  which the ``src_failstop`` rows pay once for each of their 16 sources.
+  These rows were not shortened.
 Tests of the corrections after release 1.0
 
 * ``post_reg_flip`` reaches the fields that ``tb_reg_flip`` numbers. The

@@ -1112,6 +1112,153 @@ STALL_CYCLES of 7,141 in 342,839 cycles (2.08%) and 2.07% seen at core 0.
 The forward recoveries of the output flips started 10 to 17 cycles after
 the flip. The failing tests are listed in the known issues.
 
+4.4 Program lengths
+-------------------
+
+Most top tests run the seeded program of section 1.3 to its end, and its
+length sets their run time. The default of 20,000 operations takes about
+78,000 cycles at skew 1, of which about 8,500 go to the TCM initialization
+of the block, the footprint writes and the read-back. A test whose purpose
+is met in a shorter program sets ``--cycles`` in its list row, and the
+table below gives what each such test needs and the length that its rows
+run. The stall, fence and recovery-time tests of section 6 keep the lengths
+that their targets define, and tests not in the table keep their defaults.
+
+.. list-table:: Shortened programs
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - Test
+     - What the purpose needs
+     - Operations
+   * - ``smoke``
+     - The footprint writes, both interrupt lines, epochs closed by the
+       undo log and the timer, and the read-back, at each skew.
+     - 5,000
+   * - ``random``
+     - The burst, narrow, error and backpressure mix of the row over
+       several epochs, and with ``--errors`` released error writes that
+       raise SYS_WERR.
+     - 6,000
+   * - ``reset_core``, ``reset_ref``
+     - The reset falls 2,000 to 5,000 cycles (``reset_ref`` 3,000) into
+       the run, and the program runs on after it.
+     - 5,000
+   * - ``transient``, ``cmp_transient``, ``state_flip``, ``ckpt_mismatch``,
+       ``recovery_mismatch``, ``dr08``, ``dr07``
+     - Each flip falls while the program runs, 3,000 to 6,000 cycles after
+       start-up (``dr08`` 1,500 to 3,000 cycles apart, ``dr07`` at the first
+       non-idempotent write beat after 2,000 to 4,000 cycles). The rest of
+       the program then checks the images after the recovery. The test
+       fails when the program has ended before a flip.
+     - 5,000 (``dr07`` 6,000)
+   * - ``dr09``
+     - The split request comes 6,000 to 12,000 cycles after start-up, split
+       mode lasts 5,000 cycles, and the flip falls in the lock-entry
+       restore. The test fails when the program has ended before the
+       request.
+     - 12,000
+   * - ``dr02``, ``dr05``
+     - The flip waits for a stalled system write (``dr02``) after 3,000 to
+       6,000 cycles or for a checkpoint capture (``dr05``) after 2,000 to
+       4,000 cycles, and the program must still run then. These programs
+       go mostly to slow system memory.
+     - 3,000, 4,000
+   * - ``overlap``, ``dr04``, ``dr04_single_id``, ``dr03``, ``dr01``
+     - Overlapping bursts, single-ID order, error and non-idempotent regions
+       or back-to-back TCM stores over many epochs. Programs that go mostly
+       to system memory take 15 to 25 cycles an operation.
+     - 2,500 (``dr03`` 3,000, ``dr01`` 6,000)
+   * - ``ni_full``
+     - Non-idempotent and commit-buffer closes within the 30,000 cycles of
+       its check.
+     - 6,000
+   * - ``epoch_timer``, ``epoch_cbuf``, ``epoch_undo``
+     - The program still runs at the end of the 20,000 cycles in which the
+       closes are counted. The test fails when it has ended.
+     - 5,000, 2,000, 3,000
+   * - ``epoch_sw``, ``epoch_ni``
+     - Five software closes 1,500 cycles apart, and one close for every
+       non-idempotent access of the program.
+     - 5,000
+   * - ``dr10``, ``dr14``, ``wdt_early``, ``wdt_missing``, ``wdt_key``,
+       ``clkmon`` (slow and in window)
+     - Fixed phases of 4,000 to 22,000 cycles, for which the program is
+       background traffic.
+     - 5,000
+   * - ``dr18``
+     - A self-test window with a system read in flight on port 0.
+     - 10,000
+   * - ``reset_block``, ``reset_core_first``, ``reset_ref_first``
+     - One reset in mid-traffic with accesses in the first cycle after it,
+       then the rest of the program.
+     - 5,000
+   * - ``debug_mid``, ``debug_close``, ``debug_recovery``, ``debug_split``
+     - A debug request 1,500 to 7,000 cycles into the run, in traffic, in
+       a close, in a recovery or in split mode.
+     - 5,000
+   * - ``tcm_data_stuck_*``, ``tcm_check_stuck_*``
+     - A stuck bit from 800 to 1,200 cycles after start-up until its
+       recovery, then the rest of the program.
+     - 5,000
+   * - ``held_debug_recovery``, ``held_irq_recovery``
+     - A held request served, the next commit, and a rollback to it.
+     - 5,000
+   * - ``mode_change_flags``
+     - The lock exit and the lock entry from core 1 with held lines end
+       about 25,000 cycles into the run, and the program must still run
+       then. The test fails when it has ended.
+     - 3,500
+   * - ``split_backpressure``
+     - More than 3,000 beats on each system port in split mode (4,059 at
+       4,000 operations).
+     - 4,000
+   * - ``cbuf_aw_fault_recover``
+     - A faulty write address recovered before its B, then the rest of the
+       program.
+     - 5,000
+   * - ``post_irq_latency``
+     - A recovery at a sixth of the ideal run's cycles, after a
+       non-idempotent access in the ``ni`` rows.
+     - 6,000
+   * - ``post_ready_payload``
+     - Payload probes with non-idempotent and plain valids and a
+       non-idempotent close.
+     - 3,000
+   * - ``ckpt_restore_shared``, ``ckpt_buffer_single``
+     - A forced restore word or a flipped buffer word, the recovery and the
+       rest of the program.
+     - 5,000
+   * - ``chan_ready``, ``chan_irq_recovery``, ``chan_irq_repeat``
+     - Address handshakes with a region enabled, and a recovery 2,000 to
+       6,000 cycles into the run.
+     - 3,000
+   * - ``vcb_rollback``
+     - The phase of the row, looked for from 1,500 to 3,000 cycles after
+       start-up, in ``replay`` and ``ni_live`` at the next non-idempotent
+       access. The test fails when the phase is not reached.
+     - 1,200
+   * - ``vcb_mix``
+     - The mix of bursts, IDs, backpressure and error responses of the row,
+       with reads over held writes, B out of order across IDs and
+       interleaved R beats counted by the port watcher. Rows that set their
+       own length keep it.
+     - 1,200
+   * - ``vcb_split``
+     - Two lock exits with bursts held in the open epoch, which end within
+       7,000 cycles of start-up, and lock entries with split traffic in
+       flight.
+     - 2,000
+   * - ``vmd_recover_point``
+     - A recover request at its point of a recovery or a close, 1,000 to
+       3,000 cycles into the run, then 2,000 cycles and the rest of the
+       program.
+     - 3,000
+   * - ``tmr3_smoke``, ``tmr3_transient``, ``tmr3_double``
+     - A fault-free run of three cores, or a flip 3,000 to 4,000 cycles
+       after start-up and its forward recovery or rollback.
+     - 5,000
+
 5. Coverage
 ===========
 
@@ -1473,7 +1620,7 @@ The options are listed in the table below.
      - skew written to SKEW, 0 to 3
    * - ``--cycles N``
      - program length in operations (20,000 by default, 100,000 for
-       ``stall``)
+       ``stall``), set in the rows of section 4.4
    * - ``--backpressure P``
      - chance that a system channel is not ready in a cycle
    * - ``--core-backpressure P``

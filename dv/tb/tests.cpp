@@ -475,6 +475,10 @@ void transient_run(const Options &o, int argc, char **argv, Failures &failures, 
     Random random(o.seed * 31 + 7);
     for (int k = 0; k < flips; ++k) {
       h.run(spacing + random.below(uint32_t(spacing)));
+      if (h.core(0).finished()) {
+        h.fail("the program ended before transient " + std::to_string(k + 1) + ", lengthen it");
+        break;
+      }
       if (inject)
         inject(h, k);
       else
@@ -843,7 +847,7 @@ void test_dr08(const Options &o, int argc, char **argv, Failures &failures) {
 // Lock to split and back, with a transient during the lock-entry restore
 void test_dr09(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o);
-  p.ops           = 30000;
+  p.ops           = o.cycles ? uint32_t(o.cycles) : 30000;
   auto configure  = [](Harness &h) {
     // Core 1 reads its own TCM half in split mode, which was never written.
     RegisterModel defaults;
@@ -1189,6 +1193,7 @@ void close_trigger(const Options &o, int argc, char **argv, Failures &failures, 
   lockstep_run(o, argc, argv, failures, p, system_config(o), configure, [&](Harness &h) {
     if (during) during(h);
     h.run(20000);
+    if (h.core(0).finished()) h.fail("the program ended inside the 20,000 cycles of the close count, lengthen it");
     uint32_t closes = read_reg(h, reg::CLOSE_COUNT + 4 * uint32_t(cause));
     std::printf("closes of cause %d: %u\n", cause, closes);
     if (closes == 0) h.fail("no epoch close of cause " + std::to_string(cause));

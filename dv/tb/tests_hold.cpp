@@ -289,6 +289,7 @@ void test_mode_change_flags(const Options &o, int argc, char **argv, Failures &f
     }
     std::printf("lock exit and entry from core 1 with held debug lines, done at cycle %llu\n",
                 (unsigned long long)h.now());
+    if (h.core(0).finished()) h.fail("the program ended before the mode changes did, lengthen it");
   }
   if (ok) h.run_until([&] { return h.core(0).finished() || h.failstop(); }, 1000000, "the end of the program");
   if (h.failstop()) h.fail("fail-stop around the mode changes");
