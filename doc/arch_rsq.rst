@@ -240,6 +240,26 @@ to core 1 holds reset values when lock mode begins. The active checkpoint
 is then restored into both cores, the self-test runs, the fence reopens
 and both cores resume in lock mode.
 
+The checkpoint store reports the end of a capture on one of two pulses.
+``i_cap_done`` marks a clean capture, and ``i_cap_fail`` a capture in which
+a word failed the store's check. In a close, a lock exit or the first half
+of a forward recovery, ``i_cap_fail`` is taken as a recover request. It
+counts in the fault count, ends in fail-stop at the limit or during a mode
+change, and otherwise starts the recovery, which pulses ``o_abort`` and
+rolls back to the older buffer. In a lock entry the first ``i_cap_fail``
+returns the sequence to HALT, which lowers ``o_save_req`` for at least one
+cycle, sets the retry flag and opens the capture again once the cores
+report halted and ``i_idle`` is high. A second ``i_cap_fail`` in the same
+entry moves both copies to FAILSTOP and sets ``o_failstop_req`` non-code.
+The retry flag clears at the commit and at every recovery or fail-stop.
+
+``i_ckpt_stop`` is high when a restore met an uncorrectable word, a count
+difference, or when the two copies of the store's control differ. It moves
+both copies to FAILSTOP in any state and sets ``o_failstop_req`` non-code,
+whatever the reactions of sources 9 and 30. It takes priority over a
+recover request in the same cycle, so a restore that fails is never
+followed by RESUME.
+
 From the start of a lock exit to the commit of the next lock entry no
 checkpoint matches the memory, so ``i_recover_req`` in that time moves both
 copies to FAILSTOP and sets ``o_failstop_req`` non-code, without counting a

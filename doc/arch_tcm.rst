@@ -437,25 +437,67 @@ the last committed checkpoint, and the other takes captures. After reset
 buffer 0 is active and holds no words.
 
 ``i_cap_start`` opens a capture into the inactive buffer and ``o_cap_open``
-stays high until the word with ``last`` is stored. Each word is stored with
-the check bits that come with it from the channel, unchecked. Those check
-bits cover the word's last flag as address bit 0, and the flag itself is not
-stored. Words beyond 256
-are dropped. ``o_cap_done`` pulses in the cycle after the last word.
-``i_commit`` makes the captured buffer active if a capture has completed since
-the last ``i_cap_start`` or ``i_abort``, and sets ``o_active_words`` to its
-word count. ``i_abort`` discards an open or completed capture and leaves the
-older buffer active.
+stays high until the word with ``last`` is stored. Words beyond 256 are
+dropped. Each word arrives with check bits over its data and last flag,
+formed by the channel from the check copy. The engine decodes the word as it
+arrives, then adds the columns of the buffer number and of the word index to
+its check bits before the write. The folded address is given in the next
+table. The flag, the buffer number and the index are not stored.
+
+.. list-table:: Address bits folded into a checkpoint word
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Address bit
+     - Value
+   * - 0
+     - last flag
+   * - 1
+     - buffer number, from copy 1 of the active select
+   * - 2 to 9
+     - word index, from the index counter (``cap_index_r`` or
+       ``rest_index_r``)
+
+The RAM is addressed by ``cap_count_r`` during a capture and by
+``issue_count_r`` during a restore, and is selected by copy 0 of the active
+select. The index counters count the same words but are separate registers,
+so a stuck RAM address bit, a skipped count or a wrong buffer select gives a
+word whose folded address differs from the one it is read with. A single
+wrong address bit always decodes as uncorrectable (section 5.1).
+
+The active select, the captured flag and the two word counts are held in
+two copies (``active_r`` and ``active_copy_r``, ``captured_r`` and
+``captured_copy_r``, ``words_r`` and ``words_copy_r``). At the end of a
+capture copy 0 of the word count takes the address count and copy 1 the
+index count. The copies are compared in every cycle, and a difference is
+registered and raised on ``o_src_ctl`` and ``o_stop`` until reset.
+
+A word that does not decode clean at capture is a capture fault, and it
+includes every word whose two check-bit sets differed in the channel,
+which the channel marks with an even syndrome. The fault is held until the
+last word. The capture then ends with ``o_cap_fail`` in place of
+``o_cap_done``, the captured flag stays clear and ``o_src_cap`` is raised for
+one cycle. The sequencer decides between a rollback and a repeated capture.
+
+``i_commit`` makes the captured buffer active if a clean capture has
+completed since the last ``i_cap_start`` or ``i_abort``, and sets
+``o_active_words`` to its word count. ``i_abort`` discards an open or
+completed capture and leaves the older buffer active.
 
 ``i_rest_start`` streams the active buffer on ``o_rest`` in word order, one
 word per cycle while ``i_rest_ready`` is high, with ``last`` on the final word.
 ``o_rest_done`` is asserted in the cycle of the final handshake. An empty
 buffer gives no beat and ``o_rest_done`` is asserted in the cycle after
-``i_rest_start``. Each word leaves as a code word (``rest_code_t``) with its
-stored check bits, to be decoded again in each core's own decoder in the
-channel. On the way out it is also decoded here with the last flag that the
-word count gives. A data bit in error is corrected in the word that leaves,
-and the event is reported on ``o_src_ce``. A check bit in error is reported
-the same way but left in place, because check bits formed again from the
-corrected data would let a fault in this decoder through unseen. An
-uncorrectable word is reported on ``o_src_ue`` and leaves as read.
+``i_rest_start``. Each word read is decoded with the buffer number from copy
+1 of the select, the index from ``rest_index_r`` and the last flag that copy
+1 of the word count gives. The buffer and index columns are then taken out
+of its check bits, and the word leaves as a code word (``rest_code_t``) over
+data and last flag, to be decoded again in each core's own decoder in the
+channel. A data bit in error is corrected in the word that leaves, and the
+event is reported on ``o_src_ce``. A check bit in error is reported the same
+way but left in place, because check bits formed again from the corrected
+data would let a fault in this decoder through unseen. An uncorrectable word
+is reported on ``o_src_ue``, leaves as read and raises ``o_stop``. At the
+final handshake ``issue_count_r`` and ``rest_index_r`` must both equal the
+word count, and a difference also raises ``o_stop``.
+

@@ -595,13 +595,29 @@ logged-word filter. The cores are resumed at once. Released writes drain
 to the system while the next epoch runs.
 
 The check bits of each captured word are formed from core 1's copy of the
-word and its last flag at the compare stage. They are formed from core 0's
-copy as well, and a word whose two sets differ after a clean compare is
-stored as uncorrectable. A restore word travels to the cores as a code word
-and is decoded in each core's own decoder after the skew line. A single-bit
-error is corrected in that core's copy and raises source 8 (CKPT_CE). An
-uncorrectable word is given to the core as it arrived and raises source 9
-(CKPT_UE). The decoders add no cycle to the restore stream.
+word and its last flag at the compare stage, and from core 0's copy as
+well. The checkpoint store adds the buffer number and the word index to
+them before the word is written. The index in the code is counted by a
+counter of its own, separate from the one that addresses the buffer, so a
+word that reaches the wrong row, or a row read for the wrong word, decodes
+as uncorrectable. The active-buffer select, the captured flag and the word
+count of each buffer are held in two copies that are compared in every
+cycle.
+
+Each word is decoded as the store takes it. A word whose two check-bit sets
+differ, or that fails this decode for any other reason, is a capture fault.
+It raises source 31 (CKPT_CAP), and the capture ends without being
+committed. At an epoch close a capture fault is taken as a capture cut
+short by a mismatch. The recovery of section 5.7 starts and rolls back to
+the older buffer, which the capture has not touched. A capture fault at a
+lock entry is handled as given in section 6.
+
+A restore word travels to the cores as a code word over its data and last
+flag, and is decoded in each core's own decoder after the skew line. A
+single-bit error is corrected in that core's copy and raises source 8
+(CKPT_CE). An uncorrectable word raises source 9 (CKPT_UE). The decoders
+add no cycle to the restore stream. A restore that meets an uncorrectable
+word ends in fail-stop (section 5.7).
 
 5.4 Commit buffer
 -----------------
@@ -753,9 +769,22 @@ that would make the count reach FAULT_POLICY.FAIL_COUNT (4 by default)
 ends in fail-stop instead. A recover request that arrives while a recovery
 holds the cores in reset joins that recovery and adds no count, because one
 fault can raise several sources a few cycles apart. A mismatch later in the
-recovery restarts it and counts again. An uncorrectable word in the
-checkpoint or an uncorrectable undo-log entry found during recovery is
-fail-stop.
+recovery restarts it and counts again. An uncorrectable undo-log entry
+found during recovery is fail-stop.
+
+A restore ends in fail-stop (section 5.8), and the cores are not resumed,
+when any of the following is found:
+
+* a word that the store or a core's restore decoder finds uncorrectable,
+* a restore whose address count and index count differ at its last word,
+* a difference between the two copies of the checkpoint store's control.
+
+This holds whatever reaction FCU_REACT gives source 9 or 30, because no
+good state is left to restart from. It applies to every restore, after a
+recovery, a lock entry or, with three cores, a forward recovery. A
+difference between the two copies of the store's control raises source 30
+(CKPT_CTL) and ends in fail-stop at any time, because the store can no
+longer tell which buffer holds the committed checkpoint.
 
 The undo log keeps the old TCM word of each entry exactly as it was read
 (data and check bits), under check bits of the entry's own, and the replay
@@ -804,6 +833,14 @@ buffer and commits it at once, then resets both cores and restores that
 state into both. When core 1 is the source its TCM half is mapped to the
 low addresses in lock mode, and its interrupt and debug request lines drive
 both cores, until the next exit to split mode.
+
+The two check-bit sets of each word captured at a lock entry come from
+two separately registered copies of the source core's save word. A capture
+fault at a lock entry (section 5.3) raises source 31 and repeats the
+capture once. The sequencer lowers the save request of the source core,
+which is still halted with its state, and captures its save stream again
+into the same buffer. A second capture fault in the same lock entry ends in
+fail-stop. Nothing is committed before a clean capture.
 
 CTRL.LOCK_SRC is sampled when lock entry starts. The commits of mode
 changes count in EPOCH_COUNT and towards clearing the fault count. A
@@ -864,8 +901,8 @@ below with their default reactions (FCU_REACT reset values).
    * - 9
      - CKPT_UE
      - a checkpoint word was uncorrectable as it was read from its buffer,
-       or in a core's restore decoder as the core took it, including a word
-       whose two copies disagreed at capture
+       or in a core's restore decoder as the core took it (the restore
+       ends in fail-stop whatever the reaction)
      - fail-stop
    * - 10
      - CBUF_CE
@@ -927,9 +964,19 @@ below with their default reactions (FCU_REACT reset values).
      - the write enable, strobes or address that reached a TCM bank differ
        from the check copy of the request
      - recover
-   * - 24 to 31
+   * - 24 to 29
      - (none)
      - only by injection
+     - log
+   * - 30
+     - CKPT_CTL
+     - the two copies of the checkpoint store's active select, captured
+       flag or word counts differ (fail-stop whatever the reaction)
+     - log
+   * - 31
+     - CKPT_CAP
+     - a capture fault, a captured word whose two check-bit sets differ or
+       that fails the store's decode (section 5.3)
      - log
    * - 32 to 63
      - EXT0 to EXT31
@@ -950,7 +997,7 @@ follows:
 
 Each source has an injection bit in FCU_INJECT that forces its pair
 non-complementary at the fault unit's input. The reaction and injection
-fields lock with LOCK.FCU until reset. An injected unused source (24 to 31)
+fields lock with LOCK.FCU until reset. An injected unused source (24 to 29)
 sets its status bit and takes its reaction like any other source.
 
 A recover reaction starts a recovery as described in section 5.7, which
@@ -1556,6 +1603,13 @@ throughout. The hold-off H is not raised, because no instruction is
 executed twice. A pending non-idempotent access runs after the resume as
 after any close.
 
+The checkpoint rules of sections 5.3 and 5.7 hold in the forward recovery.
+A capture fault in step 6 is taken as a capture cut short by a mismatch,
+so the recovery of section 5.7 rolls back to the checkpoint from before the
+forward recovery, as in section 11.5. A restore in step 10 that meets an
+uncorrectable word, a count difference or a control difference ends in
+fail-stop, and no core is resumed.
+
 A forward recovery is counted in RESYNC_COUNT when it starts, and its close
 is counted in no CLOSE_COUNT register. Its commit counts in EPOCH_COUNT and
 as a clean close for the fault count of section 5.7. Every cycle from step 2
@@ -1622,8 +1676,8 @@ which is fail-stop there as a recover reaction is.
 -------------------------
 
 With three cores the fault sources in the table below replace the rows of
-the same numbers in section 7.1. Sources 30 and 31 stay unused. In the
-2-core build sources 24 to 29 are raised only by injection, and their
+the same numbers in section 7.1. Sources 30 and 31 keep their meaning of
+section 7.1. In the 2-core build sources 24 to 29 are raised only by injection, and their
 default reaction is log.
 
 .. list-table:: Fault sources with three cores

@@ -421,6 +421,48 @@ Faults are injected by the means listed in the table below.
      - Data and check bits of one word of the active buffer inverted in the
        macro array, through ``tb_ckpt_flip``.
 
+Top-level tests of the checkpoint store's control may hold the nets and
+registers in the table below with ``force``. Names are given from the
+testbench top (``hwd_tb_top``). A register is forced as a whole, so a stuck
+bit is forced with the register's own value and that bit changed.
+
+.. list-table:: Checkpoint store force points
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Name
+     - Fault
+   * - ``u_dut.u_ckpt.g_buffer[b].address``
+     - address of buffer b's RAM (8 bits), stuck bit
+   * - ``u_dut.u_ckpt.cap_count_r``
+     - capture count that addresses the RAM, skipped or stuck
+   * - ``u_dut.u_ckpt.cap_index_r``
+     - capture index folded into the check bits
+   * - ``u_dut.u_ckpt.issue_count_r``
+     - restore count that addresses the RAM
+   * - ``u_dut.u_ckpt.rest_index_r``
+     - restore index folded into the decode
+   * - ``u_dut.u_ckpt.active_r``, ``u_dut.u_ckpt.active_copy_r``
+     - active-buffer select, copy 0 (selects the RAM) and copy 1 (folded
+       into the code)
+   * - ``u_dut.u_ckpt.captured_r``, ``u_dut.u_ckpt.captured_copy_r``
+     - captured flag, copy 0 and copy 1
+   * - ``u_dut.u_ckpt.words_r``, ``u_dut.u_ckpt.words_copy_r``
+     - word counts of both buffers (``[buffer]``), copy 0 and copy 1
+   * - ``u_dut.u_chan.u_stage.save_own_check``
+     - check bits formed from the staged word (core 0's copy in lock mode)
+   * - ``u_dut.u_chan.u_stage.save_copy_check``
+     - check bits formed from the check copy (core 1's copy in lock mode)
+   * - ``u_dut.u_chan.u_stage.s1_save_data_r``,
+       ``u_dut.u_chan.u_stage.s1_save_last_r``
+     - staged save word and last flag, first copy
+   * - ``u_dut.u_chan.u_stage.s1_save_copy_r``,
+       ``u_dut.u_chan.u_stage.s1_save_last_copy_r``
+     - save word and last flag of the check copy, second copy
+   * - ``u_dut.u_chan.entry_save``
+     - source core's save word as selected for the check copy during a
+       lock entry, ahead of ``s1_save_copy_r``
+
 The assertions of the design state fault-free behaviour, and several of them
 watch the nets that the campaign forces. They are switched off from the
 cycle in which a net is first forced. The harness checks and the protocol
