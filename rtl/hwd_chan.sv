@@ -608,6 +608,18 @@ module hwd_chan
     assign halted = i_split ? i_core_out[0].halted & i_core_out[1].halted : staged_out.halted;
   end
 
+  // During a lock entry the check copy of the save word comes from a select
+  // of its own, so the two check-bit sets are formed from two registers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  stream_t        entry_save;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [63:0] check_data;
+  logic           check_last;
+
+  assign entry_save = i_save_src ? i_core_out[1].save : i_core_out[0].save;
+  assign check_data = i_split ? entry_save.data : copy_out.save.data;
+  assign check_last = i_split ? entry_save.last : copy_out.save.last;
+
   hwd_chan_stage u_stage (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -626,8 +638,8 @@ module hwd_chan
       .i_save_fire     (staged_out.save.valid & staged_given.save_ready),
       .i_save_data     (staged_out.save.data),
       .i_save_last     (staged_out.save.last),
-      .i_save_copy     (copy_out.save.data),
-      .i_save_last_copy(copy_out.save.last),
+      .i_save_copy     (check_data),
+      .i_save_last_copy(check_last),
       .i_halted        (halted),
       .i_admit         (i_admit),
       .i_fence_open    (i_fence_open),

@@ -13,6 +13,7 @@ module hwd_ckpt
     input  fwd_save_t                    i_save,
     output logic                         o_cap_open,
     output logic                         o_cap_done,
+    output logic                         o_cap_fail,
     input  logic                         i_commit,
     input  logic                         i_abort,
     // Restore
@@ -23,62 +24,95 @@ module hwd_ckpt
     // Status
     output logic                         o_active,
     output logic       [STATE_CNT_W-1:0] o_active_words,
+    output logic                         o_stop,
     output tr_t                          o_src_ce,
-    output tr_t                          o_src_ue
+    output tr_t                          o_src_ue,
+    output tr_t                          o_src_ctl,
+    output tr_t                          o_src_cap
 );
 
   localparam int INDEX_W = $clog2(STATE_WORDS);
+  localparam int FOLD_W = INDEX_W + 2;
   localparam int FIFO_DEPTH = 2;
   localparam int FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam logic [STATE_CNT_W-1:0] MAX_WORDS = STATE_CNT_W'(STATE_WORDS);
   localparam logic [FIFO_CNT_W-1:0] FIFO_FULL = FIFO_CNT_W'(FIFO_DEPTH);
   localparam logic [FIFO_CNT_W-1:0] FIFO_ONE = 1;
 
+  typedef logic [1:0][STATE_CNT_W-1:0] word_counts_t;
+
   // --------------------------------------------------------------------------
-  // Buffer state
+  // Buffer state, two copies
   // --------------------------------------------------------------------------
-  logic                   active_r;
-  logic [STATE_CNT_W-1:0] words_r     [2];
-  logic                   open_r;
-  logic                   captured_r;
-  logic [STATE_CNT_W-1:0] cap_count_r;
-  logic                   cap_write;
-  logic                   cap_last;
-  logic                   flip;
+  // Copy 0 selects and bounds the RAM, copy 1 gives the buffer number and
+  // the last flag of the code. Copy 0's word count takes the address count
+  // and copy 1's the index count, so a skipped count shows as a difference.
+  logic                           active_r;
+  logic                           active_copy_r;
+  logic                           captured_r;
+  logic                           captured_copy_r;
+  word_counts_t                   words_r;
+  word_counts_t                   words_copy_r;
+  logic                           open_r;
+  logic         [STATE_CNT_W-1:0] cap_count_r;
+  logic         [STATE_CNT_W-1:0] cap_index_r;
+  logic                           cap_fault_r;
+  logic                           cap_write;
+  logic                           cap_last;
+  logic                           cap_bad;
+  logic                           cap_clean;
 
   assign cap_write = open_r && i_save_valid && cap_count_r < MAX_WORDS;
   assign cap_last  = cap_write && i_save.last;
-  assign flip      = i_commit && captured_r;
+  assign cap_clean = !cap_fault_r && !cap_bad;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r    <= 1'b0;
-      words_r[0]  <= '0;
-      words_r[1]  <= '0;
-      open_r      <= 1'b0;
-      captured_r  <= 1'b0;
-      cap_count_r <= '0;
-      o_cap_done  <= 1'b0;
+      active_r        <= 1'b0;
+      active_copy_r   <= 1'b0;
+      words_r         <= '0;
+      words_copy_r    <= '0;
+      open_r          <= 1'b0;
+      captured_r      <= 1'b0;
+      captured_copy_r <= 1'b0;
+      cap_count_r     <= '0;
+      cap_index_r     <= '0;
+      cap_fault_r     <= 1'b0;
+      o_cap_done      <= 1'b0;
+      o_cap_fail      <= 1'b0;
     end else begin
-      o_cap_done <= cap_last && !i_abort;
+      o_cap_done <= cap_last && !i_abort && cap_clean;
+      o_cap_fail <= cap_last && !i_abort && !cap_clean;
       if (i_abort) begin
-        open_r     <= 1'b0;
-        captured_r <= 1'b0;
+        open_r          <= 1'b0;
+        captured_r      <= 1'b0;
+        captured_copy_r <= 1'b0;
       end else if (i_cap_start) begin
-        open_r      <= 1'b1;
-        captured_r  <= 1'b0;
-        cap_count_r <= '0;
+        open_r          <= 1'b1;
+        captured_r      <= 1'b0;
+        captured_copy_r <= 1'b0;
+        cap_count_r     <= '0;
+        cap_index_r     <= '0;
+        cap_fault_r     <= 1'b0;
       end else if (cap_write) begin
         cap_count_r <= cap_count_r + 1'b1;
+        cap_index_r <= cap_index_r + 1'b1;
+        if (cap_bad) cap_fault_r <= 1'b1;
         if (cap_last) begin
-          open_r             <= 1'b0;
-          captured_r         <= 1'b1;
-          words_r[!active_r] <= cap_count_r + 1'b1;
+          open_r                       <= 1'b0;
+          captured_r                   <= cap_clean;
+          captured_copy_r              <= cap_clean;
+          words_r[!active_r]           <= cap_count_r + 1'b1;
+          words_copy_r[!active_copy_r] <= cap_index_r + 1'b1;
         end
       end
-      if (flip) begin
+      if (i_commit && captured_r) begin
         active_r   <= !active_r;
         captured_r <= 1'b0;
+      end
+      if (i_commit && captured_copy_r) begin
+        active_copy_r   <= !active_copy_r;
+        captured_copy_r <= 1'b0;
       end
     end
   end
@@ -88,20 +122,54 @@ module hwd_ckpt
   assign o_active_words = words_r[active_r];
 
   // --------------------------------------------------------------------------
+  // Capture check and fold
+  // --------------------------------------------------------------------------
+  // Every word is checked against its own data and last flag as it arrives.
+  // A word whose two check-bit sets differed in the channel carries an even
+  // syndrome, so it fails here like a word upset on the way.
+  logic [ECC_CHECK_W-1:0] cap_check;
+  logic [ECC_CHECK_W-1:0] cap_fold;
+  logic [ ECC_CODE_W-1:0] cap_code;
+
+  hwd_secded_enc #(
+      .ADDR_W(1)
+  ) u_cap_enc (
+      .i_data (i_save.data),
+      .i_addr (i_save.last),
+      .o_check(cap_check)
+  );
+
+  assign cap_bad = cap_check != i_save.check;
+
+  // Buffer and index columns only, added to the channel's check bits
+  hwd_secded_enc #(
+      .ADDR_W(FOLD_W)
+  ) u_cap_fold (
+      .i_data ('0),
+      .i_addr ({cap_index_r[INDEX_W-1:0], !active_copy_r, 1'b0}),
+      .o_check(cap_fold)
+  );
+
+  assign cap_code = {i_save.check ^ cap_fold, i_save.data};
+
+  // --------------------------------------------------------------------------
   // Restore
   // --------------------------------------------------------------------------
   logic                   rest_busy_r;
   logic [STATE_CNT_W-1:0] issue_count_r;
+  logic [STATE_CNT_W-1:0] rest_index_r;
   logic [STATE_CNT_W-1:0] pop_count_r;
   logic                   read_valid_r;
   logic [ FIFO_CNT_W-1:0] fifo_count_r;
   logic                   issue;
+  logic                   issue_end;
   logic                   pop;
   logic                   last_pop;
   logic                   empty_done_r;
 
   assign issue = rest_busy_r && issue_count_r < words_r[active_r] &&
       fifo_count_r + FIFO_CNT_W'(read_valid_r) - FIFO_CNT_W'(pop) < FIFO_FULL;
+  assign issue_end = rest_busy_r && issue_count_r >= words_r[active_r];
   assign pop = o_rest.valid && i_rest_ready;
   assign last_pop = pop && o_rest.last;
 
@@ -109,6 +177,7 @@ module hwd_ckpt
     if (!i_rst_n) begin
       rest_busy_r   <= 1'b0;
       issue_count_r <= '0;
+      rest_index_r  <= '0;
       pop_count_r   <= '0;
       read_valid_r  <= 1'b0;
       empty_done_r  <= 1'b0;
@@ -122,9 +191,11 @@ module hwd_ckpt
       end else if (i_rest_start && !rest_busy_r && words_r[active_r] != '0) begin
         rest_busy_r   <= 1'b1;
         issue_count_r <= '0;
+        rest_index_r  <= '0;
         pop_count_r   <= '0;
       end else begin
         if (issue) issue_count_r <= issue_count_r + 1'b1;
+        if (read_valid_r) rest_index_r <= rest_index_r + 1'b1;
         if (pop) pop_count_r <= pop_count_r + 1'b1;
         if (last_pop) rest_busy_r <= 1'b0;
       end
@@ -141,11 +212,13 @@ module hwd_ckpt
   for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
     localparam logic BUFFER_ID = buffer[0];
 
-    logic write;
-    logic read;
+    logic               write;
+    logic               read;
+    logic [INDEX_W-1:0] address;
 
-    assign write = cap_write && active_r != BUFFER_ID;
-    assign read  = issue && active_r == BUFFER_ID;
+    assign write   = cap_write && active_r != BUFFER_ID;
+    assign read    = issue && active_r == BUFFER_ID;
+    assign address = write ? cap_count_r[INDEX_W-1:0] : issue_count_r[INDEX_W-1:0];
 
     hwd_ram_sp #(
         .DEPTH(STATE_WORDS),
@@ -154,8 +227,8 @@ module hwd_ckpt
         .i_clk  (i_clk),
         .i_en   (write || read),
         .i_we   (write),
-        .i_addr (write ? cap_count_r[INDEX_W-1:0] : issue_count_r[INDEX_W-1:0]),
-        .i_wdata({i_save.check, i_save.data}),
+        .i_addr (address),
+        .i_wdata(cap_code),
         .o_rdata(buffer_rdata[buffer])
     );
   end
@@ -166,9 +239,13 @@ module hwd_ckpt
   // Words leave with their stored check bits and each core decodes its own
   // copy. A data bit is corrected here as well, so that a buffer error and a
   // later one on the way to the cores do not add up to a double error. The
-  // check bits are never formed again from the corrected word.
+  // check bits are never formed again from the corrected word, only the
+  // buffer and index columns are taken out.
   logic [ ECC_CODE_W-1:0] read_code;
   logic                   read_last;
+  logic [     FOLD_W-1:0] read_fold_addr;
+  logic [ECC_CHECK_W-1:0] read_fold;
+  logic [ECC_CHECK_W-1:0] read_check;
   logic [ ECC_DATA_W-1:0] read_corrected;
   logic                   read_single;
   logic                   read_double;
@@ -177,28 +254,37 @@ module hwd_ckpt
   logic                   ce_r;
   logic                   ue_r;
   logic                   rest_buffer_r;
-  logic [STATE_CNT_W-1:0] read_index_r;
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
       rest_buffer_r <= active_r;
-      read_index_r  <= issue_count_r;
     end
   end
 
   assign read_code = buffer_rdata[rest_buffer_r];
-  assign read_last = read_index_r + 1'b1 == words_r[rest_buffer_r];
+  assign read_last = rest_index_r + 1'b1 == words_copy_r[active_copy_r];
+  assign read_fold_addr = {rest_index_r[INDEX_W-1:0], active_copy_r, read_last};
 
   hwd_secded_dec #(
-      .ADDR_W(1)
+      .ADDR_W(FOLD_W)
   ) u_dec (
       .i_data  (read_code[ECC_DATA_W-1:0]),
       .i_check (read_code[ECC_CODE_W-1:ECC_DATA_W]),
-      .i_addr  (read_last),
+      .i_addr  (read_fold_addr),
       .o_data  (read_corrected),
       .o_single(read_single),
       .o_double(read_double)
   );
+
+  hwd_secded_enc #(
+      .ADDR_W(FOLD_W)
+  ) u_rest_fold (
+      .i_data ('0),
+      .i_addr ({read_fold_addr[FOLD_W-1:1], 1'b0}),
+      .o_check(read_fold)
+  );
+
+  assign read_check = read_code[ECC_CODE_W-1:ECC_DATA_W] ^ read_fold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -221,21 +307,55 @@ module hwd_ckpt
     end
     if (read_valid_r) begin
       if (fifo_count_r == '0 || (fifo_count_r == FIFO_ONE && pop)) begin
-        fifo_code_r[0] <= {read_code[ECC_CODE_W-1:ECC_DATA_W], read_corrected};
+        fifo_code_r[0] <= {read_check, read_corrected};
         fifo_last_r[0] <= read_last;
       end else begin
-        fifo_code_r[1] <= {read_code[ECC_CODE_W-1:ECC_DATA_W], read_corrected};
+        fifo_code_r[1] <= {read_check, read_corrected};
         fifo_last_r[1] <= read_last;
       end
     end
   end
 
   assign o_rest.valid = fifo_count_r != '0;
-  assign o_rest.data = fifo_code_r[0];
-  assign o_rest.last = fifo_last_r[0];
+  assign o_rest.data  = fifo_code_r[0];
+  assign o_rest.last  = fifo_last_r[0];
 
-  assign o_src_ce = '{t: !ce_r, f: 1'b0};
-  assign o_src_ue = '{t: !ue_r, f: 1'b0};
+  // --------------------------------------------------------------------------
+  // Control compare and stop
+  // --------------------------------------------------------------------------
+  // A restore that runs out of words before its last flag has lost a count,
+  // and so has one whose two counts differ at the final handshake. Either
+  // stops the sequencer, as does any uncorrectable word or copy difference.
+  logic ctl_differ;
+  logic ctl_differ_r;
+  logic count_fault;
+  logic stop_r;
+  logic cap_bad_r;
+
+  assign ctl_differ = active_r != active_copy_r || captured_r != captured_copy_r ||
+      words_r != words_copy_r;
+
+  assign count_fault = (last_pop && issue_count_r != rest_index_r) ||
+      (issue_end && !read_valid_r && fifo_count_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctl_differ_r <= 1'b0;
+      stop_r       <= 1'b0;
+      cap_bad_r    <= 1'b0;
+    end else begin
+      ctl_differ_r <= ctl_differ;
+      cap_bad_r    <= cap_write && cap_bad;
+      if (ctl_differ_r || ue_r || count_fault) stop_r <= 1'b1;
+    end
+  end
+
+  assign o_stop    = stop_r;
+
+  assign o_src_ce  = '{t: !ce_r, f: 1'b0};
+  assign o_src_ue  = '{t: !ue_r, f: 1'b0};
+  assign o_src_ctl = '{t: !ctl_differ_r, f: 1'b0};
+  assign o_src_cap = '{t: !cap_bad_r, f: 1'b0};
 
 `ifndef SYNTHESIS
   // --------------------------------------------------------------------------
@@ -267,6 +387,19 @@ module hwd_ckpt
 
   a_pop_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> pop_count_r < words_r[active_r]);
+
+  a_copies_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ctl_differ);
+
+  a_capture_ends_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_cap_done && o_cap_fail));
+
+  a_failed_capture_not_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap_fail |-> !captured_r);
+
+  a_counts_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rest_busy_r |-> issue_count_r == rest_index_r + STATE_CNT_W'(read_valid_r));
 `endif
 
 endmodule

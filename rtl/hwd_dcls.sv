@@ -409,6 +409,9 @@ module hwd_dcls
 
   logic                                   ckpt_cap_open;
   logic                                   ckpt_cap_done;
+  logic                                   ckpt_cap_fail;
+  logic                                   ckpt_stop;
+  logic                                   ckpt_rest_stop;
   rest_code_t                             ckpt_rest;
   logic                                   ckpt_rest_done;
   logic                                   ckpt_active;
@@ -473,6 +476,8 @@ module hwd_dcls
   tr_t                                    src_buffer_ue;
   tr_t                                    src_rest_ce;
   tr_t                                    src_rest_ue;
+  tr_t                                    src_ckpt_ctl;
+  tr_t                                    src_ckpt_cap;
   tr_t                                    src_cbuf_ce;
   tr_t                                    src_cbuf_ue;
   tr_t                                    src_port_chk;
@@ -1133,6 +1138,7 @@ module hwd_dcls
       .i_save        (save_word),
       .o_cap_open    (ckpt_cap_open),
       .o_cap_done    (ckpt_cap_done),
+      .o_cap_fail    (ckpt_cap_fail),
       .i_commit      (seq_commit),
       .i_abort       (seq_abort),
       .i_rest_start  (seq_rest_start),
@@ -1141,8 +1147,11 @@ module hwd_dcls
       .o_rest_done   (ckpt_rest_done),
       .o_active      (ckpt_active),
       .o_active_words(ckpt_words),
+      .o_stop        (ckpt_stop),
       .o_src_ce      (src_buffer_ce),
-      .o_src_ue      (src_buffer_ue)
+      .o_src_ue      (src_buffer_ue),
+      .o_src_ctl     (src_ckpt_ctl),
+      .o_src_cap     (src_ckpt_cap)
   );
 
   // Checkpoint sources from the buffer and the per-core decoders
@@ -1163,6 +1172,9 @@ module hwd_dcls
   // ==========================================================================
 
 
+  // A restore word that a core's decoder finds uncorrectable stops as well
+  assign ckpt_rest_stop = ckpt_stop | (src_rest_ue != TR_OK);
+
   hwd_rsq #(
       .CORES(CORES)
   ) u_rsq (
@@ -1181,6 +1193,7 @@ module hwd_dcls
       .i_quiet          (chan_quiet),
       .i_idle           (chan_idle & split_idle),
       .i_cap_done       (ckpt_cap_done),
+      .i_cap_fail       (ckpt_cap_fail),
       .i_rest_done      (ckpt_rest_done),
       .i_replay_done    (tcm_replay_done),
       .i_drained        (cbuf_drained),
@@ -1190,6 +1203,7 @@ module hwd_dcls
       .i_test_pass      (cmp_test_pass),
       .i_recover_req    (fcu_recover_req),
       .i_failstop       (failstop_any),
+      .i_ckpt_stop      (ckpt_rest_stop),
       .i_split_req      (split_req_cfg),
       .i_split_src      (lock_src_cfg),
       .i_selftest_req   (selftest_req),
@@ -1297,6 +1311,8 @@ module hwd_dcls
     src[SRC_REF_STOP] = src_ref_stop;
     src[SRC_TCM_RD]   = src_tcm_rd;
     src[SRC_TCM_REQ]  = src_tcm_req;
+    src[SRC_CKPT_CTL] = src_ckpt_ctl;
+    src[SRC_CKPT_CAP] = src_ckpt_cap;
     for (int core = 0; core < MAX_CORES; core++) begin
       src[SRC_MINOR0+core]  = src_minor[core];
       src[SRC_RETIRE0+core] = src_retire[core];

@@ -346,4 +346,10 @@ package hwd_pkg;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
 
+  // --------------------------------------------------------------------------
+  // Checkpoint store sources
+  // --------------------------------------------------------------------------
+  localparam int SRC_CKPT_CTL = 30;
+  localparam int SRC_CKPT_CAP = 31;
+
 endpackage

@@ -33,6 +33,7 @@ module hwd_rsq
     input logic i_halted,
     input logic i_quiet,
     input logic i_cap_done,
+    input logic i_cap_fail,
     input logic i_rest_done,
     input logic i_replay_done,
     input logic i_drained,
@@ -44,6 +45,7 @@ module hwd_rsq
     // Fault unit
     input logic i_recover_req,
     input logic i_failstop,
+    input logic i_ckpt_stop,
 
     // Minority verdicts, one per comparator copy
     input logic [MAX_CORES-1:0] i_minor[2],
@@ -194,6 +196,7 @@ module hwd_rsq
       .i_halted         (i_halted),
       .i_quiet          (i_quiet),
       .i_cap_done       (i_cap_done),
+      .i_cap_fail       (i_cap_fail),
       .i_rest_done      (i_rest_done),
       .i_replay_done    (i_replay_done),
       .i_drained        (i_drained),
@@ -203,6 +206,7 @@ module hwd_rsq
       .i_test_pass      (i_test_pass),
       .i_recover_req    (i_recover_req),
       .i_failstop       (i_failstop),
+      .i_ckpt_stop      (i_ckpt_stop),
       .i_minor          (i_minor[0]),
       .i_selftest_req   (i_selftest_req),
       .i_split_req      (i_split_req),
@@ -272,6 +276,7 @@ module hwd_rsq
       .i_halted         (i_halted),
       .i_quiet          (i_quiet),
       .i_cap_done       (i_cap_done),
+      .i_cap_fail       (i_cap_fail),
       .i_rest_done      (i_rest_done),
       .i_replay_done    (i_replay_done),
       .i_drained        (i_drained),
@@ -281,6 +286,7 @@ module hwd_rsq
       .i_test_pass      (i_test_pass),
       .i_recover_req    (i_recover_req),
       .i_failstop       (i_failstop),
+      .i_ckpt_stop      (i_ckpt_stop),
       .i_minor          (i_minor[1]),
       .i_selftest_req   (i_selftest_req),
       .i_split_req      (i_split_req),

@@ -33,6 +33,7 @@ module hwd_rsq_seq
     input logic i_halted,
     input logic i_quiet,
     input logic i_cap_done,
+    input logic i_cap_fail,
     input logic i_rest_done,
     input logic i_replay_done,
     input logic i_drained,
@@ -44,6 +45,7 @@ module hwd_rsq_seq
     // Fault unit
     input logic i_recover_req,
     input logic i_failstop,
+    input logic i_ckpt_stop,
 
     // Verdict of this copy, read by the 3-core build only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -173,6 +175,7 @@ module hwd_rsq_seq
   logic replay_busy_r, replay_busy_nxt;
   logic rest_busy_r, rest_busy_nxt;
   logic cap_open_r, cap_open_nxt;
+  logic cap_retry_r, cap_retry_nxt;
   logic sw_pending_r, sw_pending_nxt;
   logic ni_arm_r, ni_arm_nxt;
   logic holdoff_r, holdoff_nxt;
@@ -297,6 +300,7 @@ module hwd_rsq_seq
       .i_replay_busy     (replay_busy_r),
       .i_drain_ok        (drain_ok_r),
       .i_replay_ok       (replay_ok_r),
+      .i_cap_retry       (cap_retry_r),
       .i_reset_held      (reset_held),
       .i_halt_settled    (halt_settled),
       .i_quiet_settled   (quiet_settled),
@@ -312,6 +316,7 @@ module hwd_rsq_seq
       .i_idle            (i_idle),
       .i_quiet           (i_quiet),
       .i_cap_done        (i_cap_done),
+      .i_cap_fail        (i_cap_fail),
       .i_rest_done       (i_rest_done),
       .i_release_idle    (i_release_idle),
       .i_test_done       (i_test_done),
@@ -320,12 +325,14 @@ module hwd_rsq_seq
       .i_split_src       (i_split_src),
       .i_recover_req     (i_recover_req || minor_fail),
       .i_failstop        (i_failstop),
+      .i_ckpt_stop       (i_ckpt_stop),
       .o_state_nxt       (state_nxt),
       .o_kind_nxt        (kind_nxt),
       .o_close_cause_nxt (close_cause_nxt),
       .o_close_start_nxt (close_start_nxt),
       .o_failstop_req_nxt(failstop_req_nxt),
       .o_source_nxt      (source_nxt),
+      .o_cap_retry_nxt   (cap_retry_nxt),
       .o_enter_flush     (enter_flush),
       .o_enter_failstop  (enter_failstop),
       .o_limit_stop      (limit_stop),
@@ -620,6 +627,7 @@ module hwd_rsq_seq
       replay_busy_r  <= 1'b0;
       rest_busy_r    <= 1'b0;
       cap_open_r     <= 1'b0;
+      cap_retry_r    <= 1'b0;
       sw_pending_r   <= 1'b0;
       ni_arm_r       <= 1'b0;
       holdoff_r      <= 1'b0;
@@ -654,6 +662,7 @@ module hwd_rsq_seq
       replay_busy_r  <= replay_busy_nxt;
       rest_busy_r    <= rest_busy_nxt;
       cap_open_r     <= cap_open_nxt;
+      cap_retry_r    <= cap_retry_nxt;
       sw_pending_r   <= sw_pending_nxt;
       ni_arm_r       <= ni_arm_nxt;
       holdoff_r      <= holdoff_nxt;

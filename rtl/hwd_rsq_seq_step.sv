@@ -21,6 +21,7 @@ module hwd_rsq_seq_step
     input logic         i_replay_busy,
     input logic         i_drain_ok,
     input logic         i_replay_ok,
+    input logic         i_cap_retry,
 
     // Waits
     input logic i_reset_held,
@@ -42,6 +43,7 @@ module hwd_rsq_seq_step
     input logic i_idle,
     input logic i_quiet,
     input logic i_cap_done,
+    input logic i_cap_fail,
     input logic i_rest_done,
     input logic i_release_idle,
     input logic i_test_done,
@@ -50,6 +52,7 @@ module hwd_rsq_seq_step
     input logic i_split_src,
     input logic i_recover_req,
     input logic i_failstop,
+    input logic i_ckpt_stop,
 
     // Next register values
     output rsq_state_e   o_state_nxt,
@@ -58,6 +61,7 @@ module hwd_rsq_seq_step
     output logic         o_close_start_nxt,
     output logic         o_failstop_req_nxt,
     output logic         o_source_nxt,
+    output logic         o_cap_retry_nxt,
 
     // Steps
     output logic o_enter_flush,
@@ -106,10 +110,18 @@ module hwd_rsq_seq_step
   logic         enter_second;
   logic         mask_clear;
   logic         close_first;
+  logic         cap_retry_nxt;
+  logic         cap_recover;
+  logic         recover_req;
 
   // First half of a forward recovery runs as an epoch close
   assign close_first = (i_kind == SEQ_CLOSE) || (i_kind == SEQ_EXIT) ||
       ((i_kind == SEQ_RESYNC) && !i_resync_second);
+
+  // A failed capture in a close is taken as a capture cut short by a
+  // mismatch, so it rolls back through the recovery below.
+  assign cap_recover = (i_state == ST_CAPTURE) && i_cap_fail && (i_kind != SEQ_ENTER);
+  assign recover_req = i_recover_req || cap_recover;
 
   always_comb begin
     state_nxt = i_state;
@@ -118,6 +130,7 @@ module hwd_rsq_seq_step
     close_start_nxt = 1'b0;
     failstop_req_nxt = i_failstop_req;
     source_nxt = i_source;
+    cap_retry_nxt = i_cap_retry;
     enter_flush = 1'b0;
     enter_failstop = 1'b0;
     limit_stop = 1'b0;
@@ -221,10 +234,21 @@ module hwd_rsq_seq_step
         end
       end
 
+      // The source core of a lock entry is still halted with its state, so
+      // a failed capture is taken again once before the entry stops.
       ST_CAPTURE: begin
         if (i_cap_done) begin
-          state_nxt  = ST_COMMIT;
-          commit_nxt = 1'b1;
+          state_nxt     = ST_COMMIT;
+          commit_nxt    = 1'b1;
+          cap_retry_nxt = 1'b0;
+        end else if (i_cap_fail && (i_kind == SEQ_ENTER)) begin
+          if (i_cap_retry) begin
+            enter_failstop   = 1'b1;
+            failstop_req_nxt = 1'b1;
+          end else begin
+            state_nxt     = ST_HALT;
+            cap_retry_nxt = 1'b1;
+          end
         end
       end
 
@@ -307,19 +331,24 @@ module hwd_rsq_seq_step
     // cores are still held in reset by a recovery comes from the same event
     // (one flip can raise both alarms and a TCM decoder error a few cycles
     // apart), so it joins that recovery and is not counted again.
+    // A failed restore leaves no state to resume from, so the checkpoint
+    // stop wins over every reaction.
     if (i_state != ST_FAILSTOP) begin
       if (i_failstop) begin
         enter_failstop = 1'b1;
-      end else if (i_recover_req && i_mode_change) begin
+      end else if (i_ckpt_stop) begin
         enter_failstop   = 1'b1;
         failstop_req_nxt = 1'b1;
-      end else if (i_recover_req && (i_state == ST_FLUSH)) begin
+      end else if (recover_req && i_mode_change) begin
+        enter_failstop   = 1'b1;
+        failstop_req_nxt = 1'b1;
+      end else if (recover_req && (i_state == ST_FLUSH)) begin
         enter_flush = 1'b0;
-      end else if (i_recover_req && i_limit_hit) begin
+      end else if (recover_req && i_limit_hit) begin
         enter_failstop = 1'b1;
         limit_stop = 1'b1;
         failstop_req_nxt = 1'b1;
-      end else if (i_recover_req) begin
+      end else if (recover_req) begin
         enter_flush = 1'b1;
       end
     end
@@ -339,6 +368,7 @@ module hwd_rsq_seq_step
       resync_start = 1'b0;
       enter_second = 1'b0;
       mask_clear = 1'b0;
+      cap_retry_nxt = 1'b0;
       abort_nxt = i_cap_open || i_rest_busy;
       discard_nxt = enter_flush;
       replay_nxt = enter_flush && !i_replay_busy;
@@ -354,6 +384,7 @@ module hwd_rsq_seq_step
   assign o_close_start_nxt  = close_start_nxt;
   assign o_failstop_req_nxt = failstop_req_nxt;
   assign o_source_nxt       = source_nxt;
+  assign o_cap_retry_nxt    = cap_retry_nxt;
   assign o_enter_flush      = enter_flush;
   assign o_enter_failstop   = enter_failstop;
   assign o_limit_stop       = limit_stop;
@@ -381,6 +412,14 @@ module hwd_rsq_seq_step
 
   a_one_exit :
   assert property (disable iff (!i_rst_n) !(enter_flush && enter_failstop));
+
+  a_ckpt_stop :
+  assert property (disable iff (!i_rst_n) i_ckpt_stop |-> state_nxt == ST_FAILSTOP);
+
+  a_entry_capture_twice :
+  assert property (disable iff (!i_rst_n)
+      i_state == ST_CAPTURE && i_kind == SEQ_ENTER && i_cap_fail && i_cap_retry |->
+      state_nxt == ST_FAILSTOP);
 
   a_recovery_alone :
   assert property (disable iff (!i_rst_n) enter_flush || enter_failstop |->
