@@ -609,8 +609,11 @@ differ, or that fails this decode for any other reason, is a capture fault.
 It raises source 31 (CKPT_CAP), and the capture ends without being
 committed. At an epoch close a capture fault is taken as a capture cut
 short by a mismatch. The recovery of section 5.7 starts and rolls back to
-the older buffer, which the capture has not touched. A capture fault at a
-lock entry is handled as given in section 6.
+the older buffer, which the capture has not touched. It counts in the fault
+count and in RECOVERY_COUNT like any recovery, and it is taken as fail-stop
+where a recovery would be, at the fault count limit or during the close of
+a lock exit. A capture fault at a lock entry is handled as given in
+section 6.
 
 A restore word travels to the cores as a code word over its data and last
 flag, and is decoded in each core's own decoder after the skew line. A
