@@ -375,6 +375,21 @@ Checkpoint
   stage registers is stored with valid check bits.
 * A core is given an uncorrectable restore word as it arrived. Under a
   CKPT_UE reaction other than fail-stop or recover the cores resume with it.
+* A buffer RAM whose write enable sticks at 0, or that drops a write,
+  keeps the words of its previous capture, and their check bits match their
+  buffer and index. No capture generation is folded into the code, so a
+  restore from that buffer loads an older state that decodes clean.
+* A RAM row read in place of another whose index differs in three or more
+  bits can decode as a corrected data bit, as with any SECDED code. A stuck
+  address bit differs in one bit and a skipped count is caught by the count
+  compare, so only a fault inside the RAM's own row decode is exposed.
+* A difference between the two copies of the store's control ends in
+  fail-stop even while the cores run, so a transient upset of one copy
+  stops the block although the committed checkpoint may still be good.
+* The sequencer proofs (``dv/formal/rsq.sby``, ``rsq_tmr.sby``) tie
+  ``i_cap_fail`` and ``i_ckpt_stop`` to 0. The capture retry, the rollback
+  on a failed capture and the checkpoint stop are checked by the step
+  module's assertions and by the top-level tests only.
 * The checkpoint path tests hold the bit inverted for a whole save or
   restore stream. A fault on a single word is covered only by the buffer
   flip tests.
@@ -419,6 +434,18 @@ Layout and equivalence
   commit buffer. This RTL has not been laid out, so the layout, equivalence
   and gate-level figures of the README are those of release 1.0, and the
   3-core build has not been synthesized.
+* The checkpoint store's folded buffer and index, its duplicated control,
+  the capture-fault handling and the restore stop were synthesized once in
+  the 2-core build with 3 threads (``make synth``). The core clock gives
+  -51.4 ps before buffer repair, and the estimate of the layout meets it
+  with 40 ps to spare. The worst path runs from ``running_r`` through the
+  32-bit epoch timer decrement of sequencer copy 0 to ``timer_r[30]``,
+  which the change does not touch, and every other endpoint in the report
+  has at least +16.0 ps, none of them in the checkpoint store or the
+  channel's stage. The block has 191,338 cells and 89,025 um2, 846 cells
+  and 76 um2 more than the run with 4 threads listed above. The runs differ
+  in thread count, so the slack difference is not a measured cost of the
+  change.
 * Hold is repaired on estimated wires with an 80 ps margin, because the
   extracted paths come out faster. The margin adds 43,452 hold buffers,
   about a quarter of the cells. The stock flow has no hold repair on the
