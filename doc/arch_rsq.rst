@@ -570,7 +570,13 @@ and the sequencer is neither in split mode nor between a reset hold and the
 resume of a start or a recovery. The name of the masked core is ignored. A
 name given anywhere else, a second core named while one is set aside, or
 any name during a mode change is taken as a no majority and joins the
-recover request of the fault unit.
+recover request of the fault unit. The part of a lock exit before its
+commit (HALT to CAPTURE with sequence ``SEQ_EXIT``) is the exception. A
+minority taken there masks the core, and the exit's commit becomes the
+close of a forward recovery. The exit flag (``exit_resync_r``) is set, the
+second half runs from RESET to REOPEN as sequence ``SEQ_RESYNC``, and REOPEN
+then clears the mask and goes on to RELEASE as ``SEQ_EXIT`` with the cores
+still halted. A recovery or fail-stop clears the flag.
 
 A minority that would bring the count of its core to ``i_fault_limit``
 retires the core, sets the count to the limit and starts no sequence. The

@@ -131,9 +131,6 @@ The following parts are built only in part.
     request check of the 2-core build at skew 0. A read whose voted
     requests differ is returned with the error flag to all three cores, but
     it raises source 21 (TCM_RD) rather than source 23 (TCM_REQ).
-* The sequencer takes a minority during a lock exit, before its commit, as
-  a no majority, which is fail-stop there. Interface specification section
-  11.7 asks for a forward recovery merged with the exit instead.
 * The 3-core proofs of ``dv/formal/rsq_tmr.sby`` cover invariants of the
   masks, counts and retirement only. The forward-recovery path and its
   bound are checked by the unit tests and not proved, and ``fv_rsq`` runs

@@ -176,6 +176,7 @@ module hwd_rsq_seq
   logic rest_busy_r, rest_busy_nxt;
   logic cap_open_r, cap_open_nxt;
   logic cap_retry_r, cap_retry_nxt;
+  logic exit_resync_r, exit_resync_nxt;
   logic sw_pending_r, sw_pending_nxt;
   logic ni_arm_r, ni_arm_nxt;
   logic holdoff_r, holdoff_nxt;
@@ -301,6 +302,7 @@ module hwd_rsq_seq
       .i_drain_ok        (drain_ok_r),
       .i_replay_ok       (replay_ok_r),
       .i_cap_retry       (cap_retry_r),
+      .i_exit_resync     (exit_resync_r),
       .i_reset_held      (reset_held),
       .i_halt_settled    (halt_settled),
       .i_quiet_settled   (quiet_settled),
@@ -333,6 +335,7 @@ module hwd_rsq_seq
       .o_failstop_req_nxt(failstop_req_nxt),
       .o_source_nxt      (source_nxt),
       .o_cap_retry_nxt   (cap_retry_nxt),
+      .o_exit_resync_nxt (exit_resync_nxt),
       .o_enter_flush     (enter_flush),
       .o_enter_failstop  (enter_failstop),
       .o_limit_stop      (limit_stop),
@@ -628,6 +631,7 @@ module hwd_rsq_seq
       rest_busy_r    <= 1'b0;
       cap_open_r     <= 1'b0;
       cap_retry_r    <= 1'b0;
+      exit_resync_r  <= 1'b0;
       sw_pending_r   <= 1'b0;
       ni_arm_r       <= 1'b0;
       holdoff_r      <= 1'b0;
@@ -663,6 +667,7 @@ module hwd_rsq_seq
       rest_busy_r    <= rest_busy_nxt;
       cap_open_r     <= cap_open_nxt;
       cap_retry_r    <= cap_retry_nxt;
+      exit_resync_r  <= exit_resync_nxt;
       sw_pending_r   <= sw_pending_nxt;
       ni_arm_r       <= ni_arm_nxt;
       holdoff_r      <= holdoff_nxt;

@@ -69,6 +69,7 @@ module hwd_rsq_seq_core
   logic                 ignored;
   logic                 restoring;
   logic                 idle_state;
+  logic                 exit_open;
   logic                 minor_fail;
   logic                 accept;
 
@@ -83,8 +84,13 @@ module hwd_rsq_seq_core
   assign idle_state = (i_state == ST_SPLIT) || (i_state == ST_FAILSTOP) ||
       (i_state == ST_TEST_FAIL);
 
+  // A lock exit still has its own close to resynchronize from until its
+  // commit, so only a minority after that is taken as a no majority.
+  assign exit_open = (i_kind == SEQ_EXIT) && ((i_state == ST_HALT) || (i_state == ST_QUIESCE) ||
+      (i_state == ST_TEST) || (i_state == ST_REOPEN) || (i_state == ST_CAPTURE));
   assign minor_fail = named && !idle_state &&
-      (!one_named || restoring || i_mode_change || (!ignored && (excluded != '0)));
+      (!one_named || restoring || (i_mode_change && !exit_open) ||
+       (!ignored && (excluded != '0)));
   assign accept = named && one_named && !ignored && !minor_fail && !idle_state;
 
   // --------------------------------------------------------------------------

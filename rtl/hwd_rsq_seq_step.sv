@@ -22,6 +22,7 @@ module hwd_rsq_seq_step
     input logic         i_drain_ok,
     input logic         i_replay_ok,
     input logic         i_cap_retry,
+    input logic         i_exit_resync,
 
     // Waits
     input logic i_reset_held,
@@ -62,6 +63,7 @@ module hwd_rsq_seq_step
     output logic         o_failstop_req_nxt,
     output logic         o_source_nxt,
     output logic         o_cap_retry_nxt,
+    output logic         o_exit_resync_nxt,
 
     // Steps
     output logic o_enter_flush,
@@ -111,6 +113,7 @@ module hwd_rsq_seq_step
   logic         mask_clear;
   logic         close_first;
   logic         cap_retry_nxt;
+  logic         exit_resync_nxt;
   logic         cap_recover;
   logic         recover_req;
 
@@ -131,6 +134,7 @@ module hwd_rsq_seq_step
     failstop_req_nxt = i_failstop_req;
     source_nxt = i_source;
     cap_retry_nxt = i_cap_retry;
+    exit_resync_nxt = i_exit_resync;
     enter_flush = 1'b0;
     enter_failstop = 1'b0;
     limit_stop = 1'b0;
@@ -221,7 +225,12 @@ module hwd_rsq_seq_step
               resume_nxt = 1'b1;
             end
             SEQ_RESYNC: begin
-              if (i_resync_second) begin
+              if (i_resync_second && i_exit_resync) begin
+                state_nxt       = ST_RELEASE;
+                kind_nxt        = SEQ_EXIT;
+                mask_clear      = 1'b1;
+                exit_resync_nxt = 1'b0;
+              end else if (i_resync_second) begin
                 state_nxt  = ST_RESUME;
                 resume_nxt = 1'b1;
                 mask_clear = 1'b1;
@@ -254,8 +263,17 @@ module hwd_rsq_seq_step
 
       // Lock exit keeps the cores halted, and lock entry restarts them from
       // the checkpoint just committed along the start-up path.
+      // A minority taken during a lock exit makes its commit the close of a
+      // forward recovery, which then goes on to the release with the cores
+      // still halted.
       ST_COMMIT: begin
-        if (i_kind == SEQ_EXIT) begin
+        if ((i_kind == SEQ_EXIT) && i_resync_due) begin
+          state_nxt       = ST_RESET;
+          kind_nxt        = SEQ_RESYNC;
+          enter_hold      = 1'b1;
+          enter_second    = 1'b1;
+          exit_resync_nxt = 1'b1;
+        end else if (i_kind == SEQ_EXIT) begin
           state_nxt = ST_RELEASE;
         end else if (i_kind == SEQ_ENTER) begin
           state_nxt  = ST_RESET;
@@ -369,6 +387,7 @@ module hwd_rsq_seq_step
       enter_second = 1'b0;
       mask_clear = 1'b0;
       cap_retry_nxt = 1'b0;
+      exit_resync_nxt = 1'b0;
       abort_nxt = i_cap_open || i_rest_busy;
       discard_nxt = enter_flush;
       replay_nxt = enter_flush && !i_replay_busy;
@@ -385,6 +404,7 @@ module hwd_rsq_seq_step
   assign o_failstop_req_nxt = failstop_req_nxt;
   assign o_source_nxt       = source_nxt;
   assign o_cap_retry_nxt    = cap_retry_nxt;
+  assign o_exit_resync_nxt  = exit_resync_nxt;
   assign o_enter_flush      = enter_flush;
   assign o_enter_failstop   = enter_failstop;
   assign o_limit_stop       = limit_stop;
@@ -429,7 +449,8 @@ module hwd_rsq_seq_step
   assert property (disable iff (!i_rst_n) resync_start |-> i_state == ST_RUN);
 
   a_mask_clear_resumes :
-  assert property (disable iff (!i_rst_n) mask_clear |-> resume_nxt && i_kind == SEQ_RESYNC);
+  assert property (disable iff (!i_rst_n) mask_clear |->
+      (resume_nxt || state_nxt == ST_RELEASE) && i_kind == SEQ_RESYNC);
 
   a_failstop_kept :
   assert property (disable iff (!i_rst_n) i_state == ST_FAILSTOP |-> state_nxt == ST_FAILSTOP);

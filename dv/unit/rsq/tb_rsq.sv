@@ -46,64 +46,67 @@ module tb_rsq;
   // --------------------------------------------------------------------------
   // Clock and design under test
   // --------------------------------------------------------------------------
-  logic                        clk = 1'b0;
-  logic                        rst_n = 1'b0;
+  logic                 clk = 1'b0;
+  logic                 rst_n = 1'b0;
 
-  logic        [         31:0] epoch_timer = 32'hFFFF_0000;
-  logic        [         15:0] selftest_period = 16'hFFFF;
-  logic        [  FAULT_W-1:0] fault_limit = 3'd4;
-  logic        [  CLEAR_W-1:0] clear_epochs = 8'd100;
-  logic                        sw_close = 1'b0;
-  logic                        recover_req = 1'b0;
-  logic                        failstop = 1'b0;
-  logic        [MAX_CORES-1:0] minor        [2];
+  logic [         31:0] epoch_timer = 32'hFFFF_0000;
+  logic [         15:0] selftest_period = 16'hFFFF;
+  logic [  FAULT_W-1:0] fault_limit = 3'd4;
+  logic [  CLEAR_W-1:0] clear_epochs = 8'd100;
+  logic                 sw_close = 1'b0;
+  logic                 recover_req = 1'b0;
+  logic                 failstop = 1'b0;
+  logic                 split_req = 1'b0;
+  logic                 ckpt_stop = 1'b0;
+  logic [MAX_CORES-1:0] minor                       [              2];
 
-  logic                        halted;
-  logic                        quiet;
-  logic                        cap_done;
-  logic                        rest_done;
-  logic                        replay_done;
-  logic                        test_done;
+  logic                 halted;
+  logic                 quiet;
+  logic                 cap_done;
+  logic                 cap_fail;
+  logic                 rest_done;
+  logic                 replay_done;
+  logic                 test_done;
 
-  logic                        halt_req;
-  logic                        resume;
-  logic                        core_rst_n;
-  logic                        save_req;
-  logic                        quiesce;
-  logic                        irq_holdoff;
-  logic                        flag_clear;
-  logic                        ni_allow;
-  logic        [   SKEW_W-1:0] skew;
-  logic                        test_start;
-  logic                        test_active;
-  logic                        reopen       [2];
-  logic                        cap_start;
-  logic                        commit;
-  logic                        cap_abort;
-  logic                        rest_start;
-  logic                        discard;
-  logic                        drain;
-  logic                        replay;
-  logic                        split;
-  logic                        half_swap;
-  logic                        save_src;
-  tr_t                         src_rsq;
-  tr_t                         src_drain;
-  tr_t                         failstop_req;
-  logic        [  FAULT_W-1:0] fault_count;
-  logic        [   STAT_W-1:0] epoch_count;
-  logic        [   STAT_W-1:0] stall_cycles;
-  logic        [   STAT_W-1:0] close_count  [NUM_CLOSE_CAUSE];
-  logic        [   STAT_W-1:0] selftest_count;
-  logic        [   STAT_W-1:0] recovery_count;
-  logic        [          3:0] state;
-  logic        [MAX_CORES-1:0] mask_cmp     [2];
-  logic        [MAX_CORES-1:0] mask;
-  logic        [MAX_CORES-1:0] core_hold;
-  tr_t                         src_minor    [MAX_CORES];
-  tr_t                         src_retire   [MAX_CORES];
-  logic        [  FAULT_W-1:0] fwd_count    [MAX_CORES];
-  logic        [   STAT_W-1:0] resync_count;
+  logic                 halt_req;
+  logic                 resume;
+  logic                 core_rst_n;
+  logic                 save_req;
+  logic                 quiesce;
+  logic                 irq_holdoff;
+  logic                 flag_clear;
+  logic                 ni_allow;
+  logic [   SKEW_W-1:0] skew;
+  logic                 test_start;
+  logic                 test_active;
+  logic                 reopen                      [              2];
+  logic                 cap_start;
+  logic                 commit;
+  logic                 cap_abort;
+  logic                 rest_start;
+  logic                 discard;
+  logic                 drain;
+  logic                 replay;
+  logic                 split;
+  logic                 half_swap;
+  logic                 save_src;
+  tr_t                  src_rsq;
+  tr_t                  src_drain;
+  tr_t                  failstop_req;
+  logic [  FAULT_W-1:0] fault_count;
+  logic [   STAT_W-1:0] epoch_count;
+  logic [   STAT_W-1:0] stall_cycles;
+  logic [   STAT_W-1:0] close_count                 [NUM_CLOSE_CAUSE];
+  logic [   STAT_W-1:0] selftest_count;
+  logic [   STAT_W-1:0] recovery_count;
+  logic [          3:0] state;
+  logic [MAX_CORES-1:0] mask_cmp                    [              2];
+  logic [MAX_CORES-1:0] mask;
+  logic [MAX_CORES-1:0] core_hold;
+  tr_t                  src_minor                   [      MAX_CORES];
+  tr_t                  src_retire                  [      MAX_CORES];
+  logic [  FAULT_W-1:0] fwd_count                   [      MAX_CORES];
+  logic [   STAT_W-1:0] resync_count;
 
   initial begin
     forever begin
@@ -134,7 +137,7 @@ module tb_rsq;
       .i_halted         (halted),
       .i_quiet          (quiet),
       .i_cap_done       (cap_done),
-      .i_cap_fail       (1'b0),
+      .i_cap_fail       (cap_fail),
       .i_rest_done      (rest_done),
       .i_replay_done    (replay_done),
       .i_drained        (1'b1),
@@ -144,10 +147,10 @@ module tb_rsq;
       .i_test_pass      (1'b1),
       .i_recover_req    (recover_req),
       .i_failstop       (failstop),
-      .i_ckpt_stop      (1'b0),
+      .i_ckpt_stop      (ckpt_stop),
       .i_minor          (minor),
       .i_selftest_req   (1'b0),
-      .i_split_req      (1'b0),
+      .i_split_req      (split_req),
       .i_split_src      (1'b0),
       .i_idle           (1'b1),
       .o_halt_req       (halt_req),
@@ -202,6 +205,12 @@ module tb_rsq;
   int         rest_wait;
   int         test_wait;
   int         replay_wait;
+  int         failing_captures = 0;
+
+  // Captures that the test asks to fail end with a capture fault
+  always @(posedge clk) begin
+    if (rst_n && cap_fail) failing_captures <= failing_captures - 1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -223,7 +232,8 @@ module tb_rsq;
 
   assign halted      = &halt_line;
   assign quiet       = &quiet_line;
-  assign cap_done    = (cap_wait == 1);
+  assign cap_done    = (cap_wait == 1) && (failing_captures == 0);
+  assign cap_fail    = (cap_wait == 1) && (failing_captures != 0);
   assign rest_done   = (rest_wait == 1);
   assign test_done   = (test_wait == 1);
   assign replay_done = (replay_wait == 1);
@@ -245,7 +255,7 @@ module tb_rsq;
 
   // Event counts and the state path, recorded while record is set
   bit         record = 1'b0;
-  rsq_state_e path         [$];
+  rsq_state_e path          [$];
   int         commits;
   int         discards;
   int         replays;
@@ -258,14 +268,14 @@ module tb_rsq;
   always @(posedge clk) begin
     if (record && rst_n) begin
       if (path.size() == 0 || path[$] != rsq_state_e'(state)) path.push_back(rsq_state_e'(state));
-      commits     += int'(commit);
-      discards    += int'(discard);
-      replays     += int'(replay);
-      cap_starts  += int'(cap_start);
+      commits += int'(commit);
+      discards += int'(discard);
+      replays += int'(replay);
+      cap_starts += int'(cap_start);
       rest_starts += int'(rest_start);
-      resumes     += int'(resume);
-      aborts      += int'(cap_abort);
-      rsq_raised  += int'(src_rsq != TR_OK);
+      resumes += int'(resume);
+      aborts += int'(cap_abort);
+      rsq_raised += int'(src_rsq != TR_OK);
     end
   end
 
@@ -552,6 +562,135 @@ module tb_rsq;
     expect_equal("MINOR2 not raised", src_minor[2] != TR_OK, 0);
   endtask
 
+  // A capture fault at a close rolls back to the older checkpoint
+  task automatic test_capture_close();
+    logic [STAT_W-1:0] recoveries;
+    block_reset();
+    recoveries = recovery_count;
+    start_record();
+    failing_captures = 1;
+    @(negedge clk);
+    sw_close = 1'b1;
+    @(negedge clk);
+    sw_close = 1'b0;
+    wait_state(ST_FLUSH);
+    wait_running();
+    record = 1'b0;
+    expect_equal("commits", commits, 0);
+    expect_equal("aborts", aborts, 1);
+    expect_equal("discards", discards, 1);
+    expect_equal("restore starts", rest_starts, 1);
+    expect_equal("RECOVERY_COUNT", recovery_count, recoveries + 1);
+    expect_equal("fault count", fault_count, 1);
+    expect_equal("fail-stop request", failstop_req != TR_OK, 0);
+  endtask
+
+  // Lock exit, then a lock entry whose first captures fail
+  task automatic exit_to_split();
+    @(negedge clk);
+    split_req = 1'b1;
+    wait_state(ST_SPLIT);
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic test_capture_entry();
+    block_reset();
+    exit_to_split();
+    start_record();
+    failing_captures = 1;
+    @(negedge clk);
+    split_req = 1'b0;
+    wait_running();
+    record = 1'b0;
+    expect_equal("one fault, capture starts", cap_starts, 2);
+    expect_equal("one fault, commits", commits, 1);
+    expect_equal("one fault, fail-stop request", failstop_req != TR_OK, 0);
+    expect_equal("one fault, split", split, 0);
+
+    exit_to_split();
+    start_record();
+    failing_captures = 2;
+    @(negedge clk);
+    split_req = 1'b0;
+    wait_state(ST_FAILSTOP);
+    repeat (20) @(posedge clk);
+    record = 1'b0;
+    expect_equal("two faults, capture starts", cap_starts, 2);
+    expect_equal("two faults, commits", commits, 0);
+    expect_equal("two faults, resumes", resumes, 0);
+    expect_equal("two faults, fail-stop request", failstop_req != TR_OK, 1);
+  endtask
+
+  // A failed restore stops the sequencer with no resume
+  task automatic test_ckpt_stop();
+    block_reset();
+    start_record();
+    @(negedge clk);
+    recover_req = 1'b1;
+    @(negedge clk);
+    recover_req = 1'b0;
+    wait_state(ST_RESTORE);
+    @(negedge clk);
+    ckpt_stop = 1'b1;
+    repeat (200) @(posedge clk);
+    record = 1'b0;
+    expect_equal("state", state, ST_FAILSTOP);
+    expect_equal("resumes", resumes, 0);
+    expect_equal("fail-stop request", failstop_req != TR_OK, 1);
+    expect_equal("core resets", core_rst_n, 0);
+  endtask
+
+  // A minority during a lock exit, before its commit, joins the exit
+  task automatic test_exit_minor();
+    rsq_state_e wanted[$];
+    block_reset();
+    start_record();
+    @(negedge clk);
+    split_req = 1'b1;
+    wait_state(ST_QUIESCE);
+    name_minor(2);
+    expect_equal("mask after the verdict", mask, 3'b100);
+    wait_state(ST_SPLIT);
+    repeat (20) @(posedge clk);
+    record = 1'b0;
+    wanted = '{
+        ST_RUN,
+        ST_HALT,
+        ST_QUIESCE,
+        ST_TEST,
+        ST_REOPEN,
+        ST_CAPTURE,
+        ST_COMMIT,
+        ST_RESET,
+        ST_HALT,
+        ST_RESTORE,
+        ST_QUIESCE,
+        ST_TEST,
+        ST_REOPEN,
+        ST_RELEASE,
+        ST_SPLIT
+    };
+    expect_path("lock exit with a forward recovery", wanted);
+    expect_equal("commits", commits, 1);
+    expect_equal("restore starts", rest_starts, 1);
+    expect_equal("discards", discards, 0);
+    expect_equal("resumes", resumes, 1);
+    expect_equal("mask", mask, 0);
+    expect_equal("split", split, 1);
+    expect_equal("RESYNC_COUNT", resync_count, 1);
+    expect_equal("fail-stop request", failstop_req != TR_OK, 0);
+
+    // After the commit of the exit a minority is a no majority
+    split_req = 1'b0;
+    wait_running();
+    @(negedge clk);
+    split_req = 1'b1;
+    wait_state(ST_RELEASE);
+    name_minor(1);
+    repeat (20) @(posedge clk);
+    expect_equal("late minority, state", state, ST_FAILSTOP);
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -560,13 +699,17 @@ module tb_rsq;
     if (!$value$plusargs("test=%s", test_name)) test_name = "forward";
 
     case (test_name)
-      "forward":     test_forward();
-      "retire":      test_retire();
-      "clear":       test_clear();
-      "no_majority": test_no_majority();
-      "copies":      test_copies();
-      "collide":     test_collide();
-      default:       fail({"unknown test ", test_name});
+      "forward":       test_forward();
+      "retire":        test_retire();
+      "clear":         test_clear();
+      "no_majority":   test_no_majority();
+      "copies":        test_copies();
+      "collide":       test_collide();
+      "capture_close": test_capture_close();
+      "capture_entry": test_capture_entry();
+      "ckpt_stop":     test_ckpt_stop();
+      "exit_minor":    test_exit_minor();
+      default:         fail({"unknown test ", test_name});
     endcase
 
     repeat (10) @(posedge clk);
