@@ -437,8 +437,8 @@ the last committed checkpoint, and the other takes captures. After reset
 buffer 0 is active and holds no words.
 
 ``i_cap_start`` opens a capture into the inactive buffer and ``o_cap_open``
-stays high until the word with ``last`` is stored. Words beyond 256 are
-dropped. Each word arrives with check bits over its data and last flag,
+stays high until the word with ``last`` is taken. A word that finds the
+address count at 256 is not written and fails the capture. Each word arrives with check bits over its data and last flag,
 formed by the channel from the check copy. The engine decodes the word as it
 arrives, then adds the columns of the buffer number and of the word index to
 its check bits before the write. The folded address is given in the next

@@ -57,13 +57,18 @@ module hwd_ckpt
   logic         [STATE_CNT_W-1:0] cap_count_r;
   logic         [STATE_CNT_W-1:0] cap_index_r;
   logic                           cap_fault_r;
+  logic                           cap_take;
   logic                           cap_write;
   logic                           cap_last;
   logic                           cap_bad;
   logic                           cap_clean;
 
-  assign cap_write = open_r && i_save_valid && cap_count_r < MAX_WORDS;
-  assign cap_last  = cap_write && i_save.last;
+  // A word that finds the address count at the end of the buffer is not
+  // written, and the capture is failed rather than left open without its
+  // last word.
+  assign cap_take  = open_r && i_save_valid;
+  assign cap_write = cap_take && cap_count_r < MAX_WORDS;
+  assign cap_last  = cap_take && i_save.last;
   assign cap_clean = !cap_fault_r && !cap_bad;
 
   always_ff @(posedge i_clk) begin
@@ -94,8 +99,8 @@ module hwd_ckpt
         cap_count_r     <= '0;
         cap_index_r     <= '0;
         cap_fault_r     <= 1'b0;
-      end else if (cap_write) begin
-        cap_count_r <= cap_count_r + 1'b1;
+      end else if (cap_take) begin
+        if (cap_write) cap_count_r <= cap_count_r + 1'b1;
         cap_index_r <= cap_index_r + 1'b1;
         if (cap_bad) cap_fault_r <= 1'b1;
         if (cap_last) begin
@@ -139,7 +144,7 @@ module hwd_ckpt
       .o_check(cap_check)
   );
 
-  assign cap_bad = cap_check != i_save.check;
+  assign cap_bad = cap_check != i_save.check || !cap_write;
 
   // Buffer and index columns only, added to the channel's check bits
   hwd_secded_enc #(
@@ -345,7 +350,7 @@ module hwd_ckpt
       cap_bad_r    <= 1'b0;
     end else begin
       ctl_differ_r <= ctl_differ;
-      cap_bad_r    <= cap_write && cap_bad;
+      cap_bad_r    <= cap_take && cap_bad;
       if (ctl_differ_r || ue_r || count_fault) stop_r <= 1'b1;
     end
   end
@@ -373,14 +378,13 @@ module hwd_ckpt
   ));
 
   a_no_capture_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      open_r && i_save_valid |-> cap_count_r < MAX_WORDS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_take |-> cap_write);
 
   a_commit_after_capture :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> captured_r);
 
   a_no_capture_during_restore :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rest_busy_r |-> !cap_write);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rest_busy_r |-> !cap_take);
 
   a_abort_drops_restore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !rest_busy_r && !o_rest.valid);
