@@ -305,24 +305,24 @@ below.
      - Only the last flag is folded into a word's check bits. A stuck address bit of a buffer RAM, or a capture or restore count that skips, moves words between rows with valid check bits, and the next lock entry loads the same wrong words into all cores, which then run on without a mismatch.
      - high
      - The check bits cover the buffer number, the word index and the last flag. The index is counted by ``cap_index_r`` and ``rest_index_r``, separate from the counts that address the RAM, so a word read from the wrong row decodes as uncorrectable. The two word-count copies are loaded from the address count and the index count, and a restore whose two counts differ at its end, or that runs out of words before its last flag, stops the sequencer.
-     - CK01_TESTS
+     - ``top.ckpt.address_entry_b0_s1``, ``_b1_s3``, ``top.ckpt.address_rollback_b0_s0``, ``_b1_s2`` (a RAM address bit stuck at a lock entry and at a rollback), ``top.ckpt.capture_stuck_s0``, ``top.ckpt.capture_skip_s2``, ``top.ckpt.restore_stuck_s1``, ``top.ckpt.restore_skip_s3``
    * - CK-02
      - ``active_r``, ``captured_r`` and ``words_r`` are single registers. With the select stuck every lock entry restores the stale buffer, and a flip of it between a commit and a rollback restores a state that matches neither the undo log nor the held writes.
      - high
      - The select, the captured flag and both word counts are held in two copies. Copy 0 selects and bounds the RAM and copy 1 gives the buffer number and last flag of the code. The copies are compared in every cycle, and a difference raises CKPT_CTL (source 30) and ends in fail-stop whatever its reaction.
-     - CK02_TESTS
+     - ``top.ckpt.active_flip_s0``, ``top.ckpt.active_stuck_s1``, ``top.ckpt.captured_stuck_s2``, ``top.ckpt.words_flip_s3`` (each followed by a recovery, fail-stop before any resume)
    * - CK-03
      - A captured word whose two check-bit sets differ is stored uncorrectable and found only at the next restore, which ends in fail-stop. A buffer replaced before any restore hides the fault.
      - medium
      - The store checks every word as it takes it and raises CKPT_CAP (source 31) for a word that fails. A failed capture ends with ``o_cap_fail`` and is never committed. At an epoch close the sequencer takes it as a recover request and rolls back to the older buffer. At a lock entry it repeats the capture once, and a second failure ends in fail-stop.
-     - CK03_TESTS
+     - ``top.ckpt.check_close_own_s1``, ``top.ckpt.check_close_copy_s2`` (rollback to the older buffer, final TCM and system images against the fault-free run), ``top.ckpt.check_entry_flip_own_s0``, ``top.ckpt.check_entry_flip_copy_s3`` (repeated capture), ``top.ckpt.check_entry_stuck_own_s2``, ``top.ckpt.check_entry_stuck_copy_s1`` (fail-stop), ``top.ckpt.capture_data_s1``, ``top.ckpt.capture_copy_s1``
    * - CK-04
      - An uncorrectable restore word is handed to the cores, and under a CKPT_UE reaction other than fail-stop or recover the cores resume with it.
      - high
      - An uncorrectable word found by the store's decoder or by a core's restore decoder stops the sequencer in FAILSTOP with ``o_failstop_req`` non-code, whatever the reaction of source 9, so no core is resumed.
-     - CK04_TESTS
+     - ``top.ckpt.ue_log_s0``, ``top.ckpt.ue_irq_s1``, ``top.ckpt.ue_nmi_s2``, ``top.ckpt.ue_recover_s3``, ``top.ckpt.ue_failstop_s1`` (every reaction code of CKPT_UE from 0 to 4)
    * - CK-05
      - During a lock entry ``o_cmp_b`` repeats ``o_cmp_a``, so both check-bit sets of a captured word are formed from one staged word, and a fault ahead of the stage registers is stored with valid check bits.
      - medium
      - During a lock entry the check copy of the save word comes from a select of its own of the source core's save stream (``entry_save``), so the two check-bit sets are formed from two separately registered copies (``s1_save_data_r`` and ``s1_save_copy_r``). The compare vectors are unchanged, so the comparators stay quiet in split mode.
-     - CK05_TESTS
+     - ``top.ckpt.staged_data_s1``, ``top.ckpt.staged_copy_s2`` (a staged word copy stuck through a lock entry, fail-stop with nothing committed)
