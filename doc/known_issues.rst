@@ -131,6 +131,10 @@ The following parts are built only in part.
     request check of the 2-core build at skew 0. A read whose voted
     requests differ is returned with the error flag to all three cores, but
     it raises source 21 (TCM_RD) rather than source 23 (TCM_REQ).
+* A minority taken during a lock exit, before its commit, now joins the
+  exit as a forward recovery (interface section 11.7). Only the unit test
+  ``unit.rsq.exit_minor`` covers it, and no 3-core top-level test makes a
+  minority during a lock exit.
 * The 3-core proofs of ``dv/formal/rsq_tmr.sby`` cover invariants of the
   masks, counts and retirement only. The forward-recovery path and its
   bound are checked by the unit tests and not proved, and ``fv_rsq`` runs
@@ -357,21 +361,6 @@ TCM
 
 Checkpoint
 
-* A captured word whose two check-bit sets disagree is stored uncorrectable
-  and reported only when a restore reads it, as CKPT_UE (fail-stop by
-  default). The capture is not retried, so one transient behind the compare
-  tap turns the next rollback into fail-stop, and a checkpoint that is
-  replaced before any rollback hides the transient altogether.
-* Only the last flag is folded into a checkpoint word's check bits, not its
-  index. A stuck address bit of a checkpoint buffer, or a fault in the
-  capture or restore counters, moves words with valid check bits and is not
-  found by the decoders.
-* During a lock entry the source core's save stream takes core 0's place in
-  the staged vector and ``o_cmp_b`` repeats ``o_cmp_a``, so both check-bit
-  sets are formed from one staged word. A fault on that word ahead of the
-  stage registers is stored with valid check bits.
-* A core is given an uncorrectable restore word as it arrived. Under a
-  CKPT_UE reaction other than fail-stop or recover the cores resume with it.
 * A buffer RAM whose write enable sticks at 0, or that drops a write,
   keeps the words of its previous capture, and their check bits match their
   buffer and index. No capture generation is folded into the code, so a
@@ -386,7 +375,8 @@ Checkpoint
 * The sequencer proofs (``dv/formal/rsq.sby``, ``rsq_tmr.sby``) tie
   ``i_cap_fail`` and ``i_ckpt_stop`` to 0. The capture retry, the rollback
   on a failed capture and the checkpoint stop are checked by the step
-  module's assertions and by the top-level tests only.
+  module's assertions, by ``unit.rsq.capture_close``, ``capture_entry`` and
+  ``ckpt_stop``, and by the top-level tests only.
 * The checkpoint path tests hold the bit inverted for a whole save or
   restore stream. A fault on a single word is covered only by the buffer
   flip tests.
