@@ -262,10 +262,9 @@ module hwd_rsq_seq_step
       end
 
       // Lock exit keeps the cores halted, and lock entry restarts them from
-      // the checkpoint just committed along the start-up path.
-      // A minority taken during a lock exit makes its commit the close of a
-      // forward recovery, which then goes on to the release with the cores
-      // still halted.
+      // the checkpoint just committed along the start-up path. A minority
+      // taken during a lock exit makes its commit the close of a forward
+      // recovery, which goes on to the release with the cores still halted.
       ST_COMMIT: begin
         if ((i_kind == SEQ_EXIT) && i_resync_due) begin
           state_nxt       = ST_RESET;
