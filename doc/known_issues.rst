@@ -131,9 +131,10 @@ The following parts are built only in part.
     request check of the 2-core build at skew 0. A read whose voted
     requests differ is returned with the error flag to all three cores, but
     it raises source 21 (TCM_RD) rather than source 23 (TCM_REQ).
-* The sequencer takes a minority during a lock exit, before its commit, as
-  a no majority, which is fail-stop there. Interface specification section
-  11.7 asks for a forward recovery merged with the exit instead.
+* A minority taken during a lock exit, before its commit, now joins the
+  exit as a forward recovery (interface section 11.7). Only the unit test
+  ``unit.rsq.exit_minor`` covers it, and no 3-core top-level test makes a
+  minority during a lock exit.
 * The 3-core proofs of ``dv/formal/rsq_tmr.sby`` cover invariants of the
   masks, counts and retirement only. The forward-recovery path and its
   bound are checked by the unit tests and not proved, and ``fv_rsq`` runs
@@ -372,21 +373,22 @@ TCM
 
 Checkpoint
 
-* A captured word whose two check-bit sets disagree is stored uncorrectable
-  and reported only when a restore reads it, as CKPT_UE (fail-stop by
-  default). The capture is not retried, so one transient behind the compare
-  tap turns the next rollback into fail-stop, and a checkpoint that is
-  replaced before any rollback hides the transient altogether.
-* Only the last flag is folded into a checkpoint word's check bits, not its
-  index. A stuck address bit of a checkpoint buffer, or a fault in the
-  capture or restore counters, moves words with valid check bits and is not
-  found by the decoders.
-* During a lock entry the source core's save stream takes core 0's place in
-  the staged vector and ``o_cmp_b`` repeats ``o_cmp_a``, so both check-bit
-  sets are formed from one staged word. A fault on that word ahead of the
-  stage registers is stored with valid check bits.
-* A core is given an uncorrectable restore word as it arrived. Under a
-  CKPT_UE reaction other than fail-stop or recover the cores resume with it.
+* A buffer RAM whose write enable sticks at 0, or that drops a write,
+  keeps the words of its previous capture, and their check bits match their
+  buffer and index. No capture generation is folded into the code, so a
+  restore from that buffer loads an older state that decodes clean.
+* A RAM row read in place of another whose index differs in three or more
+  bits can decode as a corrected data bit, as with any SECDED code. A stuck
+  address bit differs in one bit and a skipped count is caught by the count
+  compare, so only a fault inside the RAM's own row decode is exposed.
+* A difference between the two copies of the store's control ends in
+  fail-stop even while the cores run, so a transient upset of one copy
+  stops the block although the committed checkpoint may still be good.
+* The sequencer proofs (``dv/formal/rsq.sby``, ``rsq_tmr.sby``) tie
+  ``i_cap_fail`` and ``i_ckpt_stop`` to 0. The capture retry, the rollback
+  on a failed capture and the checkpoint stop are checked by the step
+  module's assertions, by ``unit.rsq.capture_close``, ``capture_entry`` and
+  ``ckpt_stop``, and by the top-level tests only.
 * The checkpoint path tests hold the bit inverted for a whole save or
   restore stream. A fault on a single word is covered only by the buffer
   flip tests.
@@ -431,6 +433,18 @@ Layout and equivalence
   commit buffer. This RTL has not been laid out, so the layout, equivalence
   and gate-level figures of the README are those of release 1.0, and the
   3-core build has not been synthesized.
+* The checkpoint store's folded buffer and index, its duplicated control,
+  the capture-fault handling and the restore stop were synthesized once in
+  the 2-core build with 3 threads (``make synth``). The core clock gives
+  -51.4 ps before buffer repair, and the estimate of the layout meets it
+  with 40 ps to spare. The worst path runs from ``running_r`` through the
+  32-bit epoch timer decrement of sequencer copy 0 to ``timer_r[30]``,
+  which the change does not touch, and every other endpoint in the report
+  has at least +16.0 ps, none of them in the checkpoint store or the
+  channel's stage. The block has 191,338 cells and 89,025 um2, 846 cells
+  and 76 um2 more than the run with 4 threads listed above. The runs differ
+  in thread count, so the slack difference is not a measured cost of the
+  change.
 * Hold is repaired on estimated wires with an 80 ps margin, because the
   extracted paths come out faster. The margin adds 43,452 hold buffers,
   about a quarter of the cells. The stock flow has no hold repair on the
