@@ -1422,4 +1422,229 @@ module hwd_tb_top
     return 1;
   endfunction
 
+
+  // --------------------------------------------------------------------------
+  // Checkpoint store control faults
+  // --------------------------------------------------------------------------
+  // Registers of the store and of the save stage, by point number: capture
+  // count (0), capture index (1), restore count (2), restore index (3),
+  // active select copies (4, 5), captured flag copies (6, 7), word counts of
+  // buffers 0 and 1 in copy 0 (8, 9) and copy 1 (10, 11), and the staged save
+  // word, first copy (12) and check copy (13). tb_ckpt_peek reads a point,
+  // tb_ckpt_deposit writes it once as an upset would, and tb_ckpt_hold forces
+  // points 0 to 7, 12 and 13 to a value until released. A word count is an
+  // element of an array and is never forced.
+  //
+  // tb_ckpt_address holds address bits of one buffer's RAM at a value.
+  // tb_ckpt_check holds one check-bit generator of the save stage: the
+  // staged word's (0) or the check copy's (1), at a constant (mode 1) or at
+  // the inverse of the other generator (mode 2). Mode 0 releases it.
+  export "DPI-C" function tb_ckpt_peek;
+  export "DPI-C" function tb_ckpt_deposit;
+  export "DPI-C" function tb_ckpt_hold;
+  export "DPI-C" function tb_ckpt_address;
+  export "DPI-C" function tb_ckpt_check;
+
+`ifndef GATE_LEVEL
+  localparam int CTL_POINTS = 14;
+  localparam int CTL_HELD = 8;
+  localparam int COUNT_W = $bits(u_dut.u_ckpt.cap_count_r);
+  localparam int INDEX_W = $bits(u_dut.u_ckpt.cap_index_r);
+  localparam int ISSUE_W = $bits(u_dut.u_ckpt.issue_count_r);
+  localparam int REST_INDEX_W = $bits(u_dut.u_ckpt.rest_index_r);
+  localparam int WORDS_W = $bits(u_dut.u_ckpt.words_r[0]);
+  localparam int STAGED_W = $bits(u_dut.u_chan.u_stage.s1_save_data_r);
+  localparam int CKPT_ADDR_W = $clog2(STATE_WORDS);
+  localparam int SAVE_CHECK_W = $bits(u_dut.u_chan.u_stage.save_own_check);
+
+  logic [CTL_POINTS-1:0] ctl_hold_on = '0;
+  logic [          63:0] ctl_hold_value[CTL_POINTS];
+
+  logic [           1:0] address_on = '0;
+  logic [CKPT_ADDR_W-1:0] address_mask[2];
+  logic [CKPT_ADDR_W-1:0] address_value[2];
+
+  logic [           1:0] check_mode[2];
+  logic [SAVE_CHECK_W-1:0] check_value[2];
+
+  initial begin
+    for (int point = 0; point < CTL_POINTS; point++) ctl_hold_value[point] = '0;
+    for (int k = 0; k < 2; k++) begin
+      address_mask[k]  = '0;
+      address_value[k] = '0;
+      check_mode[k]    = '0;
+      check_value[k]   = '0;
+    end
+  end
+
+  function automatic longint tb_ckpt_peek(input int point);
+    case (point)
+      0: return longint'(u_dut.u_ckpt.cap_count_r);
+      1: return longint'(u_dut.u_ckpt.cap_index_r);
+      2: return longint'(u_dut.u_ckpt.issue_count_r);
+      3: return longint'(u_dut.u_ckpt.rest_index_r);
+      4: return longint'(u_dut.u_ckpt.active_r);
+      5: return longint'(u_dut.u_ckpt.active_copy_r);
+      6: return longint'(u_dut.u_ckpt.captured_r);
+      7: return longint'(u_dut.u_ckpt.captured_copy_r);
+      8: return longint'(u_dut.u_ckpt.words_r[0]);
+      9: return longint'(u_dut.u_ckpt.words_r[1]);
+      10: return longint'(u_dut.u_ckpt.words_copy_r[0]);
+      11: return longint'(u_dut.u_ckpt.words_copy_r[1]);
+      12: return longint'(u_dut.u_chan.u_stage.s1_save_data_r);
+      13: return longint'(u_dut.u_chan.u_stage.s1_save_copy_r);
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic int tb_ckpt_deposit(input int point, input longint value);
+    case (point)
+      0: u_dut.u_ckpt.cap_count_r = COUNT_W'(value);
+      1: u_dut.u_ckpt.cap_index_r = INDEX_W'(value);
+      2: u_dut.u_ckpt.issue_count_r = ISSUE_W'(value);
+      3: u_dut.u_ckpt.rest_index_r = REST_INDEX_W'(value);
+      4: u_dut.u_ckpt.active_r = value[0];
+      5: u_dut.u_ckpt.active_copy_r = value[0];
+      6: u_dut.u_ckpt.captured_r = value[0];
+      7: u_dut.u_ckpt.captured_copy_r = value[0];
+      8: u_dut.u_ckpt.words_r[0] = WORDS_W'(value);
+      9: u_dut.u_ckpt.words_r[1] = WORDS_W'(value);
+      10: u_dut.u_ckpt.words_copy_r[0] = WORDS_W'(value);
+      11: u_dut.u_ckpt.words_copy_r[1] = WORDS_W'(value);
+      12: u_dut.u_chan.u_stage.s1_save_data_r = STAGED_W'(value);
+      13: u_dut.u_chan.u_stage.s1_save_copy_r = STAGED_W'(value);
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  function automatic int tb_ckpt_hold(input int point, input longint value, input int enable);
+    if (point < 0 || point >= CTL_POINTS || (point >= CTL_HELD && point < 12)) return 0;
+    ctl_hold_value[point] = value;
+    ctl_hold_on[point]    = enable != 0;
+    return 1;
+  endfunction
+
+  function automatic int tb_ckpt_address(input int buffer, input int mask, input int value,
+                                         input int enable);
+    if (buffer < 0 || buffer > 1) return 0;
+    address_mask[buffer]  = CKPT_ADDR_W'(mask);
+    address_value[buffer] = CKPT_ADDR_W'(value);
+    address_on[buffer]    = enable != 0;
+    return 1;
+  endfunction
+
+  function automatic int tb_ckpt_check(input int point, input int mode, input int value);
+    if (point < 0 || point > 1 || mode < 0 || mode > 2) return 0;
+    check_mode[point]  = 2'(mode);
+    check_value[point] = SAVE_CHECK_W'(value);
+    return 1;
+  endfunction
+
+  // One block per net, so that no block reads a net that its own force
+  // drives
+  always @(*) begin
+    if (ctl_hold_on[0]) force u_dut.u_ckpt.cap_count_r = COUNT_W'(ctl_hold_value[0]);
+    else release u_dut.u_ckpt.cap_count_r;
+  end
+
+  always @(*) begin
+    if (ctl_hold_on[1]) force u_dut.u_ckpt.cap_index_r = INDEX_W'(ctl_hold_value[1]);
+    else release u_dut.u_ckpt.cap_index_r;
+  end
+
+  always @(*) begin
+    if (ctl_hold_on[2]) force u_dut.u_ckpt.issue_count_r = ISSUE_W'(ctl_hold_value[2]);
+    else release u_dut.u_ckpt.issue_count_r;
+  end
+
+  always @(*) begin
+    if (ctl_hold_on[3]) force u_dut.u_ckpt.rest_index_r = REST_INDEX_W'(ctl_hold_value[3]);
+    else release u_dut.u_ckpt.rest_index_r;
+  end
+
+  always @(*) begin
+    if (ctl_hold_on[4]) force u_dut.u_ckpt.active_r = ctl_hold_value[4][0];
+    else release u_dut.u_ckpt.active_r;
+  end
+
+  always @(*) begin
+    if (ctl_hold_on[5]) force u_dut.u_ckpt.active_copy_r = ctl_hold_value[5][0];
+    else release u_dut.u_ckpt.active_copy_r;
+  end
+
+  always @(*) begin
+    if (ctl_hold_on[6]) force u_dut.u_ckpt.captured_r = ctl_hold_value[6][0];
+    else release u_dut.u_ckpt.captured_r;
+  end
+
+  always @(*) begin
+    if (ctl_hold_on[7]) force u_dut.u_ckpt.captured_copy_r = ctl_hold_value[7][0];
+    else release u_dut.u_ckpt.captured_copy_r;
+  end
+
+  always @(*) begin
+    if (ctl_hold_on[12]) force u_dut.u_chan.u_stage.s1_save_data_r = STAGED_W'(ctl_hold_value[12]);
+    else release u_dut.u_chan.u_stage.s1_save_data_r;
+  end
+
+  always @(*) begin
+    if (ctl_hold_on[13]) force u_dut.u_chan.u_stage.s1_save_copy_r = STAGED_W'(ctl_hold_value[13]);
+    else release u_dut.u_chan.u_stage.s1_save_copy_r;
+  end
+
+  // The macros' address inputs are forced from the RAM's own input, which
+  // keeps the driven address.
+  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_ckpt_address
+    logic [CKPT_ADDR_W-1:0] stuck_address;
+
+    assign stuck_address = (u_dut.u_ckpt.g_buffer[buffer].u_ram.i_addr & ~address_mask[buffer]) |
+        (address_value[buffer] & address_mask[buffer]);
+
+    for (genvar col = 0; col < 3; col++) begin : g_col
+      always @(*) begin
+        if (address_on[buffer])
+          force u_dut.u_ckpt.g_buffer[buffer].u_ram.g_row[0].g_col[col].g_256x32.u_macro.addr_in =
+              stuck_address;
+        else release u_dut.u_ckpt.g_buffer[buffer].u_ram.g_row[0].g_col[col].g_256x32.u_macro.addr_in;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (check_mode[0] == 2'd1) force u_dut.u_chan.u_stage.save_own_check = check_value[0];
+    else if (check_mode[0] == 2'd2)
+      force u_dut.u_chan.u_stage.save_own_check = ~u_dut.u_chan.u_stage.save_copy_check;
+    else release u_dut.u_chan.u_stage.save_own_check;
+  end
+
+  always @(*) begin
+    if (check_mode[1] == 2'd1) force u_dut.u_chan.u_stage.save_copy_check = check_value[1];
+    else if (check_mode[1] == 2'd2)
+      force u_dut.u_chan.u_stage.save_copy_check = ~u_dut.u_chan.u_stage.save_own_check;
+    else release u_dut.u_chan.u_stage.save_copy_check;
+  end
+`else
+  function automatic longint tb_ckpt_peek(input int point);
+    return -1;
+  endfunction
+
+  function automatic int tb_ckpt_deposit(input int point, input longint value);
+    return 0;
+  endfunction
+
+  function automatic int tb_ckpt_hold(input int point, input longint value, input int enable);
+    return 0;
+  endfunction
+
+  function automatic int tb_ckpt_address(input int buffer, input int mask, input int value,
+                                         input int enable);
+    return 0;
+  endfunction
+
+  function automatic int tb_ckpt_check(input int point, input int mode, input int value);
+    return 0;
+  endfunction
+`endif
+
 endmodule
