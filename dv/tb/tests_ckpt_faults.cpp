@@ -357,6 +357,12 @@ bool finish_lock(Harness &h, Watch &watch) {
 // ----------------------------------------------------------------------------
 // Verdicts
 // ----------------------------------------------------------------------------
+std::string store_source_name(int source) {
+  if (source == SRC_CKPT_CTL) return "CKPT_CTL";
+  if (source == SRC_CKPT_CAP) return "CKPT_CAP";
+  return source_name(source);
+}
+
 // Fail-stop with one of the named sources, and the watch clean
 void expect_failstop(Harness &h, const Watch &watch, const std::vector<int> &sources, const std::string &fault) {
   uint64_t status = h.fault_status();
@@ -369,7 +375,7 @@ void expect_failstop(Harness &h, const Watch &watch, const std::vector<int> &sou
   std::string names;
   for (int source : sources) {
     named |= (status >> source & 1) != 0;
-    names += (names.empty() ? "" : " or ") + std::string(source_name(source));
+    names += (names.empty() ? "" : " or ") + store_source_name(source);
   }
   if (!named) h.fail(fault + " raised neither " + names + ", status " + hex(status));
   if (!(read_reg(h, reg::STATUS) & reg::STATUS_FAILSTOP)) h.fail("STATUS.FAILSTOP clear after " + fault);
@@ -432,7 +438,7 @@ void address_run(const Options &o, int argc, char **argv, Failures &failures, bo
       stick_address(h, buffer, bit, value, false);
     }
     h.run(300);
-    if (!h.failed()) expect_failstop(h, watch, {SRC_CKPT_UE}, fault);
+    expect_failstop(h, watch, {SRC_CKPT_UE}, fault);
   }
   adopt(h, watch, failures);
 }
@@ -502,7 +508,7 @@ void test_count(const Options &o, int argc, char **argv, Failures &failures) {
       restore_or_stop(h, watch, "the restore of the recovery");
     }
     h.run(300);
-    if (!h.failed()) expect_failstop(h, watch, {SRC_CKPT_UE, SRC_CKPT_CTL}, fault);
+    expect_failstop(h, watch, {SRC_CKPT_UE, SRC_CKPT_CTL}, fault);
   }
   adopt(h, watch, failures);
 }
@@ -552,7 +558,7 @@ void test_control(const Options &o, int argc, char **argv, Failures &failures) {
       if (watch.failstop) std::printf("fail-stop %llu cycles after the fault\n", (unsigned long long)stop);
     }
     h.run(300);
-    if (!h.failed()) expect_failstop(h, watch, {SRC_CKPT_CTL}, kind);
+    expect_failstop(h, watch, {SRC_CKPT_CTL}, kind);
   }
   adopt(h, watch, failures);
 }
