@@ -1430,15 +1430,15 @@ module hwd_tb_top
   // count (0), capture index (1), restore count (2), restore index (3),
   // active select copies (4, 5), captured flag copies (6, 7), word counts of
   // buffers 0 and 1 in copy 0 (8, 9) and copy 1 (10, 11), and the staged save
-  // word, first copy (12) and check copy (13). tb_ckpt_peek reads a point,
-  // tb_ckpt_deposit writes it once as an upset would, and tb_ckpt_hold forces
-  // points 0 to 7, 12 and 13 to a value until released. A word count is an
+  // word, first copy (12) and check copy (13), and the check bits formed
+  // from each (14, 15). tb_ckpt_peek reads a point,
+  // tb_ckpt_deposit writes one of points 0 to 11 once as an upset would, and
+  // tb_ckpt_hold forces points 0 to 7, 12 and 13 to a value until released. A word count is an
   // element of an array and is never forced.
   //
   // tb_ckpt_address holds address bits of one buffer's RAM at a value.
-  // tb_ckpt_check holds one check-bit generator of the save stage: the
-  // staged word's (0) or the check copy's (1), at a constant (mode 1) or at
-  // the inverse of the other generator (mode 2). Mode 0 releases it.
+  // tb_ckpt_check holds one check-bit generator of the save stage, the
+  // staged word's (0) or the check copy's (1), at a value.
   export "DPI-C" function tb_ckpt_peek;
   export "DPI-C" function tb_ckpt_deposit;
   export "DPI-C" function tb_ckpt_hold;
@@ -1464,7 +1464,7 @@ module hwd_tb_top
   logic [CKPT_ADDR_W-1:0] address_mask[2];
   logic [CKPT_ADDR_W-1:0] address_value[2];
 
-  logic [           1:0] check_mode[2];
+  logic [           1:0] check_on = '0;
   logic [SAVE_CHECK_W-1:0] check_value[2];
 
   initial begin
@@ -1472,7 +1472,6 @@ module hwd_tb_top
     for (int k = 0; k < 2; k++) begin
       address_mask[k]  = '0;
       address_value[k] = '0;
-      check_mode[k]    = '0;
       check_value[k]   = '0;
     end
   end
@@ -1493,11 +1492,20 @@ module hwd_tb_top
       11: return longint'(u_dut.u_ckpt.words_copy_r[1]);
       12: return longint'(u_dut.u_chan.u_stage.s1_save_data_r);
       13: return longint'(u_dut.u_chan.u_stage.s1_save_copy_r);
+      14: return longint'(u_dut.u_chan.u_stage.save_own_check);
+      15: return longint'(u_dut.u_chan.u_stage.save_copy_check);
       default: return -1;
     endcase
   endfunction
 
+  // The coverage build refuses a blocking write, a force or a release of a
+  // register that the design assigns with non-blocking ones. It has no
+  // deposits or held registers, and the tests that need them are skipped
+  // there.
   function automatic int tb_ckpt_deposit(input int point, input longint value);
+`ifdef HWD_COVERAGE_BUILD
+    return 0;
+`else
     case (point)
       0: u_dut.u_ckpt.cap_count_r = COUNT_W'(value);
       1: u_dut.u_ckpt.cap_index_r = INDEX_W'(value);
@@ -1511,18 +1519,21 @@ module hwd_tb_top
       9: u_dut.u_ckpt.words_r[1] = WORDS_W'(value);
       10: u_dut.u_ckpt.words_copy_r[0] = WORDS_W'(value);
       11: u_dut.u_ckpt.words_copy_r[1] = WORDS_W'(value);
-      12: u_dut.u_chan.u_stage.s1_save_data_r = STAGED_W'(value);
-      13: u_dut.u_chan.u_stage.s1_save_copy_r = STAGED_W'(value);
       default: return 0;
     endcase
     return 1;
+`endif
   endfunction
 
   function automatic int tb_ckpt_hold(input int point, input longint value, input int enable);
+`ifdef HWD_COVERAGE_BUILD
+    return 0;
+`else
     if (point < 0 || point >= CTL_POINTS || (point >= CTL_HELD && point < 12)) return 0;
     ctl_hold_value[point] = value;
     ctl_hold_on[point]    = enable != 0;
     return 1;
+`endif
   endfunction
 
   function automatic int tb_ckpt_address(input int buffer, input int mask, input int value,
@@ -1534,15 +1545,16 @@ module hwd_tb_top
     return 1;
   endfunction
 
-  function automatic int tb_ckpt_check(input int point, input int mode, input int value);
-    if (point < 0 || point > 1 || mode < 0 || mode > 2) return 0;
-    check_mode[point]  = 2'(mode);
+  function automatic int tb_ckpt_check(input int point, input int enable, input int value);
+    if (point < 0 || point > 1) return 0;
+    check_on[point]    = enable != 0;
     check_value[point] = SAVE_CHECK_W'(value);
     return 1;
   endfunction
 
   // One block per net, so that no block reads a net that its own force
   // drives
+`ifndef HWD_COVERAGE_BUILD
   always @(*) begin
     if (ctl_hold_on[0]) force u_dut.u_ckpt.cap_count_r = COUNT_W'(ctl_hold_value[0]);
     else release u_dut.u_ckpt.cap_count_r;
@@ -1592,6 +1604,7 @@ module hwd_tb_top
     if (ctl_hold_on[13]) force u_dut.u_chan.u_stage.s1_save_copy_r = STAGED_W'(ctl_hold_value[13]);
     else release u_dut.u_chan.u_stage.s1_save_copy_r;
   end
+`endif
 
   // The macros' address inputs are forced from the RAM's own input, which
   // keeps the driven address.
@@ -1612,16 +1625,12 @@ module hwd_tb_top
   end
 
   always @(*) begin
-    if (check_mode[0] == 2'd1) force u_dut.u_chan.u_stage.save_own_check = check_value[0];
-    else if (check_mode[0] == 2'd2)
-      force u_dut.u_chan.u_stage.save_own_check = ~u_dut.u_chan.u_stage.save_copy_check;
+    if (check_on[0]) force u_dut.u_chan.u_stage.save_own_check = check_value[0];
     else release u_dut.u_chan.u_stage.save_own_check;
   end
 
   always @(*) begin
-    if (check_mode[1] == 2'd1) force u_dut.u_chan.u_stage.save_copy_check = check_value[1];
-    else if (check_mode[1] == 2'd2)
-      force u_dut.u_chan.u_stage.save_copy_check = ~u_dut.u_chan.u_stage.save_own_check;
+    if (check_on[1]) force u_dut.u_chan.u_stage.save_copy_check = check_value[1];
     else release u_dut.u_chan.u_stage.save_copy_check;
   end
 `else
@@ -1642,7 +1651,7 @@ module hwd_tb_top
     return 0;
   endfunction
 
-  function automatic int tb_ckpt_check(input int point, input int mode, input int value);
+  function automatic int tb_ckpt_check(input int point, input int enable, input int value);
     return 0;
   endfunction
 `endif

@@ -34,15 +34,14 @@ enum Point {
   WORDS,
   WORDS_COPY = WORDS + 2,
   STAGED_DATA = WORDS_COPY + 2,
-  STAGED_COPY
+  STAGED_COPY,
+  OWN_CHECK,
+  COPY_CHECK
 };
 
-// Check-bit generators of the save stage and their modes
-constexpr int GEN_OWN      = 0;
-constexpr int GEN_COPY     = 1;
-constexpr int CHECK_OFF    = 0;
-constexpr int CHECK_CONST  = 1;
-constexpr int CHECK_INVERT = 2;
+// Check-bit generators of the save stage
+constexpr int GEN_OWN  = 0;
+constexpr int GEN_COPY = 1;
 
 // Cycles allowed for a single step of the sequence: a close, a restore, a
 // lock exit or entry
@@ -98,10 +97,10 @@ bool stick_address(Harness &h, int buffer, int bit, int value, bool enable) {
   return false;
 }
 
-bool stick_check(Harness &h, int generator, int mode, int value) {
-  if (mode != CHECK_OFF) h.assertions(false);
+bool stick_check(Harness &h, int generator, bool enable, int value) {
+  if (enable) h.assertions(false);
   if (!tb_scope(h)) return false;
-  if (tb_ckpt_check(generator, mode, value)) return true;
+  if (tb_ckpt_check(generator, enable ? 1 : 0, value)) return true;
   h.fail("check-bit generator " + std::to_string(generator) + " cannot be forced in this build");
   return false;
 }
@@ -588,11 +587,11 @@ void test_check_close(const Options &o, int argc, char **argv, Failures &failure
       uint64_t commits  = h.commits();
       uint64_t discards = watch.discards;
       uint32_t recoveries = read_reg(h, reg::RECOVERY_COUNT);
-      stick_check(h, generator, CHECK_CONST, value);
+      stick_check(h, generator, true, value);
       h.apb_write(reg::CTRL, h.regs().value(reg::CTRL) | reg::CTRL_CLOSE_REQ);
       h.run_until([&] { return watch.discards > discards || h.commits() > commits || h.failstop(); }, STEP_LIMIT,
                   "the end of the close");
-      stick_check(h, generator, CHECK_OFF, 0);
+      stick_check(h, generator, false, 0);
       Outcome want = watch.store.capture_fault(false);
       if (watch.discards > discards) restore_or_stop(h, watch, "the restore of the rollback");
       h.run_until([&] { return running(h) || h.failstop(); }, STEP_LIMIT, "the resume after the rollback");
@@ -645,16 +644,18 @@ void check_entry_run(const Options &o, int argc, char **argv, Failures &failures
       uint64_t commits = h.commits();
       uint64_t streams = watch.streams;
       h.assertions(false);
-      if (stuck) stick_check(h, generator, CHECK_CONST, value);
+      if (stuck) stick_check(h, generator, true, value);
       begin_lock(h, watch, source);
       if (!stuck && h.run_until([&] { return watch.store.capture().size() >= word || h.failstop(); }, STEP_LIMIT,
                                 "word " + std::to_string(word) + " of the lock-entry capture")) {
-        stick_check(h, generator, CHECK_INVERT, 0);
+        // The other generator's bits of the word at the stage, inverted
+        int64_t other = peek(h, generator == GEN_OWN ? COPY_CHECK : OWN_CHECK);
+        if (other >= 0) stick_check(h, generator, true, int(~other & 0xff));
         h.cycle();
-        stick_check(h, generator, CHECK_OFF, 0);
+        stick_check(h, generator, false, 0);
       }
       finish_lock(h, watch);
-      stick_check(h, generator, CHECK_OFF, 0);
+      stick_check(h, generator, false, 0);
 
       Outcome want = watch.store.capture_fault(true);
       if (stuck) want = watch.store.capture_fault(true);
