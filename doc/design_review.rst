@@ -283,3 +283,28 @@ findings are listed in the table below.
      - note
      - Identical errors in two cores are outside the single-fault model, and the interface specification says so (section 11.9). The campaign flips different bits in two cores in one cycle, which must give a no majority, a fence and a rollback.
      - ``top3.double_c01``, ``top3.double_c12``, ``top3.double_c20``; the identical case in the model self-test ``top.model.selftest_tmr``
+   * - TR-07
+     - The check bits of a checkpoint word cover its data and last flag only. An address bit of a buffer's RAM stuck during a capture or a restore, or a capture or restore count that stays put or skips a word, puts a word in the wrong row or reads the wrong row, and the word decodes clean. A rollback or a lock entry then loads a state assembled from other words into both cores, and nothing mismatches.
+     - high
+     - The buffer number and the word index are folded into each word's check bits, the index from a counter separate from the RAM address counter. A word read for the wrong row decodes as uncorrectable, and a restore whose address and index counts differ at its last word ends in fail-stop.
+     - ``top.ckpt.address_entry_b0_s1``, ``_b1_s3``, ``top.ckpt.address_rollback_b0_s0``, ``_b1_s2``, ``top.ckpt.capture_stuck_s0``, ``top.ckpt.capture_skip_s2``, ``top.ckpt.restore_stuck_s1``, ``top.ckpt.restore_skip_s3``
+   * - TR-08
+     - The active-buffer select, the captured flag and the word counts are single registers. A flipped or stuck select makes the next rollback restore the older buffer, a stuck captured flag drops the commit of a close, and a flipped word count shortens or lengthens the restore, each without a report.
+     - high
+     - Each is held in two copies that are compared in every cycle. A difference raises CKPT_CTL (source 30) and ends in fail-stop whatever its reaction, because the store can no longer tell which buffer holds the committed checkpoint.
+     - ``top.ckpt.active_flip_s0``, ``top.ckpt.active_stuck_s1``, ``top.ckpt.captured_stuck_s2``, ``top.ckpt.words_flip_s3``
+   * - TR-09
+     - A check-bit generator of the save stage stuck during an epoch close marks the captured words uncorrectable, and the close commits them. The older checkpoint is lost, and the next rollback meets an uncorrectable word and can only stop.
+     - medium
+     - A captured word whose two check-bit sets differ is a capture fault (CKPT_CAP, source 31) at capture time. The close is not committed, and the recovery rolls back to the older buffer, which the capture has not touched.
+     - ``top.ckpt.check_close_own_s1``, ``top.ckpt.check_close_copy_s2`` (final TCM and system images against the fault-free run)
+   * - TR-10
+     - At a lock entry both check-bit sets come from one register holding the source core's word, so a stuck bit of that register is stored as a valid code word and restored into both cores. A transient on a generator marks the word uncorrectable after the entry has committed, when no earlier checkpoint matches the memory.
+     - high
+     - The two sets are formed from two separately registered copies of the source core's word. A capture fault at a lock entry repeats the capture once from the still halted source core, and a second capture fault in the same entry ends in fail-stop. Nothing is committed before a clean capture.
+     - ``top.ckpt.check_entry_flip_own_s0``, ``top.ckpt.check_entry_flip_copy_s3`` (one word, repeated capture, fault-free images), ``top.ckpt.check_entry_stuck_own_s2``, ``top.ckpt.check_entry_stuck_copy_s1``, ``top.ckpt.staged_data_s1``, ``top.ckpt.staged_copy_s2``
+   * - TR-11
+     - With CKPT_UE set to log, interrupt or NMI, a restore that meets an uncorrectable word hands it to the cores and resumes them with a wrong state, and the epoch's writes leave from it.
+     - high
+     - A restore that meets an uncorrectable word, a count difference or a control difference ends in fail-stop whatever the reactions of sources 9 and 30, and the cores are never resumed.
+     - ``top.ckpt.ue_log_s0``, ``top.ckpt.ue_irq_s1``, ``top.ckpt.ue_nmi_s2``, ``top.ckpt.ue_recover_s3``, ``top.ckpt.ue_failstop_s1``

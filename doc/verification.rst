@@ -67,10 +67,18 @@ every top-level test, selected on its command line.
    * - ``dv/tb/tests_ckpt.cpp``
      - Forced bits on the checkpoint capture and restore paths, and bit
        flips in the active checkpoint buffer.
+   * - ``dv/tb/tests_ckpt_faults.cpp``
+     - Faults of the checkpoint store: RAM address bits, capture and restore
+       counts, the duplicated control, the check-bit generators and the
+       staged save word, and uncorrectable restore words under each
+       reaction.
    * - ``dv/tb/tests_post.cpp``
      - Corrections after release 1.0: TCM repair on a core read, raw undo
        entries, register copies with parity, readies against the payload
        and the interrupt latency after a recovery.
+   * - ``dv/model/ckpt_model.h``
+     - The two checkpoint buffers filled from the capture core's save
+       stream, and the outcome of a capture or restore fault.
    * - ``dv/model/merge_model.{h,cpp}``
      - Expected bytes and responses of reads over held writes.
    * - ``dv/model/bus_script.{h,cpp}``
@@ -420,6 +428,12 @@ Faults are injected by the means listed in the table below.
    * - Checkpoint buffer
      - Data and check bits of one word of the active buffer inverted in the
        macro array, through ``tb_ckpt_flip``.
+   * - Checkpoint store
+     - An address bit of one buffer held on the address inputs of its
+       macros (``tb_ckpt_address``), a check-bit generator of the save stage
+       held at a value (``tb_ckpt_check``), a register of the force-point
+       table below written once (``tb_ckpt_deposit``) or held at a value
+       (``tb_ckpt_hold``), all read back through ``tb_ckpt_peek``.
 
 Top-level tests of the checkpoint store's control may hold the nets and
 registers in the table below with ``force``. Names are given from the
@@ -540,10 +554,50 @@ option ``--test`` selects the test.
        capture or restore, or flipped in the active buffer, and then a
        recovery (``dv/tests/cases/top_ckpt.list``). The test keeps its own
        copy of the committed checkpoint and checks every restore word that
-       either core takes. The fault must raise CKPT_CE or CKPT_UE. A wrong
-       word is accepted only when fail-stop follows its handshake within 16
-       cycles and CKPT_UE is set. A run without fail-stop must raise
-       CKPT_CE and end with the images of the fault-free run.
+       either core takes. On a capture path the close must not commit,
+       CKPT_CAP must be raised and a rollback must follow. Any other fault
+       must raise CKPT_CE or CKPT_UE. A wrong word is accepted only when
+       fail-stop follows its handshake within 16 cycles and CKPT_UE is set.
+       A run without fail-stop must end with the images of the fault-free
+       run, and one on the restore path or with a single flip must raise
+       CKPT_CE.
+   * - ``ckpt_address_entry``, ``ckpt_address_rollback``
+     - An address bit of the buffer given by ``--source`` held at a seeded
+       value from the start of a lock entry (from core 0 or core 1), or from
+       a recovery, until fail-stop. The entry's capture is clean and must
+       commit, and the restore must end in fail-stop with CKPT_UE.
+   * - ``ckpt_count``
+     - The capture count held for three cycles or advanced by one in the
+       middle of a close (``capture:stuck``, ``capture:skip``), followed by a
+       recovery, or the restore count treated the same way during a
+       recovery (``restore:*``). Fail-stop with CKPT_UE or CKPT_CTL must
+       follow.
+   * - ``ckpt_control``
+     - Copy 0 of the active select inverted (``active_flip``) or held through
+       a close (``active_stuck``), the captured flag held through a close
+       (``captured_stuck``), and one bit of the active buffer's word count
+       inverted (``words_flip``), each followed by a recovery. CKPT_CTL and
+       fail-stop must come before the recovery can resume the cores.
+   * - ``ckpt_check_close``
+     - One check-bit generator of the save stage held at a constant through
+       a software close. The close must not commit, CKPT_CAP alone must be
+       raised, RECOVERY_COUNT must rise by one, the older buffer must stay
+       active, and the loads, the TCM read-back and the system images must
+       equal the fault-free run.
+   * - ``ckpt_check_entry_flip``, ``ckpt_check_entry_stuck``
+     - A generator inverted for one word of a lock entry's capture, or held
+       at a constant through the entry. One fault must raise CKPT_CAP, save
+       the source core twice, commit once and end with the fault-free
+       images. Two must end in fail-stop with nothing committed.
+   * - ``ckpt_ue_reaction``
+     - Two data bits of one word of the active buffer inverted, with
+       CKPT_UE under the reaction code given by ``--filter``, then a
+       recovery. Every code must end in fail-stop.
+   * - ``ckpt_staged_entry``
+     - The staged save word (``data``) or its check copy (``copy``) held with
+       one bit inverted from the first save word of a lock entry. Both
+       captures must fail, and the entry must end in fail-stop with nothing
+       committed.
    * - ``dr01`` to ``dr21``
      - The design-review cases visible at the top (section 4.1).
    * - ``epoch_timer``, ``epoch_cbuf``, ``epoch_undo``, ``epoch_sw``, ``epoch_ni``
@@ -969,6 +1023,14 @@ option ``--test`` selects the test.
        ``ni`` starts the recovery after a non-idempotent access was sent, so
        the re-executed epoch repeats it from the replay slot.
 
+The checkpoint store tests of ``tests_ckpt_faults.cpp`` follow the
+capture core's save stream into the buffer model of ``ckpt_model.h`` and
+check every restore word that either core takes against the active buffer.
+A core that has taken a wrong word must not be resumed and must make no
+access, and no AW or AR valid may rise on a system port after fail-stop.
+The tests that write or hold a register are left out of the coverage run
+(``dv/coverage/skip.txt``).
+
 4.1 Design-review cases
 -----------------------
 
@@ -1068,6 +1130,11 @@ are named with the run that covers them.
        the compare tap, or on the restore path shared by both cores, is
        reported, and no core takes a wrong restore word unless fail-stop
        follows.
+   * - TR-07 to TR-11
+     - ``ckpt_address_*``, ``ckpt_count``, ``ckpt_control``,
+       ``ckpt_check_*``, ``ckpt_ue_reaction``, ``ckpt_staged_entry``
+     - Single faults of the checkpoint store's addressing, control and
+       check bits (``dv/tests/cases/top_ckpt.list``).
 
 4.2 Unit tests of the descriptor check
 --------------------------------------

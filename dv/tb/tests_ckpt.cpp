@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "Vhwd_tb_top__Dpi.h"
+#include "ckpt_model.h"
 #include "direct_rig.h"
 #include "harness.h"
 #include "svdpi.h"
@@ -159,8 +160,10 @@ struct RestoreTracker {
 // Fault run
 // ----------------------------------------------------------------------------
 // A stuck data bit on one checkpoint path, or a flip in the active buffer,
-// then a recovery that restores the checkpoint. The fault must be reported as CKPT_CE or CKPT_UE, and a core may
-// take a wrong word only if fail-stop follows at once.
+// then a recovery that restores the checkpoint. A fault on a capture path
+// must raise CKPT_CAP and roll the close back, and any other must be
+// reported as CKPT_CE or CKPT_UE. A core may take a wrong word only if
+// fail-stop follows at once.
 void ckpt_fault_run(const Options &o, int argc, char **argv, Failures &failures, int point) {
   ProgramConfig program = ckpt_workload(o);
   Expected expected     = ckpt_reference(program, failures);
@@ -179,17 +182,25 @@ void ckpt_fault_run(const Options &o, int argc, char **argv, Failures &failures,
   if (ok) {
     h.run(1000 + o.seed * 97 % 1000);
 
-    // Capture under the fault, then the commit
+    // Capture under the fault. The two check-bit sets differ, so the close
+    // must not commit and the recovery rolls back to the older buffer.
     if (point == POINT_CAPTURE_DATA || point == POINT_CAPTURE_COPY) {
       ok = h.run_until([&] { return !h.core(0).out().save_valid; }, 4000, "the end of a save stream") &&
            h.run_until([&] { return h.core(0).out().save_valid; }, 30000, "a checkpoint capture");
       uint64_t before = h.commits();
+      bool     discarded = false;
       if (ok) ok = set_force(h, point, mask, true);
       if (ok) h.release().mismatch(h.now());
-      if (ok) ok = h.run_until([&] { return h.commits() > before || h.failstop(); }, 4000, "the commit");
+      if (ok)
+        ok = h.run_until([&] {
+          discarded |= h.probe().discard;
+          return discarded || h.commits() > before || h.failstop();
+        }, 4000, "the end of the close");
       set_force(h, point, mask, false);
-      if (ok && tracker.checkpoint.size() != STATE_WORDS) h.fail("the tracked checkpoint is incomplete");
-      if (ok) ok = h.run_until([&] { return h.fence_open() && !h.in_selftest(); }, 4000, "the resume");
+      if (ok && h.commits() > before) h.fail("the close with a capture fault was committed");
+      if (ok && !discarded && !h.failstop()) h.fail("the capture fault started no rollback");
+      if (ok) ok = h.run_until([&] { return (h.fence_open() && !h.in_selftest()) || h.failstop(); }, 6000,
+                               "the resume after the rollback");
     }
 
     // A committed checkpoint, then the flip in its buffer
@@ -219,15 +230,18 @@ void ckpt_fault_run(const Options &o, int argc, char **argv, Failures &failures,
     if (ok) h.run(3000);
   }
 
-  uint64_t status = h.fault_status();
-  bool     ce     = status >> SRC_CKPT_CE & 1;
-  bool     ue     = status >> SRC_CKPT_UE & 1;
+  uint64_t status  = h.fault_status();
+  bool     ce      = status >> SRC_CKPT_CE & 1;
+  bool     ue      = status >> SRC_CKPT_UE & 1;
+  bool     capture = point == POINT_CAPTURE_DATA || point == POINT_CAPTURE_COPY;
+  bool     cap     = status >> SRC_CKPT_CAP & 1;
   std::printf("checkpoint fault at point %d bit %d: CKPT_CE %d, CKPT_UE %d, fail-stop %d, words taken %llu and "
               "%llu, wrong words %zu\n",
               point, bit, int(ce), int(ue), int(h.failstop()), (unsigned long long)tracker.words[0],
               (unsigned long long)tracker.words[1], tracker.wrong_cycles.size());
   if (ok) {
-    if (!ce && !ue) h.fail("the checkpoint fault raised neither CKPT_CE nor CKPT_UE");
+    if (capture && !cap) h.fail("the capture fault did not raise CKPT_CAP");
+    if (!capture && !ce && !ue) h.fail("the checkpoint fault raised neither CKPT_CE nor CKPT_UE");
     if (tracker.words[0] == 0 || tracker.words[1] == 0) h.fail("no restore word reached both cores");
     if (!tracker.all_flagged()) {
       for (const auto &text : tracker.wrong_text) h.fail(text + " is wrong and was not followed by fail-stop");
@@ -236,7 +250,7 @@ void ckpt_fault_run(const Options &o, int argc, char **argv, Failures &failures,
     }
     if (h.failstop() && !ue) h.fail("fail-stop without CKPT_UE");
     if (!h.failstop()) {
-      if (!ce) h.fail("the corrected fault did not raise CKPT_CE");
+      if (!capture && !ce) h.fail("the corrected fault did not raise CKPT_CE");
       h.finish(expected, false);
     }
   }

@@ -573,7 +573,7 @@ void test_control(const Options &o, int argc, char **argv, Failures &failures) {
 void test_check_close(const Options &o, int argc, char **argv, Failures &failures) {
   int generator = o.source == GEN_COPY ? GEN_COPY : GEN_OWN;
   int value     = int(mix64(o.seed) & 0xff);
-  ProgramConfig program = lock_program(o, 6000);
+  ProgramConfig program = lock_program(o, 4000);
   Expected expected     = reference(program, failures);
   Harness h(o, program, system_config(o), argc, argv);
   Watch watch;
@@ -629,7 +629,7 @@ void check_entry_run(const Options &o, int argc, char **argv, Failures &failures
   int source    = int(o.seed / 2 % 2);
   int value     = int(mix64(o.seed) & 0xff);
   size_t word   = 40 + o.seed * 61 % 170;
-  ProgramConfig program = split_program(o, 5000);
+  ProgramConfig program = split_program(o, stuck ? 1500 : 2000);
   Expected expected     = reference(program, failures);
   Harness h(o, program, system_config(o), argc, argv);
   Watch watch;
