@@ -1130,7 +1130,7 @@ are named with the run that covers them.
        the compare tap, or on the restore path shared by both cores, is
        reported, and no core takes a wrong restore word unless fail-stop
        follows.
-   * - TR-07 to TR-11
+   * - CK-01 to CK-05
      - ``ckpt_address_*``, ``ckpt_count``, ``ckpt_control``,
        ``ckpt_check_*``, ``ckpt_ue_reaction``, ``ckpt_staged_entry``
      - Single faults of the checkpoint store's addressing, control and
