@@ -1026,7 +1026,8 @@ option ``--test`` selects the test.
 The checkpoint store tests of ``tests_ckpt_faults.cpp`` follow the
 capture core's save stream into the buffer model of ``ckpt_model.h`` and
 check every restore word that either core takes against the active buffer.
-A core that has taken a wrong word must not be resumed and must make no
+A wrong word must be followed by fail-stop within 16 cycles of its
+handshake, the core that took it must not be resumed and must make no
 access, and no AW or AR valid may rise on a system port after fail-stop.
 The tests that write or hold a register are left out of the coverage run
 (``dv/coverage/skip.txt``).

@@ -47,6 +47,10 @@ constexpr int GEN_COPY = 1;
 // lock exit or entry
 constexpr uint64_t STEP_LIMIT = 20000;
 
+// A wrong restore word decodes as uncorrectable, so fail-stop must follow
+// its handshake within this many cycles
+constexpr uint64_t STOP_WINDOW = 16;
+
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
@@ -118,9 +122,9 @@ bool flip_buffer_word(Harness &h, int index, uint64_t data_mask) {
 // ----------------------------------------------------------------------------
 // Follows the capture core's save stream into a model of the two buffers and
 // checks every restore word that either core takes against the active one.
-// A core may take a wrong word, but then it must never be resumed and must
-// make no access, and no AW or AR valid may rise on a system port after
-// fail-stop.
+// A core may take a wrong word, but then fail-stop must follow at once, the
+// core must never be resumed and must make no access, and no AW or AR valid
+// may rise on a system port after fail-stop.
 struct Watch {
   CheckpointStore store;
   int      capture_core = 0;
@@ -378,6 +382,10 @@ void expect_failstop(Harness &h, const Watch &watch, const std::vector<int> &sou
   }
   if (!named) h.fail(fault + " raised neither " + names + ", status " + hex(status));
   if (!(read_reg(h, reg::STATUS) & reg::STATUS_FAILSTOP)) h.fail("STATUS.FAILSTOP clear after " + fault);
+  if (watch.any_wrong() && h.failstop() && watch.failstop_cycle > watch.first_wrong + STOP_WINDOW)
+    h.fail("fail-stop came " + std::to_string(watch.failstop_cycle - watch.first_wrong) +
+           " cycles after the first wrong restore word, and " + std::to_string(watch.wrong_words) +
+           " wrong words were taken");
 }
 
 // The harness compares core 0's restore words as well and knows nothing of
