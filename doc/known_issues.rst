@@ -61,6 +61,11 @@ test``.
        no fault source, where source 11 or 12 is expected.
    * - ``top3.vote_sys_second``
      - As ``top3.vote_sys_first``.
+   * - ``top.ckpt.capture_skip_s2``
+     - The capture count advanced by one in the middle of a close leaves the
+       close neither committed nor failed, with no source raised, until the
+       harness stops for lack of progress. Fail-stop on CKPT_CTL or CKPT_UE
+       is expected.
 
 1.2 Missed targets
 ------------------
@@ -393,6 +398,22 @@ Checkpoint
 * The checkpoint path tests hold the bit inverted for a whole save or
   restore stream. A fault on a single word is covered only by the buffer
   flip tests.
+* The tests of the store's counts and control hold a register whole at the
+  value it had when the force began, as the force-point table asks, so a
+  held count or select is frozen in every bit rather than stuck in one.
+  A skip is a single write of the count plus one.
+* The address faults are forced on the address inputs of a buffer's macros
+  from the RAM's own input, not on ``g_buffer[b].address``, because the
+  driven value of a forced net cannot be read back. The fault reaches the
+  array in the same cycles.
+* The one-word check-bit flip of a lock entry inverts the other
+  generator's bits as read one cycle ahead, and the test takes CKPT_CAP
+  as the sign that a word was hit.
+* The ten tests that write or hold a register of the store or the save
+  stage are not in the coverage run (``dv/coverage/skip.txt``).
+* ``top.ckpt.ue_recover_s3`` and ``top.ckpt.ue_failstop_s1`` also pass on
+  the RTL before the store's change, which already stopped on CKPT_UE under
+  those two codes. The other 23 new store tests fail there.
 
 Lines to the cores
 
