@@ -1426,19 +1426,16 @@ module hwd_tb_top
   // --------------------------------------------------------------------------
   // Checkpoint store control faults
   // --------------------------------------------------------------------------
-  // Registers of the store and of the save stage, by point number: capture
-  // count (0), capture index (1), restore count (2), restore index (3),
-  // active select copies (4, 5), captured flag copies (6, 7), word counts of
-  // buffers 0 and 1 in copy 0 (8, 9) and copy 1 (10, 11), and the staged save
-  // word, first copy (12) and check copy (13), and the check bits formed
-  // from each (14, 15). tb_ckpt_peek reads a point,
-  // tb_ckpt_deposit writes one of points 0 to 11 once as an upset would, and
-  // tb_ckpt_hold forces points 0 to 7, 12 and 13 to a value until released. A word count is an
-  // element of an array and is never forced.
-  //
-  // tb_ckpt_address holds address bits of one buffer's RAM at a value.
-  // tb_ckpt_check holds one check-bit generator of the save stage, the
-  // staged word's (0) or the check copy's (1), at a value.
+  // Points of tb_ckpt_peek: capture count (0), capture index (1), restore
+  // count (2), restore index (3), active select copies (4, 5), captured flag
+  // copies (6, 7), word counts of buffers 0 and 1 in copy 0 (8, 9) and copy
+  // 1 (10, 11), staged save word and its check copy (12, 13), and the check
+  // bits formed from each (14, 15). tb_ckpt_deposit writes one of points 0
+  // to 11 once, as an upset would. tb_ckpt_hold forces one of points 0 to 7,
+  // 12 and 13 until released. The word counts are array elements and are
+  // never forced. tb_ckpt_address holds address bits of one buffer's RAM,
+  // and tb_ckpt_check holds one check-bit generator of the save stage (0 the
+  // staged word's, 1 the check copy's) at a value.
   export "DPI-C" function tb_ckpt_peek;
   export "DPI-C" function tb_ckpt_deposit;
   export "DPI-C" function tb_ckpt_hold;
