@@ -384,8 +384,8 @@ void expect_failstop(Harness &h, const Watch &watch, const std::vector<int> &sou
   if (!(read_reg(h, reg::STATUS) & reg::STATUS_FAILSTOP)) h.fail("STATUS.FAILSTOP clear after " + fault);
   if (watch.any_wrong() && h.failstop() && watch.failstop_cycle > watch.first_wrong + STOP_WINDOW)
     h.fail("fail-stop came " + std::to_string(watch.failstop_cycle - watch.first_wrong) +
-           " cycles after the first wrong restore word, and " + std::to_string(watch.wrong_words) +
-           " wrong words were taken");
+           " cycles after the first wrong word of a restore, and the cores took " +
+           std::to_string(watch.wrong_words) + " wrong words");
 }
 
 // The harness compares core 0's restore words as well and knows nothing of
@@ -394,9 +394,11 @@ void expect_failstop(Harness &h, const Watch &watch, const std::vector<int> &sou
 void adopt(Harness &h, const Watch &watch, Failures &failures) {
   h.check_no_corruption();
   for (const auto &e : watch.errors) failures.push_back("watch: " + e);
-  bool stopped = watch.any_wrong() && watch.failstop && watch.errors.empty();
+  bool stopped = watch.any_wrong() && watch.failstop && watch.failstop_cycle <= watch.first_wrong + STOP_WINDOW &&
+                 watch.errors.empty();
   for (const auto &f : h.failures()) {
-    bool restore = f.find("restore word") != std::string::npos || f.find("restore of") != std::string::npos;
+    bool restore = f.find("differs from the committed checkpoint") != std::string::npos ||
+                   f.find("words, the checkpoint has") != std::string::npos;
     if (stopped && restore) continue;
     failures.push_back(f);
   }
