@@ -61,11 +61,6 @@ test``.
        no fault source, where source 11 or 12 is expected.
    * - ``top3.vote_sys_second``
      - As ``top3.vote_sys_first``.
-   * - ``top.ckpt.capture_skip_s2``
-     - The capture count advanced by one in the middle of a close leaves the
-       close neither committed nor failed, with no source raised, until the
-       harness stops for lack of progress. Fail-stop on CKPT_CTL or CKPT_UE
-       is expected.
 
 1.2 Missed targets
 ------------------
@@ -408,9 +403,9 @@ Checkpoint
   as the sign that a word was hit.
 * The ten tests that write or hold a register of the store or the save
   stage are not in the coverage run (``dv/coverage/skip.txt``).
-* ``top.ckpt.ue_recover_s3`` and ``top.ckpt.ue_failstop_s1`` also pass on
-  the RTL before the store's change, which already stopped on CKPT_UE under
-  those two codes. The other 23 new store tests fail there.
+* ``top.ckpt.ue_failstop_s1`` also passes on the RTL before the store's
+  change, which already stopped at once on CKPT_UE under the fail-stop
+  code. The other 24 new store tests fail there.
 
 Lines to the cores
 

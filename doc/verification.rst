@@ -1816,6 +1816,17 @@ The tests ``core_bp_s0``, ``core_bp_s2``, ``split.backpressure``, ``dr18``,
 inside the window with an R beat presented on port 0, and in ``dr21`` 174
 of the checked TCM reads tell the halves apart.
 
+The 31 tests of ``top_ckpt.list`` were run by ``make run-tests`` with
+their list seeds on the 2-core build after the checkpoint store took its
+folded buffer and index, its duplicated control and its capture-fault
+handling, and all passed. The 25 tests of the store's faults were also run
+on the RTL before that change, where 24 failed. ``top.ckpt.ue_failstop_s1``
+passed there, because that RTL already stopped at once on CKPT_UE under the
+fail-stop code. The first run of ``top.ckpt.capture_skip_s2`` on the new
+store hung the close, because the word that met the end of the buffer was
+dropped, and the store now fails such a capture. These tests were not run
+in ``make coverage`` or on the 3-core build.
+
 The first runs on the complete top failed on the causes in the table
 below, and each was fixed in the design or settled in the specification.
 
