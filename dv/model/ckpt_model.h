@@ -32,14 +32,6 @@ class CheckpointStore {
  public:
   enum class Outcome { COMMIT, ROLLBACK, REPEAT, FAILSTOP };
 
-  void reset() {
-    buffers_[0].clear();
-    buffers_[1].clear();
-    capture_.clear();
-    active_  = 0;
-    retried_ = false;
-  }
-
   void save_word(uint64_t data) {
     if (capture_.size() >= STATE_WORDS) capture_.clear();
     capture_.push_back(data);
@@ -63,7 +55,6 @@ class CheckpointStore {
   size_t active_words() const { return buffers_[active_].size(); }
   const std::vector<uint64_t> &checkpoint() const { return buffers_[active_]; }
   const std::vector<uint64_t> &capture() const { return capture_; }
-  int capture_buffer() const { return active_ ^ 1; }
 
   // A capture fault rolls an epoch close back to the older buffer. At a lock
   // entry the capture is repeated once, and the second fault is fail-stop.

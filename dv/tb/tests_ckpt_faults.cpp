@@ -139,7 +139,6 @@ struct Watch {
     uint64_t wrong_cycle = 0;
   };
   Restore  core[2];
-  uint64_t restores[2]      = {0, 0};
   uint64_t resumes[2]       = {0, 0};
   uint64_t wrong_words      = 0;
   uint64_t first_wrong      = 0;
@@ -198,7 +197,6 @@ struct Watch {
           if (!wrong_words++) first_wrong = p.cycle;
         }
         r.taken++;
-        if (in.rest_last) restores[c]++;
       }
       if (in.resume) {
         resumes[c]++;
@@ -557,6 +555,7 @@ void test_control(const Options &o, int argc, char **argv, Failures &failures) {
         if (value >= 0 && hold(h, point, uint64_t(value), true)) close_epoch(h);
       }
       h.run(100);
+      Outcome  want = CheckpointStore::control_fault(REACT_LOG);
       uint64_t stop = watch.failstop ? watch.failstop_cycle - at : 0;
       if (!h.failstop() && h.run_until([&] { return running(h); }, STEP_LIMIT, "the resume")) {
         start_recovery(h);
@@ -564,6 +563,7 @@ void test_control(const Options &o, int argc, char **argv, Failures &failures) {
       }
       hold(h, ACTIVE, 0, false);
       hold(h, CAPTURED, 0, false);
+      std::printf("%s: expected %s under the log reaction of CKPT_CTL\n", kind.c_str(), outcome_name(want));
       if (watch.failstop) std::printf("fail-stop %llu cycles after the fault\n", (unsigned long long)stop);
     }
     h.run(300);
@@ -616,6 +616,9 @@ void test_check_close(const Options &o, int argc, char **argv, Failures &failure
       if (watch.discards != discards + 1) h.fail("the capture fault did not start one rollback");
       if (read_reg(h, reg::RECOVERY_COUNT) != recoveries + 1) h.fail("RECOVERY_COUNT did not rise by one");
       if (active_buffer(h) != older) h.fail("the rollback did not keep the older buffer active");
+      if (status_words(h) != watch.store.active_words())
+        h.fail("STATUS.CKPT_WORDS reads " + std::to_string(status_words(h)) + " after the rollback, expected " +
+               std::to_string(watch.store.active_words()));
       if (!(status >> SRC_CKPT_CAP & 1)) h.fail("CKPT_CAP not raised");
       if (status & ~(1ull << SRC_CKPT_CAP)) h.fail("sources other than CKPT_CAP raised: " + hex(status));
       if (h.failstop()) h.fail("fail-stop after a capture fault at an epoch close");
@@ -681,6 +684,10 @@ void check_entry_run(const Options &o, int argc, char **argv, Failures &failures
         expect_failstop(h, watch, {SRC_CKPT_CAP}, fault);
       } else {
         if (h.commits() != commits + 1) h.fail("the repeated capture was not committed once");
+        if (active_buffer(h) != watch.store.active()) h.fail("STATUS.ACTIVE_CKPT differs from the buffer model");
+        if (status_words(h) != watch.store.active_words())
+          h.fail("STATUS.CKPT_WORDS reads " + std::to_string(status_words(h)) + ", expected " +
+                 std::to_string(watch.store.active_words()));
         if (h.failstop()) h.fail("fail-stop after one capture fault at a lock entry");
         if (status & ~(1ull << SRC_CKPT_CAP)) h.fail("sources other than CKPT_CAP raised: " + hex(status));
         if (!h.failed()) h.finish(expected, false);
