@@ -333,14 +333,12 @@ bool enter_split(Harness &h) {
   return true;
 }
 
-// Starts a lock entry from the given core and returns once the cores are in
-// reset for it
-bool begin_lock(Harness &h, Watch &watch, int source) {
+// Lock entry request from the given core
+void begin_lock(Harness &h, Watch &watch, int source) {
   uint32_t ctrl = h.regs().value(reg::CTRL) & ~(reg::CTRL_SPLIT_REQ | reg::CTRL_LOCK_SRC);
   h.set_capture_core(source);
   watch.capture_core = source;
   h.apb_write(reg::CTRL, ctrl | (source ? reg::CTRL_LOCK_SRC : 0));
-  return true;
 }
 
 // Follows a lock entry to lock mode or to fail-stop
