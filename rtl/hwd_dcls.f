@@ -47,6 +47,7 @@ rtl/hwd_split_slice.sv
 rtl/hwd_split.sv
 rtl/hwd_fcu.sv
 rtl/hwd_regs_copies.sv
+rtl/hwd_regs_apb.sv
 rtl/hwd_regs.sv
 rtl/hwd_wdt.sv
 rtl/hwd_clkmon.sv

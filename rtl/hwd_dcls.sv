@@ -510,6 +510,9 @@ module hwd_dcls
   logic       [             SELECT_W-1:0] check_flip;
   logic       [              NUM_SRC-1:0] check_walk;
   logic       [              NUM_SRC-1:0] sweep_walk;
+  logic                                   sweep_hold;
+  logic                                   check_hold;
+  tr_t                                    repair_hold;
   logic                                   sweep_spread;
   logic       [             SELECT_W-1:0] sweep_select;
   logic       [              NUM_SRC-1:0] sweep_inject;
@@ -1321,6 +1324,7 @@ module hwd_dcls
       .i_stop_check   (stop_check),
       .i_gate_inject  (gate_inject),
       .i_gate_check   (gate_check),
+      .i_repair_hold  (repair_hold),
       .i_sweep_period (selftest_period),
       .o_sweep        (sweep),
       .o_sweep_spread (sweep_spread),
@@ -1328,12 +1332,14 @@ module hwd_dcls
       .o_sweep_inject (sweep_inject),
       .o_sweep_flip   (sweep_flip),
       .o_sweep_walk   (sweep_walk),
+      .o_sweep_hold   (sweep_hold),
       .o_check_sweep  (check_sweep),
       .o_check_spread (check_spread),
       .o_check_select (check_select),
       .o_check_inject (check_inject),
       .o_check_flip   (check_flip),
       .o_check_walk   (check_walk),
+      .o_check_hold   (check_hold),
       .i_status_clear (status_clear),
       .i_failstop_req (seq_failstop_req),
       .o_status       (fcu_status),
@@ -1393,17 +1399,20 @@ module hwd_dcls
       .i_sweep_inject   (sweep_inject),
       .i_sweep_flip     (sweep_flip),
       .i_sweep_walk     (sweep_walk),
+      .i_sweep_hold     (sweep_hold),
       .i_check_sweep    (check_sweep),
       .i_check_spread   (check_spread),
       .i_check_select   (check_select),
       .i_check_inject   (check_inject),
       .i_check_flip     (check_flip),
       .i_check_walk     (check_walk),
+      .i_check_hold     (check_hold),
       .o_select         (select),
       .o_select_check   (select_check),
       .o_gate_inject    (gate_inject),
       .o_gate_check     (gate_check),
       .o_stop_check     (stop_check),
+      .o_repair_hold    (repair_hold),
       .o_wdt_enable     (wdt_enable),
       .o_wdt_min        (wdt_min),
       .o_wdt_max        (wdt_max),

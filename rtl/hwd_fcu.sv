@@ -18,6 +18,7 @@ module hwd_fcu
     input  logic   [ NUM_SRC-1:0] i_stop_check,
     input  logic   [ NUM_SRC-1:0] i_gate_inject,
     input  logic   [ NUM_SRC-1:0] i_gate_check,
+    input  tr_t                   i_repair_hold,
     input  logic   [ NUM_SRC-1:0] i_status_clear,
     input  tr_t                   i_failstop_req,
     input  logic   [PERIOD_W-1:0] i_sweep_period,
@@ -27,12 +28,14 @@ module hwd_fcu
     output logic   [ NUM_SRC-1:0] o_sweep_inject,
     output logic   [SELECT_W-1:0] o_sweep_flip,
     output logic   [ NUM_SRC-1:0] o_sweep_walk,
+    output logic                  o_sweep_hold,
     output logic                  o_check_sweep,
     output logic                  o_check_spread,
     output logic   [SELECT_W-1:0] o_check_select,
     output logic   [ NUM_SRC-1:0] o_check_inject,
     output logic   [SELECT_W-1:0] o_check_flip,
     output logic   [ NUM_SRC-1:0] o_check_walk,
+    output logic                  o_check_hold,
     output logic   [ NUM_SRC-1:0] o_status,
     output logic                  o_first_valid,
     output logic   [   SRC_W-1:0] o_first_src,
@@ -69,6 +72,10 @@ module hwd_fcu
   // take both values. Code bits matter only while the fail-stop bit is 0, so
   // the masks flip the code bits and the fail-stop bit apart as well as
   // together.
+  // In the last step the first drive alone walks the injection of one
+  // source, and both drives ask the register block for its repair hold-off
+  // one cycle later. The lines then differ from their checks exactly as in
+  // a repair, and the check of that cycle must be held off.
   // The sweep runs on its own period timer, counted from its last start, so
   // it runs in every mode and always covers every group.
   localparam int SWEEP_CODES = 2 ** SELECT_W;
@@ -132,6 +139,7 @@ module hwd_fcu
   localparam logic [SELECT_W-1:0] FLIP_CODE = 3'b011;
   localparam logic [SELECT_W-1:0] FLIP_STOP = 3'b100;
   localparam logic [SELECT_W-1:0] FLIP_BOTH = 3'b111;
+  localparam int HOLD_SOURCE = SRC_SELFTEST;
 
   (* keep *)
   logic               check_sweep_r;
@@ -160,6 +168,9 @@ module hwd_fcu
     logic [SELECT_W-1:0] flip_mask;
     logic [SELECT_W-1:0] flip;
     logic [ NUM_SRC-1:0] walk;
+    logic                hold_test;
+    (* keep *)
+    logic                hold_request_r;
 
     assign active = (copy == 0) ? sweep_r : check_sweep_r;
     assign step   = (copy == 0) ? sweep_step_r : check_step_r;
@@ -190,11 +201,25 @@ module hwd_fcu
 
     assign flip = walk_request ? flip_mask : '0;
 
-    // One source per walk step, in source order
+    // One source per walk step, in source order, and the hold-off test
+    assign hold_test = active & (step == SWEEP_LAST);
+
     for (genvar source = 0; source < NUM_SRC; source++) begin : g_walk
       localparam logic [SWEEP_W-1:0] STEP = SWEEP_W'(SWEEP_CODE_STEPS + SWEEP_SPREAD_STEPS - 1 + source);
 
-      assign walk[source] = active & (step == STEP);
+      if (copy == 0 && source == HOLD_SOURCE) begin : g_hold
+        assign walk[source] = active & ((step == STEP) | (step == SWEEP_LAST));
+      end else begin : g_plain
+        assign walk[source] = active & (step == STEP);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        hold_request_r <= 1'b0;
+      end else begin
+        hold_request_r <= hold_test;
+      end
     end
   end
 
@@ -204,12 +229,14 @@ module hwd_fcu
   assign o_sweep_inject = g_drive[0].inject;
   assign o_sweep_flip   = g_drive[0].flip;
   assign o_sweep_walk   = g_drive[0].walk;
+  assign o_sweep_hold   = g_drive[0].hold_request_r;
   assign o_check_sweep  = g_drive[1].codes;
   assign o_check_spread = g_drive[1].spread;
   assign o_check_select = g_drive[1].select;
   assign o_check_inject = g_drive[1].inject;
   assign o_check_flip   = g_drive[1].flip;
   assign o_check_walk   = g_drive[1].walk;
+  assign o_check_hold   = g_drive[1].hold_request_r;
 
   // --------------------------------------------------------------------------
   // Reaction select
@@ -416,6 +443,8 @@ module hwd_fcu
   // second flag decode. Copy 1 is stored inverted, and both are kept so that
   // synthesis does not join them.
   logic stop_root;
+  logic line_error;
+  logic hold;
   logic checker_fault;
   logic request_error;
   (* keep *)
@@ -425,9 +454,19 @@ module hwd_fcu
   logic running1_r;
   logic running1_nxt;
 
-  assign checker_fault = |(root_error_r ^ react_flag_r) | |column_error_r;
+  // Repair hold-off
+  // The register block raises the hold in the cycle after a copy of the
+  // lines is reloaded, when the checks of the disturbed cycle arrive here.
+  // Those checks are dropped, and copy 0 takes the second flag decode in
+  // place of the fail-stop root, as in the sweep. A hold pair that is not a
+  // code word is a checker fault. The fault is formed with one select on the
+  // f rail, which gives the same function as a mask and a separate pair
+  // check with fewer gates that the self-test cannot reach.
+  assign line_error = |(root_error_r ^ react_flag_r) | |column_error_r;
+  assign hold = i_repair_hold.t;
+  assign checker_fault = i_repair_hold.f ? (line_error | hold) : ~hold;
   assign request_error = i_failstop_req.t ~^ i_failstop_req.f;
-  assign stop_root = swept_r ? stop_check_r : root_error_r[REACT_FAILSTOP];
+  assign stop_root = (swept_r | hold) ? stop_check_r : root_error_r[REACT_FAILSTOP];
   assign failstop0_nxt = failstop0_r | stop_root | checker_fault | request_error;
   assign running1_nxt = running1_r & ~(stop_flag_r | checker_fault | request_error);
 
@@ -507,8 +546,10 @@ module hwd_fcu
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // A line that differs from its check is either the hold-off test or a
+  // copy in repair, and its check is held off in the next cycle.
   a_root_column :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) column_error == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) column_error != '0 |=> hold);
 
   a_failstop_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -537,17 +578,26 @@ module hwd_fcu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_step_r <= SWEEP_LAST);
 
   a_sweep_inject_in_place :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sweep_r |-> i_gate_inject == i_inject);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !sweep_r && i_gate_inject != i_inject |=> hold);
 
   a_gate_copies_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gate_inject == i_gate_check);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gate_inject != i_gate_check |=> hold);
 
   a_walk_inside_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_sweep_walk |-> |o_sweep_flip);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |o_sweep_walk && !g_drive[0].hold_test |-> |o_sweep_flip);
+
+  a_hold_test_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sweep_hold |=> i_repair_hold.t && !i_repair_hold.f);
+
+  a_hold_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_repair_hold.t != i_repair_hold.f);
 
   a_check_state_agrees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      check_sweep_r == sweep_r && check_step_r == sweep_step_r);
+      check_sweep_r == sweep_r && check_step_r == sweep_step_r && o_check_hold == o_sweep_hold);
 
   a_first_flagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(

@@ -14,6 +14,7 @@ module hwd_regs_copies #(
     input  logic [      1:0][WIDTH-1:0] i_flip_nxt,
     output logic [      1:0][WIDTH-1:0] o_copy,
     output logic [WIDTH-1:0]            o_value,
+    output logic                        o_repair,
     output logic                        o_corrected,
     output logic                        o_error
 );
@@ -105,17 +106,15 @@ module hwd_regs_copies #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  // A copy about to be reloaded is replaced on its lines by the other copy,
-  // with its own sweep flip, so the fault unit's line checks never see the
-  // upset.
-  for (genvar copy = 0; copy < COPIES; copy++) begin : g_line
-    localparam int OTHER = COPIES - 1 - copy;
-
-    assign o_copy[copy] = reload[copy] ? ~stored[OTHER] ^ i_flip[copy] : copy_r[copy];
-  end
+  // The copy lines come straight from the registers, an upset included. The
+  // first reload of a repair is flagged, so that the fault unit can hold off
+  // its check of those lines for that cycle. A reload that repeats is not
+  // flagged, because a stuck copy must reach the check.
+  assign o_copy      = copy_r;
+  assign o_repair    = correctable & ~retry_r;
 
   // The value in use takes the other copy in the cycle before a reload of
-  // copy 0, so an upset of copy 0 never reaches the outputs.
+  // copy 0, so an upset of copy 0 never reaches the configuration outputs.
   assign o_value     = reload[0] ? ~stored[1] : stored[0];
   assign o_corrected = retry_r & ~disturbed & ~stuck_r;
   assign o_error     = disturbed & (~correctable | retry_r);
@@ -135,9 +134,8 @@ module hwd_regs_copies #(
   a_unresolved_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) disturbed && !correctable |-> o_error);
 
-  a_lines_agree_in_repair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      correctable |-> (o_copy[0] ^ i_flip[0]) == ~(o_copy[1] ^ i_flip[1]));
+  a_repair_flagged_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_repair |=> !o_repair);
 
   a_report_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_corrected |=> !o_corrected);
