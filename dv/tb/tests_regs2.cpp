@@ -294,11 +294,71 @@ void test_reg_unresolved(const Options &o, int argc, char **argv, Failures &fail
   for (const auto &f : h.failures()) failures.push_back(f);
 }
 
+// ----------------------------------------------------------------------------
+// First copy held inverted
+// ----------------------------------------------------------------------------
+// A bit of copy 0 is held inverted for HOLD_CYCLES cycles, as a stuck flop
+// would hold it. Copy 1 never loads from copy 0, so it keeps the written
+// value throughout: the register reads that value while the bit is held and
+// after the release, REG is raised while the bit is held, and REG ends once
+// copy 0 is reloaded after the release. The filter is the field name.
+constexpr uint64_t HOLD_CYCLES = 40;
+
+bool hold_first(Harness &h, int field, int index, bool enable) {
+  svScope scope = svGetScopeFromName("TOP.hwd_tb_top");
+  if (!scope) {
+    h.fail("no DPI scope TOP.hwd_tb_top, the register copies cannot be reached");
+    return false;
+  }
+  svSetScope(scope);
+  if (!tb_reg_force(0, field, index, enable ? 1 : 0)) {
+    h.fail("force refused for copy 0 of field " + std::to_string(field) + " bit " + std::to_string(index));
+    return false;
+  }
+  return true;
+}
+
+void expect_written(Harness &h, const FieldCase &c, const std::string &when) {
+  uint32_t want = h.regs().value(c.addr);
+  uint32_t seen = h.apb_read(c.addr, false).data;
+  if (seen != want) h.fail(std::string(c.name) + " reads " + hex(seen) + " " + when + ", expected " + hex(want));
+}
+
+void test_reg_hold_first(const Options &o, int argc, char **argv, Failures &failures) {
+  Harness h(o, workload(o), system_config(o), argc, argv);
+  const FieldCase *c = find_case(h, o.filter);
+  if (c && (c->field == RegisterCopies::FIELD_SELECT || c->field == RegisterCopies::FIELD_GATE))
+    h.fail("the fault unit's lines give fail-stop when held, filter " + o.filter + " is not a stored field");
+  if (c && !h.failed() && start(h, *c, false, REACT_IRQ)) {
+    int index = case_bit(o, *c, 19);
+    if (hold_first(h, c->field, index, true)) {
+      h.run(HOLD_CYCLES);
+      if (!(h.fault_status() >> SRC_REG & 1)) h.fail("REG not raised with copy 0 held inverted");
+      expect_written(h, *c, "with copy 0 held inverted");
+      h.run(HOLD_CYCLES);
+      expect_written(h, *c, "at the end of the hold");
+      hold_first(h, c->field, index, false);
+      h.run(SETTLE_CYCLES);
+      clear_status(h);
+      h.run(QUIET_CYCLES);
+      expect_status(h, 0, "after the release");
+      expect_written(h, *c, "after the release");
+      h.note(std::string(c->name) + " bit " + std::to_string(index) + " of copy 0 held for " +
+             std::to_string(2 * HOLD_CYCLES) + " cycles");
+      if (h.failstop() || !h.fence_open()) h.fail("fence closed after copy 0 was held");
+      if (h.irq()) h.fail("interrupt high after the release and the status clear");
+    }
+  }
+  h.check_no_corruption();
+  for (const auto &f : h.failures()) failures.push_back(f);
+}
+
 struct Regs2Registrar {
   Regs2Registrar() {
     auto &r             = test_registry();
     r["reg_repair"]     = test_reg_repair;
     r["reg_unresolved"] = test_reg_unresolved;
+    r["reg_hold_first"] = test_reg_hold_first;
   }
 } regs2_registrar;
 

@@ -337,7 +337,8 @@ module tb_cmp;
   );
 
   // The register block presents the sweep in place of the configuration,
-  // and in the walk part flips its select and injection copies
+  // in the walk part flips its select and injection copies, and raises its
+  // repair hold-off one cycle after each request
   logic                sweep;
   logic                sweep_codes;
   logic                sweep_spread;
@@ -355,6 +356,11 @@ module tb_cmp;
   logic [SELECT_W-1:0] check_flip_r;
   logic [ NUM_SRC-1:0] walk_r;
   logic [ NUM_SRC-1:0] check_walk_r;
+  logic                sweep_hold;
+  logic                check_hold;
+  logic                hold_r;
+  logic                hold_inv_r;
+  tr_t                 repair_hold;
   logic [SELECT_W-1:0] copy_select    [NUM_SRC];
   logic [SELECT_W-1:0] copy_check     [NUM_SRC];
   logic [ NUM_SRC-1:0] copy_gate;
@@ -370,7 +376,11 @@ module tb_cmp;
     check_flip_r <= check_flip;
     walk_r       <= sweep_walk;
     check_walk_r <= check_walk;
+    hold_r       <= sweep_hold;
+    hold_inv_r   <= ~check_hold;
   end
+
+  assign repair_hold = '{t: hold_r, f: hold_inv_r};
 
   for (genvar source = 0; source < NUM_SRC; source++) begin : g_select
     assign copy_select[source] = SELECT_W'(react[source]) ^ flip_r;
@@ -404,6 +414,7 @@ module tb_cmp;
       .i_stop_check  (stop_check),
       .i_gate_inject (gate_inject),
       .i_gate_check  (gate_check),
+      .i_repair_hold (repair_hold),
       .i_status_clear(status_clear),
       .i_failstop_req(failstop_req),
       .i_sweep_period(sweep_period),
@@ -413,12 +424,14 @@ module tb_cmp;
       .o_sweep_inject(sweep_inject),
       .o_sweep_flip  (sweep_flip),
       .o_sweep_walk  (sweep_walk),
+      .o_sweep_hold  (sweep_hold),
       .o_check_sweep (check_sweep),
       .o_check_spread(check_spread),
       .o_check_select(check_select),
       .o_check_inject(check_inject),
       .o_check_flip  (check_flip),
       .o_check_walk  (check_walk),
+      .o_check_hold  (check_hold),
       .o_status      (status),
       .o_first_valid (first_valid),
       .o_first_src   (first_src),
@@ -1857,6 +1870,25 @@ module tb_cmp;
     $asserton(0, tb_cmp.u_fcu);
   endtask
 
+  // Repair hold-off that does not rise
+  // The register block's hold-off rails are held at their quiet values, one
+  // or both. The sweep's hold-off test then leaves a gate line apart from
+  // its check, or the pair non-code, and fail-stop follows the sweep.
+  task automatic test_sweep_hold_stuck();
+    string which;
+    if (!$value$plusargs("rail=%s", which)) begin
+      which = "both";
+    end
+    configure_random();
+    $assertoff(0, tb_cmp.u_fcu);
+    if (which != "f") force hold_r = 1'b0;
+    if (which != "t") force hold_inv_r = 1'b1;
+    expect_walk_failstop($sformatf("repair hold-off rail %s held quiet", which));
+    release hold_r;
+    release hold_inv_r;
+    $asserton(0, tb_cmp.u_fcu);
+  endtask
+
   // A real fault in the walk part takes its configured reaction with the
   // latency of normal operation: the recover pulse one cycle after the pair
   // turns non-code, status, interrupt and both fail-stop copies two cycles
@@ -2416,6 +2448,7 @@ module tb_cmp;
       "sweep_copy_split":     test_sweep_copy_split();
       "sweep_timer":          test_sweep_timer();
       "sweep_copy_stuck":     test_sweep_copy_stuck();
+      "sweep_hold_stuck":     test_sweep_hold_stuck();
       "sweep_walk_reaction":  test_sweep_walk_reaction();
       "tmr_verdict_table":    test_tmr_verdict_table();
       "tmr_verdict_random":   test_tmr_verdict_random();

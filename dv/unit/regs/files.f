@@ -6,4 +6,5 @@ rtl/hwd_refsync_alarm.sv
 rtl/hwd_wdt.sv
 rtl/hwd_clkmon.sv
 rtl/hwd_regs_copies.sv
+rtl/hwd_regs_apb.sv
 rtl/hwd_regs.sv

@@ -125,6 +125,9 @@ module tb_regs;
   logic [ NUM_SRC-1:0] sweep_inject = '0;
   logic [SELECT_W-1:0] sweep_flip = '0;
   logic [ NUM_SRC-1:0] sweep_walk = '0;
+  logic                sweep_hold = 1'b0;
+  tr_t                 repair_hold;
+  tr_t                 three_repair_hold;
   logic [SELECT_W-1:0] select              [NUM_SRC];
   logic [SELECT_W-1:0] select_check        [NUM_SRC];
   logic [ NUM_SRC-1:0] gate_inject;
@@ -176,11 +179,14 @@ module tb_regs;
       .i_check_inject   (sweep_inject),
       .i_check_flip     (sweep_flip),
       .i_check_walk     (sweep_walk),
+      .i_sweep_hold     (sweep_hold),
+      .i_check_hold     (sweep_hold),
       .o_select         (select),
       .o_select_check   (select_check),
       .o_gate_inject    (gate_inject),
       .o_gate_check     (gate_check),
       .o_stop_check     (stop_check),
+      .o_repair_hold    (repair_hold),
       .o_wdt_enable     (wdt_enable),
       .o_wdt_min        (wdt_min),
       .o_wdt_max        (wdt_max),
@@ -308,11 +314,14 @@ module tb_regs;
       .i_check_inject   (sweep_inject),
       .i_check_flip     (sweep_flip),
       .i_check_walk     (sweep_walk),
+      .i_sweep_hold     (sweep_hold),
+      .i_check_hold     (sweep_hold),
       .o_select         (three_select),
       .o_select_check   (three_select_check),
       .o_gate_inject    (three_gate_inject),
       .o_gate_check     (three_gate_check),
       .o_stop_check     (three_stop_check),
+      .o_repair_hold    (three_repair_hold),
       .o_wdt_enable     (three_wdt_enable),
       .o_wdt_min        (three_wdt_min),
       .o_wdt_max        (three_wdt_max),
@@ -1382,10 +1391,36 @@ module tb_regs;
   endtask
 
   // Lines in the repair cycle
-  // The select, check and gate lines keep the configuration in every cycle
-  // of a repair, so the fault unit's line checks never see the upset. One
-  // case lands on the edge that applies a walk mask.
-  task automatic expect_lines_held(string what, int copy, int field, int index);
+  // The select, check and gate lines come straight from the copies, so an
+  // upset shows on its line for the one cycle before the reload. The repair
+  // hold-off pair is raised in the next cycle, when the fault unit sees the
+  // checks of the disturbed cycle, and only then. One case lands on the edge
+  // that applies a walk mask.
+  localparam tr_t HOLD_OFF = '{t: 1'b0, f: 1'b1};
+  localparam tr_t HOLD_ON = '{t: 1'b1, f: 1'b0};
+
+  function automatic int line_differences(logic [SELECT_W-1:0] flip, logic [NUM_SRC-1:0] walk);
+    int count;
+    count = 0;
+    for (int source = 0; source < NUM_SRC; source++) begin
+      logic [SELECT_W-1:0] code;
+      code = (source < 8) ? SELECT_W'(SWEEP_CODES >> (4 * source)) : SELECT_W'(react[source]);
+      count += $countones(select[source] ^ code ^ flip);
+      count += $countones(select_check[source] ^ code ^ flip);
+    end
+    count += $countones(gate_inject ^ {32'h0, SWEEP_INJECT} ^ walk);
+    count += $countones(gate_check ^ {32'h0, SWEEP_INJECT} ^ walk);
+    return count;
+  endfunction
+
+  task automatic expect_hold(string what, tr_t wanted);
+    if (repair_hold != wanted) begin
+      fail($sformatf("%s: repair hold-off %b%b, expected %b%b", what, repair_hold.t, repair_hold.f,
+                     wanted.t, wanted.f));
+    end
+  endtask
+
+  task automatic expect_line_repair(string what, int copy, int field, int index);
     int ce_mark;
     int reg_mark;
     ce_mark  = ce_reports;
@@ -1396,9 +1431,19 @@ module tb_regs;
     upset_parity = staged_parity;
     @(posedge clk);
     clear_upsets();
-    repeat (4) begin
+    @(negedge clk);
+    if (line_differences('0, '0) != 1) begin
+      fail($sformatf("%s: %0d line bits off the configuration in the repair cycle, expected 1",
+                     what, line_differences('0, '0)));
+    end
+    expect_hold({what, ", repair cycle"}, HOLD_OFF);
+    @(negedge clk);
+    expect_lines({what, ", after the reload"}, '0, '0);
+    expect_hold({what, ", after the reload"}, HOLD_ON);
+    repeat (2) begin
       @(negedge clk);
       expect_lines(what, '0, '0);
+      expect_hold(what, HOLD_OFF);
     end
     expect_repaired(what, ce_mark, reg_mark);
   endtask
@@ -1406,15 +1451,27 @@ module tb_regs;
   task automatic test_repair_lines();
     int ce_mark;
     int reg_mark;
+    int holds;
     wait_ref_up();
     write_reg(offset_of("FCU_REACT", 0), SWEEP_CODES);
     write_reg(offset_of("FCU_INJECT_LO"), SWEEP_INJECT);
     expect_quiet("sweep configuration");
+    expect_hold("sweep configuration", HOLD_OFF);
 
-    expect_lines_held("select copy of source 3", 0, F_SELECT, 3 * 3 + 2);
-    expect_lines_held("check copy of source 5", 1, F_SELECT, 3 * 5);
-    expect_lines_held("injection copy of source 1", 0, F_GATE, 1);
-    expect_lines_held("injection check copy of source 0", 1, F_GATE, 0);
+    expect_line_repair("select copy of source 3", 0, F_SELECT, 3 * 3 + 2);
+    expect_line_repair("check copy of source 5", 1, F_SELECT, 3 * 5);
+    expect_line_repair("injection copy of source 1", 0, F_GATE, 1);
+    expect_line_repair("injection check copy of source 0", 1, F_GATE, 0);
+
+    // A repair of a stored field other than the lines raises no hold-off
+    ce_mark  = ce_reports;
+    reg_mark = reg_cycles;
+    upset(0, F_REACT, 3 * 2);
+    repeat (4) begin
+      @(negedge clk);
+      expect_hold("FCU_REACT copy 0", HOLD_OFF);
+    end
+    expect_repaired("FCU_REACT copy 0", ce_mark, reg_mark);
 
     // Upset and walk mask on one edge
     ce_mark  = ce_reports;
@@ -1432,12 +1489,41 @@ module tb_regs;
     @(negedge clk);
     sweep_flip = '0;
     sweep_walk = '0;
-    expect_lines("walk step with upsets", 3'b011, NUM_SRC'(1) << 6);
-    repeat (3) begin
+    if (line_differences(3'b011, NUM_SRC'(1) << 6) != 2) fail("walk step with upsets: upsets not on the lines");
+    expect_hold("walk step with upsets", HOLD_OFF);
+    @(negedge clk);
+    expect_lines("after the walk step with upsets", '0, '0);
+    expect_hold("after the walk step with upsets", HOLD_ON);
+    repeat (2) begin
       @(negedge clk);
       expect_lines("after the walk step with upsets", '0, '0);
+      expect_hold("after the walk step with upsets", HOLD_OFF);
     end
     expect_repaired("upsets in a walk step", ce_mark, reg_mark);
+
+    // A reload that does not take is held off once, so that the stuck line
+    // reaches the fault unit's check
+    @(negedge clk);
+    stuck_mask[F_GATE][0][2] = 1'b1;
+    holds = 0;
+    repeat (8) begin
+      @(negedge clk);
+      if (repair_hold == HOLD_ON) holds++;
+      else expect_hold("injection copy stuck", HOLD_OFF);
+    end
+    if (holds != 1) fail($sformatf("injection copy stuck: %0d cycles of hold-off, expected 1", holds));
+    if (gate_inject[2] == SWEEP_INJECT[2]) fail("injection copy stuck: line not stuck");
+    stuck_mask[F_GATE][0][2] = 1'b0;
+    repeat (4) @(negedge clk);
+    expect_quiet("injection copy freed");
+
+    // Hold-off test of the sweep
+    sweep_hold = 1'b1;
+    @(negedge clk);
+    sweep_hold = 1'b0;
+    expect_hold("sweep hold-off test", HOLD_ON);
+    @(negedge clk);
+    expect_hold("after the sweep hold-off test", HOLD_OFF);
   endtask
 
   // Watchdog windows in reference cycles. The margin covers the kick's
