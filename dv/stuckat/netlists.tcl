@@ -47,9 +47,23 @@ yosys delete w:root w:column_error %u %ci* %n
 gates stuckat_fcu $out/fcu.v
 
 # ----------------------------------------------------------------------------
-# Register block select multiplexers, cut at the select copies
+# Fault unit repair hold-off, cut at the detection registers
 # ----------------------------------------------------------------------------
-yosys read_slang -D SYNTHESIS {*}$rtl $regs_pkg rtl/hwd_regs_copies.sv rtl/hwd_regs.sv --top hwd_regs
+yosys read_slang -D SYNTHESIS {*}$rtl rtl/hwd_fcu.sv --top hwd_fcu
+yosys rename hwd_fcu stuckat_hold
+yosys proc
+yosys expose -input w:line_error w:swept_r w:stop_check_r w:root_error_r
+yosys expose w:checker_fault w:stop_root
+yosys delete -output w:o_*
+yosys delete w:checker_fault w:stop_root %u %ci* %n
+gates stuckat_hold $out/hold.v
+
+# ----------------------------------------------------------------------------
+# Register block select paths, from the copy registers
+# ----------------------------------------------------------------------------
+# The copy lines are the register outputs of hwd_regs_copies with no logic
+# behind them, so the cut at them is the cut at the copy registers.
+yosys read_slang -D SYNTHESIS {*}$rtl $regs_pkg rtl/hwd_regs_copies.sv rtl/hwd_regs_apb.sv rtl/hwd_regs.sv --top hwd_regs
 yosys rename hwd_regs stuckat_select
 yosys proc
 yosys expose -input w:select_r w:check_inv_r w:gate_r w:gate_inv_r

@@ -176,7 +176,7 @@ def pair(t, f):
 # the patterns of the measurement.
 class Trace:
     def __init__(self, path):
-        self.cmp, self.fence, self.fcu, self.regs, self.check = [], [], [], [], []
+        self.cmp, self.fence, self.fcu, self.regs, self.check, self.hold = [], [], [], [], [], []
         passed = False
         for number, line in enumerate(path.read_text().splitlines(), 1):
             words = line.split()
@@ -193,22 +193,34 @@ class Trace:
                 self.check.append((int(words[2]), words[3], words[4]))
             elif words[0] == 'regs' and len(words) == 2 + len(REGS_FIELDS):
                 self.regs.append(dict(zip(REGS_FIELDS, words[2:])))
+            elif words[0] == 'hold' and len(words) == 2 + len(HOLD_FIELDS):
+                self.hold.append(dict(zip(HOLD_FIELDS, words[2:])))
             elif line == 'trace: test passed':
                 passed = True
             elif not line.startswith(('trace:', 'warning')):
                 raise RuntimeError(f'{path}:{number}: line not understood: {line[:60]}')
         if not passed:
             raise RuntimeError(f'{path}: the fault-free self-test did not pass')
-        if not (self.cmp and self.fence and self.fcu and self.regs and self.check):
+        if not (self.cmp and self.fence and self.fcu and self.regs and self.check and self.hold):
             raise RuntimeError(f'{path}: a unit is missing from the trace')
-        if len(self.regs) != len(self.fcu):
-            raise RuntimeError(f'{path}: {len(self.regs)} register block cycles, {len(self.fcu)} fault unit cycles')
+        if not len(self.regs) == len(self.hold) == len(self.fcu):
+            raise RuntimeError(f'{path}: {len(self.regs)} register block cycles, {len(self.hold)} hold-off cycles, '
+                               f'{len(self.fcu)} fault unit cycles')
+
+    # The checks of the lines in a cycle reach the fail-stop copies in the
+    # next cycle, where a raised hold-off drops them.
+    def held(self, first, last):
+        return np.array([cycle + 1 < len(self.hold) and self.hold[cycle + 1]['pair'] == '10'
+                         for cycle in range(first, last)])
 
 
 # Inputs of the select multiplexers, each as its bits from the top bit down
 REGS_FIELDS = ('i_sweep', 'i_sweep_spread', 'i_sweep_select', 'i_sweep_inject', 'i_check_sweep', 'i_check_spread',
                'i_check_select', 'i_check_inject', 'select_r', 'check_inv_r', 'gate_r', 'gate_inv_r')
 COPIES = ('select_r', 'check_inv_r', 'gate_r', 'gate_inv_r')
+
+# Inputs of the repair hold-off, the hold pair as t then f
+HOLD_FIELDS = ('pair', 'line_error', 'swept_r', 'stop_check_r', 'root_error_r')
 
 
 def vector_bits(name, text):
@@ -479,6 +491,9 @@ class FaultUnit(Structure):
                                       for index in range(4))
         self.frame = frame
         self.window = (busy[0], busy[-1] + 5)
+        self.checked = ~trace.held(*self.window)
+        if self.checked.all():
+            raise RuntimeError('the trace holds no cycle with the repair hold-off raised')
         self.sources = sources
         self.test_src, self.test_phase = src, [cycle[0] for cycle in sweep]
         self.test = frame(src, inject, select, check, self.test_phase)
@@ -511,7 +526,8 @@ class FaultUnit(Structure):
         if self.expect is None:
             self.expect = self.root_code(self.test)
         check = self.netlist.run([self.test], self.checks, line, model)[0]
-        return bool(np.any(self.root_code(self.test, line, model) != self.expect) or np.any(check))
+        differ = np.any(self.root_code(self.test, line, model) != self.expect, axis=0) | np.any(check, axis=0)
+        return bool(np.any(differ & self.checked))
 
     def mission(self, line=-1, model=2):
         return self.root_code(self.random, line, model)
@@ -585,7 +601,8 @@ class SelectPaths(Structure):
         good, flags = self.unit_frame(self.test, unit.test_src, unit.test_phase)
         if unit.root_code(good).tolist() != unit.root_code(unit.test).tolist():
             raise RuntimeError('select netlist outputs disagree with the traced fault unit inputs')
-        if flags.tolist() != unit.root_code(unit.test).tolist():
+        traced = unit.root_code(unit.test)
+        if np.any((flags != traced)[:, unit.checked]):
             raise RuntimeError('expected root states from the select outputs disagree with the traced roots')
 
         # Mission mode: the sweep off and the configuration of the trace
@@ -621,12 +638,68 @@ class SelectPaths(Structure):
         unit = self.unit
         frame, expect = self.unit_frame(self.test, unit.test_src, unit.test_phase, line, model)
         check = unit.netlist.run([frame], unit.checks)[0]
-        return bool(np.any(unit.root_code(frame) != expect) or np.any(check))
+        differ = np.any(unit.root_code(frame) != expect, axis=0) | np.any(check, axis=0)
+        return bool(np.any(differ & unit.checked))
 
     def mission(self, line=-1, model=2):
         unit = self.unit
         frame, _ = self.unit_frame(self.random, unit.random_src, unit.random_phase, line, model)
         return unit.root_code(frame)
+
+
+# ----------------------------------------------------------------------------
+# Fault unit repair hold-off
+# ----------------------------------------------------------------------------
+# The hold pair from the register block, the joined line checks of the
+# detection stage and the inputs of the fail-stop root select. Both outputs
+# set a fail-stop copy, so either one raised in any cycle of the sweep window
+# is a detection. In the cycle after the sweep's hold-off test the line
+# checks carry the difference that the test made, which the hold must drop.
+class HoldOff(Structure):
+    def __init__(self, netlist, unit, trace):
+        super().__init__(netlist, 'fault unit repair hold-off')
+        self.outputs = ['checker_fault', 'stop_root']
+        inputs = {node.name for node in netlist.circuit.io_nodes if node.name.startswith(('i_', *HOLD_FIELDS[1:]))}
+        trees = sum(1 for name in inputs if name.startswith('root_error_r['))
+
+        def frame(cycles):
+            values = {}
+            for entry in cycles:
+                bits = {'i_repair_hold[1]': int(entry['pair'][0]), 'i_repair_hold[0]': int(entry['pair'][1]),
+                        'i_rst_n': 1}
+                for name in HOLD_FIELDS[1:]:
+                    bits.update(vector_bits(name, entry[name]))
+                for name in inputs - {'i_rst_n', 'i_clk'}:
+                    if name not in bits:
+                        raise RuntimeError(f'hold-off input {name} is not in the trace')
+                    values.setdefault(name, []).append(bits[name])
+            return netlist.frame(values, len(cycles))
+
+        first, last = unit.window
+        self.test = frame(trace.hold[first:last + 1])
+        if self.raised(self.test).any():
+            raise RuntimeError('the hold-off netlist gives fail-stop on the fault-free trace')
+
+        # Random line checks, roots and flags, with the hold raised in a tenth
+        # of the patterns
+        rng = self.rng
+        cycles = []
+        for _ in range(MISSION):
+            hold = rng.random() < 0.1
+            cycles.append({'pair': '10' if hold else '01', 'line_error': str(int(rng.random() < 0.3)),
+                           'swept_r': str(int(rng.random() < 0.05)), 'stop_check_r': str(int(rng.random() < 0.2)),
+                           'root_error_r': ''.join(str(int(rng.random() < 0.2)) for _ in range(trees))})
+        self.random = frame(cycles)
+
+    def raised(self, frame, line=-1, model=2):
+        out = self.netlist.run([frame], self.outputs, line, model)[0]
+        return out[0] | out[1]
+
+    def detected(self, line=-1, model=2):
+        return bool(np.any(self.raised(self.test, line, model)))
+
+    def mission(self, line=-1, model=2):
+        return ~self.raised(self.random, line, model)
 
 
 def cone(lines, forward):
@@ -713,6 +786,7 @@ def main():
         lambda: Fence(Netlist(args.netlists / 'fence.v'), trace),
         fault_unit,
         lambda: SelectPaths(Netlist(args.netlists / 'select.v'), units['fcu'], trace),
+        lambda: HoldOff(Netlist(args.netlists / 'hold.v'), units['fcu'], trace),
         lambda: CheckCompare(Netlist(args.netlists / 'check.v'), trace),
     ]
 

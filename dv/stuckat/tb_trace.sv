@@ -155,6 +155,9 @@ module tb_trace;
   logic                  sweep_spread;
   logic   [SELECT_W-1:0] sweep_select;
   logic   [ NUM_SRC-1:0] sweep_inject;
+  logic                  sweep_hold;
+  logic                  check_hold;
+  tr_t                   repair_hold;
   logic   [ NUM_SRC-1:0] status;
   logic                  first_valid;
   logic   [   SRC_W-1:0] first_src;
@@ -176,6 +179,7 @@ module tb_trace;
       .i_stop_check  (stop_check),
       .i_gate_inject (gate_inject),
       .i_gate_check  (gate_check),
+      .i_repair_hold (repair_hold),
       .i_status_clear(status_clear),
       .i_failstop_req(TR_OK),
       .i_sweep_period(sweep_period),
@@ -185,12 +189,14 @@ module tb_trace;
       .o_sweep_inject(sweep_inject),
       .o_sweep_flip  (sweep_flip),
       .o_sweep_walk  (sweep_walk),
+      .o_sweep_hold  (sweep_hold),
       .o_check_sweep (check_sweep),
       .o_check_spread(check_spread),
       .o_check_select(check_select),
       .o_check_inject(check_inject),
       .o_check_flip  (check_flip),
       .o_check_walk  (check_walk),
+      .o_check_hold  (check_hold),
       .o_status      (status),
       .o_first_valid (first_valid),
       .o_first_src   (first_src),
@@ -274,17 +280,20 @@ module tb_trace;
       .i_sweep_inject   (sweep_inject),
       .i_sweep_flip     (sweep_flip),
       .i_sweep_walk     (sweep_walk),
+      .i_sweep_hold     (sweep_hold),
       .i_check_sweep    (check_sweep),
       .i_check_spread   (check_spread),
       .i_check_select   (check_select),
       .i_check_inject   (check_inject),
       .i_check_flip     (check_flip),
       .i_check_walk     (check_walk),
+      .i_check_hold     (check_hold),
       .o_select         (select),
       .o_select_check   (select_check),
       .o_gate_inject    (gate_inject),
       .o_gate_check     (gate_check),
       .o_stop_check     (stop_check),
+      .o_repair_hold    (repair_hold),
       .o_wdt_enable     (wdt_enable),
       .o_wdt_min        (wdt_min),
       .o_wdt_max        (wdt_max),
@@ -326,7 +335,8 @@ module tb_trace;
   // leaves of copy 0, the fence inputs with the test's expected gate state,
   // and the fault unit inputs with its leaf phase. The check-bit compare
   // line gives the pair at the compare in every cycle in which the test
-  // drives one.
+  // drives one, and the hold line the inputs of the fault unit's repair
+  // hold-off.
   task automatic trace_cycle(int cycle);
     $write("cmp %0d %0d %0d ", cycle, test_busy, u_cmp.step_r);
     for (int leaf = CMP_W - 1; leaf >= 0; leaf--) begin
@@ -357,6 +367,8 @@ module tb_trace;
     $write("regs %0d %b %b %b %b ", cycle, sweep, sweep_spread, sweep_select, sweep_inject);
     $write("%b %b %b %b ", check_sweep, check_spread, check_select, check_inject);
     $write("%b %b %b %b\n", u_regs.select_r, u_regs.check_inv_r, u_regs.gate_r, u_regs.gate_inv_r);
+    $write("hold %0d %b%b %b %b %b %b\n", cycle, repair_hold.t, repair_hold.f, u_fcu.line_error,
+           u_fcu.swept_r, u_fcu.stop_check_r, u_fcu.root_error_r);
   endtask
 
   logic passed;

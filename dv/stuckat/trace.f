@@ -11,5 +11,6 @@ rtl/hwd_cmp.sv
 rtl/hwd_fence.sv
 rtl/hwd_fcu.sv
 rtl/hwd_regs_copies.sv
+rtl/hwd_regs_apb.sv
 rtl/hwd_regs.sv
 dv/stuckat/tb_trace.sv
