@@ -398,6 +398,15 @@ state of each root, the expected states and the column errors are
 registered together. A root whose state differs from its expected state,
 or a column error, is a checker fault.
 
+The register block takes the select, check and gate lines straight from its
+copy registers, so an upset of one copy is on its line for the cycle before
+the copy is reloaded. In the next cycle, when the checks of that cycle are
+registered here, the register block raises the two-rail repair hold-off
+``i_repair_hold`` (t high, f low). The registered line checks are then
+dropped, and fail-stop copy 0 follows the second flag decode described
+below in place of the fail-stop root. A pair that is not a code word is a
+checker fault.
+
 The select sweep runs for 148 cycles beside normal operation. A wait
 counter restarts at every sweep start, and the next sweep starts in the
 first cycle in which no sweep runs and the counter has reached
@@ -425,6 +434,10 @@ the codes and injections in the following table.
      - the configured code XOR a flip mask of 011, 011, 100 and 111 in
        steps 0, 1, 2 and 3 mod 4
      - the configured injections, with source step - 84 flipped
+   * - cycle after step 147
+     - the configured code
+     - the configured injections, with source 2 flipped on the gate line
+       and not on its check
 
 Each group puts one injected source in every tree, so every injection gate
 and every f-rail multiplexer input is seen at a root, and every select and
@@ -433,7 +446,12 @@ register block loads its select and injection copies flipped, so the lines
 from those copies take both values too. The code bits count only while the
 fail-stop bit is 0, which is why the masks flip them apart from the
 fail-stop bit. The fault unit raises the flip and walk requests one step
-ahead, because the copies are registers. While the sweep runs, fail-stop copy 0
+ahead, because the copies are registers. In step 147 the first drive alone
+requests a walk of source 2, and both drives request the repair hold-off
+for the next cycle, so the gate line of source 2 differs from its check
+exactly as in a repair. The check of that cycle is dropped only if both
+rails of the hold-off rise, so a hold-off that cannot rise is found in
+every sweep. While the sweep runs, fail-stop copy 0
 follows a second flag decode in place of the fail-stop root, because the
 trees then hold swept sources. That decode takes the source pairs through
 multiplexers, ORs in the configured injection and selects the sources with
@@ -471,8 +489,8 @@ are given in the following table.
    * - ``o_failstop[0]``
      - c + 2
      - Sticky until block reset. Set by the fail-stop root (the second
-       flag decode during the sweep), a checker fault or a non-code
-       ``i_failstop_req``.
+       flag decode during the sweep and under the repair hold-off), a
+       checker fault or a non-code ``i_failstop_req``.
    * - ``o_failstop[1]``
      - c + 2
      - Sticky until block reset. Set by the configured fail-stop flags, a
@@ -597,13 +615,17 @@ are listed in the following table.
      - A recover, an interrupt and a fail-stop source raised in the walk
        part give the recover pulse after one cycle and the status,
        interrupt and both fail-stop copies after two
+   * - ``sweep_hold_stuck``
+     - The register block's repair hold-off held at its quiet value on the
+       t rail, the f rail or both gives fail-stop with no status bit after
+       the sweep's hold-off test (``+rail=t``, ``f`` or ``both``)
 
 The ``selftest_*`` tests except ``selftest_restart`` feed the self-test
 source into the fault unit at fail-stop and require fail-stop with that
 source in the status and stopped pins. The ``sweep_*`` stuck tests require
 fail-stop with no status bit. The testbench drives the sweep period, and a
-start pulse sets it to 0 for one cycle. All 32 tests pass in the simulator, ``sweep_copy_stuck`` in each of its
-three cases
+start pulse sets it to 0 for one cycle. All 33 tests pass in the simulator,
+``sweep_copy_stuck`` and ``sweep_hold_stuck`` in each of their three cases
 (``make test TESTS=unit.cmp.<name>``). The first 14 also passed under
 Verilator 5.052 (``--binary --timing --assert``) before the self-test was
 extended, and the new ones were not run there. The units were also synthesized on their
@@ -631,8 +653,8 @@ and output delay. The results are given in the following table.
      - 348
      - 610
 
-The ``hwd_fcu`` figures were taken before the walk part and the second
-sweep drive were added, and have not been repeated since.
+The ``hwd_fcu`` figures were taken before the walk part, the second sweep
+drive and the repair hold-off were added, and have not been repeated since.
 
 The stuck-at coverage of the comparator tree, the fence gate with its term
 joins, the fault unit trees, the register block's select multiplexers and

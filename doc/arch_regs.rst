@@ -20,8 +20,10 @@ The function is split over the modules listed in the following table.
    * - Module
      - Function
    * - ``hwd_regs``
-     - APB4 decode, double-stored configuration, locks, pulses and status
-       read-back
+     - Double-stored configuration, the fault unit's select and injection
+       lines with their repair hold-off, and the configuration outputs
+   * - ``hwd_regs_apb``
+     - APB4 decode, access checks, locks, pulses and status read-back
    * - ``hwd_regs_copies``
      - Two copies of one field with their parity, the reload of a disturbed
        copy and its reports
@@ -118,8 +120,10 @@ being equal from reset on.
 The copies and both parities are checked in every cycle, and the outcome
 is given in the following table. A copy whose parity fails while the other
 copy's parity passes is reloaded from the other copy at the next clock, with
-its parity taken from the loaded value. In that cycle the outputs already
-take the other copy, so a disturbed first copy never reaches them. REG_CE
+its parity taken from the loaded value. A copy is not loaded from the other
+in any other cycle, so a disturbed copy cannot overwrite the good one. In
+the cycle before the reload the configuration outputs already take the
+other copy, so a disturbed first copy never reaches them. REG_CE
 (``o_src_reg_ce``) is non-code for exactly one cycle, two cycles after the
 upset, when the copies agree after the reload. Where a reload does not take,
 because a flop is stuck, the copy is reloaded again in every cycle and REG
@@ -604,13 +608,24 @@ The reactions (``o_react``), the configured injections (``o_inject``) and
 the fail-stop select of the second flag decode (``o_stop_check``) are taken
 from the two stored copies, which the sweep never changes.
 
-In the cycle before a copy is reloaded, the lines of that copy carry the
-other copy, with the kept mask of their own drive set applied. The select
-and gate outputs and their checks therefore agree with the configuration in
-every cycle of a repair, and the upset gives REG_CE alone. The same holds
-for ``o_stop_check``, which reads the second stored copy of FCU_REACT. The
-parity trees of both copies (192 code bits or 64 injection bits each) and
-the repair multiplexer sit in the path from the copies to the fault unit.
+The lines come straight from the copy registers, with no repair
+multiplexer behind them, and ``o_stop_check`` straight from the second
+stored copy of FCU_REACT. An upset of one copy is therefore on its line
+for the one cycle before the reload. The fault unit's check of that cycle
+reaches its fail-stop copies one cycle later, and in that cycle, the cycle
+after the first reload of a select or injection copy, the register block
+raises the two-rail hold-off pair ``o_repair_hold`` (t high, f low). The
+fault unit drops its line checks while the pair is raised, and its
+fail-stop copy 0 takes the second flag decode in place of the fail-stop
+root, as during the sweep, so an upset of one copy gives REG_CE alone. The
+rails are two kept flip-flops, the second stored inverted, and a pair that
+is not a code word is a checker fault. Each rail refuses to rise in two
+cycles running on its own state, so a stuck repair term cannot hold the
+check off for good. A reload that repeats, because a copy flop is stuck,
+is not held off, so the stuck line reaches the check and gives fail-stop.
+The parity trees of the copies feed only the reloads and the hold-off
+flip-flops.
+
 A difference that parity cannot resolve is left on the lines. Where it sets
 a line apart from its check, the fault unit's column or root check gives
 fail-stop as well as REG. An upset of the same bit in both copies keeps
@@ -640,6 +655,9 @@ following table.
    * - ``i_sweep_walk``, ``i_check_walk``
      - The injection copies hold their injection XOR this word from the
        next clock.
+   * - ``i_sweep_hold``, ``i_check_hold``
+     - The first or the second rail of ``o_repair_hold`` is raised at the
+       next clock.
 
 The last mask of each set is kept in a register (``sweep_flip_r``,
 ``check_flip_r``, ``sweep_walk_r`` and ``check_walk_r``). At every clock a
@@ -654,6 +672,14 @@ from its check, and the fault unit's column check or root check gives
 fail-stop. The double-storage check and the reactions are not affected by
 the walk, so a fault raised during it takes its configured reaction in the
 same cycles as outside the sweep.
+
+The sweep also tests the hold-off once in every sweep. In its last step the
+first drive set alone walks the injection copy of source 2 (SELFTEST), and
+both sets ask for the hold-off in the next cycle, so the gate injection
+line differs from its check exactly as in a repair. A hold-off that does
+not rise lets that difference reach the fault unit's check, and one that
+rises on one rail only gives a non-code pair, so either gives fail-stop
+within the sweep.
 
 8.10 Verification
 -----------------
@@ -704,9 +730,11 @@ following table.
        held on REG until FCU_REACT is written
      - pass
    * - ``unit.regs.repair_lines``
-     - Select, check and injection lines equal to the configuration in every
-       cycle of a repair of each of the four copies, also on the edge that
-       applies a walk mask, with one REG_CE each
+     - An upset of each of the four copies on its line for exactly the cycle
+       before the reload, also on the edge that applies a walk mask, the
+       hold-off pair raised in the next cycle only and one REG_CE each, no
+       hold-off for a repair of FCU_REACT, a stuck injection copy held off
+       once only, and the hold-off raised by the sweep's request
      - pass
    * - ``unit.regs.wdt``
      - Good kicks, early kick, missing kick, bad kick value, disabled,

@@ -283,3 +283,18 @@ findings are listed in the table below.
      - note
      - Identical errors in two cores are outside the single-fault model, and the interface specification says so (section 11.9). The campaign flips different bits in two cores in one cycle, which must give a no majority, a fence and a rollback.
      - ``top3.double_c01``, ``top3.double_c12``, ``top3.double_c20``; the identical case in the model self-test ``top.model.selftest_tmr``
+   * - TR-07
+     - In the cycle before a repair, the fault unit's select, check and injection lines took the other copy through a multiplexer behind both parity trees. The select netlist of ``make stuckat`` started at the multiplexer outputs, so the multiplexers, the parity trees and the reload lines were not measured, and by reasoning more than 2,000 of their faults would stay undetected within one self-test period.
+     - high
+     - The lines come straight from the copy registers. The register block raises a two-rail hold-off pair in the cycle after the first reload of a select or injection copy, the fault unit drops its line checks while it is raised, and fail-stop copy 0 follows the second flag decode in that cycle. The sweep walks one injection line apart from its check after its last step and raises the pair, so a hold-off that cannot rise gives fail-stop. The select netlist now starts at the copy registers, and the hold-off is measured as a structure of its own.
+     - ``unit.regs.repair_lines``, ``unit.cmp.sweep_hold_t``, ``_f``, ``_both``, ``top.regs2.repair_*``, ``top.regs2.unresolved_*``, ``make stuckat``
+   * - TR-08
+     - The known issues said that a flipped bit in the first register copy was carried into the inverted copy at the next edge. The copies no longer load from each other outside a repair, so the entry was stale and no test showed either behaviour.
+     - low
+     - The entry now gives the measured behaviour: a bit of copy 0 held inverted for 80 cycles is reloaded from copy 1 in every cycle, REG stays raised, and the register keeps its written value during the hold and after the release.
+     - ``top.regs2.hold_first_epoch_timer``, ``_region_limit``, ``_react``
+   * - TR-09
+     - ``hwd_regs`` held about 680 lines of logic, past the house limit of about 600.
+     - note
+     - The APB decode, access checks, read-back, locks and pulses moved to ``hwd_regs_apb``. ``hwd_regs`` keeps the stored fields, the repair hold-off, the select lines and the outputs.
+     - ``make lint``, ``make elab``, ``unit.regs.*``

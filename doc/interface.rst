@@ -545,9 +545,13 @@ under a mask that changes every cycle and the injection of one source
 flipped in each cycle, so every line that carries the configuration to the
 fault unit takes both values. The fault unit checks each tree root against
 its flags and its expected column in every cycle, and a difference gives
-fail-stop without a status bit. A sweep always runs all 148 cycles, so
-with a period below 148 the sweeps follow each other with one idle cycle
-between them, and a period of 0 gives the same. The sweep is independent
+fail-stop without a status bit. In the cycle after the sweep the
+injection line of source 2 alone is flipped, apart from its check, and
+the repair flag that holds off the check of that cycle must rise, as after
+a repair of a register copy, or the difference gives fail-stop. A sweep
+always runs all 148 cycles, so with a period below 148 the sweeps follow
+each other with one idle cycle between them, and a period of 0 gives the
+same. The sweep is independent
 of the comparator self-test.
 
 The reactions follow the stored configuration throughout the sweep, and
@@ -994,13 +998,18 @@ Fields marked S are safety fields. They are stored twice, the second copy
 inverted, and each copy carries a parity bit over the whole field. A copy
 loads only at reset, from a write of its field and from the other copy.
 The copies are checked every cycle. A copy whose parity fails while the
-other's passes is reloaded from the other at the next clock, the outputs
-take the other copy meanwhile, and source 22 is raised for one cycle two
-cycles after the upset. Any other difference raises source 16 from the
-next cycle until the differing bits are written or the block is reset,
-so under a lock it lasts until reset. The fault unit's select, check and
-injection copies of FCU_REACT and FCU_INJECT follow the same rules. Fields
-marked L lock with LOCK.CFG and fields marked F with LOCK.FCU.
+other's passes is reloaded from the other at the next clock, the
+configuration outputs take the other copy meanwhile, and source 22 is
+raised for one cycle two cycles after the upset. A copy is never reloaded
+from the other in any other cycle. Any other difference raises source 16
+from the next cycle until the differing bits are written or the block is
+reset, so under a lock it lasts until reset. The fault unit's select,
+check and injection copies of FCU_REACT and FCU_INJECT follow the same
+rules, but their lines come straight from the copies, so an upset is on
+its line for the cycle before the reload. The fault unit's check of that
+cycle is held off in the next cycle by a two-rail repair flag, which the
+sweep raises once in each sweep (section 5.2). Fields marked L lock with
+LOCK.CFG and fields marked F with LOCK.FCU.
 
 An access ends with PSLVERR and changes nothing when it writes a locked
 field, writes an RO register, addresses an unmapped location, writes with

@@ -245,39 +245,34 @@ Comparator with three cores
 
 Register block
 
-* In the cycle before a repair, the fault unit's select, check and
-  injection lines take the other copy through a repair multiplexer behind
-  the parity trees of the copies. The select netlist of ``make stuckat`` is
-  cut at the multiplexer outputs, which carry the names ``select_r``,
-  ``check_inv_r``, ``gate_r`` and ``gate_inv_r`` that ``doc/stuckat.rst``
-  gives to the copies, so the multiplexers and parity trees are not
-  measured. Their other-copy inputs and select lines act only in a repair
-  cycle, which the self-test never makes, and a select stuck at the other
-  copy passes the same values during the walk. By reasoning, more than 2,000
-  faults of these 512 multiplexers would stay undetected within one period,
-  far more than the 409 that the 99% target allows on 40,908 faults. A
-  stuck parity or reload line is found only by the next upset.
+* The fault unit's line checks are held off in the cycle after a repair
+  of a select or injection copy. A fault of the trees or of the select
+  decode that shows only in the disturbed cycle is not seen there, and
+  fail-stop copy 0 follows the second flag decode in that cycle. Repairs of
+  these copies in two cycles running hold off the first only, so the
+  second gives fail-stop.
+* The parity trees of the select and injection copies, the repair term and
+  the loading of the two hold-off flip-flops in the register block are
+  outside the ``make stuckat`` netlists, which start at the copy registers
+  and at the hold-off pair. A stuck parity line that the walk excites
+  makes the copy reload in every cycle, which raises REG, and a hold-off
+  flip-flop that cannot rise is found by the sweep's hold-off test. Both
+  are reasoned and not measured.
 * The parity trees (up to 225 inputs for REGION_BASE and REGION_LIMIT), the
-  comparison of the copies and the multiplexer that gives the outputs the
-  other copy before a repair sit between the configuration registers and
-  every consumer of the configuration. Only ``hwd_regs`` alone was
-  synthesized at the slow corner, with a constraint file that gives the
+  comparison of the copies and the multiplexer that gives the
+  configuration outputs the other copy before a repair sit between the
+  configuration registers and every consumer of the configuration. Only
+  ``hwd_regs`` alone was synthesized at the slow corner, before its APB
+  part moved to ``hwd_regs_apb`` and the hold-off was added, with a constraint file that gives the
   clock and 30% of the period to every input and output as the block's
   own constraints do. It met 425 MHz with +99.1 ps before buffer repair,
   the worst path running from ``i_psel`` through the write enable into the
   parity of the written field, and it took 22,864 cells and 2,817 um2.
-* The repair multiplexer of the select and injection copies adds the
-  parity trees of both copies to the path from the copies through the
-  fault unit's trees into its column check. The whole block was
-  synthesized at the slow corner with 4 threads (``make JOBS=4 synth``).
-  With the kept sweep masks taken off each copy ahead of its parity tree,
-  this path was the worst of the core clock at -70.8 ps. With the parity of
-  the masks folded in at the end of each tree instead, it left the list of
-  the worst paths, and the core clock gave -109.2 ps on a TCM path from
-  ``i_c0_tcm_addr`` into ``rmw_cancel_r`` of bank 0, which this change did
-  not touch. That run took 189,530 cells and 88,897 um2, and its estimate
-  of the layout met the 2,353-ps period with 70 ps to spare. The block was
-  not laid out again.
+* The parity trees no longer lie on the path from the select and injection
+  copies through the fault unit's trees into its column check. They feed
+  only the reloads and the hold-off flip-flops, whose pair reaches the
+  fault unit's fail-stop registers through two gate levels. The block has
+  not been synthesized since this change, so these paths are not timed.
 * Parity covers a whole field, so upsets in two elements of one array
   field, one in each copy, fail both parities and stay on REG until both
   elements are written, although each element alone could have been
@@ -502,10 +497,15 @@ Verification
 * A bad TCM word that is not in the undo log survives every recovery, and
   each scrub pass starts another recovery until the fault limit unless
   software rewrites the word (``top.faults.scrub_ue_persist``).
-* A flipped bit in the first register copy is carried into the inverted
-  copy at the next clock edge, so the mismatch is seen only briefly, and
-  under a reaction other than fail-stop the wrong value stays in use. This
-  follows from the register architecture and was not measured.
+* A bit of the first register copy held inverted is not carried into the
+  inverted copy. Held for 80 cycles, it is reloaded from the second copy in
+  every cycle, REG stays raised, and the register reads its written value
+  during the hold and after the release (``top.regs2.hold_first_*``). These
+  tests hold bits of EPOCH_TIMER, REGION_LIMIT and FCU_REACT only. A held
+  bit of the fault unit's select or injection copies is held off only once
+  and then gives fail-stop as a stuck line, which is checked in the unit
+  testbenches only (``unit.regs.repair_lines``,
+  ``unit.cmp.sweep_copy_stuck``).
 * The harness checks a system W beat before it tells the release checker
   of a fail-stop in the same cycle, so the TCM and register fault tests
   declare their fault to the checker themselves.

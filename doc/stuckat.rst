@@ -14,7 +14,10 @@ admits where the fence must be open and blocks everywhere else. Every
 sweep on its own timer, in which the register block presents every
 reaction code on every source, then injects the sources in groups of
 five, one to each reaction tree, and finally walks its own select and
-injection copies through flipped values (the walk part). The fault
+injection copies through flipped values (the walk part). In the cycle
+after the sweep the injection line of source 2 alone is flipped and the
+register block's repair hold-off must drop the check of that cycle, as it
+does after a repair of a select or injection copy. The fault
 unit inverts both rails of every source with a two-bit leaf phase, so that
 every cell of its five reaction trees sees the four code-word inputs every
 four cycles. Every root is compared with the state its sources give and,
@@ -70,15 +73,24 @@ structures are listed in the following table.
        inputs, leaf select, five trees of 64 leaves and five parity trees
      - Two-rail roots at the input of ``root_error_r`` and
        ``column_error`` at the input of ``column_error_r``
-   * - Select multiplexers
+   * - Select paths
      - Fan-in cone of ``o_select``, ``o_select_check``, ``o_gate_inject``
-       and ``o_gate_check`` in ``hwd_regs``, cut at the registers that
-       carry the configuration to them (``select_r``, ``check_inv_r``,
-       ``gate_r``, ``gate_inv_r``), which become inputs: the 512 sweep
-       multiplexers, the inverters of the check copies and the sweep code
-       selects of both drive sets
+       and ``o_gate_check`` in ``hwd_regs``, from the copy registers of the
+       select and injection fields, whose outputs (``select_r``,
+       ``check_inv_r``, ``gate_r``, ``gate_inv_r``) become inputs with no
+       gate between them and the registers: the 512 sweep multiplexers, the
+       inverters of the check copies and the sweep code selects of both
+       drive sets
      - The fault unit's observation points, through the fault-free fault
        unit netlist
+   * - Repair hold-off
+     - Fan-in cone of ``checker_fault`` and ``stop_root`` in ``hwd_fcu``,
+       cut at the detection registers (``line_error``, the joined line
+       checks, becomes an input with them) and taking the hold-off pair
+       ``i_repair_hold`` as input: the select that drops the line checks
+       and checks the pair, and the fail-stop root select of copy 0
+     - ``checker_fault`` and ``stop_root``, either of which sets a
+       fail-stop copy
    * - TCM check-bit compare
      - Fan-in cone of ``o_differ`` in ``hwd_tcm_check_cmp``, cut behind the
        self-test selects at ``compare_a`` and ``compare_b``, which become
@@ -99,10 +111,10 @@ once with each pattern held, so the two stages act as one combinational
 block. The fence is simulated cycle by cycle through the test window, with
 its four state flip-flops carried from cycle to cycle from an open fence.
 The leaf phase register of the fault unit is a pseudo input set to the
-value it holds in each traced cycle. The select multiplexers are
+value it holds in each traced cycle. The select paths are
 combinational, and their outputs under each fault drive the fault-free
-fault unit netlist in the same cycle. The check-bit compare is
-combinational.
+fault unit netlist in the same cycle. The repair hold-off and the
+check-bit compare are combinational.
 
 1.2 Fault Model
 ---------------
@@ -150,13 +162,19 @@ The patterns are given in the following table.
        sources, the traced select codes, check codes and gate injections,
        and the traced leaf phase
      - A root whose code state differs from the fault-free root, or a
-       column error, in any of the 152 cycles
-   * - Select multiplexers
+       column error, in any of the 152 cycles but the one whose checks the
+       hold-off drops
+   * - Select paths
      - The same 152 cycles, with both traced sweep drive sets and the
        traced contents of the select and injection copies
      - A root whose code state differs from the state that the faulty
        select codes and gate check bits give with the source flags, or a
-       column error
+       column error, in the same 151 cycles
+   * - Repair hold-off
+     - The same cycles, each with the traced hold-off pair, joined line
+       checks, sweep flag, second flag decode and roots at the detection
+       registers
+     - Either output high in any cycle
    * - TCM check-bit compare
      - The ten pairs that reach the compare in the test window
      - ``o_differ`` differs from the verdict that the test expects for the
@@ -165,7 +183,7 @@ The patterns are given in the following table.
 For faults inside the fault unit, the fault-free root states stand for the
 flags of the design, which are computed from the source rails and the gate
 check inputs outside the measured netlist. For faults in the select
-multiplexers the expected states are computed from the faulty outputs, as
+paths the expected states are computed from the faulty outputs, as
 the design computes its flags from its select and gate check inputs. A
 fault that moves a select code or a gate injection together with its
 check is therefore not counted as detected.
@@ -180,9 +198,11 @@ admission by both copies where the fault-free gate blocks, over 64
 sequences of 200 cycles with 5% non-code alarm words, a sequencer reopen
 in 10% of the cycles, a recover pulse in 2% and a sticky fail-stop. For
 the check-bit compare it is agreement where the fault-free compare reports
-a difference, over 512 random pairs of which half differ in one bit. The
-fault unit and the select multiplexers are run in the reset configuration
-for this, with the sweep off. The classification is a simulation
+a difference, over 512 random pairs of which half differ in one bit. For
+the repair hold-off it is both outputs low where the fault-free netlist
+raises one, over 512 random patterns with the hold-off raised in a tenth of
+them. The fault unit and the select paths are run in the reset
+configuration for this, with the sweep off. The classification is a simulation
 and not a proof.
 
 1.4 Results
