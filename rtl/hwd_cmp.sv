@@ -46,139 +46,128 @@ module hwd_cmp
   // alarm register.
   localparam int TREE_PIPE_LEVEL = 5;
 
-  // Three cores add three checked steps at step 16, and the schedule from
-  // there on moves by three
+  // Three cores add three checked steps at step 16, and the fence steps from
+  // there on move by three
   localparam bit TRIPLE = (CORES == 3);
-  localparam int INSERTED = TRIPLE ? 3 : 0;
-  localparam int INSERT_CHECK_FIRST = 16;
-  localparam int STEPS = 24 + INSERTED;
+  localparam int STEPS = TRIPLE ? 27 : 24;
   localparam int STEP_W = $clog2(STEPS);
   localparam int STEP_SPAN = 2 ** STEP_W;
-  localparam int CHECK_DELAY = CMP_LAT;
   localparam logic [STEP_W-1:0] FIRST_STEP = '0;
-  localparam logic [STEP_W-1:0] LIVE_FIRST = STEP_W'(20 + INSERTED);
-  localparam logic [STEP_W-1:0] CHECK_FIRST = STEP_W'(CHECK_DELAY);
+  localparam logic [STEP_W-1:0] LIVE_FIRST = STEP_W'(STEPS - 4);
+  localparam logic [STEP_W-1:0] CHECK_FIRST = STEP_W'(CMP_LAT);
   localparam logic [STEP_W-1:0] CHECK_LAST = STEP_W'(STEPS - 2);
   localparam logic [STEP_W-1:0] GATE_FIRST = STEP_W'(4);
   localparam logic [STEP_W-1:0] DONE_STEP = STEP_W'(STEPS - 1);
   localparam int FLUSH_W = $clog2(CMP_LAT + 1);
   localparam logic [FLUSH_W-1:0] FLUSH_CYCLES = FLUSH_W'(CMP_LAT);
 
-  function automatic logic [STEP_SPAN-1:0] step_bit(int step);
-    return {{(STEP_SPAN - 1) {1'b0}}, 1'b1} << step;
-  endfunction
+  // Load of one copy's input registers. A code load inverts the vectors of
+  // the cores it names. ZEROS puts all zeros on a and c and all ones on b, so
+  // every leaf is 00, and ONES the reverse, so every leaf is 11.
+  typedef enum logic [1:0] {
+    LIVE  = 2'd0,
+    CODE  = 2'd1,
+    ZEROS = 2'd2,
+    ONES  = 2'd3
+  } load_e;
 
-  function automatic logic [STEP_SPAN-1:0] moved(logic [STEP_SPAN-1:0] steps);
-    logic [STEP_SPAN-1:0] early;
-    early = steps & (step_bit(INSERT_CHECK_FIRST) - 1'b1);
-    return early | ((steps & ~early) << INSERTED);
-  endfunction
+  // One step of the test. A field with a value per copy holds copy 1 on the
+  // left, and a core mask holds core 0 in bit 0.
+  typedef struct packed {
+    load_e [1:0]            load;
+    logic [1:0][VOTE_W-1:0] invert;
+    logic [1:0]             error;     // alarm word expected non-code
+    logic [1:0][VOTE_W-1:0] name;      // names expected from the verdict stage
+    logic [1:0]             reopen;
+    logic [1:0]             failstop;
+    logic                   close;
+    logic                   open;      // both gate probes expected high
+    logic                   pair;      // check-bit pair sent
+    logic [ECC_CHECK_W-1:0] check_a;
+    logic [ECC_CHECK_W-1:0] check_b;
+    logic                   verdict;   // bank verdicts checked
+    logic                   differ;    // every bank expected to differ
+  } step_t;
 
-  // Loads that make each copy non-code on its own, and those of them that
-  // carry a = 1 rather than a = 0. With three cores they name core 1 in one
-  // copy only, so both no-majority words are non-code.
-  localparam logic [STEP_SPAN-1:0] DIFF_LOAD[2] = '{
-      step_bit(4) | step_bit(10),
-      step_bit(7) | step_bit(12)
+  // verilog_format: off
+  // Rows past the last step are reached only from an upset step register
+  localparam step_t PAST_END =
+          '{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0};
+
+  // Loads and checks of each step with two cores. The columns follow step_t,
+  // with the fail-stop terms under stop and the single bits close, open,
+  // pair, verdict and differ under cl, op, pr, vd and df. The alarm word of a
+  // load is checked three steps later, and every non-code word and fail-stop
+  // pulse meets an open fence. Outside the pairs the check-bit sides differ,
+  // so that a test select stuck on marks every write uncorrectable rather
+  // than blinding the compare.
+  localparam step_t PAIR_SCHEDULE[STEP_SPAN] = '{
+      //    load             invert             error  name               reopen stop   cl op pr a      b      vd df
+      0:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      1:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      2:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      3:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      4:  '{'{CODE,  ZEROS}, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 1, 1, 8'h00, 8'h00, 0, 0},
+      5:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 1, 1, 8'hff, 8'hff, 0, 0},
+      6:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 1, 1, 8'h01, 8'h00, 0, 0},
+      7:  '{'{ZEROS, CODE }, '{3'b000, 3'b000}, 2'b01, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 1, 8'h00, 8'h02, 1, 0},
+      8:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b01, 2'b00, 0, 0, 1, 8'h04, 8'h00, 1, 0},
+      9:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 1, 8'h00, 8'h08, 1, 1},
+      10: '{'{CODE,  ONES }, '{3'b000, 3'b000}, 2'b10, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 1, 8'h10, 8'h00, 1, 1},
+      11: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b10, 2'b00, 0, 0, 1, 8'h00, 8'h20, 1, 1},
+      12: '{'{ONES,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 1, 8'h40, 8'h00, 1, 1},
+      13: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b01, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 1, 8'h00, 8'h80, 1, 1},
+      14: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 1, 1},
+      15: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b10, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 1, 1},
+      16: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 1, 1},
+      17: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b01, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      18: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      19: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b10, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      20: '{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      21: '{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 1, 1, 0, 8'h00, 8'h01, 0, 0},
+      22: '{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      23: '{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      default: PAST_END
   };
-  localparam logic [STEP_SPAN-1:0] ONE_LOAD = step_bit(10) | step_bit(12);
 
-  // Fence terms driven by the test, by step. Each non-code alarm word meets
-  // an open fence, each close term blocks a reopen or closes an open fence,
-  // and the fence is open with code alarms in steps 4 to 6 and 21 (24 with
-  // three cores).
-  localparam logic [STEP_SPAN-1:0] REOPEN_EARLY = step_bit(3) | step_bit(9) | step_bit(12);
-  localparam logic [STEP_SPAN-1:0] REOPEN_LATE = step_bit(14) | step_bit(16) | step_bit(18);
-  localparam logic [STEP_SPAN-1:0] REOPEN_BOTH = REOPEN_EARLY | REOPEN_LATE | step_bit(20);
-  localparam logic [STEP_SPAN-1:0] REOPEN_STEP[2] = '{
-      moved(REOPEN_BOTH | step_bit(8)),
-      moved(REOPEN_BOTH | step_bit(11))
+  // With three cores a ZEROS or ONES load names core 1 in one copy only, so
+  // both no-majority words are non-code. Steps 13 to 15 invert core s in copy
+  // 0 and core s + 1 in copy 1, which are named in the inserted steps 16 to
+  // 18, and the fence steps from 16 on come three steps later.
+  localparam step_t TRIPLE_SCHEDULE[STEP_SPAN] = '{
+      //    load             invert             error  name               reopen stop   cl op pr a      b      vd df
+      0:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      1:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      2:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      3:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      4:  '{'{CODE,  ZEROS}, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 1, 1, 8'h00, 8'h00, 0, 0},
+      5:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 1, 1, 8'hff, 8'hff, 0, 0},
+      6:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 1, 1, 8'h01, 8'h00, 0, 0},
+      7:  '{'{ZEROS, CODE }, '{3'b000, 3'b000}, 2'b11, '{3'b000, 3'b010}, 2'b00, 2'b00, 0, 0, 1, 8'h00, 8'h02, 1, 0},
+      8:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b01, 2'b00, 0, 0, 1, 8'h04, 8'h00, 1, 0},
+      9:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 1, 8'h00, 8'h08, 1, 1},
+      10: '{'{CODE,  ONES }, '{3'b000, 3'b000}, 2'b11, '{3'b010, 3'b000}, 2'b00, 2'b00, 0, 0, 1, 8'h10, 8'h00, 1, 1},
+      11: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b10, 2'b00, 0, 0, 1, 8'h00, 8'h20, 1, 1},
+      12: '{'{ONES,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 1, 8'h40, 8'h00, 1, 1},
+      13: '{'{CODE,  CODE }, '{3'b010, 3'b001}, 2'b11, '{3'b000, 3'b010}, 2'b00, 2'b00, 0, 0, 1, 8'h00, 8'h80, 1, 1},
+      14: '{'{CODE,  CODE }, '{3'b100, 3'b010}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 1, 1},
+      15: '{'{CODE,  CODE }, '{3'b001, 3'b100}, 2'b11, '{3'b010, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 1, 1},
+      16: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b11, '{3'b010, 3'b001}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 1, 1},
+      17: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b11, '{3'b100, 3'b010}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      18: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b11, '{3'b001, 3'b100}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      19: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      20: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b01, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      21: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      22: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b10, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      23: '{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      24: '{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 1, 1, 0, 8'h00, 8'h01, 0, 0},
+      25: '{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      26: '{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
+      default: PAST_END
   };
-  localparam logic [STEP_SPAN-1:0] FAILSTOP_STEP[2] = '{moved(step_bit(17)), moved(step_bit(19))};
-  localparam logic [STEP_SPAN-1:0] CLOSE_STEP = moved(step_bit(21));
-  localparam logic [STEP_SPAN-1:0] OPEN_EARLY = step_bit(4) | step_bit(5) | step_bit(6);
-  localparam logic [STEP_SPAN-1:0] OPEN_STEP = moved(OPEN_EARLY | step_bit(21));
+  // verilog_format: on
 
-  // Inserted steps of the 3-core test. Copy 0 inverts core s and copy 1
-  // core s + 1 in the load of step 13 + s, and the names are checked three
-  // cycles later, while the fence is closed.
-  localparam int INSERT_LOAD_FIRST = INSERT_CHECK_FIRST - CHECK_DELAY;
-
-  typedef logic [STEP_SPAN-1:0][VOTE_W-1:0] core_table_t;
-
-  function automatic core_table_t inverted_cores(int copy, int delay);
-    core_table_t table_value;
-    table_value = '0;
-    for (int turn = 0; turn < INSERTED; turn++) begin
-      table_value[INSERT_LOAD_FIRST+delay+turn][(turn+copy)%VOTE_W] = 1'b1;
-    end
-    return table_value;
-  endfunction
-
-  localparam core_table_t INVERT_LOAD[2] = '{inverted_cores(0, 0), inverted_cores(1, 0)};
-
-  // Expected names, core 1 in the complementary loads and the inverted core
-  // in the inserted steps
-  function automatic core_table_t expected_names(int copy);
-    core_table_t table_value;
-    table_value = inverted_cores(copy, CHECK_DELAY);
-    for (int step = 0; step < STEP_SPAN - CHECK_DELAY; step++) begin
-      if (TRIPLE && DIFF_LOAD[copy][step]) table_value[step+CHECK_DELAY] = VOTE_W'(2);
-    end
-    return table_value;
-  endfunction
-
-  localparam core_table_t NAME_EXPECT[2] = '{expected_names(0), expected_names(1)};
-
-  // Pairs for the TCM check-bit compare, from step 4 on: both sides 0, both
-  // sides 1, then one differing bit at a time on alternate sides. The
-  // verdict of each bank returns three cycles after its pair leaves. Outside
-  // the pairs the two sides differ, so that a test select stuck on marks
-  // every write uncorrectable rather than blinding the compare.
-  localparam int CHECK_PAIRS = 2 + ECC_CHECK_W;
-  localparam int CHECK_PAIR_FIRST = 4;
-  localparam int CHECK_RETURN = 3;
-
-  typedef logic [STEP_SPAN-1:0][ECC_CHECK_W-1:0] pair_table_t;
-
-  function automatic pair_table_t check_pairs(int side);
-    pair_table_t table_value;
-    int          pair;
-    table_value = '0;
-    for (int step = 0; step < STEP_SPAN; step++) begin
-      pair = step - CHECK_PAIR_FIRST;
-      if (pair == 1) table_value[step] = '1;
-      else if (pair >= 2 && pair < CHECK_PAIRS && (pair % 2) == side)
-        table_value[step] = {{(ECC_CHECK_W - 1) {1'b0}}, 1'b1} << (pair - 2);
-      else if ((pair < 0 || pair >= CHECK_PAIRS) && side == 1)
-        table_value[step] = {{(ECC_CHECK_W - 1) {1'b0}}, 1'b1};
-    end
-    return table_value;
-  endfunction
-
-  function automatic logic [STEP_SPAN-1:0] step_span(int first, int count);
-    logic [STEP_SPAN-1:0] steps;
-    steps = '0;
-    for (int step = first; step < first + count; step++) steps |= step_bit(step);
-    return steps;
-  endfunction
-
-  localparam pair_table_t CHECK_A = check_pairs(0);
-  localparam pair_table_t CHECK_B = check_pairs(1);
-  localparam logic [STEP_SPAN-1:0] CHECK_PAIR_STEP = step_span(CHECK_PAIR_FIRST, CHECK_PAIRS);
-  localparam logic [STEP_SPAN-1:0] CHECK_VERDICT_STEP = CHECK_PAIR_STEP << CHECK_RETURN;
-  localparam logic [STEP_SPAN-1:0] CHECK_DIFFER_STEP = step_span(
-      CHECK_PAIR_FIRST + 2, ECC_CHECK_W
-  ) << CHECK_RETURN;
-
-  // Alarm words expected non-code. With three cores a load that names a
-  // core in one copy only makes both no-majority words non-code.
-  localparam logic [STEP_SPAN-1:0] INSERT_CHECK = step_span(INSERT_CHECK_FIRST, INSERTED);
-  localparam logic [STEP_SPAN-1:0] DIFF_BOTH = (DIFF_LOAD[0] | DIFF_LOAD[1]) << CHECK_DELAY;
-  localparam logic [STEP_SPAN-1:0] ERROR_CHECK[2] = '{
-      TRIPLE ? DIFF_BOTH | INSERT_CHECK : DIFF_LOAD[0] << CHECK_DELAY,
-      TRIPLE ? DIFF_BOTH | INSERT_CHECK : DIFF_LOAD[1] << CHECK_DELAY
-  };
+  localparam step_t SCHEDULE[STEP_SPAN] = TRIPLE ? TRIPLE_SCHEDULE : PAIR_SCHEDULE;
 
   localparam column_table_t COLUMN = leaf_columns(CMP_W);
 
@@ -240,6 +229,11 @@ module hwd_cmp
     end
   end
 
+  // Loads and checks of the current step
+  step_t row;
+
+  assign row = SCHEDULE[step_r];
+
   // --------------------------------------------------------------------------
   // Alarm mask after an abort
   // --------------------------------------------------------------------------
@@ -273,19 +267,22 @@ module hwd_cmp
   // --------------------------------------------------------------------------
   // Each copy loads its own vectors, so one alarm word can be non-code while
   // the other is a code word.
-  logic [CMP_W-1:0] in_a[2];
-  logic [CMP_W-1:0] in_b[2];
+  logic             complement_load[2];
+  logic [CMP_W-1:0] in_a           [2];
+  logic [CMP_W-1:0] in_b           [2];
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_select
+    assign complement_load[copy] = (row.load[copy] == ZEROS) | (row.load[copy] == ONES);
+
     always_comb begin
       in_a[copy] = i_a;
       in_b[copy] = i_b;
-      if (busy_r && step_r < LIVE_FIRST && DIFF_LOAD[copy][step_r]) begin
-        in_a[copy] = {CMP_W{ONE_LOAD[step_r]}};
+      if (busy_r && complement_load[copy]) begin
+        in_a[copy] = {CMP_W{row.load[copy] == ONES}};
         in_b[copy] = ~in_a[copy];
-      end else if (busy_r && step_r < LIVE_FIRST) begin
-        in_a[copy] = CODE_PATTERN[step_r[PHASE_W-1:0]] ^ {CMP_W{INVERT_LOAD[copy][step_r][0]}};
-        in_b[copy] = CODE_PATTERN[step_r[PHASE_W-1:0]] ^ {CMP_W{INVERT_LOAD[copy][step_r][1]}};
+      end else if (busy_r && row.load[copy] == CODE) begin
+        in_a[copy] = CODE_PATTERN[step_r[PHASE_W-1:0]] ^ {CMP_W{row.invert[copy][0]}};
+        in_b[copy] = CODE_PATTERN[step_r[PHASE_W-1:0]] ^ {CMP_W{row.invert[copy][1]}};
       end
     end
   end
@@ -379,10 +376,10 @@ module hwd_cmp
     for (genvar copy = 0; copy < 2; copy++) begin : g_select_core2
       always_comb begin
         in_c[copy] = i_c;
-        if (busy_r && step_r < LIVE_FIRST && DIFF_LOAD[copy][step_r]) begin
-          in_c[copy] = {CMP_W{ONE_LOAD[step_r]}};
-        end else if (busy_r && step_r < LIVE_FIRST) begin
-          in_c[copy] = CODE_PATTERN[step_r[PHASE_W-1:0]] ^ {CMP_W{INVERT_LOAD[copy][step_r][2]}};
+        if (busy_r && complement_load[copy]) begin
+          in_c[copy] = {CMP_W{row.load[copy] == ONES}};
+        end else if (busy_r && row.load[copy] == CODE) begin
+          in_c[copy] = CODE_PATTERN[step_r[PHASE_W-1:0]] ^ {CMP_W{row.invert[copy][2]}};
         end
       end
     end
@@ -531,13 +528,13 @@ module hwd_cmp
     if (!i_rst_n) begin
       o_check_test <= 1'b0;
     end else begin
-      o_check_test <= busy_r & CHECK_PAIR_STEP[step_r];
+      o_check_test <= busy_r & row.pair;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_check_a <= CHECK_A[step_r];
-    o_check_b <= CHECK_B[step_r];
+    o_check_a <= row.check_a;
+    o_check_b <= row.check_b;
   end
 
   // --------------------------------------------------------------------------
@@ -562,21 +559,19 @@ module hwd_cmp
   assign check = busy_r & (step_r >= CHECK_FIRST) & (step_r <= CHECK_LAST);
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_check
-    assign alarm_code[copy] = o_alarm[copy].t ^ o_alarm[copy].f;
-    assign expect_code[copy] = ~ERROR_CHECK[copy][step_r];
-    assign alarm_miss[copy] = check & (alarm_code[copy] ^ expect_code[copy]);
-    assign name_miss[copy]   = check & ((name[copy] != NAME_EXPECT[copy][step_r]) |
-        (minor[copy] != '0));
+    assign alarm_code[copy]  = o_alarm[copy].t ^ o_alarm[copy].f;
+    assign expect_code[copy] = ~row.error[copy];
+    assign alarm_miss[copy]  = check & (alarm_code[copy] ^ expect_code[copy]);
+    assign name_miss[copy]   = check & ((name[copy] != row.name[copy]) | (minor[copy] != '0));
   end
 
   // Both probes must follow the expected fence state in every gate step
-  assign gate_open = OPEN_STEP[step_r];
+  assign gate_open = row.open;
   assign gate_miss = o_gate_test & (gate_open ? ~(i_gate_probe[0] & i_gate_probe[1])
                                               : (i_gate_probe[0] | i_gate_probe[1]));
 
   // Every bank must give the verdict of its pair
-  assign check_miss = busy_r & CHECK_VERDICT_STEP[step_r] &
-      (i_check_diff != {TCM_BANKS{CHECK_DIFFER_STEP[step_r]}});
+  assign check_miss = busy_r & row.verdict & (i_check_diff != {TCM_BANKS{row.differ}});
   assign miss = alarm_miss[0] | alarm_miss[1] | name_miss[0] | name_miss[1] | gate_miss | check_miss;
 
   always_comb begin
@@ -621,12 +616,12 @@ module hwd_cmp
   end
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_fence
-    assign o_fence_reopen[copy]   = busy_r & REOPEN_STEP[copy][step_r];
-    assign o_fence_failstop[copy] = busy_r & FAILSTOP_STEP[copy][step_r];
+    assign o_fence_reopen[copy]   = busy_r & row.reopen[copy];
+    assign o_fence_failstop[copy] = busy_r & row.failstop[copy];
   end
 
-  assign o_fence_close    = busy_r & CLOSE_STEP[step_r];
-  assign o_fence_failstop_test = busy_r & (FAILSTOP_STEP[0][step_r] | FAILSTOP_STEP[1][step_r]);
+  assign o_fence_close         = busy_r & row.close;
+  assign o_fence_failstop_test = busy_r & (row.failstop[0] | row.failstop[1]);
 
   // ==========================================================================
   // Assertions
