@@ -25,8 +25,9 @@ The units contain the modules listed in the following table.
    * - ``hwd_tr_tree_pkg``
      - Tree shape and the test columns of the leaves (constant functions)
    * - ``hwd_cmp``
-     - Two comparator copies, their alarm registers and the self-test,
-       with three trees and a verdict stage per copy for three cores
+     - Two comparator copies, their alarm registers and the self-test with
+       its schedule table, with three trees and a verdict stage per copy for
+       three cores
    * - ``hwd_fence``
      - Two fence state copies, admission, gate probes and fail-safe pins
    * - ``hwd_fcu``
@@ -278,6 +279,65 @@ reopened, because a transfer compared in between is not admitted.
 ``o_src_test`` turns non-code (0, 0) after a failed test and returns to
 (1, 0) after the next passing test, and ``o_test_failed`` is high in
 between.
+
+The schedule of the test is written in ``hwd_cmp`` as one constant table
+per build, ``PAIR_SCHEDULE`` with two cores and ``TRIPLE_SCHEDULE`` with
+three, with one row per step. A row is a packed structure (``step_t``),
+whose fields are given in the following table. A field with a value per
+copy holds copy 1 in its upper half, and a core mask holds core 0 in bit 0.
+The row of the current step drives the loads, the fence terms and the
+check-bit pairs, and holds the values that the checks expect. The windows
+of the alarm and gate checks are compared with the step number, as given
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``load``
+     - 2 x 2
+     - Load of each copy: ``LIVE`` (live vectors), ``CODE`` (code pattern
+       of phase step mod 4), ``ZEROS`` (a and c all zeros, b all ones) or
+       ``ONES`` (a and c all ones, b all zeros)
+   * - ``invert``
+     - 2 x 3
+     - Cores whose code pattern each copy inverts
+   * - ``error``
+     - 2 x 1
+     - Alarm word of each copy expected non-code
+   * - ``name``
+     - 2 x 3
+     - Names expected from each copy's verdict stage (0 with two cores)
+   * - ``reopen``
+     - 2 x 1
+     - Reopen term driven on each line
+   * - ``failstop``
+     - 2 x 1
+     - Fail-stop term driven on each line
+   * - ``close``
+     - 1
+     - Recover close driven
+   * - ``open``
+     - 1
+     - Both gate probes expected high
+   * - ``pair``
+     - 1
+     - Check-bit pair sent, with ``o_check_test`` high
+   * - ``check_a``, ``check_b``
+     - 8 each
+     - Check-bit pair, registered onto ``o_check_a`` and ``o_check_b``
+   * - ``verdict``
+     - 1
+     - Bank verdicts on ``i_check_diff`` checked
+   * - ``differ``
+     - 1
+     - Every bank expected to report a difference
+
+Rows past the last step hold the values of a live step and are reached
+only from an upset step register.
 
 3.4 Fence gate
 --------------

@@ -82,8 +82,8 @@ each carries the reason given there.
      - unused
      - the third core exists only with ``CORES`` = 3
 
-The ties are made at the top, so that no unit carries logic of a core it
-does not serve. The 2-core netlist then differs from that of release 1.0
+The ties are made in the port packing unit (``hwd_ports``), so that no
+other unit carries logic of a core it does not serve. The 2-core netlist then differs from that of release 1.0
 only by the constant ports and the three new registers.
 
 9.3 Majority instances

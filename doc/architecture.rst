@@ -17,6 +17,10 @@ lines of logic. Shared types, widths and fault-source numbers are in
      - Module
      - Instance
      - Contents
+   * - Port packing
+     - ``hwd_ports``
+     - ``u_ports``
+     - pins of cores 0 to 2 and both system ports packed into the bundles of the units, port gates, core 2 outputs tied to 0 with two cores
    * - Channel port unit
      - ``hwd_chan``
      - ``u_chan``
@@ -67,10 +71,19 @@ lines of logic. Shared types, widths and fault-source numbers are in
      - third core's ports, majority instances, per-core comparators and
        verdict, masks, forward recovery and retirement
 
+The top (``hwd_dcls``) holds the reset stage, the instances of these units
+and the block-level assertions. The core and system port pins pass through
+``hwd_ports``, which holds no register and also gates the APB ready and
+error outputs. The clock, reset, APB request, alarm and interrupt pins go
+to their units directly. Core 2's interrupt and debug request inputs reach
+no unit in either build, because the lock-mode request source is core 0 or
+core 1. They carry the ``maybe_unused`` attribute, so that the lint still
+reports any other unused port in both builds.
+
 The top takes a parameter ``CORES``, 2 by default or 3. The triple-core
 configuration adds no unit of its own. It adds a third core's ports, voting
 and forward recovery to the units above, and is described in section 9
-(``arch_tmr.rst``). No RTL of it is built yet.
+(``arch_tmr.rst``).
 
 RAMs sit behind ``hwd_ram_sp`` and ``hwd_ram_1r1w``, which tile the ASAP7
 ``fakeram7`` and ``fakeregfile`` macros. Synchronizers sit behind

@@ -11,6 +11,7 @@ the changes listed in section 1.3, and a fourth time after release 1.0
 (section 1.4). Each finding below was shown with a
 concrete failing case. The table gives the case, its severity, the fix now
 in the design or the specification, and the test or run that covers it.
+Section 1.5 lists the restructurings that change no behaviour.
 
 1.1 First review
 ----------------
@@ -283,3 +284,30 @@ findings are listed in the table below.
      - note
      - Identical errors in two cores are outside the single-fault model, and the interface specification says so (section 11.9). The campaign flips different bits in two cores in one cycle, which must give a no majority, a fence and a rollback.
      - ``top3.double_c01``, ``top3.double_c12``, ``top3.double_c20``; the identical case in the model self-test ``top.model.selftest_tmr``
+
+1.5 Restructurings
+------------------
+
+Three changes rework the RTL and its lint setup without changing the
+behaviour of either build. They are listed in the table below with the runs
+that show the behaviour unchanged.
+
+.. list-table:: Restructurings
+   :header-rows: 1
+   :widths: 6 44 50
+
+   * - Id
+     - Change
+     - Covered by
+   * - RS-01
+     - The packing of the core 0 to 2 and system port pins into the bundles of the units, the port gates and the core 2 tie-off moved from ``hwd_dcls`` into ``hwd_ports``. The top keeps the reset stage, the instances and the assertions.
+     - ``make lint`` and ``make elab`` on both builds, ``top.lock.smoke_s1``, ``top.lock.random_err_s3``, ``top.split.backpressure``, ``top.regs.map``, ``top.model.selftest``, ``top3.smoke``, ``top3.random_bp``, ``top3.double_c01``, ``top3.vote_cmp_copy0``
+   * - RS-02
+     - The slang lint turned off unused-port for the whole design to waive core 2's interrupt and debug request inputs. Those two ports now carry the ``maybe_unused`` attribute, and the Verilator waiver of the top names them alone, so any other unused port is reported in both builds.
+     - ``make lint`` (both linters, both builds)
+   * - RS-03
+     - The comparator self-test schedule was built from step masks by helper functions. It is now one constant table per build in ``hwd_cmp`` with a row per step (``step_t``, ``doc/arch_cmp.rst`` section 3.3). All 32 rows of both tables were compared with the values of the former functions. The coverage exclusions of the removed functions were dropped.
+     - Every test of ``unit_cmp.list`` (43), the self-test and comparator top tests (``top.model.selftest``, ``top.model.selftest_tmr``, ``top.camp.cmp_transient0``, ``top.camp.cmp_transient1``, ``top.camp.cmp_stuck_equal``, ``top.dr.dr14_pins_selftest``, ``top.selftest2.recover_in_selftest``, ``top.selftest2.split_sweep``, ``top.src.stop_selftest``, ``top3.vote_cmp_copy0``, ``top3.vote_cmp_copy1``), a pattern trace of ``make stuckat`` equal to that of the former RTL, ``make stuckat``, the fence proofs ``fence/prove`` and ``fence/cover``
+
+The full test list, ``make coverage``, ``make mutants``, synthesis and the
+layout were not run for these changes.

@@ -191,8 +191,20 @@ Triple-core build
   long paths at 425 MHz. Whether synthesis keeps the two instances of each
   majority pair apart has not been checked in a netlist.
 
+Top
+
+* Besides its declarations, instances and assertions, the top keeps its
+  reset register and about 40 lines of glue between the units (the fence
+  term joins, the buffer admission, the TCM write block, the fail-stop OR
+  and the fault-source vector). The testbench forces the reset register by
+  its name in the top.
+
 Self-test and fault unit
 
+* The self-test schedule tables are written by hand. The live step and the
+  windows of the alarm and gate checks remain step numbers beside them, so
+  an edit of a table must keep the two in step. Only the unit and top
+  self-tests check that they agree.
 * The fault unit's sweep timer, the second fail-stop decode, the second
   copy of the sweep state and the loading of the select and injection
   copies are outside every measured netlist.
