@@ -437,8 +437,12 @@ Faults are injected by the means listed in the table below.
 
 Top-level tests of the checkpoint store's control may hold the nets and
 registers in the table below with ``force``. Names are given from the
-testbench top (``hwd_tb_top``). A register is forced as a whole, so a stuck
-bit is forced with the register's own value and that bit changed.
+testbench top (``hwd_tb_top``). Each register of the checkpoint store
+loads only from its next state (``_nxt``), so a stuck flop is modelled by
+holding the next state at the stuck value and an upset by inverting it for
+one cycle. The stage registers of the channel have no next-state signal,
+and a register there is forced as a whole, with its own value and the stuck
+bit changed.
 
 .. list-table:: Checkpoint store force points
    :header-rows: 1
@@ -448,20 +452,23 @@ bit is forced with the register's own value and that bit changed.
      - Fault
    * - ``u_dut.u_ckpt.g_buffer[b].address``
      - address of buffer b's RAM (8 bits), stuck bit
-   * - ``u_dut.u_ckpt.cap_count_r``
+   * - ``u_dut.u_ckpt.cap_count_nxt``, ``u_dut.u_ckpt.cap_count_r``
      - capture count that addresses the RAM, skipped or stuck
-   * - ``u_dut.u_ckpt.cap_index_r``
+   * - ``u_dut.u_ckpt.cap_index_nxt``, ``u_dut.u_ckpt.cap_index_r``
      - capture index folded into the check bits
-   * - ``u_dut.u_ckpt.issue_count_r``
+   * - ``u_dut.u_ckpt.issue_count_nxt``, ``u_dut.u_ckpt.issue_count_r``
      - restore count that addresses the RAM
-   * - ``u_dut.u_ckpt.rest_index_r``
+   * - ``u_dut.u_ckpt.rest_index_nxt``, ``u_dut.u_ckpt.rest_index_r``
      - restore index folded into the decode
-   * - ``u_dut.u_ckpt.active_r``, ``u_dut.u_ckpt.active_copy_r``
+   * - ``u_dut.u_ckpt.active_nxt``, ``u_dut.u_ckpt.active_copy_nxt``
+       (registers ``active_r``, ``active_copy_r``)
      - active-buffer select, copy 0 (selects the RAM) and copy 1 (folded
        into the code)
-   * - ``u_dut.u_ckpt.captured_r``, ``u_dut.u_ckpt.captured_copy_r``
+   * - ``u_dut.u_ckpt.captured_nxt``, ``u_dut.u_ckpt.captured_copy_nxt``
+       (registers ``captured_r``, ``captured_copy_r``)
      - captured flag, copy 0 and copy 1
-   * - ``u_dut.u_ckpt.words_r``, ``u_dut.u_ckpt.words_copy_r``
+   * - ``u_dut.u_ckpt.words_nxt``, ``u_dut.u_ckpt.words_copy_nxt``
+       (registers ``words_r``, ``words_copy_r``)
      - word counts of both buffers (``[buffer]``), copy 0 and copy 1
    * - ``u_dut.u_chan.u_stage.save_own_check``
      - check bits formed from the staged word (core 0's copy in lock mode)

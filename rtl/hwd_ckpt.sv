@@ -71,6 +71,63 @@ module hwd_ckpt
   assign cap_last  = cap_take && i_save.last;
   assign cap_clean = !cap_fault_r && !cap_bad;
 
+  // Every register below loads only from its next state, which the
+  // testbench holds or inverts to model a stuck or upset flop.
+  logic                           active_nxt;
+  logic                           active_copy_nxt;
+  logic                           captured_nxt;
+  logic                           captured_copy_nxt;
+  word_counts_t                   words_nxt;
+  word_counts_t                   words_copy_nxt;
+  logic                           open_nxt;
+  logic         [STATE_CNT_W-1:0] cap_count_nxt;
+  logic         [STATE_CNT_W-1:0] cap_index_nxt;
+  logic                           cap_fault_nxt;
+
+  always_comb begin
+    active_nxt        = active_r;
+    active_copy_nxt   = active_copy_r;
+    captured_nxt      = captured_r;
+    captured_copy_nxt = captured_copy_r;
+    words_nxt         = words_r;
+    words_copy_nxt    = words_copy_r;
+    open_nxt          = open_r;
+    cap_count_nxt     = cap_count_r;
+    cap_index_nxt     = cap_index_r;
+    cap_fault_nxt     = cap_fault_r;
+    if (i_abort) begin
+      open_nxt          = 1'b0;
+      captured_nxt      = 1'b0;
+      captured_copy_nxt = 1'b0;
+    end else if (i_cap_start) begin
+      open_nxt          = 1'b1;
+      captured_nxt      = 1'b0;
+      captured_copy_nxt = 1'b0;
+      cap_count_nxt     = '0;
+      cap_index_nxt     = '0;
+      cap_fault_nxt     = 1'b0;
+    end else if (cap_take) begin
+      if (cap_write) cap_count_nxt = cap_count_r + 1'b1;
+      cap_index_nxt = cap_index_r + 1'b1;
+      if (cap_bad) cap_fault_nxt = 1'b1;
+      if (cap_last) begin
+        open_nxt                       = 1'b0;
+        captured_nxt                   = cap_clean;
+        captured_copy_nxt              = cap_clean;
+        words_nxt[!active_r]           = cap_count_r + 1'b1;
+        words_copy_nxt[!active_copy_r] = cap_index_r + 1'b1;
+      end
+    end
+    if (i_commit && captured_r) begin
+      active_nxt   = !active_r;
+      captured_nxt = 1'b0;
+    end
+    if (i_commit && captured_copy_r) begin
+      active_copy_nxt   = !active_copy_r;
+      captured_copy_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r        <= 1'b0;
@@ -86,39 +143,18 @@ module hwd_ckpt
       o_cap_done      <= 1'b0;
       o_cap_fail      <= 1'b0;
     end else begin
-      o_cap_done <= cap_last && !i_abort && cap_clean;
-      o_cap_fail <= cap_last && !i_abort && !cap_clean;
-      if (i_abort) begin
-        open_r          <= 1'b0;
-        captured_r      <= 1'b0;
-        captured_copy_r <= 1'b0;
-      end else if (i_cap_start) begin
-        open_r          <= 1'b1;
-        captured_r      <= 1'b0;
-        captured_copy_r <= 1'b0;
-        cap_count_r     <= '0;
-        cap_index_r     <= '0;
-        cap_fault_r     <= 1'b0;
-      end else if (cap_take) begin
-        if (cap_write) cap_count_r <= cap_count_r + 1'b1;
-        cap_index_r <= cap_index_r + 1'b1;
-        if (cap_bad) cap_fault_r <= 1'b1;
-        if (cap_last) begin
-          open_r                       <= 1'b0;
-          captured_r                   <= cap_clean;
-          captured_copy_r              <= cap_clean;
-          words_r[!active_r]           <= cap_count_r + 1'b1;
-          words_copy_r[!active_copy_r] <= cap_index_r + 1'b1;
-        end
-      end
-      if (i_commit && captured_r) begin
-        active_r   <= !active_r;
-        captured_r <= 1'b0;
-      end
-      if (i_commit && captured_copy_r) begin
-        active_copy_r   <= !active_copy_r;
-        captured_copy_r <= 1'b0;
-      end
+      active_r        <= active_nxt;
+      active_copy_r   <= active_copy_nxt;
+      words_r         <= words_nxt;
+      words_copy_r    <= words_copy_nxt;
+      open_r          <= open_nxt;
+      captured_r      <= captured_nxt;
+      captured_copy_r <= captured_copy_nxt;
+      cap_count_r     <= cap_count_nxt;
+      cap_index_r     <= cap_index_nxt;
+      cap_fault_r     <= cap_fault_nxt;
+      o_cap_done      <= cap_last && !i_abort && cap_clean;
+      o_cap_fail      <= cap_last && !i_abort && !cap_clean;
     end
   end
 
@@ -178,6 +214,33 @@ module hwd_ckpt
   assign pop = o_rest.valid && i_rest_ready;
   assign last_pop = pop && o_rest.last;
 
+  logic                   rest_busy_nxt;
+  logic [STATE_CNT_W-1:0] issue_count_nxt;
+  logic [STATE_CNT_W-1:0] rest_index_nxt;
+  logic [STATE_CNT_W-1:0] pop_count_nxt;
+
+  // A recovery that starts during a restore drops it, so that the next
+  // restore streams the checkpoint from its first word.
+  always_comb begin
+    rest_busy_nxt   = rest_busy_r;
+    issue_count_nxt = issue_count_r;
+    rest_index_nxt  = rest_index_r;
+    pop_count_nxt   = pop_count_r;
+    if (i_abort) begin
+      rest_busy_nxt = 1'b0;
+    end else if (i_rest_start && !rest_busy_r && words_r[active_r] != '0) begin
+      rest_busy_nxt   = 1'b1;
+      issue_count_nxt = '0;
+      rest_index_nxt  = '0;
+      pop_count_nxt   = '0;
+    end else begin
+      if (issue) issue_count_nxt = issue_count_r + 1'b1;
+      if (read_valid_r) rest_index_nxt = rest_index_r + 1'b1;
+      if (pop) pop_count_nxt = pop_count_r + 1'b1;
+      if (last_pop) rest_busy_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rest_busy_r   <= 1'b0;
@@ -187,23 +250,12 @@ module hwd_ckpt
       read_valid_r  <= 1'b0;
       empty_done_r  <= 1'b0;
     end else begin
-      read_valid_r <= issue && !i_abort;
-      empty_done_r <= i_rest_start && !rest_busy_r && words_r[active_r] == '0 && !i_abort;
-      // A recovery that starts during a restore drops it, so that the next
-      // restore streams the checkpoint from its first word.
-      if (i_abort) begin
-        rest_busy_r <= 1'b0;
-      end else if (i_rest_start && !rest_busy_r && words_r[active_r] != '0) begin
-        rest_busy_r   <= 1'b1;
-        issue_count_r <= '0;
-        rest_index_r  <= '0;
-        pop_count_r   <= '0;
-      end else begin
-        if (issue) issue_count_r <= issue_count_r + 1'b1;
-        if (read_valid_r) rest_index_r <= rest_index_r + 1'b1;
-        if (pop) pop_count_r <= pop_count_r + 1'b1;
-        if (last_pop) rest_busy_r <= 1'b0;
-      end
+      rest_busy_r   <= rest_busy_nxt;
+      issue_count_r <= issue_count_nxt;
+      rest_index_r  <= rest_index_nxt;
+      pop_count_r   <= pop_count_nxt;
+      read_valid_r  <= issue && !i_abort;
+      empty_done_r  <= i_rest_start && !rest_busy_r && words_r[active_r] == '0 && !i_abort;
     end
   end
 
