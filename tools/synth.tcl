@@ -39,6 +39,12 @@ set sdc       [require_env SYNTH_SDC]
 set out_dir   [require_env SYNTH_OUT]
 set threads   [require_env SYNTH_THREADS]
 
+# Top-level parameters as NAME=VALUE words, none by default
+set parameters {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  set parameters $::env(SYNTH_PARAMETERS)
+}
+
 file mkdir $out_dir
 set_thread_count $threads
 
@@ -51,6 +57,9 @@ lassign [read_file_list $file_list] sources includes
 set read_options [list -top $top]
 foreach folder $includes {
   lappend read_options -include $folder
+}
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
 }
 read_rtl {*}$read_options {*}$sources
 set_design_rules -same_polarity
@@ -99,6 +108,10 @@ foreach cell $cells {
 
 set summary [open $out_dir/summary.txt w]
 puts $summary [format "%-28s %s" top $top]
+foreach parameter $parameters {
+  lassign [split $parameter =] name value
+  puts $summary [format "%-28s %s" "parameter.$name" $value]
+}
 # A virtual clock clocks no register, and the outputs are given together.
 foreach clock [all_clocks] {
   set pins [all_registers -clock $clock -data_pins]
