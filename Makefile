@@ -37,7 +37,12 @@ TB_BIN      := $(TB_DIR)/V$(TB_TOP)
 TB3_DIR     := $(BUILD)/tb3
 TB3_BIN     := $(TB3_DIR)/V$(TB_TOP)
 
-SYNTH_DIR := $(BUILD)/synth
+# Number of cores of the synthesized build, 2 or 3. The 3-core netlist has
+# a folder of its own, so that layout and equivalence never take it for the
+# 2-core one.
+CORES ?= 2
+
+SYNTH_DIR := $(BUILD)/synth$(filter-out 2,$(CORES))
 PNR_DIR   := $(BUILD)/pnr
 
 .PHONY: all lint test elab model mutants synth pnr pnr-check eq gls coverage clean check-tools tb run-tests stuckat
@@ -187,10 +192,12 @@ MACRO_LIBS    := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(filter fakeram
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(filter 2 3,$(CORES))" || { echo "synth: CORES is 2 or 3"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
 	@rm -f $(SYNTH_DIR)/summary.txt
 	SYNTH_TOP=$(TOP) SYNTH_FILE_LIST=$(RTL_F) SYNTH_SDC=$(SDC) SDC_PRE_PLACEMENT=1 \
 	SYNTH_LIBS="$(ASAP7_SLOW) $(MACRO_LIBS)" SYNTH_OUT=$(SYNTH_DIR) SYNTH_THREADS=$(JOBS) \
+	SYNTH_PARAMETERS="$(if $(filter 3,$(CORES)),CORES=3)" \
 	  $(SYNTH_RUN) || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
 	@test -s $(SYNTH_DIR)/summary.txt || { echo "synth: no report"; exit 1; }
 	@cat $(SYNTH_DIR)/summary.txt
@@ -198,6 +205,7 @@ synth:
 # The router runs the stock flow on the synthesized netlist, and the report
 # reader then fails the target on any missing report or figure out of range.
 pnr: synth
+	@test "$(CORES)" = 2 || { echo "pnr: the layout is set up for CORES=2 only"; exit 1; }
 	@test -n "$(PNR_EXE)" || { echo "pnr: the router is not on PATH"; exit 1; }
 	@mkdir -p $(PNR_DIR)
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
@@ -229,6 +237,7 @@ EQ_REGISTERS ?= free
 EQ_THREADS   ?= 4
 
 eq:
+	@test "$(CORES)" = 2 || { echo "eq: the reference is written for CORES=2 only"; exit 1; }
 	@test -s $(EQ_NETLIST) || { echo "eq: no netlist $(EQ_NETLIST)"; exit 1; }
 	@test -d $(SYNTH_DIR)/stages || { echo "eq: no synthesis stages in $(SYNTH_DIR)"; exit 1; }
 	@test -n "$(filter free paired,$(EQ_REGISTERS))" || { echo "eq: EQ_REGISTERS is free or paired"; exit 1; }
