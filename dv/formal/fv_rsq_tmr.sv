@@ -47,6 +47,7 @@ module fv_rsq_tmr
   logic                 reopen        [        2];
   logic [   STAT_W-1:0] close_count   [NUM_CLOSE_CAUSE];
   logic [MAX_CORES-1:0] mask_cmp      [        2];
+  tr_t                  src_rsq;
   tr_t                  src_minor     [MAX_CORES];
   tr_t                  src_retire    [MAX_CORES];
   logic [  FAULT_W-1:0] fwd_count     [MAX_CORES];
@@ -112,7 +113,7 @@ module fv_rsq_tmr
       .o_split          (),
       .o_half_swap      (),
       .o_save_src       (),
-      .o_src_rsq        (),
+      .o_src_rsq        (src_rsq),
       .o_src_drain      (),
       .o_failstop_req   (),
       .o_fault_count    (),
@@ -148,10 +149,12 @@ module fv_rsq_tmr
 `endif
 
   // The limit is static outside reset
-  logic run_r;
+  logic                 run_r;
+  logic [MAX_CORES-1:0] minor_r;
 
   always_ff @(posedge i_clk) begin
-    run_r <= i_rst_n;
+    run_r   <= i_rst_n;
+    minor_r <= i_minor;
   end
 
   always @(posedge i_clk) begin
@@ -159,6 +162,70 @@ module fv_rsq_tmr
       assume (i_fault_limit == $past(i_fault_limit));
     end
   end
+
+  // ==========================================================================
+  // Invariants that make the proofs inductive
+  // ==========================================================================
+  // Both copies hold the same state, and the compare pipeline is clear
+  logic seq_state_equal;
+
+  assign seq_state_equal =
+      {u_dut.u_seq0.abort_r, u_dut.u_seq0.cap_open_r, u_dut.u_seq0.cap_start_r,
+       u_dut.u_seq0.clean_count_r, u_dut.u_seq0.close_cause_r, u_dut.u_seq0.close_start_r,
+       u_dut.u_seq0.commit_r, u_dut.u_seq0.core_rst_n_r, u_dut.u_seq0.discard_r,
+       u_dut.u_seq0.drain_cnt_r, u_dut.u_seq0.drain_ok_r, u_dut.u_seq0.drain_r,
+       u_dut.u_seq0.failstop_req_r, u_dut.u_seq0.fault_count_r, u_dut.u_seq0.fence_open_r,
+       u_dut.u_seq0.half_swap_r, u_dut.u_seq0.halt_req_r, u_dut.u_seq0.holdoff_r,
+       u_dut.u_seq0.hw_mask_r, u_dut.u_seq0.kind_r, u_dut.u_seq0.mode_change_r,
+       u_dut.u_seq0.ni_allow_r, u_dut.u_seq0.ni_arm_r, u_dut.u_seq0.ni_mask_r,
+       u_dut.u_seq0.period_r, u_dut.u_seq0.quiesce_r, u_dut.u_seq0.reopen_r,
+       u_dut.u_seq0.replay_busy_r, u_dut.u_seq0.replay_ok_r, u_dut.u_seq0.replay_r,
+       u_dut.u_seq0.reset_cnt_r, u_dut.u_seq0.rest_busy_r, u_dut.u_seq0.rest_start_r,
+       u_dut.u_seq0.resume_r, u_dut.u_seq0.running_r, u_dut.u_seq0.save_req_r,
+       u_dut.u_seq0.skew_r, u_dut.u_seq0.source_r, u_dut.u_seq0.split_r, u_dut.u_seq0.stall_r,
+       u_dut.u_seq0.state_r, u_dut.u_seq0.sw_pending_r, u_dut.u_seq0.test_active_r,
+       u_dut.u_seq0.test_pending_r, u_dut.u_seq0.test_start_r, u_dut.u_seq0.timeout_r,
+       u_dut.u_seq0.timer_due_r, u_dut.u_seq0.timer_r, u_dut.u_seq0.wait_cnt_r,
+       u_dut.u_seq0.u_stats.epoch_r, u_dut.u_seq0.u_stats.stall_r,
+       u_dut.u_seq0.u_stats.selftest_r, u_dut.u_seq0.u_stats.recovery_r,
+       u_dut.u_seq0.u_stats.close_r, u_dut.u_seq0.g_cores.u_core.mask_r,
+       u_dut.u_seq0.g_cores.u_core.retired_r, u_dut.u_seq0.g_cores.u_core.skip_r,
+       u_dut.u_seq0.g_cores.u_core.count_r, u_dut.u_seq0.g_cores.u_core.clean_r,
+       u_dut.u_seq0.g_cores.u_core.resync_count_r, u_dut.u_seq0.g_cores.u_core.pending_r,
+       u_dut.u_seq0.g_cores.u_core.second_r, u_dut.u_seq0.g_cores.u_core.raise_r} ==
+      {u_dut.u_seq1.abort_r, u_dut.u_seq1.cap_open_r, u_dut.u_seq1.cap_start_r,
+       u_dut.u_seq1.clean_count_r, u_dut.u_seq1.close_cause_r, u_dut.u_seq1.close_start_r,
+       u_dut.u_seq1.commit_r, u_dut.u_seq1.core_rst_n_r, u_dut.u_seq1.discard_r,
+       u_dut.u_seq1.drain_cnt_r, u_dut.u_seq1.drain_ok_r, u_dut.u_seq1.drain_r,
+       u_dut.u_seq1.failstop_req_r, u_dut.u_seq1.fault_count_r, u_dut.u_seq1.fence_open_r,
+       u_dut.u_seq1.half_swap_r, u_dut.u_seq1.halt_req_r, u_dut.u_seq1.holdoff_r,
+       u_dut.u_seq1.hw_mask_r, u_dut.u_seq1.kind_r, u_dut.u_seq1.mode_change_r,
+       u_dut.u_seq1.ni_allow_r, u_dut.u_seq1.ni_arm_r, u_dut.u_seq1.ni_mask_r,
+       u_dut.u_seq1.period_r, u_dut.u_seq1.quiesce_r, u_dut.u_seq1.reopen_r,
+       u_dut.u_seq1.replay_busy_r, u_dut.u_seq1.replay_ok_r, u_dut.u_seq1.replay_r,
+       u_dut.u_seq1.reset_cnt_r, u_dut.u_seq1.rest_busy_r, u_dut.u_seq1.rest_start_r,
+       u_dut.u_seq1.resume_r, u_dut.u_seq1.running_r, u_dut.u_seq1.save_req_r,
+       u_dut.u_seq1.skew_r, u_dut.u_seq1.source_r, u_dut.u_seq1.split_r, u_dut.u_seq1.stall_r,
+       u_dut.u_seq1.state_r, u_dut.u_seq1.sw_pending_r, u_dut.u_seq1.test_active_r,
+       u_dut.u_seq1.test_pending_r, u_dut.u_seq1.test_start_r, u_dut.u_seq1.timeout_r,
+       u_dut.u_seq1.timer_due_r, u_dut.u_seq1.timer_r, u_dut.u_seq1.wait_cnt_r,
+       u_dut.u_seq1.u_stats.epoch_r, u_dut.u_seq1.u_stats.stall_r,
+       u_dut.u_seq1.u_stats.selftest_r, u_dut.u_seq1.u_stats.recovery_r,
+       u_dut.u_seq1.u_stats.close_r, u_dut.u_seq1.g_cores.u_core.mask_r,
+       u_dut.u_seq1.g_cores.u_core.retired_r, u_dut.u_seq1.g_cores.u_core.skip_r,
+       u_dut.u_seq1.g_cores.u_core.count_r, u_dut.u_seq1.g_cores.u_core.clean_r,
+       u_dut.u_seq1.g_cores.u_core.resync_count_r, u_dut.u_seq1.g_cores.u_core.pending_r,
+       u_dut.u_seq1.g_cores.u_core.second_r, u_dut.u_seq1.g_cores.u_core.raise_r};
+
+  // Only defined state and sequence codes, which the case statements decode
+  h_codes :
+  assert property (@(posedge i_clk)
+      !i_rst_n || (u_dut.u_seq0.state_r != 4'd15 && u_dut.u_seq0.kind_r <= 3'd6));
+
+  h_copies_equal :
+  assert property (@(posedge i_clk)
+      !i_rst_n || (seq_state_equal && u_dut.chunk_diff_r == '0 &&
+                   u_dut.g_core_compare.core_chunk_r == '0 && !u_dut.mismatch_r));
 
   // ==========================================================================
   // Proved properties
@@ -194,12 +261,30 @@ module fv_rsq_tmr
     assert property (@(posedge i_clk)
         !i_rst_n || !run_r || ((retired & $past(retired)) == $past(retired)));
 
+    // A core is set aside only after the comparator named it
+    p_aside_named :
+    assert property (@(posedge i_clk)
+        !i_rst_n || !run_r || ((aside & ~$past(aside) & ~minor_r) == '0));
+
     // Each count stays within the limit
     for (genvar n = 0; n < MAX_CORES; n++) begin : g_core
       p_count_bounded :
       assert property (@(posedge i_clk) !i_rst_n || !run_r || (count[n] <= i_fault_limit));
     end
   end
+
+  // The masks, retirements and counts of the two copies never differ
+  p_copies_mask :
+  assert property (@(posedge i_clk) !i_rst_n || (g_copy[0].mask == g_copy[1].mask));
+
+  p_copies_retired :
+  assert property (@(posedge i_clk) !i_rst_n || (g_copy[0].retired == g_copy[1].retired));
+
+  p_copies_count :
+  assert property (@(posedge i_clk) !i_rst_n || (g_copy[0].count == g_copy[1].count));
+
+  p_copies_agree :
+  assert property (@(posedge i_clk) !i_rst_n || (!u_dut.copies_differ && src_rsq == TR_OK));
 
   // A forward recovery counts in no close cause
   for (genvar c = 0; c < NUM_CLOSE_CAUSE; c++) begin : g_cause
@@ -208,5 +293,49 @@ module fv_rsq_tmr
         !i_rst_n || !run_r || !u_dut.u_seq0.close_start_r ||
         (u_dut.u_seq0.close_cause_r != CLOSE_RESYNC));
   end
+
+  // ==========================================================================
+  // The same properties as concurrent assertions
+  // ==========================================================================
+`ifndef FORMAL
+  default clocking @(posedge i_clk);
+  endclocking
+
+  for (genvar k = 0; k < 2; k++) begin : g_copy_check
+    a_one_aside :
+    assert property (disable iff (!i_rst_n) $onehot0(g_copy[k].aside));
+
+    a_comparator_mask :
+    assert property (disable iff (!i_rst_n) mask_cmp[k] == g_copy[k].aside);
+
+    a_retired_kept :
+    assert property (disable iff (!i_rst_n) g_copy[k].retired != '0 |=>
+                     (g_copy[k].retired & $past(g_copy[k].retired)) == $past(g_copy[k].retired));
+
+    for (genvar n = 0; n < MAX_CORES; n++) begin : g_core_check
+      a_aside_named :
+      assert property (disable iff (!i_rst_n) $rose(g_copy[k].aside[n]) |-> $past(i_minor[n]));
+
+      a_count_bounded :
+      assert property (disable iff (!i_rst_n) g_copy[k].count[n] <= i_fault_limit);
+    end
+  end
+
+  a_copies_mask :
+  assert property (disable iff (!i_rst_n) g_copy[0].mask == g_copy[1].mask);
+
+  a_copies_retired :
+  assert property (disable iff (!i_rst_n) g_copy[0].retired == g_copy[1].retired);
+
+  a_copies_count :
+  assert property (disable iff (!i_rst_n) g_copy[0].count == g_copy[1].count);
+
+  a_copies_agree :
+  assert property (disable iff (!i_rst_n) !u_dut.copies_differ && src_rsq == TR_OK);
+
+  a_close_cause :
+  assert property (disable iff (!i_rst_n) u_dut.u_seq0.close_start_r |->
+                   u_dut.u_seq0.close_cause_r != CLOSE_RESYNC);
+`endif
 
 endmodule
