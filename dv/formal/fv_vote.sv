@@ -300,22 +300,24 @@ module fv_vote
   // ==========================================================================
   // The same properties as concurrent assertions
   // ==========================================================================
+  // The antecedents read the sampled reset as well, because disable iff sees
+  // the release in the cycle that still loads the reset values.
 `ifndef FORMAL
   default clocking @(posedge i_clk);
   endclocking
 
   a_pair_admit :
-  assert property (disable iff (!i_rst_n) !pair_ok |-> ##CMP_LAT !admitted);
+  assert property (disable iff (!i_rst_n) i_rst_n && !pair_ok |-> ##CMP_LAT !admitted);
 
   for (genvar core = 0; core < VOTE_W; core++) begin : g_aside
     a_aside_admit :
     assert property (disable iff (!i_rst_n)
-        !others_equal[core] ##(CMP_LAT - 1) set_aside[core] |=> !admitted);
+        i_rst_n && !others_equal[core] ##(CMP_LAT - 1) set_aside[core] |=> !admitted);
   end
 
   if (!TWO_FREE) begin : g_one_free_check
     a_value_admit :
-    assert property (disable iff (!i_rst_n) !value_ok |-> ##CMP_LAT !admitted);
+    assert property (disable iff (!i_rst_n) i_rst_n && !value_ok |-> ##CMP_LAT !admitted);
 
     for (genvar copy = 0; copy < 2; copy++) begin : g_copy
       a_minor_free :

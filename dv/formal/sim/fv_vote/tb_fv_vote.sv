@@ -63,6 +63,19 @@ module tb_fv_vote;
     forever #5 clk = ~clk;
   end
 
+  // Admissions with a core set aside, and with one core differing
+  int unsigned aside_admitted;
+  int unsigned minority_admitted;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && u_two.admitted && u_two.set_aside != '0) begin
+      aside_admitted <= aside_admitted + 1;
+    end
+    if (rst_n && u_one.admitted && u_one.others_equal != '1) begin
+      minority_admitted <= minority_admitted + 1;
+    end
+  end
+
   // ==========================================================================
   // Stimulus
   // ==========================================================================
@@ -122,6 +135,8 @@ module tb_fv_vote;
     two_reopen  = '{1'b0, 1'b0};
     two_stop    = '{1'b0, 1'b0};
     two_recover = 1'b0;
+    aside_admitted    = 0;
+    minority_admitted = 0;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(posedge clk);
@@ -158,8 +173,10 @@ module tb_fv_vote;
       two_recover <= $urandom_range(199) == 0;
     end
 
-    $display("tb_fv_vote: %0d cycles done", CYCLES);
-    $display("PASS");
+    $display("tb_fv_vote: %0d cycles done, %0d admitted with a core set aside, %0d with a minority",
+             CYCLES, aside_admitted, minority_admitted);
+    if (aside_admitted == 0 || minority_admitted == 0) $error("tb_fv_vote: a case was not reached");
+    else $display("PASS");
     $finish;
   end
 
