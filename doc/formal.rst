@@ -34,7 +34,8 @@ changes are not covered, because the split request is held low.
 
 The proofs use the ``smtbmc`` engine with Yices, except the bounded commit
 buffer tasks, which run faster on the ``abc bmc3`` engine, and the commit
-buffer order and data tasks and the fence induction, which use Bitwuzla.
+buffer order and data tasks, the fence induction and the 3-core vote
+inductions, which use Bitwuzla.
 The beat data task reached its 1,800 s timeout on ``abc bmc3`` at a load
 average of 25 to 31, after about 240 s of processor time, and Bitwuzla
 checked its 13 steps in 32.8 s. The address data task took 148 s of
@@ -42,7 +43,7 @@ processor time on ``abc bmc3`` and 71.8 s on Bitwuzla. Bitwuzla
 closed the fence induction in 10.8 s of processor time against 48.0 s for
 Yices, while Yices found the fence covers in 7.5 s against 15.7 s. A full proof is a k-induction at the
 stated depth, and a bounded proof checks every trace up to the stated depth
-from reset. Every sequencer and fence property has a full proof. Of the
+from reset. Every sequencer, fence and vote property has a full proof. Of the
 commit buffer properties, the two order properties have a full proof on a
 smaller buffer and the others have bounded proofs (section 4). Cover tasks
 show that the properties are not vacuous.
@@ -202,7 +203,12 @@ The job ``rsq_tmr.sby`` proves the core state of the 3-core sequencer on the
 wrapper ``fv_rsq_tmr``, which builds ``hwd_rsq`` with ``CORES`` = 3 and
 leaves every input free except a static ``i_fault_limit``. Both comparator
 copies are given the same name, and each property is stated for each
-sequencer copy. The properties are listed in the table below.
+sequencer copy. Both copies run, and the helper invariant
+``h_copies_equal`` states that every register of the two copies, including
+those of ``hwd_rsq_seq_core``, is equal and that the copy compare pipeline
+is clear. ``h_codes`` excludes the unused state and sequence codes, for
+which the two copies' case statements may decode differently. The
+properties are listed in the table below.
 
 .. list-table:: Sequencer properties with three cores
    :header-rows: 1
@@ -232,8 +238,87 @@ sequencer copy. The properties are listed in the table below.
      - no close is counted with the cause RESYNC
      - full, 8
      - pass
+   * - ``p_aside_named``
+     - a core is masked or retired only in the cycle after ``i_minor``
+       named it
+     - full, 8
+     - pass
+   * - ``p_copies_mask``, ``p_copies_retired``, ``p_copies_count``
+     - the masks, the retirements and the three forward-recovery counts of
+       the two copies never differ
+     - full, 8
+     - pass
+   * - ``p_copies_agree``
+     - no copy output or core state differs and ``o_src_rsq`` stays code
+     - full, 8
+     - pass
 
-2.5 Covers
+2.5 Forward Recovery
+--------------------
+
+The job ``rsq_fwd.sby`` proves the bound of a forward recovery on the
+wrapper ``fv_rsq_fwd``, which builds one ``hwd_rsq_seq`` copy with
+``CORES`` = 3. ``p_copies_agree`` allows one copy to stand for both. The
+minority input is free, the split request is held low and the
+configuration is static. The neighbours answer within the bounds of the
+table below, taken from interface specification section 11.4 for the
+capture, the restore and the 27-step self-test. Every other input is free.
+
+.. list-table:: Neighbour bounds of the forward recovery
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Input
+     - Bound (cycles)
+     - Condition
+   * - ``i_halted``
+     - 4
+     - ``o_halt_req`` held that long
+   * - ``i_quiet``
+     - 4
+     - ``o_quiesce`` held that long
+   * - ``i_test_done``
+     - 27
+     - after the ``o_test_start`` pulse
+   * - ``i_cap_done``
+     - 261
+     - after the ``o_cap_start`` pulse, a step of 262 cycles
+   * - ``i_rest_done``
+     - 261
+     - after the ``o_rest_start`` pulse, a step of 262 cycles
+
+The window opens in the first cycle in which ``o_resync_due`` is high,
+one cycle after the sequencer takes the minority, and closes with the
+``o_resume`` pulse. A rollback, a fail-stop or a failed self-test inside it
+voids the bound, because the recovery of section 5.7 of the interface
+specification takes over. ``p_fwd_bound`` states that the resume comes at
+most 682 cycles after the window opens. The longest window starts one
+cycle into the quiesce step of a periodic self-test, which runs to its
+end before the forward recovery starts. From ``ST_RUN`` the bound is 647
+cycles.
+
+The proof is a k-induction at depth 4. The helper invariant ``h_remain``
+bounds the window age plus the most cycles still to come, which the
+wrapper computes from the state, the sequence kind, the second-half flag
+and the cycle within the step. The steps are counted by the sequencer's
+``wait_cnt_r``, and the capture and the restore, which outlast that 5-bit
+counter, by the waits of the neighbour model. ``h_steps`` lists the states
+that each sequence passes through, ``h_pending`` keeps the minority
+pending until the first half starts, and the other helpers tie each
+neighbour wait to the step that started it. The last cycle of each step
+and the cycles after it are computed from the parameters, so other
+neighbour bounds need only new parameter values. With the bound one cycle
+lower, ``h_remain`` fails in the induction step, so the computed figure is
+the one that the invariant needs.
+
+The job has no cover task. A completed forward recovery lies more than
+100 steps from reset, and Yices had not decided the cover at step 140
+after 58 s of processor time, which would take most of the time that the
+new tasks may add to ``make formal``. The simulation testbench of section 8
+fails unless forward recoveries run to their resume, and the bound itself
+is not shown tight by any trace.
+
+2.6 Covers
 ----------
 
 Each sequencer cover runs in its own task. The deep covers are checked at
@@ -284,6 +369,9 @@ other deep covers were not searched.
 
 3. Comparator and Fence
 =======================
+
+3.1 Two Cores
+-------------
 
 The ``fence.sby`` job drives two free 380-bit output vectors, core 0's
 through the skew line (``hwd_chan_skew``, skew 1) and core 1's directly, into
@@ -364,6 +452,100 @@ following table.
 
 Together with ``p_reopen_only`` the closure at t+4 holds until a reopen, and
 the fence never reopens while an alarm is non-code or fail-stop is set.
+
+3.2 Three Cores
+---------------
+
+The ``vote.sby`` job builds ``hwd_cmp`` with ``CORES`` = 3, ``hwd_fence``
+and one ``hwd_chan_vote`` instance in the wrapper ``fv_vote``. Three free
+380-bit vectors drive the comparator and the majority at skew 0, as the
+channel drives them. The forward pipeline holds the vector of cycle t
+until its verdict at t+3, so the wrapper keeps what it needs of cycle t in
+registers and compares with the admission at t+3. A transfer is admitted
+when ``o_admit`` is high for both fence copies, as ``hwd_chan_stage``
+takes it.
+
+The masks come from a model of the two sequencer copies. A copy sets
+aside only the core that its own comparator copy named in ``o_minor``, and
+only while it holds no other, and it may clear its mask in any cycle. This
+is what ``p_aside_named`` and ``p_one_aside`` prove of ``hwd_rsq``. The
+comparator's self-test is held off, because it closes the fence by design
+and runs only while the cores are quiesced (interface specification
+section 5.2). Section 3.1 and the unit tests of the comparator cover it.
+
+The ``one_free`` task leaves one core's vector free and holds the other
+two equal. The free core is chosen by a free input that stays constant
+over the trace, so the task covers each of the three. The fence gets no
+recover request and no fail-stop, and the reopen inputs are free. The
+``two_free`` task leaves all three vectors free, which is the same as two
+free cores, and the recover request, the fail-stop inputs and the
+reopens are free as well. The properties and their results are listed in
+the following table.
+
+.. list-table:: Voting and admission properties
+   :header-rows: 1
+   :widths: 24 46 10 10 10
+
+   * - Property
+     - Statement
+     - Task
+     - Proof
+     - Result
+   * - ``p_value_admit``
+     - a transfer of cycle t admitted at t+3 carries the common value of
+       the two other cores
+     - one_free
+     - full, 4
+     - pass
+   * - ``p_minor_free``
+     - only the free core is named in ``o_minor`` or masked
+     - one_free
+     - full, 4
+     - pass
+   * - ``p_alarm_code``
+     - both alarm words stay code
+     - one_free
+     - full, 4
+     - pass
+   * - ``p_open_kept``
+     - an open fence copy stays open
+     - one_free
+     - full, 4
+     - pass
+   * - ``p_admit_open``
+     - ``o_admit`` of each copy follows its open state
+     - one_free
+     - full, 4
+     - pass
+   * - ``p_pins_toggle``
+     - each fail-safe pin toggles in every cycle after its copy was open
+     - one_free
+     - full, 4
+     - pass
+   * - ``p_pair_admit``
+     - a transfer of cycle t admitted at t+3 has a majority equal to the
+       whole vectors of at least two cores
+     - one_free, two_free
+     - full, 4
+     - pass
+   * - ``p_aside_admit``
+     - with core M set aside by either copy at t+2, a transfer of cycle t
+       is admitted at t+3 only if the two other cores agreed
+     - one_free, two_free
+     - full, 4
+     - pass
+
+The helper invariants ``h_test_idle``, ``h_fence_copies``,
+``h_fence_stop``, ``h_mask_single`` and, in the one_free task,
+``h_fence_running`` state that the self-test stays idle, that the fence
+copies agree, that neither is stopped without a fail-stop input and that
+each mask names one core at most. The job reads the sources with
+``--no-implicit-memories``, because the frontend refuses a reference into
+an unpacked array of a unit (``recover_stop_r``) that it has taken for a
+memory.
+
+The ``cover`` task of ``vote.sby`` reaches ``c_masked_admit``, an
+admission with a core set aside and two cores that differ.
 
 4. Commit Buffer
 ================
@@ -679,15 +861,39 @@ concurrent assertions are listed in the following table.
      - ``rsq`` bound
      - ``unit.fv.rsq_1``, ``unit.fv.rsq_2``
    * - Fence latency and stickiness
-     - every property of section 3
+     - every property of section 3.1
      - ``fence`` prove
      - ``unit.fv.fence_1``, ``unit.fv.fence_2``
+   * - With one core's outputs free, nothing admitted differs from the
+       common value of the other two, and the fence never closes
+     - ``p_value_admit``, ``p_minor_free``, ``p_alarm_code``,
+       ``p_open_kept``, ``p_admit_open``, ``p_pins_toggle``
+     - ``vote`` one_free
+     - ``unit.fv.vote_1``, ``unit.fv.vote_2``
+   * - With two cores' outputs free, nothing is admitted unless two cores
+       agree
+     - ``p_pair_admit``, ``p_aside_admit``
+     - ``vote`` one_free, two_free
+     - ``unit.fv.vote_1``, ``unit.fv.vote_2``
+   * - The masks, counts and retirement of the two sequencer copies never
+       differ
+     - ``p_copies_mask``, ``p_copies_retired``, ``p_copies_count``,
+       ``p_copies_agree``, with the properties of the 3-core table of
+       section 2.4
+     - ``rsq_tmr`` prove
+     - ``unit.fv.rsq_tmr_1``, ``unit.fv.rsq_tmr_2``
+   * - A forward recovery completes within a stated depth
+     - ``p_fwd_bound`` (682 cycles, induction depth 4)
+     - ``rsq_fwd`` bound
+     - ``unit.fv.rsq_fwd_1``, ``unit.fv.rsq_fwd_2``
 
 The concurrent form of each property has the same name with ``a_`` in
 place of ``p_`` (``a_release_bound`` is split into ``a_w_release_bound`` and
 ``a_aw_release_bound``), and the commit buffer helper invariants have
 theirs with ``a_`` in place of ``h_``. ``p_code_word`` has no simulation
-test of its own. The concurrent forms use no ``or``, ``within`` or
+test of its own, and the helper invariants of sections 2.4, 2.5 and 3.2
+are checked by the proofs only. Where a property is stated for both copies
+or all cores at once, its concurrent form is split per copy or per core. The concurrent forms use no ``or``, ``within`` or
 goto repetition, which the simulator does not check.
 
 6. Mutant Equivalence
@@ -913,7 +1119,7 @@ give the processor time of the runs in section 6.
 8. Simulation
 =============
 
-The concurrent forms run in the simulator from three testbenches, which
+The concurrent forms run in the simulator from six testbenches, which
 drive the wrappers within their assumptions and print ``PASS`` at the end.
 Each testbench is a unit test of ``make test``, listed in
 ``dv/tests/cases/unit_fv.list`` with two seeds. The testbenches are listed
@@ -943,6 +1149,34 @@ in the following table.
        transfer, a block reset every 3,000 cycles (about 7,800 beats
        released, about 1,400 of them tracked)
      - 60,000
+   * - ``dv/formal/sim/fv_vote``
+     - both wrappers of section 3.2. One core of the one_free wrapper,
+       chosen again at each block reset, takes a flipped bit or a random
+       vector in one cycle in five. The two_free wrapper gets flips in one
+       core, in two cores at different bits and at the same bit, and three
+       random vectors, each now and then, and random recovers and sticky
+       fail-stops. Random mask takes and clears, reopens in three cycles in
+       four, a block reset every 4,000 cycles
+     - 20,000
+   * - ``dv/formal/sim/fv_rsq_tmr``
+     - every input of ``fv_rsq_tmr`` random except ``i_idle``, held high
+       because ``hwd_rsq`` asserts it during a capture, one or two cores
+       named in about one cycle in 75, a new fault limit at each block
+       reset every 10,000 cycles
+     - 100,000
+   * - ``dv/formal/sim/fv_rsq_fwd``
+     - answers within the bounds of section 2.5, one core named in about
+       one cycle in 150, random close triggers, self-test requests and
+       failures, rare recovery requests and fail-stops, a block reset every
+       20,000 cycles
+     - 200,000
+
+The vote testbench fails unless some admissions happen with a core set
+aside and some with one core differing (621 and 4,021 of them in
+``unit.fv.vote_1``), and the forward recovery testbench fails unless a
+forward recovery runs to its resume (125 in ``unit.fv.rsq_fwd_2``). Capture and restore
+answers come early in these runs, so the windows stay far below the
+bound.
 
 The commit buffer testbench also checks the helper invariants of section
 4.3 at 4 descriptors and a 16-beat ring, where the order task proves them

@@ -468,16 +468,6 @@ module fv_rsq_fwd
       !i_rst_n || !window_r || disturbed_r || (window_age_r <= AGE_W'(FWD_MAX)));
 
   // ==========================================================================
-  // Covers
-  // ==========================================================================
-  c_fwd_done :
-  cover property (@(posedge i_clk) i_rst_n && window_r && !disturbed_r && resume);
-
-  c_fwd_slow :
-  cover property (@(posedge i_clk)
-      i_rst_n && window_r && !disturbed_r && resume && window_age_r == AGE_W'(FWD_MAX));
-
-  // ==========================================================================
   // The same properties as concurrent assertions
   // ==========================================================================
 `ifndef FORMAL
