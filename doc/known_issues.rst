@@ -92,6 +92,11 @@ figure and the make target that measured it.
        483 s and the beat data task 1,608 s of its 1,800-s limit.
        ``doc/formal.rst`` gives the depth and run time of each task and what
        it covers.
+   * - Core clock at 425 MHz with three cores
+     - -73.7 ps setup slack (``make synth CORES=3``)
+     - Four endpoints in TCM bank 1 fail, from ``i_c2_tcm_addr[13]``
+       through the second TCM majority (section 1.4). The figure is of the
+       RTL of commit ``aa471c8``.
 
 1.3 Features not yet complete
 -----------------------------
@@ -134,10 +139,12 @@ The following parts are built only in part.
 * The sequencer takes a minority during a lock exit, before its commit, as
   a no majority, which is fail-stop there. Interface specification section
   11.7 asks for a forward recovery merged with the exit instead.
-* The 3-core proofs of ``dv/formal/rsq_tmr.sby`` cover invariants of the
-  masks, counts and retirement only. The forward-recovery path and its
-  bound are checked by the unit tests and not proved, and ``fv_rsq`` runs
-  on the 2-core build only.
+* The 3-core proofs (``rsq_tmr.sby``, ``rsq_fwd.sby``, ``vote.sby``) hold
+  the comparator's self-test off in the vote proofs, prove the
+  forward-recovery bound on one sequencer copy for neighbours within the
+  bounds of ``doc/formal.rst`` section 2.5, and leave the split request
+  low. The fault count, the fail-stop and the recovery bound of
+  ``fv_rsq`` are proved on the 2-core build only.
 
 * The 3-core tests in the list below are not yet written. The harness
   drives and checks three cores, so each can be added as a row of
@@ -153,7 +160,9 @@ The following parts are built only in part.
 * ``tmr3_transient`` prints the cycles from the flip to the first read of
   a nonzero RESYNC_COUNT, which counts recoveries started, so the printed
   figure is the start of the forward recovery and not its end, and the
-  1,500-cycle bound is not checked.
+  1,500-cycle bound is not checked at the top. The sequencer's part of it
+  is proved (682 cycles from the minority, ``make formal``), not the path
+  from the first mismatching output to the sequencer.
 * ``make coverage`` counts only the 2-core harness. The tests of
   ``top3.list`` are named in its report and not run there, so the lines that
   only the 3-core build elaborates are not measured.
@@ -185,11 +194,24 @@ Tests of the corrections after release 1.0
 
 Triple-core build
 
-* The 3-core build has been neither synthesized nor timed. Its TCM first
-  majority and the split-mode multiplexer behind it sit between the core
-  outputs and the port unit's readies and bank request, which are already
-  long paths at 425 MHz. Whether synthesis keeps the two instances of each
-  majority pair apart has not been checked in a netlist.
+* ``make synth CORES=3`` on the RTL of commit ``aa471c8`` gave a core
+  clock slack of -73.7 ps at 425 MHz (section 1.2), 194,520
+  cells with 32,456 registers and 89,179.6 um2. The four failing
+  endpoints are registers of TCM bank 1 (``rmw_cancel_r`` -73.7 ps,
+  ``read_forward_r`` -53.4 ps, ``rmw_forward_r`` -53.0 ps, ``pend_write_r``
+  -27.7 ps), all reached from ``i_c2_tcm_addr[13]`` through the second TCM
+  majority. The next endpoint has +68.6 ps. Layout and equivalence have
+  not been run on the 3-core build, and ``make pnr`` and ``make eq`` stop
+  for ``CORES=3``. The 50 MHz figure has not been measured. Whether
+  synthesis keeps the two instances of each majority pair apart has not
+  been checked in the netlist.
+* The vote proofs hold the comparator's self-test off, so the admission of
+  a live transfer in a self-test window is not proved. The cores are
+  quiesced there by the sequencer, which no proof ties to the comparator.
+* The mask model of the vote proofs lets each copy take a named core in
+  any cycle. The sequencer also checks the state and the count before it
+  takes one, which the model leaves out, so the model allows more than
+  the sequencer does.
 
 Self-test and fault unit
 
@@ -227,9 +249,10 @@ Comparator with three cores
 * The false rail of each no-majority word is the constant 0, so the word
   is checked as a two-rail word only by the inserted and complementary
   steps of the self-test.
-* The 3-core comparator has not been synthesized or timed at 425 MHz. Its
-  verdict stage adds the name decode and the verdict table behind four
-  cell levels of the trees, ahead of the word register.
+* The verdict stage of the 3-core comparator adds the name decode and the
+  verdict table behind four cell levels of the trees, ahead of the word
+  register. It met the clock in ``make synth CORES=3``, where no comparator
+  endpoint is among the failing ones.
 
 Register block
 
