@@ -15,13 +15,19 @@ one_free: depth 4
 two_free: mode prove
 two_free: depth 4
 cover:    mode cover
-cover:    depth 8
+cover:    depth 7
 timeout 900
 
+# Writing the cover trace of the 380-bit vectors as VCD took longer than
+# finding it, so only the witness file is kept.
+cover:    vcd off
+
+# Yices had not found the cover after 54 s of processor time, and Bitwuzla
+# found it in about 11 s.
 [engines]
 one_free: smtbmc bitwuzla
 two_free: smtbmc bitwuzla
-cover:    smtbmc yices
+cover:    smtbmc bitwuzla
 
 [script]
 one: read_slang -D SYNTHESIS -D FORMAL --no-implicit-memories -f files.f --top fv_vote
