@@ -96,7 +96,7 @@ figure and the make target that measured it.
      - -73.7 ps setup slack (``make synth CORES=3``)
      - Four endpoints in TCM bank 1 fail, from ``i_c2_tcm_addr[13]``
        through the second TCM majority (section 1.4). The figure is of the
-       RTL of commit ``aa471c8``.
+       RTL of commits ``aa471c8`` and ``63cc774``.
 
 1.3 Features not yet complete
 -----------------------------
@@ -194,7 +194,9 @@ Tests of the corrections after release 1.0
 
 Triple-core build
 
-* ``make synth CORES=3`` on the RTL of commit ``aa471c8`` gave a core
+* ``make synth CORES=3`` on the RTL of commit ``aa471c8`` with 3 threads,
+  and again on that of ``63cc774``, where the port packing of the top moved
+  into ``hwd_ports``, with 2 threads, gave the same figures: a core
   clock slack of -73.7 ps at 425 MHz (section 1.2), 194,520
   cells with 32,456 registers and 89,179.6 um2. The four failing
   endpoints are registers of TCM bank 1 (``rmw_cancel_r`` -73.7 ps,
