@@ -292,12 +292,6 @@ module fv_vote
   end
 
   // ==========================================================================
-  // Covers
-  // ==========================================================================
-  c_masked_admit :
-  cover property (@(posedge i_clk) i_rst_n && admitted && set_aside != '0 && !(&others_equal_r[0]));
-
-  // ==========================================================================
   // The same properties as concurrent assertions
   // ==========================================================================
   // The antecedents read the sampled reset as well, because disable iff sees

@@ -7,33 +7,25 @@
 [tasks]
 one_free  one
 two_free  two
-cover     two
 
 [options]
 one_free: mode prove
 one_free: depth 4
 two_free: mode prove
 two_free: depth 4
-cover:    mode cover
-cover:    depth 7
 timeout 900
 
-# Writing the cover trace of the 380-bit vectors as VCD took longer than
-# finding it, so only the witness file is kept.
-cover:    vcd off
-
-# Yices had not found the cover after 54 s of processor time, and Bitwuzla
-# found it in about 11 s.
 [engines]
-one_free: smtbmc bitwuzla
-two_free: smtbmc bitwuzla
-cover:    smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 one: read_slang -D SYNTHESIS -D FORMAL --no-implicit-memories -f files.f --top fv_vote
 two: read_slang -D SYNTHESIS -D FORMAL --no-implicit-memories -G TWO_FREE=1 -f files.f --top fv_vote
 prep -top fv_vote
-cover: chformal -assert -remove
+
+# The pair and set-aside properties are stated once, with all three cores
+# free
+one_free: chformal -assert -remove c:p_pair_admit c:p_aside_admit
 
 [files]
 rtl/hwd_pkg.sv
