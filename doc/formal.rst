@@ -1187,9 +1187,10 @@ in the following table.
        chosen again at each block reset, takes a flipped bit or a random
        vector in one cycle in five. The two_free wrapper gets flips in one
        core, in two cores at different bits and at the same bit, and three
-       random vectors, each now and then, and random recovers and sticky
-       fail-stops. Random mask takes and clears, reopens in three cycles in
-       four, a block reset every 4,000 cycles
+       random vectors, each now and then, random recovers, and sticky
+       fail-stops in the last 1,000 cycles before each block reset. Random
+       mask takes and clears, reopens in three cycles in four, a block
+       reset every 4,000 cycles
      - 20,000
    * - ``dv/formal/sim/fv_rsq_tmr``
      - every input of ``fv_rsq_tmr`` random except ``i_idle``, held high
@@ -1205,7 +1206,7 @@ in the following table.
      - 200,000
 
 The vote testbench fails unless some admissions happen with a core set
-aside and some with one core differing (621 and 4,021 of them in
+aside and some with one core differing (1,239 and 4,017 of them in
 ``unit.fv.vote_1``), and the forward recovery testbench fails unless a
 forward recovery runs to its resume (125 in ``unit.fv.rsq_fwd_2``). Capture and restore
 answers come early in these runs, so the windows stay far below the

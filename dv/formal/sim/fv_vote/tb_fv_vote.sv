@@ -22,6 +22,7 @@ module tb_fv_vote;
   logic             two_reopen[2];
   logic             two_stop  [2];
   logic             two_recover;
+  logic             late;
 
   // ==========================================================================
   // Wrappers
@@ -135,6 +136,7 @@ module tb_fv_vote;
     two_reopen  = '{1'b0, 1'b0};
     two_stop    = '{1'b0, 1'b0};
     two_recover = 1'b0;
+    late        = 1'b0;
     aside_admitted    = 0;
     minority_admitted = 0;
 
@@ -152,6 +154,10 @@ module tb_fv_vote;
 
       common = random_vector();
 
+      // Fail-stops only late in each reset period, as they close the fence
+      // for the rest of it
+      late = cycle % RESET_EVERY > RESET_EVERY - 1000;
+
       // One free core, equal to the others most of the time
       for (int core = 0; core < 3; core++) one_core[core] <= common;
       case ($urandom_range(9))
@@ -168,7 +174,7 @@ module tb_fv_vote;
         two_take[copy]   <= $urandom_range(3) == 0;
         two_clear[copy]  <= $urandom_range(49) == 0;
         two_reopen[copy] <= $urandom_range(3) != 0;
-        two_stop[copy]   <= two_stop[copy] || $urandom_range(2999) == 0;
+        two_stop[copy]   <= two_stop[copy] || (late && $urandom_range(299) == 0);
       end
       two_recover <= $urandom_range(199) == 0;
     end
