@@ -475,7 +475,8 @@ only while it holds no other, and it may clear its mask in any cycle. This
 is what ``p_aside_named`` and ``p_one_aside`` prove of ``hwd_rsq``. The
 comparator's self-test is held off, because it closes the fence by design
 and runs only while the cores are quiesced (interface specification
-section 5.2). Section 3.1 and the unit tests of the comparator cover it.
+section 5.2). The 3-core self-test is covered by the unit tests of the
+comparator (``unit.cmp.tmr_selftest_pass`` among them), not by a proof.
 
 The ``one_free`` task leaves one core's vector free and holds the other
 two equal. The free core is chosen by a free input that stays constant
