@@ -216,16 +216,21 @@ Triple-core build
   -27.7 ps), all reached from ``i_c2_tcm_addr[13]`` through the second TCM
   majority. The next endpoint has +68.6 ps. Layout and equivalence have
   not been run on the 3-core build, and ``make pnr`` and ``make eq`` stop
-  for ``CORES=3``. The 50 MHz figure has not been measured. Whether
-  synthesis keeps the two instances of each majority pair apart has not
-  been checked in the netlist.
+  for ``CORES=3``. The 50 MHz figure has not been measured.
+* Synthesis joins the two system majorities into one. The log of ``make
+  synth CORES=3`` reports every one of the 380 bits of
+  ``u_chan.g_sys_vote.sys_first`` as one net with ``sys_second``, and 83
+  bits of the TCM pair (``port_vote`` and ``tcm_second``) the same way,
+  although both carry ``keep``. Both instances read the same wires, so a
+  single fault in the shared gates reaches the forwarded data and its check
+  bits alike, against interface specification section 11.2.
 * The vote proofs hold the comparator's self-test off, so the admission of
   a live transfer in a self-test window is not proved. The cores are
   quiesced there by the sequencer, which no proof ties to the comparator.
 * The 3-core proof tasks took 162.1 s of processor time together at a
   load average of 32 to 38, of which the two vote inductions took 152.8 s.
-  Neither runs at depth 3, and the vote job has no cover task for that
-  reason. Whether ``make formal`` as a whole still fits its CI budget with
+  Neither induction closes at depth 3, and the vote job has no cover task
+  for that reason. Whether ``make formal`` as a whole still fits its CI budget with
   them has not been measured.
 * The mask model of the vote proofs lets each copy take a named core in
   any cycle. The sequencer also checks the state and the count before it
