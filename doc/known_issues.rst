@@ -230,8 +230,8 @@ Triple-core build
 * The 3-core proof tasks took 162.1 s of processor time together at a
   load average of 32 to 38, of which the two vote inductions took 152.8 s.
   Neither induction closes at depth 3, and the vote job has no cover task
-  for that reason. Whether ``make formal`` as a whole still fits its CI budget with
-  them has not been measured.
+  for that reason. Whether ``make formal`` as a whole still fits its CI
+  budget with them has not been measured.
 * The mask model of the vote proofs lets each copy take a named core in
   any cycle. The sequencer also checks the state and the count before it
   takes one, which the model leaves out, so the model allows more than
