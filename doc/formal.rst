@@ -1015,10 +1015,10 @@ give the processor time of the runs in section 6.
 
 The 3-core tasks ``rsq_tmr_prove``, ``rsq_fwd_bound``, ``vote_one_free``
 and ``vote_two_free`` were timed on their own by the ``formal-task`` rule
-with ``JOBS=3``, at a load average of 32 to 38. They took 6.3 s, 3.0 s, 83.6 s and
-69.2 s of processor time, 162.1 s together, and about 19 s of each vote
-task is the frontend reading the comparator. At depth 3 both vote
-inductions fail. The other tasks were not run again with them.
+with ``JOBS=3``, at a load average of 28 to 31. They took 5.2 s, 2.5 s,
+78.1 s and 63.4 s of processor time, 149.2 s together, and about 19 s of
+each vote task is the frontend reading the comparator. At depth 3 both
+vote inductions fail. The other tasks were not run again with them.
 
 .. list-table:: Tasks
    :header-rows: 1
@@ -1113,22 +1113,22 @@ inductions fail. The other tasks were not run again with them.
      - prove
      - smtbmc Yices
      - 8
-     - 40 s
+     - 37 s
    * - ``rsq_fwd_bound``
      - prove
      - smtbmc Yices
      - 4
-     - 21 s
+     - 16 s
    * - ``vote_one_free``
      - prove
      - smtbmc Bitwuzla
      - 4
-     - 278 s
+     - 357 s
    * - ``vote_two_free``
      - prove
      - smtbmc Bitwuzla
      - 4
-     - 260 s
+     - 321 s
    * - ``secded_addr1``
      - prove
      - abc pdr
