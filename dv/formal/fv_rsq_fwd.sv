@@ -81,6 +81,7 @@ module fv_rsq_fwd
       .i_halted         (i_halted),
       .i_quiet          (i_quiet),
       .i_cap_done       (i_cap_done),
+      .i_cap_fail       (1'b0),
       .i_rest_done      (i_rest_done),
       .i_replay_done    (i_replay_done),
       .i_drained        (i_drained),
@@ -90,6 +91,7 @@ module fv_rsq_fwd
       .i_test_pass      (i_test_pass),
       .i_recover_req    (i_recover_req),
       .i_failstop       (i_failstop),
+      .i_ckpt_stop      (1'b0),
       .i_minor          (i_minor),
       .i_selftest_req   (i_selftest_req),
       .i_split_req      (1'b0),
@@ -404,7 +406,8 @@ module fv_rsq_fwd
   h_codes :
   assert property (@(posedge i_clk)
       !i_rst_n || (state != 4'd15 && state != 4'd13 && state != 4'd14 && kind <= 3'd6 &&
-                   kind != 3'd4 && kind != 3'd5 && !u_seq.mode_change_r));
+                   kind != 3'd4 && kind != 3'd5 && !u_seq.mode_change_r &&
+                   !u_seq.exit_resync_r && !u_seq.cap_retry_r));
 
   // Steps that each sequence passes through
   logic in_half1;

@@ -77,6 +77,7 @@ module fv_rsq_tmr
       .i_halted         (i_halted),
       .i_quiet          (i_quiet),
       .i_cap_done       (i_cap_done),
+      .i_cap_fail       (1'b0),
       .i_rest_done      (i_rest_done),
       .i_replay_done    (i_replay_done),
       .i_drained        (i_drained),
@@ -86,6 +87,7 @@ module fv_rsq_tmr
       .i_test_pass      (i_test_pass),
       .i_recover_req    (i_recover_req),
       .i_failstop       (i_failstop),
+      .i_ckpt_stop      (1'b0),
       .i_minor          (minor),
       .i_selftest_req   (i_selftest_req),
       .i_split_req      (i_split_req),
@@ -170,7 +172,7 @@ module fv_rsq_tmr
   logic seq_state_equal;
 
   assign seq_state_equal =
-      {u_dut.u_seq0.abort_r, u_dut.u_seq0.cap_open_r, u_dut.u_seq0.cap_start_r,
+      {u_dut.u_seq0.abort_r, u_dut.u_seq0.cap_open_r, u_dut.u_seq0.cap_retry_r, u_dut.u_seq0.exit_resync_r, u_dut.u_seq0.cap_start_r,
        u_dut.u_seq0.clean_count_r, u_dut.u_seq0.close_cause_r, u_dut.u_seq0.close_start_r,
        u_dut.u_seq0.commit_r, u_dut.u_seq0.core_rst_n_r, u_dut.u_seq0.discard_r,
        u_dut.u_seq0.drain_cnt_r, u_dut.u_seq0.drain_ok_r, u_dut.u_seq0.drain_r,
@@ -193,7 +195,7 @@ module fv_rsq_tmr
        u_dut.u_seq0.g_cores.u_core.count_r, u_dut.u_seq0.g_cores.u_core.clean_r,
        u_dut.u_seq0.g_cores.u_core.resync_count_r, u_dut.u_seq0.g_cores.u_core.pending_r,
        u_dut.u_seq0.g_cores.u_core.second_r, u_dut.u_seq0.g_cores.u_core.raise_r} ==
-      {u_dut.u_seq1.abort_r, u_dut.u_seq1.cap_open_r, u_dut.u_seq1.cap_start_r,
+      {u_dut.u_seq1.abort_r, u_dut.u_seq1.cap_open_r, u_dut.u_seq1.cap_retry_r, u_dut.u_seq1.exit_resync_r, u_dut.u_seq1.cap_start_r,
        u_dut.u_seq1.clean_count_r, u_dut.u_seq1.close_cause_r, u_dut.u_seq1.close_start_r,
        u_dut.u_seq1.commit_r, u_dut.u_seq1.core_rst_n_r, u_dut.u_seq1.discard_r,
        u_dut.u_seq1.drain_cnt_r, u_dut.u_seq1.drain_ok_r, u_dut.u_seq1.drain_r,
