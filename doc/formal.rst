@@ -259,8 +259,9 @@ properties are listed in the table below.
 The job ``rsq_fwd.sby`` proves the bound of a forward recovery on the
 wrapper ``fv_rsq_fwd``, which builds one ``hwd_rsq_seq`` copy with
 ``CORES`` = 3. ``p_copies_agree`` allows one copy to stand for both. The
-minority input is free, the split request is held low and the
-configuration is static. The neighbours answer within the bounds of the
+minority input is free, the split request, the capture failure and the
+checkpoint stop are held low, and the configuration is static. A failed
+capture inside a forward recovery is therefore not covered. The neighbours answer within the bounds of the
 table below, taken from interface specification section 11.4 for the
 capture, the restore and the 27-step self-test. Every other input is free.
 
@@ -1015,9 +1016,11 @@ give the processor time of the runs in section 6.
 
 The 3-core tasks ``rsq_tmr_prove``, ``rsq_fwd_bound``, ``vote_one_free``
 and ``vote_two_free`` were timed on their own by the ``formal-task`` rule
-with ``JOBS=3``, at a load average of 28 to 31. They took 5.2 s, 2.5 s,
-78.1 s and 63.4 s of processor time, 149.2 s together, and about 19 s of
-each vote task is the frontend reading the comparator. At depth 3 both
+with ``JOBS=3``, at a load average of 28 to 31, on the RTL with the
+reworked comparator self-test and the checkpoint store inputs of the
+sequencer. They took 6.7 s, 3.2 s, 60.6 s and 52.4 s of processor time,
+122.9 s together, and about 19 s of each vote task is the frontend
+reading the comparator. At depth 3 both
 vote inductions fail. The other tasks were not run again with them.
 
 .. list-table:: Tasks
@@ -1113,22 +1116,22 @@ vote inductions fail. The other tasks were not run again with them.
      - prove
      - smtbmc Yices
      - 8
-     - 37 s
+     - 25 s
    * - ``rsq_fwd_bound``
      - prove
      - smtbmc Yices
      - 4
-     - 16 s
+     - 6 s
    * - ``vote_one_free``
      - prove
      - smtbmc Bitwuzla
      - 4
-     - 357 s
+     - 222 s
    * - ``vote_two_free``
      - prove
      - smtbmc Bitwuzla
      - 4
-     - 321 s
+     - 210 s
    * - ``secded_addr1``
      - prove
      - abc pdr

@@ -229,8 +229,8 @@ Triple-core build
 * The vote proofs hold the comparator's self-test off, so the admission of
   a live transfer in a self-test window is not proved. The cores are
   quiesced there by the sequencer, which no proof ties to the comparator.
-* The 3-core proof tasks took 149.2 s of processor time together at a
-  load average of 28 to 31, of which the two vote inductions took 141.5 s.
+* The 3-core proof tasks took 122.9 s of processor time together at a
+  load average of 28 to 31, of which the two vote inductions took 113.0 s.
   Neither induction closes at depth 3, and the vote job has no cover task
   for that reason. Whether ``make formal`` as a whole still fits its CI
   budget with them has not been measured.
