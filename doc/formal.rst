@@ -1016,7 +1016,7 @@ give the processor time of the runs in section 6.
 
 The 3-core tasks ``rsq_tmr_prove``, ``rsq_fwd_bound``, ``vote_one_free``
 and ``vote_two_free`` were timed on their own by the ``formal-task`` rule
-with ``JOBS=3``, at a load average of 28 to 31, on the RTL with the
+with ``JOBS=3``, at a load average of 16 to 31, on the RTL with the
 reworked comparator self-test and the checkpoint store inputs of the
 sequencer. They took 6.7 s, 3.2 s, 60.6 s and 52.4 s of processor time,
 122.9 s together, and about 19 s of each vote task is the frontend

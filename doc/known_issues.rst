@@ -230,7 +230,7 @@ Triple-core build
   a live transfer in a self-test window is not proved. The cores are
   quiesced there by the sequencer, which no proof ties to the comparator.
 * The 3-core proof tasks took 122.9 s of processor time together at a
-  load average of 28 to 31, of which the two vote inductions took 113.0 s.
+  load average of 16 to 31, of which the two vote inductions took 113.0 s.
   Neither induction closes at depth 3, and the vote job has no cover task
   for that reason. Whether ``make formal`` as a whole still fits its CI
   budget with them has not been measured.
