@@ -93,10 +93,10 @@ figure and the make target that measured it.
        ``doc/formal.rst`` gives the depth and run time of each task and what
        it covers.
    * - Core clock at 425 MHz with three cores
-     - -73.7 ps setup slack (``make synth CORES=3``)
-     - Four endpoints in TCM bank 1 fail, from ``i_c2_tcm_addr[13]``
-       through the second TCM majority (section 1.4). The figure is of the
-       RTL of commits ``aa471c8`` and ``63cc774``.
+     - -24.5 ps setup slack (``make synth CORES=3``)
+     - Four endpoints in TCM banks 6 and 2 fail, from ``i_c2_tcm_addr[1]``
+       through the first TCM majority (section 1.4). The figure is of the
+       RTL of commit ``a11dfef``.
 
 1.3 Features not yet complete
 -----------------------------
@@ -208,20 +208,22 @@ Tests of the corrections after release 1.0
 
 Triple-core build
 
-* ``make synth CORES=3`` on the RTL of commit ``aa471c8`` with 3 threads,
-  and again on that of ``63cc774``, where the port packing of the top moved
-  into ``hwd_ports``, with 2 threads, gave the same figures: a core
-  clock slack of -73.7 ps at 425 MHz (section 1.2), 194,520
-  cells with 32,456 registers and 89,179.6 um2. The four failing
-  endpoints are registers of TCM bank 1 (``rmw_cancel_r`` -73.7 ps,
-  ``read_forward_r`` -53.4 ps, ``rmw_forward_r`` -53.0 ps, ``pend_write_r``
-  -27.7 ps), all reached from ``i_c2_tcm_addr[13]`` through the second TCM
-  majority. The next endpoint has +68.6 ps. Layout and equivalence have
-  not been run on the 3-core build, and ``make pnr`` and ``make eq`` stop
-  for ``CORES=3``. The 50 MHz figure has not been measured.
+* ``make synth CORES=3`` with 3 threads on the RTL of commit ``a11dfef``
+  (the reworked comparator self-test and the checkpoint store inputs of
+  the sequencer) gave a core clock slack of -24.5 ps at 425 MHz (section
+  1.2), 193,551 cells with 32,498 registers and 89,110.3 um2. The four
+  failing endpoints are registers of TCM banks 6 and 2 (bank 6
+  ``read_forward_r`` -24.5 ps, ``rmw_cancel_r`` -19.2 ps, ``rmw_forward_r``
+  -18.9 ps, bank 2 ``rmw_cancel_r`` -2.9 ps), all reached from
+  ``i_c2_tcm_addr[1]`` through the first TCM majority. On the RTL of
+  ``aa471c8`` and ``63cc774`` the same run gave -73.7 ps at four registers
+  of bank 1 behind the second TCM majority, with 194,520 cells. Layout and
+  equivalence have not been run on the 3-core build, and ``make pnr`` and
+  ``make eq`` stop for ``CORES=3``. The 50 MHz figure has not been
+  measured.
 * Synthesis joins the two system majorities into one. The log of ``make
   synth CORES=3`` reports every one of the 380 bits of
-  ``u_chan.g_sys_vote.sys_first`` as one net with ``sys_second``, and 83
+  ``u_chan.g_sys_vote.sys_first`` as one net with ``sys_second``, and 84
   bits of the TCM pair (``port_vote`` and ``tcm_second``) the same way,
   although both carry ``keep``. Both instances read the same wires, so a
   single fault in the shared gates reaches the forwarded data and its check

@@ -154,7 +154,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.02% of 40,908 over the comparator trees, fence gates and terms, fault-unit trees and select, the register block's select copies and the TCM check-bit compare; the 3-core build is not measured | `make stuckat` |
 | Formal proofs | every proof decided | every task passes; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
 | Core clock, current RTL, 2-core build | 425 MHz (2,353 ps) | +26.1 ps before buffer repair, met with 78 ps to spare by the estimate of the layout; 190,492 cells, 88,949 um2 | `make synth` (4 threads) |
-| Core clock, current RTL, 3-core build | 425 MHz (2,353 ps) | -73.7 ps before buffer repair, missed, at four registers of TCM bank 1 behind the second TCM majority; 194,520 cells, 89,180 um2; not laid out | `make synth CORES=3` (3 threads) |
+| Core clock, current RTL, 3-core build | 425 MHz (2,353 ps) | -24.5 ps before buffer repair, missed, at four registers of TCM banks 6 and 2 behind the first TCM majority; 193,551 cells, 89,110 um2; not laid out | `make synth CORES=3` (3 threads) |
 | Core clock, release 1.0 RTL, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +179.7 ps (WC), hold +42.5 ps (BC); outputs +75.1 ps setup, +30.2 ps hold | `make pnr`, `make pnr-check` |
 | Reference clock, release 1.0 RTL, after layout | 50 MHz | setup +13,731.0 ps, hold +79.1 ps | `make pnr`, `make pnr-check` |
 | Layout, release 1.0 RTL | every net routed, no router DRC violation | 254,428 nets routed, none unrouted, 0 DRC violations | `make pnr`, `make pnr-check` |
