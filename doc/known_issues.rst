@@ -92,6 +92,11 @@ figure and the make target that measured it.
        483 s and the beat data task 1,608 s of its 1,800-s limit.
        ``doc/formal.rst`` gives the depth and run time of each task and what
        it covers.
+   * - Core clock at 425 MHz with three cores
+     - -24.5 ps setup slack (``make synth CORES=3``)
+     - Four endpoints in TCM banks 6 and 2 fail, from ``i_c2_tcm_addr[1]``
+       through the first TCM majority (section 1.4). The figure is of the
+       RTL of commit ``a11dfef``.
 
 1.3 Features not yet complete
 -----------------------------
@@ -135,10 +140,13 @@ The following parts are built only in part.
   exit as a forward recovery (interface section 11.7). Only the unit test
   ``unit.rsq.exit_minor`` covers it, and no 3-core top-level test makes a
   minority during a lock exit.
-* The 3-core proofs of ``dv/formal/rsq_tmr.sby`` cover invariants of the
-  masks, counts and retirement only. The forward-recovery path and its
-  bound are checked by the unit tests and not proved, and ``fv_rsq`` runs
-  on the 2-core build only.
+* The 3-core proofs (``rsq_tmr.sby``, ``rsq_fwd.sby``, ``vote.sby``) hold
+  the comparator's self-test off in the vote proofs, prove the
+  forward-recovery bound on one sequencer copy for neighbours within the
+  bounds of ``doc/formal.rst`` section 2.5, and leave the split request
+  low, so the forward recovery merged with a lock exit is not proved. The
+  fault count, the fail-stop and the recovery bound of ``fv_rsq`` are
+  proved on the 2-core build only.
 
 * The 3-core tests in the list below are not yet written. The harness
   drives and checks three cores, so each can be added as a row of
@@ -154,7 +162,9 @@ The following parts are built only in part.
 * ``tmr3_transient`` prints the cycles from the flip to the first read of
   a nonzero RESYNC_COUNT, which counts recoveries started, so the printed
   figure is the start of the forward recovery and not its end, and the
-  1,500-cycle bound is not checked.
+  1,500-cycle bound is not checked at the top. The sequencer's part of it
+  is proved (682 cycles from the minority, ``make formal``), not the path
+  from the first mismatching output to the sequencer.
 * ``make coverage`` counts only the 2-core harness. The tests of
   ``top3.list`` are named in its report and not run there, so the lines that
   only the 3-core build elaborates are not measured.
@@ -198,11 +208,38 @@ Tests of the corrections after release 1.0
 
 Triple-core build
 
-* The 3-core build has been neither synthesized nor timed. Its TCM first
-  majority and the split-mode multiplexer behind it sit between the core
-  outputs and the port unit's readies and bank request, which are already
-  long paths at 425 MHz. Whether synthesis keeps the two instances of each
-  majority pair apart has not been checked in a netlist.
+* ``make synth CORES=3`` with 3 threads on the RTL of commit ``a11dfef``
+  (the reworked comparator self-test and the checkpoint store inputs of
+  the sequencer) gave a core clock slack of -24.5 ps at 425 MHz (section
+  1.2), 193,551 cells with 32,498 registers and 89,110.3 um2. The four
+  failing endpoints are registers of TCM banks 6 and 2 (bank 6
+  ``read_forward_r`` -24.5 ps, ``rmw_cancel_r`` -19.2 ps, ``rmw_forward_r``
+  -18.9 ps, bank 2 ``rmw_cancel_r`` -2.9 ps), all reached from
+  ``i_c2_tcm_addr[1]`` through the first TCM majority. On the RTL of
+  ``aa471c8`` and ``63cc774`` the same run gave -73.7 ps at four registers
+  of bank 1 behind the second TCM majority, with 194,520 cells. Layout and
+  equivalence have not been run on the 3-core build, and ``make pnr`` and
+  ``make eq`` stop for ``CORES=3``. The 50 MHz figure has not been
+  measured.
+* Synthesis joins the two system majorities into one. The log of ``make
+  synth CORES=3`` reports every one of the 380 bits of
+  ``u_chan.g_sys_vote.sys_first`` as one net with ``sys_second``, and 84
+  bits of the TCM pair (``port_vote`` and ``tcm_second``) the same way,
+  although both carry ``keep``. Both instances read the same wires, so a
+  single fault in the shared gates reaches the forwarded data and its check
+  bits alike, against interface specification section 11.2.
+* The vote proofs hold the comparator's self-test off, so the admission of
+  a live transfer in a self-test window is not proved. The cores are
+  quiesced there by the sequencer, which no proof ties to the comparator.
+* The 3-core proof tasks took 122.9 s of processor time together at a
+  load average of 16 to 31, of which the two vote inductions took 113.0 s.
+  Neither induction closes at depth 3, and the vote job has no cover task
+  for that reason. Whether ``make formal`` as a whole still fits its CI
+  budget with them has not been measured.
+* The mask model of the vote proofs lets each copy take a named core in
+  any cycle. The sequencer also checks the state and the count before it
+  takes one, which the model leaves out, so the model allows more than
+  the sequencer does.
 
 Top
 
@@ -252,9 +289,10 @@ Comparator with three cores
 * The false rail of each no-majority word is the constant 0, so the word
   is checked as a two-rail word only by the inserted and complementary
   steps of the self-test.
-* The 3-core comparator has not been synthesized or timed at 425 MHz. Its
-  verdict stage adds the name decode and the verdict table behind four
-  cell levels of the trees, ahead of the word register.
+* The verdict stage of the 3-core comparator adds the name decode and the
+  verdict table behind four cell levels of the trees, ahead of the word
+  register. It met the clock in ``make synth CORES=3``, where no comparator
+  endpoint is among the failing ones.
 
 Register block
 
