@@ -76,6 +76,11 @@ module hwd_chan_stage
   logic    [          63:0] s1_save_copy_r;
   logic                     s1_save_last_copy_r;
   logic                     s1_halted_r;
+  logic    [          63:0] s1_save_data_nxt;
+  logic    [          63:0] s1_save_copy_nxt;
+
+  assign s1_save_data_nxt = i_save_fire ? i_save_data : s1_save_data_r;
+  assign s1_save_copy_nxt = i_save_fire ? i_save_copy : s1_save_copy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -110,11 +115,11 @@ module hwd_chan_stage
       s1_ar_ni_r   <= i_ar_ni;
     end
     if (i_save_fire) begin
-      s1_save_data_r <= i_save_data;
       s1_save_last_r <= i_save_last;
-      s1_save_copy_r <= i_save_copy;
       s1_save_last_copy_r <= i_save_last_copy;
     end
+    s1_save_data_r <= s1_save_data_nxt;
+    s1_save_copy_r <= s1_save_copy_nxt;
   end
 
   // ==========================================================================
