@@ -440,7 +440,11 @@ Checkpoint
 * The tests of the store's counts and control hold a register whole at the
   value it had when the force began, as the force-point table asks, so a
   held count or select is frozen in every bit rather than stuck in one.
-  A skip is a single write of the count plus one.
+  A skip is a single write of the count's next state plus one.
+* A held or written next state reaches the register at the following
+  clock edge, so every fault of these tests starts one cycle after the
+  call that sets it. A held staged save word lets the word already staged
+  pass unchanged.
 * The address faults are forced on the address inputs of a buffer's macros
   from the RAM's own input, not on ``g_buffer[b].address``, because the
   driven value of a forced net cannot be read back. The fault reaches the
@@ -448,8 +452,6 @@ Checkpoint
 * The one-word check-bit flip of a lock entry inverts the other
   generator's bits as read one cycle ahead, and the test takes CKPT_CAP
   as the sign that a word was hit.
-* The ten tests that write or hold a register of the store or the save
-  stage are not in the coverage run (``dv/coverage/skip.txt``).
 * ``top.ckpt.ue_failstop_s1`` also passes on the RTL before the store's
   change, which already stopped at once on CKPT_UE under the fail-stop
   code. The other 24 new store tests fail there.

@@ -431,18 +431,24 @@ Faults are injected by the means listed in the table below.
    * - Checkpoint store
      - An address bit of one buffer held on the address inputs of its
        macros (``tb_ckpt_address``), a check-bit generator of the save stage
-       held at a value (``tb_ckpt_check``), a register of the force-point
-       table below written once (``tb_ckpt_deposit``) or held at a value
-       (``tb_ckpt_hold``), all read back through ``tb_ckpt_peek``.
+       held at a value (``tb_ckpt_check``), or the next state of a register
+       of the force-point table below forced to a new value for one clock
+       edge (``tb_ckpt_deposit``) or held at a value (``tb_ckpt_hold``), all
+       read back through ``tb_ckpt_peek``.
 
 Top-level tests of the checkpoint store's control may hold the nets and
 registers in the table below with ``force``. Names are given from the
-testbench top (``hwd_tb_top``). Each register of the checkpoint store
-loads only from its next state (``_nxt``), so a stuck flop is modelled by
-holding the next state at the stuck value and an upset by inverting it for
-one cycle. The stage registers of the channel have no next-state signal,
-and a register there is forced as a whole, with its own value and the stuck
-bit changed.
+testbench top (``hwd_tb_top``). The registers of the checkpoint store,
+the staged save word and its check copy load only from their next state
+(``_nxt``). A stuck flop is modelled by holding the next state at the
+stuck value, and an upset by forcing it to the new value for exactly one
+clock edge and releasing it. The register takes the value at that edge,
+one cycle later than a write of the flop itself, so a skip or a flip is
+applied to the next state as read in the cycle of the write. The two word
+counts of a copy share one next-state net, which is forced whole with the
+other buffer's count unchanged. Verilator can force a next-state net but
+not a flop assigned with non-blocking assignments, so these tests also run
+in the coverage build.
 
 .. list-table:: Checkpoint store force points
    :header-rows: 1
@@ -474,12 +480,15 @@ bit changed.
      - check bits formed from the staged word (core 0's copy in lock mode)
    * - ``u_dut.u_chan.u_stage.save_copy_check``
      - check bits formed from the check copy (core 1's copy in lock mode)
-   * - ``u_dut.u_chan.u_stage.s1_save_data_r``,
-       ``u_dut.u_chan.u_stage.s1_save_last_r``
-     - staged save word and last flag, first copy
-   * - ``u_dut.u_chan.u_stage.s1_save_copy_r``,
+   * - ``u_dut.u_chan.u_stage.s1_save_data_nxt``
+       (register ``s1_save_data_r``)
+     - staged save word, first copy
+   * - ``u_dut.u_chan.u_stage.s1_save_copy_nxt``
+       (register ``s1_save_copy_r``)
+     - save word of the check copy, second copy
+   * - ``u_dut.u_chan.u_stage.s1_save_last_r``,
        ``u_dut.u_chan.u_stage.s1_save_last_copy_r``
-     - save word and last flag of the check copy, second copy
+     - last flag of the staged word and of the check copy
    * - ``u_dut.u_chan.entry_save``
      - source core's save word as selected for the check copy during a
        lock entry, ahead of ``s1_save_copy_r``
@@ -1036,8 +1045,8 @@ check every restore word that either core takes against the active buffer.
 A wrong word must be followed by fail-stop within 16 cycles of its
 handshake, the core that took it must not be resumed and must make no
 access, and no AW or AR valid may rise on a system port after fail-stop.
-The tests that write or hold a register are left out of the coverage run
-(``dv/coverage/skip.txt``).
+The tests that write or hold a register act on its next state, so they run
+in the coverage build as well.
 
 4.1 Design-review cases
 -----------------------

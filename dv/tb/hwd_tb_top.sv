@@ -1430,12 +1430,14 @@ module hwd_tb_top
   // count (2), restore index (3), active select copies (4, 5), captured flag
   // copies (6, 7), word counts of buffers 0 and 1 in copy 0 (8, 9) and copy
   // 1 (10, 11), staged save word and its check copy (12, 13), and the check
-  // bits formed from each (14, 15). tb_ckpt_deposit writes one of points 0
-  // to 11 once, as an upset would. tb_ckpt_hold forces one of points 0 to 7,
-  // 12 and 13 until released. The word counts are array elements and are
-  // never forced. tb_ckpt_address holds address bits of one buffer's RAM,
-  // and tb_ckpt_check holds one check-bit generator of the save stage (0 the
-  // staged word's, 1 the check copy's) at a value.
+  // bits formed from each (14, 15). Point 16 + n reads the next state of
+  // point n (0 to 13). tb_ckpt_deposit writes one of points 0 to 13 once, as
+  // an upset would, and tb_ckpt_hold holds one until released. Both act on
+  // the register's next state, which Verilator can force, so a written value
+  // reaches the register at the next clock edge. tb_ckpt_address holds
+  // address bits of one buffer's RAM, and tb_ckpt_check holds one check-bit
+  // generator of the save stage (0 the staged word's, 1 the check copy's) at
+  // a value.
   export "DPI-C" function tb_ckpt_peek;
   export "DPI-C" function tb_ckpt_deposit;
   export "DPI-C" function tb_ckpt_hold;
@@ -1444,18 +1446,21 @@ module hwd_tb_top
 
 `ifndef GATE_LEVEL
   localparam int CTL_POINTS = 14;
-  localparam int CTL_HELD = 8;
   localparam int COUNT_W = $bits(u_dut.u_ckpt.cap_count_r);
   localparam int INDEX_W = $bits(u_dut.u_ckpt.cap_index_r);
   localparam int ISSUE_W = $bits(u_dut.u_ckpt.issue_count_r);
   localparam int REST_INDEX_W = $bits(u_dut.u_ckpt.rest_index_r);
   localparam int WORDS_W = $bits(u_dut.u_ckpt.words_r[0]);
+  localparam int WORD_COUNTS_W = $bits(u_dut.u_ckpt.words_r);
   localparam int STAGED_W = $bits(u_dut.u_chan.u_stage.s1_save_data_r);
   localparam int CKPT_ADDR_W = $clog2(STATE_WORDS);
   localparam int SAVE_CHECK_W = $bits(u_dut.u_chan.u_stage.save_own_check);
 
   logic [CTL_POINTS-1:0] ctl_hold_on = '0;
-  logic [          63:0] ctl_hold_value[CTL_POINTS];
+  logic [CTL_POINTS-1:0] ctl_force_on;
+  logic [          63:0] ctl_value[CTL_POINTS];
+  int                    ctl_write_id[CTL_POINTS];
+  int                    ctl_write_done[CTL_POINTS];
 
   logic [           1:0] address_on = '0;
   logic [CKPT_ADDR_W-1:0] address_mask[2];
@@ -1465,12 +1470,25 @@ module hwd_tb_top
   logic [SAVE_CHECK_W-1:0] check_value[2];
 
   initial begin
-    for (int point = 0; point < CTL_POINTS; point++) ctl_hold_value[point] = '0;
+    for (int point = 0; point < CTL_POINTS; point++) begin
+      ctl_value[point]    = '0;
+      ctl_write_id[point] = 0;
+    end
     for (int k = 0; k < 2; k++) begin
       address_mask[k]  = '0;
       address_value[k] = '0;
       check_value[k]   = '0;
     end
+  end
+
+  // A write is forced until the clock edge after it was made
+  always_ff @(posedge i_clk) begin
+    ctl_write_done <= ctl_write_id;
+  end
+
+  always_comb begin
+    for (int point = 0; point < CTL_POINTS; point++)
+      ctl_force_on[point] = ctl_hold_on[point] || ctl_write_id[point] != ctl_write_done[point];
   end
 
   function automatic longint tb_ckpt_peek(input int point);
@@ -1491,46 +1509,56 @@ module hwd_tb_top
       13: return longint'(u_dut.u_chan.u_stage.s1_save_copy_r);
       14: return longint'(u_dut.u_chan.u_stage.save_own_check);
       15: return longint'(u_dut.u_chan.u_stage.save_copy_check);
+      16: return longint'(u_dut.u_ckpt.cap_count_nxt);
+      17: return longint'(u_dut.u_ckpt.cap_index_nxt);
+      18: return longint'(u_dut.u_ckpt.issue_count_nxt);
+      19: return longint'(u_dut.u_ckpt.rest_index_nxt);
+      20: return longint'(u_dut.u_ckpt.active_nxt);
+      21: return longint'(u_dut.u_ckpt.active_copy_nxt);
+      22: return longint'(u_dut.u_ckpt.captured_nxt);
+      23: return longint'(u_dut.u_ckpt.captured_copy_nxt);
+      24: return longint'(u_dut.u_ckpt.words_nxt[0]);
+      25: return longint'(u_dut.u_ckpt.words_nxt[1]);
+      26: return longint'(u_dut.u_ckpt.words_copy_nxt[0]);
+      27: return longint'(u_dut.u_ckpt.words_copy_nxt[1]);
+      28: return longint'(u_dut.u_chan.u_stage.s1_save_data_nxt);
+      29: return longint'(u_dut.u_chan.u_stage.s1_save_copy_nxt);
       default: return -1;
     endcase
   endfunction
 
-  // The coverage build refuses a blocking write, a force or a release of a
-  // register that the design assigns with non-blocking ones. It has no
-  // deposits or held registers, and the tests that need them are skipped
-  // there.
-  function automatic int tb_ckpt_deposit(input int point, input longint value);
-`ifdef HWD_COVERAGE_BUILD
-    return 0;
-`else
+  // The word counts of one copy share a next-state net, which is forced
+  // whole. The other buffer's count is taken from that net when the value
+  // is set, so it must not change while the force is on.
+  function automatic logic [63:0] ctl_net_value(input int point, input longint value);
+    logic [1:0][WORDS_W-1:0] counts;
     case (point)
-      0: u_dut.u_ckpt.cap_count_r = COUNT_W'(value);
-      1: u_dut.u_ckpt.cap_index_r = INDEX_W'(value);
-      2: u_dut.u_ckpt.issue_count_r = ISSUE_W'(value);
-      3: u_dut.u_ckpt.rest_index_r = REST_INDEX_W'(value);
-      4: u_dut.u_ckpt.active_r = value[0];
-      5: u_dut.u_ckpt.active_copy_r = value[0];
-      6: u_dut.u_ckpt.captured_r = value[0];
-      7: u_dut.u_ckpt.captured_copy_r = value[0];
-      8: u_dut.u_ckpt.words_r[0] = WORDS_W'(value);
-      9: u_dut.u_ckpt.words_r[1] = WORDS_W'(value);
-      10: u_dut.u_ckpt.words_copy_r[0] = WORDS_W'(value);
-      11: u_dut.u_ckpt.words_copy_r[1] = WORDS_W'(value);
-      default: return 0;
+      8, 9: begin
+        counts = u_dut.u_ckpt.words_nxt;
+        counts[point-8] = WORDS_W'(value);
+        return 64'(counts);
+      end
+      10, 11: begin
+        counts = u_dut.u_ckpt.words_copy_nxt;
+        counts[point-10] = WORDS_W'(value);
+        return 64'(counts);
+      end
+      default: return value;
     endcase
+  endfunction
+
+  function automatic int tb_ckpt_deposit(input int point, input longint value);
+    if (point < 0 || point >= CTL_POINTS) return 0;
+    ctl_value[point]    = ctl_net_value(point, value);
+    ctl_write_id[point] = ctl_write_id[point] + 1;
     return 1;
-`endif
   endfunction
 
   function automatic int tb_ckpt_hold(input int point, input longint value, input int enable);
-`ifdef HWD_COVERAGE_BUILD
-    return 0;
-`else
-    if (point < 0 || point >= CTL_POINTS || (point >= CTL_HELD && point < 12)) return 0;
-    ctl_hold_value[point] = value;
-    ctl_hold_on[point]    = enable != 0;
+    if (point < 0 || point >= CTL_POINTS) return 0;
+    if (enable != 0) ctl_value[point] = ctl_net_value(point, value);
+    ctl_hold_on[point] = enable != 0;
     return 1;
-`endif
   endfunction
 
   function automatic int tb_ckpt_address(input int buffer, input int mask, input int value,
@@ -1549,59 +1577,72 @@ module hwd_tb_top
     return 1;
   endfunction
 
-  // One block per net, so that no block reads a net that its own force
-  // drives
-`ifndef HWD_COVERAGE_BUILD
+  // Next-state forces
+  // The two word-count points of a copy drive the same net, buffer 1 taking
+  // precedence when both are on.
   always @(*) begin
-    if (ctl_hold_on[0]) force u_dut.u_ckpt.cap_count_r = COUNT_W'(ctl_hold_value[0]);
-    else release u_dut.u_ckpt.cap_count_r;
+    if (ctl_force_on[0]) force u_dut.u_ckpt.cap_count_nxt = COUNT_W'(ctl_value[0]);
+    else release u_dut.u_ckpt.cap_count_nxt;
   end
 
   always @(*) begin
-    if (ctl_hold_on[1]) force u_dut.u_ckpt.cap_index_r = INDEX_W'(ctl_hold_value[1]);
-    else release u_dut.u_ckpt.cap_index_r;
+    if (ctl_force_on[1]) force u_dut.u_ckpt.cap_index_nxt = INDEX_W'(ctl_value[1]);
+    else release u_dut.u_ckpt.cap_index_nxt;
   end
 
   always @(*) begin
-    if (ctl_hold_on[2]) force u_dut.u_ckpt.issue_count_r = ISSUE_W'(ctl_hold_value[2]);
-    else release u_dut.u_ckpt.issue_count_r;
+    if (ctl_force_on[2]) force u_dut.u_ckpt.issue_count_nxt = ISSUE_W'(ctl_value[2]);
+    else release u_dut.u_ckpt.issue_count_nxt;
   end
 
   always @(*) begin
-    if (ctl_hold_on[3]) force u_dut.u_ckpt.rest_index_r = REST_INDEX_W'(ctl_hold_value[3]);
-    else release u_dut.u_ckpt.rest_index_r;
+    if (ctl_force_on[3]) force u_dut.u_ckpt.rest_index_nxt = REST_INDEX_W'(ctl_value[3]);
+    else release u_dut.u_ckpt.rest_index_nxt;
   end
 
   always @(*) begin
-    if (ctl_hold_on[4]) force u_dut.u_ckpt.active_r = ctl_hold_value[4][0];
-    else release u_dut.u_ckpt.active_r;
+    if (ctl_force_on[4]) force u_dut.u_ckpt.active_nxt = ctl_value[4][0];
+    else release u_dut.u_ckpt.active_nxt;
   end
 
   always @(*) begin
-    if (ctl_hold_on[5]) force u_dut.u_ckpt.active_copy_r = ctl_hold_value[5][0];
-    else release u_dut.u_ckpt.active_copy_r;
+    if (ctl_force_on[5]) force u_dut.u_ckpt.active_copy_nxt = ctl_value[5][0];
+    else release u_dut.u_ckpt.active_copy_nxt;
   end
 
   always @(*) begin
-    if (ctl_hold_on[6]) force u_dut.u_ckpt.captured_r = ctl_hold_value[6][0];
-    else release u_dut.u_ckpt.captured_r;
+    if (ctl_force_on[6]) force u_dut.u_ckpt.captured_nxt = ctl_value[6][0];
+    else release u_dut.u_ckpt.captured_nxt;
   end
 
   always @(*) begin
-    if (ctl_hold_on[7]) force u_dut.u_ckpt.captured_copy_r = ctl_hold_value[7][0];
-    else release u_dut.u_ckpt.captured_copy_r;
+    if (ctl_force_on[7]) force u_dut.u_ckpt.captured_copy_nxt = ctl_value[7][0];
+    else release u_dut.u_ckpt.captured_copy_nxt;
   end
 
   always @(*) begin
-    if (ctl_hold_on[12]) force u_dut.u_chan.u_stage.s1_save_data_r = STAGED_W'(ctl_hold_value[12]);
-    else release u_dut.u_chan.u_stage.s1_save_data_r;
+    if (ctl_force_on[9]) force u_dut.u_ckpt.words_nxt = WORD_COUNTS_W'(ctl_value[9]);
+    else if (ctl_force_on[8]) force u_dut.u_ckpt.words_nxt = WORD_COUNTS_W'(ctl_value[8]);
+    else release u_dut.u_ckpt.words_nxt;
   end
 
   always @(*) begin
-    if (ctl_hold_on[13]) force u_dut.u_chan.u_stage.s1_save_copy_r = STAGED_W'(ctl_hold_value[13]);
-    else release u_dut.u_chan.u_stage.s1_save_copy_r;
+    if (ctl_force_on[11]) force u_dut.u_ckpt.words_copy_nxt = WORD_COUNTS_W'(ctl_value[11]);
+    else if (ctl_force_on[10]) force u_dut.u_ckpt.words_copy_nxt = WORD_COUNTS_W'(ctl_value[10]);
+    else release u_dut.u_ckpt.words_copy_nxt;
   end
-`endif
+
+  always @(*) begin
+    if (ctl_force_on[12])
+      force u_dut.u_chan.u_stage.s1_save_data_nxt = STAGED_W'(ctl_value[12]);
+    else release u_dut.u_chan.u_stage.s1_save_data_nxt;
+  end
+
+  always @(*) begin
+    if (ctl_force_on[13])
+      force u_dut.u_chan.u_stage.s1_save_copy_nxt = STAGED_W'(ctl_value[13]);
+    else release u_dut.u_chan.u_stage.s1_save_copy_nxt;
+  end
 
   // The macros' address inputs are forced from the RAM's own input, which
   // keeps the driven address.

@@ -36,7 +36,8 @@ enum Point {
   STAGED_DATA = WORDS_COPY + 2,
   STAGED_COPY,
   OWN_CHECK,
-  COPY_CHECK
+  COPY_CHECK,
+  NEXT = 16
 };
 
 // Check-bit generators of the save stage
@@ -461,8 +462,8 @@ void test_address_rollback(const Options &o, int argc, char **argv, Failures &fa
 // ----------------------------------------------------------------------------
 // The filter is capture:stuck, capture:skip, restore:stuck or restore:skip.
 // A stuck count keeps its value for three cycles while words flow, and a
-// skip adds one to it once. A capture fault is followed by a recovery, so
-// the stored checkpoint is restored at least once.
+// skip loads one more than its next state once. A capture fault is followed
+// by a recovery, so the stored checkpoint is restored at least once.
 constexpr uint64_t STUCK_CYCLES = 3;
 
 void test_count(const Options &o, int argc, char **argv, Failures &failures) {
@@ -486,7 +487,8 @@ void test_count(const Options &o, int argc, char **argv, Failures &failures) {
     if (count < 0) return;
     std::printf("%s: count %lld after %zu words\n", fault.c_str(), (long long)count, taken());
     if (skip) {
-      deposit(h, point, uint64_t(count) + 1);
+      int64_t next = peek(h, NEXT + point);
+      if (next >= 0) deposit(h, point, uint64_t(next) + 1);
     } else {
       hold(h, point, uint64_t(count), true);
       h.run(STUCK_CYCLES);
@@ -539,10 +541,10 @@ void test_control(const Options &o, int argc, char **argv, Failures &failures) {
       int active = watch.store.active();
       uint64_t at = h.now();
       if (kind == "active_flip") {
-        int64_t value = peek(h, ACTIVE);
+        int64_t value = peek(h, NEXT + ACTIVE);
         if (value >= 0) deposit(h, ACTIVE, uint64_t(value) ^ 1);
       } else if (kind == "words_flip") {
-        int64_t value = peek(h, WORDS + active);
+        int64_t value = peek(h, NEXT + WORDS + active);
         int     bit   = int(o.seed % 9);
         std::printf("word count of buffer %d is %lld, bit %d flipped\n", active, (long long)value, bit);
         if (value >= 0) deposit(h, WORDS + active, uint64_t(value) ^ (1ull << bit));
