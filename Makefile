@@ -123,21 +123,36 @@ COV_TB3_RUN   = $(COV_TB3_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{s
 
 # A harness that fails to build is reported, and the runner then fails every
 # top test as not run, so the closing count is always printed.
-tb:
+# The two harnesses compile the same testbench sources, so a compiler cache
+# in the build folder serves the second build. A caller that brings its own
+# cache (the mutant copies) keeps it.
+HARNESS_CACHE = $(if $(OBJCACHE),,$(if $(shell command -v ccache),env OBJCACHE=ccache \
+	CCACHE_DIR=$(abspath $(BUILD))/ccache CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=1))
+
+# Builds of the harness for each core count listed
+TB_CORES ?= 2 3
+
+.PHONY: tb-2 tb-3
+
+tb: $(addprefix tb-,$(TB_CORES))
+
+tb-2:
 	@mkdir -p $(TB_DIR)
 	@rm -f $(TB_BIN)
 	@if [ -z "$(filter %.cpp,$(TB_SOURCES))" ]; then \
 	  echo "tb: no harness sources in dv/tb, top tests cannot run"; \
-	elif $(TB_BUILD) > $(TB_DIR)/build.log 2>&1; then \
+	elif $(HARNESS_CACHE) $(TB_BUILD) > $(TB_DIR)/build.log 2>&1; then \
 	  echo "tb: built $(TB_BIN)"; \
 	else \
 	  tail -n 40 $(TB_DIR)/build.log; echo "tb: build failed, see $(TB_DIR)/build.log"; \
 	fi
+
+tb-3:
 	@mkdir -p $(TB3_DIR)
 	@rm -f $(TB3_BIN)
 	@if [ -z "$(filter %.cpp,$(TB_SOURCES))" ]; then \
 	  echo "tb: no harness sources in dv/tb, 3-core tests cannot run"; \
-	elif $(TB3_BUILD) > $(TB3_DIR)/build.log 2>&1; then \
+	elif $(HARNESS_CACHE) $(TB3_BUILD) > $(TB3_DIR)/build.log 2>&1; then \
 	  echo "tb: built $(TB3_BIN)"; \
 	else \
 	  tail -n 40 $(TB3_DIR)/build.log; echo "tb: 3-core build failed, see $(TB3_DIR)/build.log"; \
@@ -178,8 +193,8 @@ coverage:
 	@for tool in verilator verilator_coverage; do \
 	  command -v $$tool > /dev/null || { echo "coverage: $$tool not found"; exit 1; }; done
 	$(PYTHON) dv/scripts/coverage.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(COV_DIR) \
-	  --top-bin $(COV_TB_BIN) --top-build '$(COV_TB_BUILD)' --top-run '$(COV_TB_RUN)' \
-	  --top3-bin $(COV_TB3_BIN) --top3-build '$(COV_TB3_BUILD)' --top3-run '$(COV_TB3_RUN)' \
+	  --top-bin $(COV_TB_BIN) --top-build '$(HARNESS_CACHE) $(COV_TB_BUILD)' --top-run '$(COV_TB_RUN)' \
+	  --top3-bin $(COV_TB3_BIN) --top3-build '$(HARNESS_CACHE) $(COV_TB3_BUILD)' --top3-run '$(COV_TB3_RUN)' \
 	  --unit-build '$(COV_UNIT_BUILD)' --unit-run '$(COV_UNIT_RUN)' \
 	  --rtl $(RTL_F) $(addprefix --rtl ,$(MACROS_LIST)) --shipped $(RTL_F) \
 	  --exclusions dv/coverage/exclusions.txt $(if $(wildcard $(COV_SKIP)),--skip $(COV_SKIP)) \

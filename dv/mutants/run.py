@@ -101,7 +101,7 @@ def prime_cache(options):
     work = Path(options.out).resolve() / "prime"
     prepare(None, work, apply=False)
     with open(work / "prime.log", "w") as log:
-        subprocess.run(copy_make(work, options, options.jobs) + ["tb"], stdout=log,
+        subprocess.run(copy_make(work, options, options.jobs) + ["tb", "TB_CORES=2"], stdout=log,
                        stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                        env=copy_environment(options))
     shutil.rmtree(work, ignore_errors=True)
@@ -119,8 +119,10 @@ def run_mutant(row, options):
     make = copy_make(work, options, options.build_jobs)
     environment = copy_environment(options)
     log = open(work / "mutant.log", "w")
-    if kind == "top":
-        subprocess.run(make + ["tb"], stdout=log, stderr=subprocess.STDOUT,
+    if kind in ("top", "top3"):
+        # Only the harness that runs the test is built
+        cores = "2" if kind == "top" else "3"
+        subprocess.run(make + ["tb", f"TB_CORES={cores}"], stdout=log, stderr=subprocess.STDOUT,
                        stdin=subprocess.DEVNULL, env=environment)
     results = work / "results.tsv"
     subprocess.run(make + ["run-tests", f"TESTS={row['test']}",

@@ -383,7 +383,10 @@ def main():
     times = run_tests.read_times(options.times)
     top_notes = {}
 
-    with concurrent.futures.ThreadPoolExecutor(len(HARNESSES)) as top_pool, \
+    # The harnesses build one after the other, so that the second finds the
+    # testbench objects of the first in the compiler cache, and the tests of
+    # each start as soon as it is built.
+    with concurrent.futures.ThreadPoolExecutor(1) as top_pool, \
             concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         top_futures = {}
         for kind in HARNESSES:
@@ -399,16 +402,15 @@ def main():
             print(f"unit {build_name(key):11} {result[1]}", flush=True)
         futures = [pool.submit(run_one, test, options, data_dir, log_dir, unit_binaries)
                    for test in run_tests.longest_first(selected, times) if test.kind == "unit"]
-        for future in concurrent.futures.as_completed(futures):
-            show(future.result())
         for kind in HARNESSES:
             top_notes[kind] = top_futures[kind].result()
             print(f"{HARNESSES[kind]:16} {top_notes[kind]}", flush=True)
-        for test in top_tests:
-            if not os.path.exists(harness[test.kind][0]):
-                test.status, test.detail = "norun", f"no coverage build of the {HARNESSES[test.kind]}"
-        futures = [pool.submit(run_one, test, options, data_dir, log_dir, unit_binaries)
-                   for test in run_tests.longest_first(top_tests, times) if test.status is None]
+            kind_tests = [test for test in top_tests if test.kind == kind]
+            for test in kind_tests:
+                if not os.path.exists(harness[kind][0]):
+                    test.status, test.detail = "norun", f"no coverage build of the {HARNESSES[kind]}"
+            futures += [pool.submit(run_one, test, options, data_dir, log_dir, unit_binaries)
+                        for test in run_tests.longest_first(kind_tests, times) if test.status is None]
         for future in concurrent.futures.as_completed(futures):
             show(future.result())
 
