@@ -1139,11 +1139,11 @@ that their targets define, and tests not in the table keep their defaults.
      - The burst, narrow, error and backpressure mix of the row over
        several epochs, and with ``--errors`` released error writes that
        raise SYS_WERR.
-     - 6,000
+     - 4,000
    * - ``reset_core``, ``reset_ref``
      - The reset falls 2,000 to 5,000 cycles (``reset_ref`` 3,000) into
        the run, and the program runs on after it.
-     - 5,000
+     - 3,500
    * - ``transient``, ``cmp_transient``, ``state_flip``, ``ckpt_mismatch``,
        ``recovery_mismatch``, ``dr08``, ``dr07``
      - Each flip falls while the program runs, 3,000 to 6,000 cycles after
@@ -1151,7 +1151,7 @@ that their targets define, and tests not in the table keep their defaults.
        non-idempotent write beat after 2,000 to 4,000 cycles). The rest of
        the program then checks the images after the recovery. The test
        fails when the program has ended before a flip.
-     - 5,000 (``dr07`` 6,000)
+     - 3,500 (``dr07`` 6,000)
    * - ``dr09``
      - The split request comes 6,000 to 12,000 cycles after start-up, split
        mode lasts 5,000 cycles, and the flip falls in the lock-entry
@@ -1192,18 +1192,18 @@ that their targets define, and tests not in the table keep their defaults.
    * - ``reset_block``, ``reset_core_first``, ``reset_ref_first``
      - One reset in mid-traffic with accesses in the first cycle after it,
        then the rest of the program.
-     - 5,000
+     - 3,500
    * - ``debug_mid``, ``debug_close``, ``debug_recovery``, ``debug_split``
      - A debug request 1,500 to 7,000 cycles into the run, in traffic, in
        a close, in a recovery or in split mode.
-     - 5,000
+     - 3,500 (``debug_split`` 5,000)
    * - ``tcm_data_stuck_*``, ``tcm_check_stuck_*``
      - A stuck bit from 800 to 1,200 cycles after start-up until its
        recovery, then the rest of the program.
-     - 5,000
+     - 3,500
    * - ``held_debug_recovery``, ``held_irq_recovery``
      - A held request served, the next commit, and a rollback to it.
-     - 5,000
+     - 3,500
    * - ``mode_change_flags``
      - The lock exit and the lock entry from core 1 with held lines end
        about 25,000 cycles into the run, and the program must still run
@@ -1216,23 +1216,23 @@ that their targets define, and tests not in the table keep their defaults.
    * - ``cbuf_aw_fault_recover``
      - A faulty write address recovered before its B, then the rest of the
        program.
-     - 5,000
+     - 3,500
    * - ``post_irq_latency``
      - A recovery at a sixth of the ideal run's cycles, after a
        non-idempotent access in the ``ni`` rows.
-     - 6,000
+     - 4,000
    * - ``post_ready_payload``
      - Payload probes with non-idempotent and plain valids and a
        non-idempotent close.
-     - 3,000
+     - 1,500
    * - ``ckpt_restore_shared``, ``ckpt_buffer_single``
      - A forced restore word or a flipped buffer word, the recovery and the
        rest of the program.
-     - 5,000
+     - 3,500
    * - ``chan_ready``, ``chan_irq_recovery``, ``chan_irq_repeat``
      - Address handshakes with a region enabled, and a recovery 2,000 to
        6,000 cycles into the run.
-     - 3,000
+     - 2,000 (``chan_irq_*`` 3,000)
    * - ``vcb_rollback``
      - The phase of the row, looked for from 1,500 to 3,000 cycles after
        start-up, in ``replay`` and ``ni_live`` at the next non-idempotent
@@ -1660,7 +1660,8 @@ Verilator builds, with the top tests of ``dv/coverage/skip.txt`` left out.
 Tests start longest first, by the processor seconds of each test in
 ``dv/tests/cases/times.tsv``, and a test with no entry starts before all
 others. ``make test RUNNER_ARGS=--record-times`` writes the times of the run
-back to that file. Proof tasks are ordered the same way by
+back to that file. It holds the simulator's figures of the rows measured for
+section 8.3 and older Verilator figures for the others. Proof tasks are ordered the same way by
 ``dv/formal/times.tsv``, which ``make formal-times`` rewrites from the last
 ``make formal``.
 
@@ -1799,6 +1800,62 @@ the machine did no other work of weight. The 2-core run under
    * - whole run
      - 18 min 45 s
      - not run
+
+8.3 Run time of the top tests
+-----------------------------
+
+The shorter programs of section 4.4 were measured on the simulator's
+harness by ``make run-tests`` with the seeds of their rows. The figures
+before the change come from a run of the unchanged lists with ``JOBS=6``,
+which was stopped after 220 of the 385 top tests. The figures after come
+from a run of the changed rows with ``JOBS=3``. Both runs shared the 8-core
+machine with other work at load averages of 20 to 40, which inflates the
+processor seconds of a test by up to about half, so single figures can
+differ by that much between runs. The sums are given in the table below.
+
+.. list-table:: Processor time of the top tests, ``make run-tests``
+   :header-rows: 1
+   :widths: 46 14 20 20
+
+   * - Rows
+     - Tests
+     - Before
+     - After
+   * - Changed, measured before and after
+     - 103
+     - 4,853 s
+     - 2,214 s
+   * - Changed, not measured before or after
+     - 21
+     - 100 s for 3, the rest not measured
+     - 129 s for 4, the rest not measured
+   * - Unchanged, measured
+     - 114
+     - 1,238 s
+     - 1,238 s (not run again)
+   * - Unchanged, not measured
+     - 147
+     - not measured
+     - not measured
+
+On the rows measured both times the processor time fell by 54%. The rows not
+measured before hold about 1,700 s when their Verilator times in
+``dv/tests/cases/times.tsv`` are scaled by the median ratio of the measured
+rows (11.8), which is an estimate. Counted that way, and with the changed
+rows that lack a figure after counted at their figure before, the whole of
+the top lists falls from about 7,900 s to about 5,300 s, or by about 33%,
+short of the 40% that was aimed at. The rows left as they were are mostly
+fixed costs. The 28 ``src_failstop`` rows pay the TCM initialization of
+2,048 cycles after each of their 448 block resets, the stall tests of both
+builds run the 100,000 operations that their target needs, and each 3-core
+test costs about 12 s beyond its cycles.
+
+The changed rows were run again after a merge of the port-packing unit into
+the top. That run reached 37 of the 124 changed rows before it was stopped
+for time. Every one of them passed or failed as listed in the known issues,
+and at a load average of 32 to 40 the 37 rows took 1,284 s, against 831 s in
+the first run. The other rows were run only on the top before the merge,
+which changed the port packing alone.
 
 9. Results
 ==========
