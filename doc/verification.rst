@@ -1132,8 +1132,8 @@ that their targets define, and tests not in the table keep their defaults.
      - What the purpose needs
      - Operations
    * - ``smoke``
-     - The footprint writes, both interrupt lines, epochs closed by the
-       undo log and the timer, and the read-back, at each skew.
+     - The footprint writes, both interrupt lines, several epoch closes
+       and the read-back, at each skew.
      - 5,000
    * - ``random``
      - The burst, narrow, error and backpressure mix of the row over
@@ -1167,7 +1167,7 @@ that their targets define, and tests not in the table keep their defaults.
    * - ``overlap``, ``dr04``, ``dr04_single_id``, ``dr03``, ``dr01``
      - Overlapping bursts, single-ID order, error and non-idempotent regions
        or back-to-back TCM stores over many epochs. Programs that go mostly
-       to system memory take 15 to 25 cycles an operation.
+       to system memory take 13 to 20 cycles an operation.
      - 2,500 (``dr03`` 3,000, ``dr01`` 6,000)
    * - ``ni_full``
      - Non-idempotent and commit-buffer closes within the 30,000 cycles of
@@ -1681,6 +1681,46 @@ Each mutant of a top test builds the simulator's harness in its own copy.
 The copies share a compiler cache, which one unchanged copy fills before the
 mutants start, and the mutants of top tests start first.
 
+The shortened rows of section 4.4 were also run against planted faults,
+each in a copy of the RTL built into its own simulator harness. The table
+below gives each fault and the shortened rows that it failed. M10, M14,
+M18, M20, M21 and M28 are rows of ``dv/mutants/table.tsv``, and the close
+cause was planted for this check alone.
+
+.. list-table:: Shortened rows against planted faults
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Fault
+     - Rows that failed
+   * - M28, port check source stuck
+     - ``smoke_s0``, ``random_bp1``, ``dr01``, ``ni_buffer_full``,
+       ``epoch.software``, ``epoch.non_idempotent``, ``core_in_window``,
+       ``dr18``, ``block_first_cycle``, ``core_domain``,
+       ``ready_payload_s0``, ``ready_first_cycle_s0``, ``vcb.mix_s0``
+   * - M20, replay always requested
+     - ``output_transient``, ``dr05``, ``tcm_data_full``,
+       ``dr22_held_irq_recovery``, ``aw_fault_recover``,
+       ``irq_latency_s1``, ``restore_shared_s0``,
+       ``irq_after_recovery_s1``, ``rollback_open``,
+       ``recover_capture_s0``, ``during_recovery``
+   * - M21, core port taken without the core's ready
+     - ``core_bp_s0`` (``irq_after_repeat_s1``, without core
+       backpressure, passed)
+   * - M18, split-mode slice
+     - ``split.backpressure``, ``split_in_flight`` (``dr30_mode_change_flags``
+       passed)
+   * - M14, self-test busy flag
+     - ``dr14_pins_selftest``
+   * - M10, merge issue
+     - ``dr04_reads_overlap``, ``vcb.mix_s0``
+   * - Commit-buffer close counted under the undo log
+     - ``epoch.cbuf_high_water``
+
+M28, M20 and M10 stop the start-up of the block in most of their rows, so
+those rows fail before their own event. ``mode_change_flags``, ``dr09``
+and the 3-core rows were not run against a planted fault.
+
 8.2 CI run time
 ---------------
 
@@ -1804,14 +1844,16 @@ the machine did no other work of weight. The 2-core run under
 8.3 Run time of the top tests
 -----------------------------
 
-The shorter programs of section 4.4 were measured on the simulator's
-harness by ``make run-tests`` with the seeds of their rows. The figures
-before the change come from a run of the unchanged lists with ``JOBS=6``,
-which was stopped after 220 of the 385 top tests. The figures after come
-from a run of the changed rows with ``JOBS=3``. Both runs shared the 8-core
-machine with other work at load averages of 20 to 40, which inflates the
-processor seconds of a test by up to about half, so single figures can
-differ by that much between runs. The sums are given in the table below.
+The shorter programs of section 4.4 were measured on the simulator's harness
+by ``make run-tests`` with the seeds of their rows. The figures before the
+change come from a run of the unchanged lists with ``JOBS=6``, which was
+stopped after 220 of the 385 top tests. The figures after come from the last
+run of each changed row with ``JOBS=3``. The 41 rows that were shortened a
+second time count at their earlier, longer programs where the last run did
+not reach them. All runs shared the 8-core machine with other work at load
+averages of 20 to 40, which inflates the processor seconds of a test by half
+or more, so single figures can differ by that much between runs. The sums
+are given in the table below.
 
 .. list-table:: Processor time of the top tests, ``make run-tests``
    :header-rows: 1
@@ -1824,11 +1866,11 @@ differ by that much between runs. The sums are given in the table below.
    * - Changed, measured before and after
      - 103
      - 4,853 s
-     - 2,214 s
+     - 2,837 s
    * - Changed, not measured before or after
      - 21
      - 100 s for 3, the rest not measured
-     - 129 s for 4, the rest not measured
+     - 128 s for 4, the rest not measured
    * - Unchanged, measured
      - 114
      - 1,238 s
@@ -1838,12 +1880,12 @@ differ by that much between runs. The sums are given in the table below.
      - not measured
      - not measured
 
-On the rows measured both times the processor time fell by 54%. The rows not
+On the rows measured both times the processor time fell by 42%. The rows not
 measured before hold about 1,700 s when their Verilator times in
 ``dv/tests/cases/times.tsv`` are scaled by the median ratio of the measured
 rows (11.8), which is an estimate. Counted that way, and with the changed
 rows that lack a figure after counted at their figure before, the whole of
-the top lists falls from about 7,900 s to about 5,300 s, or by about 33%,
+the top lists falls from about 7,900 s to about 5,900 s, or by about 25%,
 short of the 40% that was aimed at. The rows left as they were are mostly
 fixed costs. The 28 ``src_failstop`` rows pay the TCM initialization of
 2,048 cycles after each of their 448 block resets, the stall tests of both
@@ -1851,11 +1893,12 @@ builds run the 100,000 operations that their target needs, and each 3-core
 test costs about 12 s beyond its cycles.
 
 The changed rows were run again after a merge of the port-packing unit into
-the top. That run reached 37 of the 124 changed rows before it was stopped
-for time. Every one of them passed or failed as listed in the known issues,
-and at a load average of 32 to 40 the 37 rows took 1,284 s, against 831 s in
-the first run. The other rows were run only on the top before the merge,
-which changed the port packing alone.
+the top. Those runs reached 84 of the 124 changed rows, 41 of them among the
+41 rows shortened a second time, before they were stopped for time. Every
+one of them passed or failed as listed in the known issues. The 42 of them
+that ran with the same rows before the merge took 1,349 s at a load average
+of 32 to 40, against 916 s in the earlier run. The other rows ran on the top
+before the merge, which changed the port packing alone.
 
 9. Results
 ==========
