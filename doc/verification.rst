@@ -67,10 +67,18 @@ every top-level test, selected on its command line.
    * - ``dv/tb/tests_ckpt.cpp``
      - Forced bits on the checkpoint capture and restore paths, and bit
        flips in the active checkpoint buffer.
+   * - ``dv/tb/tests_ckpt_faults.cpp``
+     - Faults of the checkpoint store: RAM address bits, capture and restore
+       counts, the duplicated control, the check-bit generators and the
+       staged save word, and uncorrectable restore words under each
+       reaction.
    * - ``dv/tb/tests_post.cpp``
      - Corrections after release 1.0: TCM repair on a core read, raw undo
        entries, register copies with parity, readies against the payload
        and the interrupt latency after a recovery.
+   * - ``dv/model/ckpt_model.h``
+     - The two checkpoint buffers filled from the capture core's save
+       stream, and the outcome of a capture or restore fault.
    * - ``dv/model/merge_model.{h,cpp}``
      - Expected bytes and responses of reads over held writes.
    * - ``dv/model/bus_script.{h,cpp}``
@@ -420,6 +428,54 @@ Faults are injected by the means listed in the table below.
    * - Checkpoint buffer
      - Data and check bits of one word of the active buffer inverted in the
        macro array, through ``tb_ckpt_flip``.
+   * - Checkpoint store
+     - An address bit of one buffer held on the address inputs of its
+       macros (``tb_ckpt_address``), a check-bit generator of the save stage
+       held at a value (``tb_ckpt_check``), a register of the force-point
+       table below written once (``tb_ckpt_deposit``) or held at a value
+       (``tb_ckpt_hold``), all read back through ``tb_ckpt_peek``.
+
+Top-level tests of the checkpoint store's control may hold the nets and
+registers in the table below with ``force``. Names are given from the
+testbench top (``hwd_tb_top``). A register is forced as a whole, so a stuck
+bit is forced with the register's own value and that bit changed.
+
+.. list-table:: Checkpoint store force points
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Name
+     - Fault
+   * - ``u_dut.u_ckpt.g_buffer[b].address``
+     - address of buffer b's RAM (8 bits), stuck bit
+   * - ``u_dut.u_ckpt.cap_count_r``
+     - capture count that addresses the RAM, skipped or stuck
+   * - ``u_dut.u_ckpt.cap_index_r``
+     - capture index folded into the check bits
+   * - ``u_dut.u_ckpt.issue_count_r``
+     - restore count that addresses the RAM
+   * - ``u_dut.u_ckpt.rest_index_r``
+     - restore index folded into the decode
+   * - ``u_dut.u_ckpt.active_r``, ``u_dut.u_ckpt.active_copy_r``
+     - active-buffer select, copy 0 (selects the RAM) and copy 1 (folded
+       into the code)
+   * - ``u_dut.u_ckpt.captured_r``, ``u_dut.u_ckpt.captured_copy_r``
+     - captured flag, copy 0 and copy 1
+   * - ``u_dut.u_ckpt.words_r``, ``u_dut.u_ckpt.words_copy_r``
+     - word counts of both buffers (``[buffer]``), copy 0 and copy 1
+   * - ``u_dut.u_chan.u_stage.save_own_check``
+     - check bits formed from the staged word (core 0's copy in lock mode)
+   * - ``u_dut.u_chan.u_stage.save_copy_check``
+     - check bits formed from the check copy (core 1's copy in lock mode)
+   * - ``u_dut.u_chan.u_stage.s1_save_data_r``,
+       ``u_dut.u_chan.u_stage.s1_save_last_r``
+     - staged save word and last flag, first copy
+   * - ``u_dut.u_chan.u_stage.s1_save_copy_r``,
+       ``u_dut.u_chan.u_stage.s1_save_last_copy_r``
+     - save word and last flag of the check copy, second copy
+   * - ``u_dut.u_chan.entry_save``
+     - source core's save word as selected for the check copy during a
+       lock entry, ahead of ``s1_save_copy_r``
 
 The assertions of the design state fault-free behaviour, and several of them
 watch the nets that the campaign forces. They are switched off from the
@@ -498,10 +554,50 @@ option ``--test`` selects the test.
        capture or restore, or flipped in the active buffer, and then a
        recovery (``dv/tests/cases/top_ckpt.list``). The test keeps its own
        copy of the committed checkpoint and checks every restore word that
-       either core takes. The fault must raise CKPT_CE or CKPT_UE. A wrong
-       word is accepted only when fail-stop follows its handshake within 16
-       cycles and CKPT_UE is set. A run without fail-stop must raise
-       CKPT_CE and end with the images of the fault-free run.
+       either core takes. On a capture path the close must not commit,
+       CKPT_CAP must be raised and a rollback must follow. Any other fault
+       must raise CKPT_CE or CKPT_UE. A wrong word is accepted only when
+       fail-stop follows its handshake within 16 cycles and CKPT_UE is set.
+       A run without fail-stop must end with the images of the fault-free
+       run, and one on the restore path or with a single flip must raise
+       CKPT_CE.
+   * - ``ckpt_address_entry``, ``ckpt_address_rollback``
+     - An address bit of the buffer given by ``--source`` held at a seeded
+       value from the start of a lock entry (from core 0 or core 1), or from
+       a recovery, until fail-stop. The entry's capture is clean and must
+       commit, and the restore must end in fail-stop with CKPT_UE.
+   * - ``ckpt_count``
+     - The capture count held for three cycles or advanced by one in the
+       middle of a close (``capture:stuck``, ``capture:skip``), followed by a
+       recovery, or the restore count treated the same way during a
+       recovery (``restore:*``). Fail-stop with CKPT_UE or CKPT_CTL must
+       follow.
+   * - ``ckpt_control``
+     - Copy 0 of the active select inverted (``active_flip``) or held through
+       a close (``active_stuck``), the captured flag held through a close
+       (``captured_stuck``), and one bit of the active buffer's word count
+       inverted (``words_flip``), each followed by a recovery. CKPT_CTL and
+       fail-stop must come before the recovery can resume the cores.
+   * - ``ckpt_check_close``
+     - One check-bit generator of the save stage held at a constant through
+       a software close. The close must not commit, CKPT_CAP alone must be
+       raised, RECOVERY_COUNT must rise by one, the older buffer must stay
+       active, and the loads, the TCM read-back and the system images must
+       equal the fault-free run.
+   * - ``ckpt_check_entry_flip``, ``ckpt_check_entry_stuck``
+     - A generator inverted for one word of a lock entry's capture, or held
+       at a constant through the entry. One fault must raise CKPT_CAP, save
+       the source core twice, commit once and end with the fault-free
+       images. Two must end in fail-stop with nothing committed.
+   * - ``ckpt_ue_reaction``
+     - Two data bits of one word of the active buffer inverted, with
+       CKPT_UE under the reaction code given by ``--filter``, then a
+       recovery. Every code must end in fail-stop.
+   * - ``ckpt_staged_entry``
+     - The staged save word (``data``) or its check copy (``copy``) held with
+       one bit inverted from the first save word of a lock entry. Both
+       captures must fail, and the entry must end in fail-stop with nothing
+       committed.
    * - ``dr01`` to ``dr21``
      - The design-review cases visible at the top (section 4.1).
    * - ``epoch_timer``, ``epoch_cbuf``, ``epoch_undo``, ``epoch_sw``, ``epoch_ni``
@@ -927,6 +1023,15 @@ option ``--test`` selects the test.
        ``ni`` starts the recovery after a non-idempotent access was sent, so
        the re-executed epoch repeats it from the replay slot.
 
+The checkpoint store tests of ``tests_ckpt_faults.cpp`` follow the
+capture core's save stream into the buffer model of ``ckpt_model.h`` and
+check every restore word that either core takes against the active buffer.
+A wrong word must be followed by fail-stop within 16 cycles of its
+handshake, the core that took it must not be resumed and must make no
+access, and no AW or AR valid may rise on a system port after fail-stop.
+The tests that write or hold a register are left out of the coverage run
+(``dv/coverage/skip.txt``).
+
 4.1 Design-review cases
 -----------------------
 
@@ -1026,6 +1131,11 @@ are named with the run that covers them.
        the compare tap, or on the restore path shared by both cores, is
        reported, and no core takes a wrong restore word unless fail-stop
        follows.
+   * - CK-01 to CK-05
+     - ``ckpt_address_*``, ``ckpt_count``, ``ckpt_control``,
+       ``ckpt_check_*``, ``ckpt_ue_reaction``, ``ckpt_staged_entry``
+     - Single faults of the checkpoint store's addressing, control and
+       check bits (``dv/tests/cases/top_ckpt.list``).
 
 4.2 Unit tests of the descriptor check
 --------------------------------------
@@ -1952,6 +2062,17 @@ The tests ``core_bp_s0``, ``core_bp_s2``, ``split.backpressure``, ``dr18``,
 ``dr19`` and ``dr21`` pass with their list seeds. In ``dr18`` the flip falls
 inside the window with an R beat presented on port 0, and in ``dr21`` 174
 of the checked TCM reads tell the halves apart.
+
+The 31 tests of ``top_ckpt.list`` were run by ``make run-tests`` with
+their list seeds on the 2-core build after the checkpoint store took its
+folded buffer and index, its duplicated control and its capture-fault
+handling, and all passed. The 25 tests of the store's faults were also run
+on the RTL before that change, where 24 failed. ``top.ckpt.ue_failstop_s1``
+passed there, because that RTL already stopped at once on CKPT_UE under the
+fail-stop code. The first run of ``top.ckpt.capture_skip_s2`` on the new
+store hung the close, because the word that met the end of the buffer was
+dropped, and the store now fails such a capture. These tests were not run
+in ``make coverage`` or on the 3-core build.
 
 The first runs on the complete top failed on the causes in the table
 below, and each was fixed in the design or settled in the specification.
