@@ -1986,7 +1986,7 @@ are given in the table below.
      - 1,238 s
      - 1,238 s (not run again)
    * - Unchanged, not measured
-     - 147
+     - 175
      - not measured
      - not measured
 
@@ -2009,6 +2009,15 @@ one of them passed or failed as listed in the known issues. The 42 of them
 that ran with the same rows before the merge took 1,349 s at a load average
 of 32 to 40, against 916 s in the earlier run. The other rows ran on the top
 before the merge, which changed the port packing alone.
+
+After a later merge that changed the checkpoint store, the register block
+and the sequencer, 14 of the changed rows were run again (``lock.smoke_s1``,
+``lock.random_err``, ``camp.output_transient``, ``dr.dr08_two_transients``,
+``ckpt.restore_shared_s0``, ``ckpt.buffer_single_s2``,
+``ckpt.restore_shared_s3``, ``post.irq_latency_s1``,
+``chan.irq_after_recovery_s1``, ``vcb.rollback_open``,
+``dr.dr22_held_irq_recovery``, ``debug.during_recovery``,
+``reset.core_domain``, ``epoch.software``), and all passed.
 
 9. Results
 ==========
