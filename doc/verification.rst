@@ -1991,16 +1991,19 @@ are given in the table below.
      - not measured
 
 On the rows measured both times the processor time fell by 42%. The rows not
-measured before hold about 1,700 s when their Verilator times in
-``dv/tests/cases/times.tsv`` are scaled by the median ratio of the measured
-rows (11.8), which is an estimate. Counted that way, and with the changed
-rows that lack a figure after counted at their figure before, the whole of
-the top lists falls from about 7,900 s to about 5,900 s, or by about 25%,
-short of the 40% that was aimed at. The rows left as they were are mostly
-fixed costs. The 28 ``src_failstop`` rows pay the TCM initialization of
-2,048 cycles after each of their 448 block resets, the stall tests of both
-builds run the 100,000 operations that their target needs, and each 3-core
-test costs about 12 s beyond its cycles.
+measured before, other than the 28 that the merges added, hold about 1,700 s
+when their Verilator times in ``dv/tests/cases/times.tsv`` are scaled by the
+median ratio of the measured rows (11.8), which is an estimate. Counted that
+way, and with the changed rows that lack a figure after counted at their
+figure before, the whole of the top lists falls from about 7,900 s to about
+5,900 s, or by about 25%, short of the 40% that was aimed at. With the first
+run of each changed row instead, made at a lower load before the merges, the
+measured rows fell by 54% (4,853 s to 2,214 s) and the whole lists by about
+33%. The rows left as they were are mostly fixed costs. The 28
+``src_failstop`` rows pay the TCM initialization of 2,048 cycles after each
+of their 448 block resets, the stall tests of both builds run the 100,000
+operations that their target needs, and each 3-core test costs about 12 s
+beyond its cycles.
 
 The changed rows were run again after a merge of the port-packing unit into
 the top. Those runs reached 84 of the 124 changed rows, 41 of them among the
