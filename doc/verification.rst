@@ -1974,13 +1974,13 @@ are given in the table below.
      - Before
      - After
    * - Changed, measured before and after
-     - 103
-     - 4,853 s
-     - 2,837 s
-   * - Changed, not measured before or after
-     - 21
-     - 100 s for 3, the rest not measured
-     - 128 s for 4, the rest not measured
+     - 106
+     - 4,954 s
+     - 2,844 s
+   * - Changed, not measured before
+     - 18
+     - not measured
+     - 347 s
    * - Unchanged, measured
      - 114
      - 1,238 s
@@ -1990,20 +1990,18 @@ are given in the table below.
      - not measured
      - not measured
 
-On the rows measured both times the processor time fell by 42%. The rows not
+On the rows measured both times the processor time fell by 43%. The rows not
 measured before, other than the 28 that the merges added, hold about 1,700 s
 when their Verilator times in ``dv/tests/cases/times.tsv`` are scaled by the
 median ratio of the measured rows (11.8), which is an estimate. Counted that
-way, and with the changed rows that lack a figure after counted at their
-figure before, the whole of the top lists falls from about 7,900 s to about
-5,900 s, or by about 25%, short of the 40% that was aimed at. With the first
-run of each changed row instead, made at a lower load before the merges, the
-measured rows fell by 54% (4,853 s to 2,214 s) and the whole lists by about
-33%. The rows left as they were are mostly fixed costs. The 28
-``src_failstop`` rows pay the TCM initialization of 2,048 cycles after each
-of their 448 block resets, the stall tests of both builds run the 100,000
-operations that their target needs, and each 3-core test costs about 12 s
-beyond its cycles.
+way the whole of the top lists falls from about 7,900 s to about 5,900 s, or
+by about 26%, short of the 40% that was aimed at. With the first run of each
+changed row instead, made at a lower load before the merges, the measured
+rows fell by 54% (4,853 s to 2,214 s) and the whole lists by about 33%. The
+rows left as they were are mostly fixed costs. The 28 ``src_failstop`` rows
+pay the TCM initialization of 2,048 cycles after each of their 448 block
+resets, the stall tests of both builds run the 100,000 operations that their
+target needs, and each 3-core test costs about 12 s beyond its cycles.
 
 The changed rows were run again after a merge of the port-packing unit into
 the top. Those runs reached 84 of the 124 changed rows, 41 of them among the
@@ -2020,7 +2018,10 @@ and the sequencer, 14 of the changed rows were run again (``lock.smoke_s1``,
 ``ckpt.restore_shared_s3``, ``post.irq_latency_s1``,
 ``chan.irq_after_recovery_s1``, ``vcb.rollback_open``,
 ``dr.dr22_held_irq_recovery``, ``debug.during_recovery``,
-``reset.core_domain``, ``epoch.software``), and all passed.
+``reset.core_domain``, ``epoch.software``), and all passed. The 17 changed
+rows that no run had reached on the simulator (four ``vcb_mix`` rows,
+``vcb.split_in_flight`` and the twelve ``vmd_recover_point`` rows) were then
+run on the merged top, and all passed in 288 s.
 
 9. Results
 ==========
