@@ -2028,7 +2028,9 @@ and the sequencer, 14 of the changed rows were run again (``lock.smoke_s1``,
 ``reset.core_domain``, ``epoch.software``), and all passed. The 17 changed
 rows that no run had reached on the simulator (four ``vcb_mix`` rows,
 ``vcb.split_in_flight`` and the twelve ``vmd_recover_point`` rows) were then
-run on the merged top, and all passed in 288 s.
+run on the merged top, and all passed in 288 s. A further merge, which loads
+each checkpoint store register only from its next state, came after these
+runs, and the changed rows have not been run on it.
 
 9. Results
 ==========
