@@ -25,10 +25,12 @@ sections 2 to 8 with the registers of ``hwd_regs`` added.
    * - Unit
      - Change
    * - ``hwd_chan``
-     - Core 2's input vector, which is core 0's line in the same cycle,
-       skew tap fixed at 0, the TCM and system majority instances, the
-       three per-core TCM and restore decoders, the per-core reset hold,
-       and core 2 held in reset with halt requested in split mode.
+     - One lock-mode input line per core, built from that core's own copy
+       of the port's presentation registers and ready gates, skew tap fixed
+       at 0, the TCM and system majority instances, the register of the TCM
+       second majority, the control compare of the forward pipeline, the
+       three per-core TCM and restore decoders, the per-core reset hold, and
+       core 2 held in reset with halt requested in split mode.
    * - ``hwd_cmp``
      - Each copy registers three vectors, forms its own majority and
        reduces three two-rail trees, one per core. The verdict stage of
@@ -38,15 +40,19 @@ sections 2 to 8 with the registers of ``hwd_regs`` added.
        A minority verdict is not a close term.
    * - ``hwd_tcm``
      - The TCM first instance feeds the banks, the undo log and the data
-       path. The second instance takes the place of core 1's request as
-       ``i_copy``, so it feeds the check-bit path and the request check of
-       the 2-core build at skew 0.
+       path. The registered second instance takes the place of core 1's
+       request as ``i_copy``, and lock-mode requests take the skew-1 path of
+       the 2-core build, so the second instance feeds the check-bit path and
+       the request check one cycle after the request. An accepted read is
+       compared with it in the same cycle.
    * - ``hwd_ckpt``
      - Capture check bits come from the system second instance, through
        the copy path of the forward pipeline.
    * - ``hwd_rsq``
      - Masks, forward-recovery counts and retirement in both copies, the
        forward recovery sequence and one reset output per core.
+   * - ``hwd_cbuf``
+     - Source 11 also takes the control compare of the channel.
    * - ``hwd_fcu``
      - Sources 24 to 29 are driven, and source 21 takes the voted decoder
        flags.
@@ -55,8 +61,9 @@ sections 2 to 8 with the registers of ``hwd_regs`` added.
        value of FCU_REACT 3 follows ``CORES``.
 
 The package ``hwd_pkg`` gains the close cause ``CLOSE_RESYNC`` (code 5), the
-sequence ``SEQ_RESYNC`` (code 6), the constant ``MAX_CORES`` (3) and the
-source numbers ``SRC_MINOR0`` (24) to ``SRC_RETIRE2`` (29). The cause code
+sequence ``SEQ_RESYNC`` (code 6), the constant ``MAX_CORES`` (3), the
+source numbers ``SRC_MINOR0`` (24) to ``SRC_RETIRE2`` (29) and the control
+fields ``fwd_ctrl_t`` of the forward pipeline. The cause code
 is carried with the close to the statistics block, which counts it in
 RESYNC_COUNT and not in a CLOSE_COUNT register.
 
@@ -107,14 +114,14 @@ table below.
      - t, from the core inputs
      - the compare with the TCM second instance in t + 1
    * - TCM second
-     - t, from the core inputs
-     - the request check of the TCM controller, and the check bits of the
-       stored word
+     - t, from the core inputs, registered in t + 1
+     - the request check of the TCM controller, the read compare, and the
+       check bits of the stored word
    * - System first
      - t, from the staged vectors, registered by the forward pipeline in
        t + 1
      - the check bits and parities of the system second instance at the
-       system port and at the descriptor
+       system port and at the descriptor, and the control compare in t + 2
    * - System second
      - t, as the system first
      - as above
@@ -124,12 +131,26 @@ table below.
 
 The TCM first instance adds one majority gate and one mode multiplexer to
 the request path of the 2-core build, between the core inputs and the bank
-request. The TCM controller checks the two voted requests as it checks core
-0's request against core 1's copy at skew 0. Write enables that differ
-cancel the write slot and raise source 23, and a differing address or
-strobe is found in the bank. The channel compares the two voted requests of
-an accepted read and returns its data in the next cycle with the error flag
-set to all three cores, which each core takes as an uncorrectable word.
+request. The second instance is registered, so the controller runs its
+lock-mode requests on the path of skew 1 while the cores run at skew 0. A
+write is queued for one cycle and issues with its data bits from the first
+request and its check bits from the registered second, and the controller
+checks the two as it checks core 0's request against core 1's copy at
+skew 1. Write enables that differ cancel the write slot and raise source
+23, and a differing address or strobe is found in the bank. An accepted
+read is compared with the registered second request in its data cycle. The
+channel returns the data with the error flag set to all three cores, which
+each core takes as an uncorrectable word, and the controller raises source
+23 once the compare of the request cycle is known clean.
+
+The valids and readies of the forwarded transfers carry no check bits. The
+forward pipeline therefore registers the control fields of both system
+instances side by side in t + 1 (the valids and given readies of AW, W, AR
+and the save stream, and the last flag of W) and compares them in every
+cycle, whether or not a transfer fires, so that a stuck bit is found
+without traffic. A difference is registered in t + 2 and raises source 11
+through the commit buffer, which is fail-stop by default, before any
+transfer of that epoch can be released.
 
 With a core masked or retired the instances keep all three inputs. Where
 the two other cores agree the majority equals their value, whatever the
@@ -311,8 +332,11 @@ that cross units with three cores are given in the table below.
    * - ``i_copy`` (``tcm_req_t``)
      - ``hwd_chan``, ``hwd_tcm``
      - the check copy of the TCM request: core 1's request with two cores,
-       the TCM second majority with three; ``i_req[0]`` is the TCM first
-       majority with three
+       the TCM second majority registered with three; ``i_req[0]`` is the
+       TCM first majority with three
+   * - ``o_fwd_differ``
+     - ``hwd_chan``, ``hwd_cbuf``
+     - the control compare of the forward pipeline, 0 with two cores
    * - ``o_save.check``
      - ``hwd_chan``, ``hwd_ckpt``
      - check bits of a captured word from core 1's copy with two cores,
@@ -323,6 +347,17 @@ channel. The channel drives core N's reset low while the common reset is
 low or ``o_core_hold[N]`` is set, and core 2's halt request, reset and
 request lines are held in split mode as section 11.7 of the interface
 specification states.
+
+In lock mode each core's input line is built in the channel from its own
+copy of the port's B, R and restore presentation registers and of the AW,
+W, AR, TCM and save ready gates, which read the shared credit counters,
+commit-buffer outputs and sequencer lines. The copies load the same beats
+and pop on the voted readies. The handshakes towards the commit buffer and
+the checkpoint engine, and the quiet detect, take the majority of the three
+copies, so that a copy that differs cannot take a beat from the other two.
+A fault in one copy reaches one core only and shows as its minority. TCM
+read data and restore words reach the copies as code words and are decoded
+per core.
 
 9.8 Verification
 ----------------

@@ -1423,9 +1423,12 @@ A transfer that the three cores made in cycle t is forwarded with the
 majority of the system first instance in cycle t + 3, together with its
 verdict. The check bits and parities from the system second instance are
 tested where the data leaves the block, as core 1's copy is in the 2-core
-build (sections 5.4 and 5.6). The TCM read data and the restore stream
-travel as code words and are decoded in each core's own decoder after the
-last shared register.
+build (sections 5.4 and 5.6). The valids and given readies of AW, W, AR
+and the save stream, and the last flag of W, carry no check bits. They are
+compared between the two system instances in every cycle, and a difference
+raises source 11 in t + 3. The TCM read data and the restore stream travel
+as code words and are decoded in each core's own decoder after the last
+shared register.
 
 The readies and responses given to the cores depend only on credit and on
 voted values. A core that differs therefore sees the same inputs as the
@@ -1639,6 +1642,11 @@ default reaction is log.
      - comparator copy 0 or 1 gives a no-majority verdict outside the
        self-test window
      - recover
+   * - 11
+     - CBUF_UE
+     - as in section 7.1, or the control fields of the two system majority
+       instances differ (section 11.2)
+     - fail-stop
    * - 21
      - TCM_RD
      - the decoders of at least two cores found an uncorrectable word in

@@ -28,10 +28,13 @@ test``.
        the 3-core fence in the testbench does not reopen after the
        27-step self-test. The cause has not been found.
    * - ``top3.transient_axi_c0``
-     - The forward recovery starts, but the testbench's fence probe (both
-       open bits) reads closed for 200 to 260 cycles after it, where no
-       fence is expected. Whether the probe must stay high while all three
-       cores are halted is not settled.
+     - The forward recovery passes every other check, but the testbench's
+       fence probe (both open bits) counts 200 to 260 closed cycles. Every
+       one of them falls inside a self-test window, the periodic ones and
+       the two of the forward recovery, where the test of the fence close
+       terms closes both copies for single cycles by design (interface
+       specification sections 5.2 and 11.4). The probe must leave the
+       windows out, and the case is with the test.
    * - ``top3.transient_axi_c1``
      - As ``top3.transient_axi_c0``.
    * - ``top3.transient_axi_c2``
@@ -56,11 +59,6 @@ test``.
      - As ``top3.transient_state_c0``.
    * - ``top3.transient_state_c2``
      - As ``top3.transient_state_c0``.
-   * - ``top3.vote_sys_first``
-     - A system majority held with one bit inverted for 400 cycles raises
-       no fault source, where source 11 or 12 is expected.
-   * - ``top3.vote_sys_second``
-     - As ``top3.vote_sys_first``.
 
 1.2 Missed targets
 ------------------
@@ -114,23 +112,15 @@ The following parts are built only in part.
 * The triple-core configuration (interface specification section 11) is
   built in part. The top has the parameter ``CORES`` and the ports of core
   2, which the 2-core build ties as section 11.1 gives them. With three
-  cores the channel forms the TCM and system majorities, core 2's inputs,
-  the per-core TCM and restore decoders and the per-core reset hold, the
-  comparator gives the verdicts, and the sequencer and the register block
-  keep the masks, counts and retirement. The build lints and elaborates,
-  and the top-level tests of ``dv/tests/cases/top3.list`` run on it with
-  the failures of section 1.1. The parts in the list below are not yet
-  built.
-
-  * Each core's inputs from a register of its own after the last shared
-    register. Core 2 takes core 0's line in the same cycle, and cores 0
-    and 1 share it at skew 0 as in the 2-core build, so a flip on that
-    line reaches all three cores.
-  * The registered TCM second majority and its compare in the next cycle.
-    The second majority is formed in the request cycle and checked by the
-    request check of the 2-core build at skew 0. A read whose voted
-    requests differ is returned with the error flag to all three cores, but
-    it raises source 21 (TCM_RD) rather than source 23 (TCM_REQ).
+  cores the channel forms the TCM and system majorities, one lock-mode
+  input line per core with its own presentation registers and ready gates,
+  the per-core TCM and restore decoders and the per-core reset hold. The
+  TCM second majority is registered and compared with the first in the
+  next cycle, and the control fields of the two system majorities are
+  compared in every cycle. The comparator gives the verdicts, and the
+  sequencer and the register block keep the masks, counts and retirement.
+  The build lints and elaborates, and the top-level tests of
+  ``dv/tests/cases/top3.list`` run on it with the failures of section 1.1.
 * The sequencer takes a minority during a lock exit, before its commit, as
   a no majority, which is fail-stop there. Interface specification section
   11.7 asks for a forward recovery merged with the exit instead.
@@ -185,11 +175,32 @@ Tests of the corrections after release 1.0
 
 Triple-core build
 
-* The 3-core build has been neither synthesized nor timed. Its TCM first
-  majority and the split-mode multiplexer behind it sit between the core
-  outputs and the port unit's readies and bank request, which are already
-  long paths at 425 MHz. Whether synthesis keeps the two instances of each
-  majority pair apart has not been checked in a netlist.
+* ``make synth`` has no setting for ``CORES`` on this branch, so the 3-core
+  build of this RTL has not been synthesized or timed. A 3-core synthesis
+  of the earlier RTL (``make synth CORES=3``, with a setting that this
+  branch does not have yet), in which the TCM second majority fed the
+  controller in the request cycle, missed the core clock by 73.7 ps on
+  four paths from ``i_c2_tcm_addr`` through that majority into the
+  pending-write compare of a bank. The second majority is now registered
+  ahead of the controller, which removes those paths, but the TCM first
+  majority and the split-mode multiplexer behind it still sit between the
+  core outputs and the port unit's readies and bank request. Whether
+  synthesis keeps the two instances of each majority pair apart has not
+  been checked in a netlist.
+* The sequencer's halt, resume, reset, save request and hold lines, the
+  interrupt and debug request lines and the TCM read code word reach the
+  three per-core lines as one net each. A stuck net there reaches all
+  three cores alike. The code word is corrected in each core's decoder,
+  and the sequencer lines are the merged outputs of its two copies.
+* The control compare of the two system majorities raises source 11,
+  which is fail-stop by default, so a transient in a majority gate stops
+  the block where a rollback would do. No source of its own is assigned.
+* With three cores the TCM controller runs lock-mode requests on its
+  skew-1 path, so a write holds the merge slot of its bank in the cycle
+  after the request, as a 2-core write does at skew 1.
+* The port unit's copies for cores 1 and 2 add about 300 registers (B, R
+  and restore presentation) and one set of ready gates each. Their
+  ``keep`` nets are not yet checked in a netlist.
 
 Self-test and fault unit
 

@@ -22,6 +22,7 @@ module hwd_cbuf
     input  fwd_w_t  i_w,
     input  logic    i_ar_valid,
     input  fwd_ax_t i_ar,
+    input  logic    i_fwd_differ,
     output logic    o_aw_credit,
     output logic    o_w_credit,
     output logic    o_ar_credit,
@@ -517,7 +518,7 @@ module hwd_cbuf
       replay_r <= 1'b0;
     end else begin
       ce_r <= write_ce || release_ce || read_ce || ni_ce;
-      ue_r <= write_ue || release_ue || read_ue || ni_ue;
+      ue_r <= write_ue || release_ue || read_ue || ni_ue || i_fwd_differ;
       port_r <= release_port || read_port || ni_port;
       werr_r <= release_werr;
       replay_r <= ni_replay;

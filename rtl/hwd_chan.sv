@@ -54,6 +54,7 @@ module hwd_chan
     output fwd_w_t  o_fwd_w,
     output logic    o_fwd_ar_valid,
     output fwd_ax_t o_fwd_ar,
+    output logic    o_fwd_differ,
     input  logic    i_aw_credit,
     input  logic    i_w_credit,
     input  logic    i_ar_credit,
@@ -101,6 +102,7 @@ module hwd_chan
 );
 
   localparam int NI_W = 2;
+  localparam int COPIES = (CORES == 3) ? 3 : 1;
 
   // ==========================================================================
   // Mode
@@ -122,9 +124,9 @@ module hwd_chan
   // TCM votes
   // ==========================================================================
   // The port unit serves core 0 with two cores. With three it takes the TCM
-  // first majority, and core 1's request is replaced by the second majority
-  // as the check copy. The two instances read the same core outputs but share
-  // no gate.
+  // first majority, and core 1's request is replaced by the second majority,
+  // registered, as the check copy. The two instances read the same core
+  // outputs but share no gate.
   /* verilator lint_off UNUSEDSIGNAL */
   core_out_t port_view;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -136,6 +138,8 @@ module hwd_chan
     core_out_t port_vote;
     (* keep *)
     tcm_req_t  tcm_second;
+    (* keep *)
+    tcm_req_t  tcm_second_r;
 
     hwd_chan_vote #(
         .WIDTH($bits(core_out_t))
@@ -155,8 +159,16 @@ module hwd_chan
         .o_z(tcm_second)
     );
 
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tcm_second_r <= '0;
+      end else begin
+        tcm_second_r <= tcm_second;
+      end
+    end
+
     assign port_view  = i_split ? i_core_out[0] : port_vote;
-    assign o_tcm_copy = tcm_second;
+    assign o_tcm_copy = tcm_second_r;
   end else begin : g_tcm_copy
     assign port_view  = i_core_out[0];
     assign o_tcm_copy = i_core_out[1].tcm;
@@ -171,11 +183,17 @@ module hwd_chan
   logic       port_tcm_ready;
   logic       port_save_ready;
   rest_code_t port_rest;
+  axi_rsp_t   copy_rsp        [COPIES];
+  logic       copy_tcm_ready  [COPIES];
+  logic       copy_save_ready [COPIES];
+  rest_code_t copy_rest       [COPIES];
   logic       aw_drop;
   logic       w_drop;
   logic       ar_drop;
 
-  hwd_chan_port u_port (
+  hwd_chan_port #(
+      .COPIES(COPIES)
+  ) u_port (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_core_rst_n  (core0_rst_n),
@@ -192,7 +210,7 @@ module hwd_chan
       .i_tcm         (port_view.tcm),
       .i_save_valid  (port_view.save.valid),
       .i_rest_ready  (port_view.rest_ready),
-      .o_rsp         (port_rsp),
+      .o_rsp         (copy_rsp),
       .o_aw_ni       (port_aw_ni),
       .o_ar_ni       (port_ar_ni),
       .i_quiesce     (i_quiesce),
@@ -219,13 +237,18 @@ module hwd_chan
       .i_fence_open  (i_fence_open),
       .o_tcm_req     (o_tcm_req[0]),
       .i_tcm_ready   (i_tcm_ready[0]),
-      .o_tcm_ready   (port_tcm_ready),
+      .o_tcm_ready   (copy_tcm_ready),
       .i_save_enable (i_save_enable),
-      .o_save_ready  (port_save_ready),
+      .o_save_ready  (copy_save_ready),
       .i_rest        (i_rest),
       .o_rest_ready  (o_rest_ready),
-      .o_rest        (port_rest)
+      .o_rest        (copy_rest)
   );
+
+  assign port_rsp        = copy_rsp[0];
+  assign port_tcm_ready  = copy_tcm_ready[0];
+  assign port_save_ready = copy_save_ready[0];
+  assign port_rest       = copy_rest[0];
 
   // ==========================================================================
   // Core inputs
@@ -335,27 +358,60 @@ module hwd_chan
   logic                      tcm_vote_err;
   logic                      tcm_err_r;
 
-  assign core_in[0] = core0_in;
-  assign core_in[1] = core1_in;
+  // With three cores every core has its own lock-mode line, built from its
+  // own copy of the port's presentation registers and ready gates and from
+  // the shared sequencer and request lines, so a fault after the last shared
+  // register reaches one core only. Core 2 is held in reset with halt
+  // requested in split mode, and nothing valid or ready reaches it.
+  if (CORES == 3) begin : g_core_lines
+    core_in_t lock_line [CORES];
+    logic     line_clear[CORES];
 
-  // Core 2 takes core 0's line in lock mode. In split mode it is held in
-  // reset with halt requested, and nothing valid or ready reaches it.
-  if (CORES == 3) begin : g_core2_in
-    always_comb begin
-      core_in[2] = core0_line;
-      if (i_split) begin
-        core_in[2]          = '0;
-        core_in[2].halt_req = 1'b1;
-      end
-      if (i_rst_n && i_flag_clear) begin
-        core_in[2].irq      = '0;
-        core_in[2].dbg_req  = 1'b0;
-        core_in[2].irq_hold = 1'b1;
-      end
-      if (!i_rst_n) begin
-        core_in[2] = '0;
+    assign line_clear[0] = flag_clear[0];
+    assign line_clear[1] = flag_clear[1];
+    assign line_clear[2] = i_rst_n & i_flag_clear;
+
+    for (genvar c = 0; c < CORES; c++) begin : g_line
+      rest_code_t rest;
+
+      // Core 0 reads the port's own restore net, which the testbench forces
+      assign rest = (c == 0) ? port_rest : copy_rest[c];
+
+      always_comb begin
+        lock_line[c]            = '0;
+        lock_line[c].axi        = copy_rsp[c];
+        lock_line[c].tcm_ready  = copy_tcm_ready[c];
+        lock_line[c].tcm_code   = i_tcm_code[0];
+        lock_line[c].irq        = i_soc_irq[line_src];
+        lock_line[c].dbg_req    = i_soc_dbg_req[line_src];
+        lock_line[c].irq_hold   = i_irq_holdoff;
+        lock_line[c].halt_req   = i_halt_req;
+        lock_line[c].resume     = i_resume;
+        lock_line[c].rst_n      = i_rst_n & i_core_rst_n;
+        lock_line[c].save_req   = i_save_req;
+        lock_line[c].save_ready = copy_save_ready[c];
+        lock_line[c].rest       = rest;
+        if (c == 2 && i_split) begin
+          lock_line[c]          = '0;
+          lock_line[c].halt_req = 1'b1;
+        end
+        if (line_clear[c]) begin
+          lock_line[c].irq      = '0;
+          lock_line[c].dbg_req  = 1'b0;
+          lock_line[c].irq_hold = 1'b1;
+        end
+        if (!i_rst_n) begin
+          lock_line[c] = '0;
+        end
       end
     end
+
+    assign core_in[0] = i_split ? core0_in : lock_line[0];
+    assign core_in[1] = i_split ? core1_in : lock_line[1];
+    assign core_in[2] = lock_line[2];
+  end else begin : g_pair_lines
+    assign core_in[0] = core0_in;
+    assign core_in[1] = core1_in;
   end
 
   for (genvar c = 0; c < CORES; c++) begin : g_tcm
@@ -381,26 +437,40 @@ module hwd_chan
   assign o_src_tcm_rd = '{t: ~tcm_err_r, f: 1'b0};
 
   // An uncorrectable word seen by one core alone is that core's minority.
-  // A read whose two voted requests differ is returned to every core with
-  // the error flag in the data cycle, so no core takes data of an address
-  // that only one majority named.
+  // A read is compared with the registered second majority in its data
+  // cycle, and one that differs is returned to every core with the error
+  // flag, so no core takes data of an address that only one majority named.
+  // The TCM controller makes the same compare for source 23.
   if (CORES == 3) begin : g_tcm_err_vote
-    logic read_accept;
-    logic vote_differ_r;
+    logic                  read_accept;
+    logic                  read_accept_r;
+    logic [TCM_ADDR_W-1:0] read_addr_r;
+    logic                  second_req;
+    logic                  second_we;
+    logic [TCM_ADDR_W-1:0] second_addr;
 
     assign read_accept = lock & port_view.tcm.req & port_tcm_ready & !port_view.tcm.we;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        vote_differ_r <= 1'b0;
+        read_accept_r <= 1'b0;
       end else begin
-        vote_differ_r <= read_accept & (g_tcm_vote.port_vote.tcm != g_tcm_vote.tcm_second);
+        read_accept_r <= read_accept;
       end
     end
 
-    assign tcm_vote_err = vote_differ_r;
+    always_ff @(posedge i_clk) begin
+      if (read_accept) begin
+        read_addr_r <= port_view.tcm.addr;
+      end
+    end
+
+    assign second_req = g_tcm_vote.tcm_second_r.req;
+    assign second_we = g_tcm_vote.tcm_second_r.we;
+    assign second_addr = g_tcm_vote.tcm_second_r.addr;
+    assign tcm_vote_err = read_accept_r & !(second_req & !second_we & second_addr == read_addr_r);
     assign tcm_err_any = (tcm_err[0] & tcm_err[1]) | (tcm_err[0] & tcm_err[2]) |
-        (tcm_err[1] & tcm_err[2]) | vote_differ_r;
+        (tcm_err[1] & tcm_err[2]);
   end else begin : g_tcm_err_pair
     assign tcm_vote_err = 1'b0;
     assign tcm_err_any  = tcm_err[0] | tcm_err[1];
@@ -540,6 +610,7 @@ module hwd_chan
   core_out_t              staged_out;
   core_given_t            staged_given;
   core_out_t              copy_out;
+  core_given_t            copy_given;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [NI_W-1:0] staged_ni;
   logic                   halted;
@@ -575,11 +646,11 @@ module hwd_chan
     );
 
     assign {staged_out, staged_given} = sys_first;
-    assign copy_out = sys_second[CMP_W-1:CORE_GIVEN_W];
+    assign {copy_out, copy_given} = sys_second;
   end else begin : g_sys_pair
     assign o_cmp_c = '0;
     assign {staged_out, staged_given} = o_cmp_a;
-    assign copy_out = o_cmp_b[CMP_W-1:CORE_GIVEN_W];
+    assign {copy_out, copy_given} = o_cmp_b;
   end
 
   hwd_chan_skew #(
@@ -608,7 +679,36 @@ module hwd_chan
     assign halted = i_split ? i_core_out[0].halted & i_core_out[1].halted : staged_out.halted;
   end
 
-  hwd_chan_stage u_stage (
+  fwd_ctrl_t staged_ctrl;
+  fwd_ctrl_t copy_ctrl;
+
+  assign staged_ctrl = '{
+          aw_valid: staged_out.axi.aw_valid,
+          aw_ready: staged_given.aw_ready,
+          w_valid: staged_out.axi.w_valid,
+          w_ready: staged_given.w_ready,
+          w_last: staged_out.axi.w.last,
+          ar_valid: staged_out.axi.ar_valid,
+          ar_ready: staged_given.ar_ready,
+          save_valid: staged_out.save.valid,
+          save_ready: staged_given.save_ready
+      };
+
+  assign copy_ctrl = '{
+          aw_valid: copy_out.axi.aw_valid,
+          aw_ready: copy_given.aw_ready,
+          w_valid: copy_out.axi.w_valid,
+          w_ready: copy_given.w_ready,
+          w_last: copy_out.axi.w.last,
+          ar_valid: copy_out.axi.ar_valid,
+          ar_ready: copy_given.ar_ready,
+          save_valid: copy_out.save.valid,
+          save_ready: copy_given.save_ready
+      };
+
+  hwd_chan_stage #(
+      .CORES(CORES)
+  ) u_stage (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_aw_fire       (lock & staged_out.axi.aw_valid & staged_given.aw_ready),
@@ -629,6 +729,8 @@ module hwd_chan
       .i_save_copy     (copy_out.save.data),
       .i_save_last_copy(copy_out.save.last),
       .i_halted        (halted),
+      .i_ctrl          (staged_ctrl),
+      .i_ctrl_copy     (copy_ctrl),
       .i_admit         (i_admit),
       .i_fence_open    (i_fence_open),
       .o_aw_valid      (o_fwd_aw_valid),
@@ -642,7 +744,8 @@ module hwd_chan
       .o_aw_drop       (aw_drop),
       .o_w_drop        (w_drop),
       .o_ar_drop       (ar_drop),
-      .o_halted        (o_halted)
+      .o_halted        (o_halted),
+      .o_ctrl_differ   (o_fwd_differ)
   );
 
   // ==========================================================================
@@ -738,6 +841,9 @@ module hwd_chan
 
     a_tcm_request_is_majority :
     assert property (lock |-> port_view.tcm == tcm_vote_model);
+
+    a_tcm_copy_registered :
+    assert property (disable iff (!i_rst_n) $past(i_rst_n) |-> o_tcm_copy == $past(tcm_vote_model));
 
     for (genvar c = 0; c < CORES; c++) begin : g_retired
       a_retired_core_in_reset :

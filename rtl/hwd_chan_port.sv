@@ -4,7 +4,9 @@
 
 module hwd_chan_port
   import hwd_pkg::*;
-(
+#(
+    parameter int COPIES = 1
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_core_rst_n,
@@ -24,8 +26,8 @@ module hwd_chan_port
     input logic                                 i_save_valid,
     input logic                                 i_rest_ready,
 
-    // Lock-mode responses to core 0
-    output axi_rsp_t o_rsp,
+    // Lock-mode responses, one copy per core with three cores
+    output axi_rsp_t o_rsp  [COPIES],
     output logic     o_aw_ni,
     output logic     o_ar_ni,
 
@@ -62,14 +64,14 @@ module hwd_chan_port
     input  logic     i_fence_open,
     output tcm_req_t o_tcm_req,
     input  logic     i_tcm_ready,
-    output logic     o_tcm_ready,
+    output logic     o_tcm_ready [COPIES],
 
     // Save and restore
     input  logic    i_save_enable,
-    output logic    o_save_ready,
+    output logic    o_save_ready [COPIES],
     input  rest_code_t i_rest,
     output logic    o_rest_ready,
-    output rest_code_t o_rest
+    output rest_code_t o_rest [COPIES]
 );
 
   localparam int BURST_CNT_W = 4;
@@ -256,6 +258,9 @@ module hwd_chan_port
   logic [R_W-1:0] r_data;
   logic           r_taken;
 
+  logic           b_ready;
+  logic           r_ready;
+
   hwd_chan_present #(
       .WIDTH(B_W)
   ) u_b_present (
@@ -265,7 +270,7 @@ module hwd_chan_port
       .i_flush     (!i_core_rst_n),
       .i_valid     (i_b_valid),
       .i_data      (i_b),
-      .o_ready     (o_b_ready),
+      .o_ready     (b_ready),
       .i_core_ready(i_b_ready),
       .o_valid     (b_valid),
       .o_data      (b_data),
@@ -281,7 +286,7 @@ module hwd_chan_port
       .i_flush     (!i_core_rst_n),
       .i_valid     (i_r_valid),
       .i_data      (i_r),
-      .o_ready     (o_r_ready),
+      .o_ready     (r_ready),
       .i_core_ready(i_r_ready),
       .o_valid     (r_valid),
       .o_data      (r_data),
@@ -289,14 +294,14 @@ module hwd_chan_port
   );
 
   always_comb begin
-    o_rsp          = '0;
-    o_rsp.aw_ready = aw_ready;
-    o_rsp.w_ready  = w_ready;
-    o_rsp.b_valid  = b_valid;
-    o_rsp.b        = axi_b_t'(b_data);
-    o_rsp.ar_ready = ar_ready;
-    o_rsp.r_valid  = r_valid;
-    o_rsp.r        = axi_r_t'(r_data);
+    o_rsp[0]          = '0;
+    o_rsp[0].aw_ready = aw_ready;
+    o_rsp[0].w_ready  = w_ready;
+    o_rsp[0].b_valid  = b_valid;
+    o_rsp[0].b        = axi_b_t'(b_data);
+    o_rsp[0].ar_ready = ar_ready;
+    o_rsp[0].r_valid  = r_valid;
+    o_rsp[0].r        = axi_r_t'(r_data);
   end
 
   // ==========================================================================
@@ -314,8 +319,8 @@ module hwd_chan_port
     o_tcm_req.req = i_tcm.req & tcm_allow;
   end
 
-  assign o_tcm_ready   = i_tcm_ready & tcm_allow;
-  assign tcm_handshake = o_tcm_req.req & o_tcm_ready;
+  assign o_tcm_ready[0] = i_tcm_ready & tcm_allow;
+  assign tcm_handshake  = o_tcm_req.req & o_tcm_ready[0];
 
   // ==========================================================================
   // Save and restore
@@ -324,12 +329,13 @@ module hwd_chan_port
   logic              rest_valid;
   logic [REST_W-1:0] rest_data;
   logic              rest_taken;
+  logic              rest_ready;
 
   // Save readies follow the capture window alone, because the sequencer keeps
   // the ports quiesced through the capture. The window never overlaps a
   // self-test.
-  assign o_save_ready   = i_rst_n & i_core_rst_n & i_save_enable;
-  assign save_handshake = i_save_valid & o_save_ready;
+  assign o_save_ready[0] = i_rst_n & i_core_rst_n & i_save_enable;
+  assign save_handshake  = i_save_valid & o_save_ready[0];
 
   hwd_chan_present #(
       .WIDTH(REST_W)
@@ -340,14 +346,173 @@ module hwd_chan_port
       .i_flush     (!i_core_rst_n),
       .i_valid     (i_rest.valid),
       .i_data      ({i_rest.data, i_rest.last}),
-      .o_ready     (o_rest_ready),
+      .o_ready     (rest_ready),
       .i_core_ready(i_rest_ready),
       .o_valid     (rest_valid),
       .o_data      (rest_data),
       .o_taken     (rest_taken)
   );
 
-  assign o_rest = '{valid: rest_valid, data: rest_data[REST_W-1:1], last: rest_data[0]};
+  assign o_rest[0] = '{valid: rest_valid, data: rest_data[REST_W-1:1], last: rest_data[0]};
+
+  // ==========================================================================
+  // Copies for cores 1 and 2
+  // ==========================================================================
+  // With three cores each core reads its own presentation registers and its
+  // own ready gates, so a fault after the shared credit and commit-buffer
+  // state reaches one core only and shows as its minority. The copies load
+  // from the same beats and pop on the same voted readies. The handshakes
+  // towards the commit buffer and the checkpoint engine, and the quiet
+  // detect, take the majority of the three copies, so that one copy that
+  // differs cannot take a beat from the other two.
+  logic shown_b;
+  logic shown_r;
+  logic shown_rest;
+  logic taken_b;
+  logic taken_r;
+  logic taken_rest;
+
+  if (COPIES == 3) begin : g_copies
+    logic b_ready_copy   [COPIES];
+    logic b_valid_copy   [COPIES];
+    logic b_taken_copy   [COPIES];
+    logic r_ready_copy   [COPIES];
+    logic r_valid_copy   [COPIES];
+    logic r_taken_copy   [COPIES];
+    logic rest_ready_copy[COPIES];
+    logic rest_valid_copy[COPIES];
+    logic rest_taken_copy[COPIES];
+
+    assign b_ready_copy[0]    = b_ready;
+    assign b_valid_copy[0]    = b_valid;
+    assign b_taken_copy[0]    = b_taken;
+    assign r_ready_copy[0]    = r_ready;
+    assign r_valid_copy[0]    = r_valid;
+    assign r_taken_copy[0]    = r_taken;
+    assign rest_ready_copy[0] = rest_ready;
+    assign rest_valid_copy[0] = rest_valid;
+    assign rest_taken_copy[0] = rest_taken;
+
+    for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy
+      logic [   B_W-1:0] b_data_copy;
+      logic [   R_W-1:0] r_data_copy;
+      logic [REST_W-1:0] rest_data_copy;
+      (* keep *)
+      logic              aw_ready_copy;
+      (* keep *)
+      logic              w_ready_copy;
+      (* keep *)
+      logic              ar_ready_copy;
+      (* keep *)
+      logic              tcm_ready_copy;
+      (* keep *)
+      logic              save_ready_copy;
+
+      hwd_chan_present #(
+          .WIDTH(B_W)
+      ) u_b_copy (
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_allow     (lock_allow),
+          .i_flush     (!i_core_rst_n),
+          .i_valid     (i_b_valid),
+          .i_data      (i_b),
+          .o_ready     (b_ready_copy[copy]),
+          .i_core_ready(i_b_ready),
+          .o_valid     (b_valid_copy[copy]),
+          .o_data      (b_data_copy),
+          .o_taken     (b_taken_copy[copy])
+      );
+
+      hwd_chan_present #(
+          .WIDTH(R_W)
+      ) u_r_copy (
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_allow     (lock_allow),
+          .i_flush     (!i_core_rst_n),
+          .i_valid     (i_r_valid),
+          .i_data      (i_r),
+          .o_ready     (r_ready_copy[copy]),
+          .i_core_ready(i_r_ready),
+          .o_valid     (r_valid_copy[copy]),
+          .o_data      (r_data_copy),
+          .o_taken     (r_taken_copy[copy])
+      );
+
+      hwd_chan_present #(
+          .WIDTH(REST_W)
+      ) u_rest_copy (
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_allow     (allow),
+          .i_flush     (!i_core_rst_n),
+          .i_valid     (i_rest.valid),
+          .i_data      ({i_rest.data, i_rest.last}),
+          .o_ready     (rest_ready_copy[copy]),
+          .i_core_ready(i_rest_ready),
+          .o_valid     (rest_valid_copy[copy]),
+          .o_data      (rest_data_copy),
+          .o_taken     (rest_taken_copy[copy])
+      );
+
+      assign aw_ready_copy = address_allow & aw_avail & !i_aw_hold & aw_ni_go &
+          (bursts_r != BURST_CNT_MAX);
+      assign w_ready_copy = lock_allow & w_avail & (bursts_r != '0);
+      assign ar_ready_copy = address_allow & ar_avail & ar_ni_go;
+      assign tcm_ready_copy = i_tcm_ready & tcm_allow;
+      assign save_ready_copy = i_rst_n & i_core_rst_n & i_save_enable;
+
+      always_comb begin
+        o_rsp[copy]          = '0;
+        o_rsp[copy].aw_ready = aw_ready_copy;
+        o_rsp[copy].w_ready  = w_ready_copy;
+        o_rsp[copy].b_valid  = b_valid_copy[copy];
+        o_rsp[copy].b        = axi_b_t'(b_data_copy);
+        o_rsp[copy].ar_ready = ar_ready_copy;
+        o_rsp[copy].r_valid  = r_valid_copy[copy];
+        o_rsp[copy].r        = axi_r_t'(r_data_copy);
+      end
+
+      assign o_tcm_ready[copy] = tcm_ready_copy;
+      assign o_save_ready[copy] = save_ready_copy;
+      assign o_rest[copy] = '{
+              valid: rest_valid_copy[copy],
+              data: rest_data_copy[REST_W-1:1],
+              last: rest_data_copy[0]
+          };
+    end
+
+    assign o_b_ready = (b_ready_copy[0] & b_ready_copy[1]) | (b_ready_copy[0] & b_ready_copy[2]) |
+        (b_ready_copy[1] & b_ready_copy[2]);
+    assign o_r_ready = (r_ready_copy[0] & r_ready_copy[1]) | (r_ready_copy[0] & r_ready_copy[2]) |
+        (r_ready_copy[1] & r_ready_copy[2]);
+    assign o_rest_ready = (rest_ready_copy[0] & rest_ready_copy[1]) |
+        (rest_ready_copy[0] & rest_ready_copy[2]) | (rest_ready_copy[1] & rest_ready_copy[2]);
+
+    assign shown_b = (b_valid_copy[0] & b_valid_copy[1]) | (b_valid_copy[0] & b_valid_copy[2]) |
+        (b_valid_copy[1] & b_valid_copy[2]);
+    assign shown_r = (r_valid_copy[0] & r_valid_copy[1]) | (r_valid_copy[0] & r_valid_copy[2]) |
+        (r_valid_copy[1] & r_valid_copy[2]);
+    assign shown_rest = (rest_valid_copy[0] & rest_valid_copy[1]) |
+        (rest_valid_copy[0] & rest_valid_copy[2]) | (rest_valid_copy[1] & rest_valid_copy[2]);
+    assign taken_b = (b_taken_copy[0] & b_taken_copy[1]) | (b_taken_copy[0] & b_taken_copy[2]) |
+        (b_taken_copy[1] & b_taken_copy[2]);
+    assign taken_r = (r_taken_copy[0] & r_taken_copy[1]) | (r_taken_copy[0] & r_taken_copy[2]) |
+        (r_taken_copy[1] & r_taken_copy[2]);
+    assign taken_rest = (rest_taken_copy[0] & rest_taken_copy[1]) |
+        (rest_taken_copy[0] & rest_taken_copy[2]) | (rest_taken_copy[1] & rest_taken_copy[2]);
+  end else begin : g_single
+    assign o_b_ready    = b_ready;
+    assign o_r_ready    = r_ready;
+    assign o_rest_ready = rest_ready;
+    assign shown_b      = b_valid;
+    assign shown_r      = r_valid;
+    assign shown_rest   = rest_valid;
+    assign taken_b      = b_taken;
+    assign taken_r      = r_taken;
+    assign taken_rest   = rest_taken;
+  end
 
   // ==========================================================================
   // Quiet detect
@@ -360,8 +525,8 @@ module hwd_chan_port
   logic [QUIET_W-1:0] since_nxt;
   logic [QUIET_W-1:0] quiet_after;
 
-  assign any_handshake = aw_handshake | w_handshake | ar_handshake | b_taken | r_taken |
-      tcm_handshake | save_handshake | rest_taken;
+  assign any_handshake = aw_handshake | w_handshake | ar_handshake | taken_b | taken_r |
+      tcm_handshake | save_handshake | taken_rest;
 
   always_comb begin
     since_nxt = since_r;
@@ -382,7 +547,7 @@ module hwd_chan_port
   end
 
   assign quiet_after = QUIET_W'(i_skew) + QUIET_LAT;
-  assign o_quiet = i_quiesce & !b_valid & !r_valid & !rest_valid & (since_r >= quiet_after);
+  assign o_quiet = i_quiesce & !shown_b & !shown_r & !shown_rest & (since_r >= quiet_after);
 
   // ==========================================================================
   // Assertions
@@ -395,13 +560,13 @@ module hwd_chan_port
   logic shown;
   logic port_handshake;
 
-  assign any_ready = aw_ready | w_ready | ar_ready | o_tcm_req.req | o_tcm_ready | o_b_ready |
+  assign any_ready = aw_ready | w_ready | ar_ready | o_tcm_req.req | o_tcm_ready[0] | o_b_ready |
       o_r_ready | o_rest_ready;
-  assign shown = b_valid | r_valid | rest_valid;
+  assign shown = shown_b | shown_r | shown_rest;
   assign port_handshake = any_handshake & !save_handshake;
 
   a_ready_low_in_reset :
-  assert property (!i_rst_n |-> !any_ready && !o_save_ready);
+  assert property (!i_rst_n |-> !any_ready && !o_save_ready[0]);
 
   a_quiesce_no_ready :
   assert property (disable iff (!i_rst_n) i_quiesce |-> !any_ready);

@@ -4,7 +4,9 @@
 
 module hwd_chan_stage
   import hwd_pkg::*;
-(
+#(
+    parameter int CORES = 2
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -28,6 +30,10 @@ module hwd_chan_stage
     input logic                     i_save_last_copy,
     input logic                     i_halted,
 
+    // Control fields of both system majorities, with three cores
+    input fwd_ctrl_t i_ctrl,
+    input fwd_ctrl_t i_ctrl_copy,
+
     // Verdict
     input logic i_admit[NUM_CORES],
     input logic i_fence_open,
@@ -44,7 +50,8 @@ module hwd_chan_stage
     output logic      o_aw_drop,
     output logic      o_w_drop,
     output logic      o_ar_drop,
-    output logic      o_halted
+    output logic      o_halted,
+    output logic      o_ctrl_differ
 );
 
   // The three stages below match the comparator's input, tree and alarm
@@ -115,6 +122,36 @@ module hwd_chan_stage
       s1_save_copy_r <= i_save_copy;
       s1_save_last_copy_r <= i_save_last_copy;
     end
+  end
+
+  // ==========================================================================
+  // Control check
+  // ==========================================================================
+  // The valids and readies of the forwarded transfers have no check bits, so
+  // with three cores the control fields of the two system majorities are
+  // registered side by side and compared in every cycle, whether or not a
+  // transfer fires. A difference is reported one cycle later as an
+  // uncorrectable ingress word.
+  if (CORES == 3) begin : g_ctrl_check
+    fwd_ctrl_t ctrl_r;
+    fwd_ctrl_t ctrl_copy_r;
+    logic      ctrl_differ_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ctrl_r        <= '0;
+        ctrl_copy_r   <= '0;
+        ctrl_differ_r <= 1'b0;
+      end else begin
+        ctrl_r        <= i_ctrl;
+        ctrl_copy_r   <= i_ctrl_copy;
+        ctrl_differ_r <= ctrl_r != ctrl_copy_r;
+      end
+    end
+
+    assign o_ctrl_differ = ctrl_differ_r;
+  end else begin : g_ctrl_pair
+    assign o_ctrl_differ = 1'b0;
   end
 
   // ==========================================================================

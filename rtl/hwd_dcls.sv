@@ -377,6 +377,7 @@ module hwd_dcls
   fwd_w_t                                 fwd_w;
   logic                                   fwd_ar_valid;
   fwd_ax_t                                fwd_ar;
+  logic                                   fwd_differ;
   logic                                   save_valid;
   fwd_save_t                              save_word;
 
@@ -939,6 +940,7 @@ module hwd_dcls
       .o_fwd_w          (fwd_w),
       .o_fwd_ar_valid   (fwd_ar_valid),
       .o_fwd_ar         (fwd_ar),
+      .o_fwd_differ     (fwd_differ),
       .i_aw_credit      (cbuf_aw_credit),
       .i_w_credit       (cbuf_w_credit),
       .i_ar_credit      (cbuf_ar_credit),
@@ -1058,6 +1060,7 @@ module hwd_dcls
       .i_w           (fwd_w),
       .i_ar_valid    (fwd_ar_valid),
       .i_ar          (fwd_ar),
+      .i_fwd_differ  (fwd_differ),
       .o_aw_credit   (cbuf_aw_credit),
       .o_w_credit    (cbuf_w_credit),
       .o_ar_credit   (cbuf_ar_credit),
@@ -1094,7 +1097,9 @@ module hwd_dcls
   // TCM controller and checkpoint engine
   // ==========================================================================
 
-  hwd_tcm u_tcm (
+  hwd_tcm #(
+      .CORES(CORES)
+  ) u_tcm (
       .i_clk        (i_clk),
       .i_rst_n      (block_rst_n_r),
       .i_req        (tcm_req),

@@ -346,4 +346,21 @@ package hwd_pkg;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
 
+  // --------------------------------------------------------------------------
+  // Forwarded control fields
+  // --------------------------------------------------------------------------
+  // Valids, given readies and the W last flag of a staged vector, compared
+  // between the two system majorities with three cores
+  typedef struct packed {
+    logic aw_valid;
+    logic aw_ready;
+    logic w_valid;
+    logic w_ready;
+    logic w_last;
+    logic ar_valid;
+    logic ar_ready;
+    logic save_valid;
+    logic save_ready;
+  } fwd_ctrl_t;
+
 endpackage

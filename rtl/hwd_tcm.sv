@@ -4,14 +4,16 @@
 
 module hwd_tcm
   import hwd_pkg::*;
-(
+#(
+    parameter int CORES = 2
+) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     // Core ports
     input  tcm_req_t                    i_req        [NUM_CORES],
     output logic                        o_ready      [NUM_CORES],
     output tcm_code_t                   o_code       [NUM_CORES],
-    // Core 1's compared request in lock mode
+    // Check copy of the request in lock mode
     input  tcm_req_t                    i_copy,
     // Mode
     input  logic                        i_split,
@@ -123,8 +125,14 @@ module hwd_tcm
   logic                  queue_block;
   logic [    SKEW_W-1:0] skew;
 
-  // Split mode runs without skew
-  assign skew = i_split ? '0 : i_skew;
+  // Split mode runs without skew. With three cores the check copy is the
+  // registered second majority, one cycle behind the first, so lock-mode
+  // requests take the path of skew 1 here while the cores run at skew 0.
+  if (CORES == 3) begin : g_copy_lag
+    assign skew = i_split ? '0 : SKEW_W'(1);
+  end else begin : g_copy_skew
+    assign skew = i_split ? '0 : i_skew;
+  end
 
   for (genvar port = 0; port < NUM_CORES; port++) begin : g_port
     localparam logic PORT_ID = port[0];
@@ -300,6 +308,35 @@ module hwd_tcm
   assign copy_write    = !i_split && copy_take && i_copy.req && i_copy.we;
   assign enable_differ = lead_write_r != copy_write_r;
   assign write_cancel  = lead_write_r && !copy_write_r;
+
+  // Read compare
+  // With three cores an accepted read is compared with the second majority
+  // in the next cycle, when the channel returns its data. Each core decodes
+  // with its own address, so the two cores' copies need no such compare.
+  logic read_differ;
+
+  if (CORES == 3) begin : g_read_compare
+    logic                  lead_read_r;
+    logic [TCM_ADDR_W-1:0] lead_read_addr_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lead_read_r <= 1'b0;
+      end else begin
+        lead_read_r <= !i_split && port_accept[0] && !request[0].we;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (port_accept[0]) begin
+        lead_read_addr_r <= request[0].addr;
+      end
+    end
+
+    assign read_differ = lead_read_r && !(i_copy.req && !i_copy.we && i_copy.addr == lead_read_addr_r);
+  end else begin : g_read_pair
+    assign read_differ = 1'b0;
+  end
 
   // --------------------------------------------------------------------------
   // Read check
@@ -721,7 +758,7 @@ module hwd_tcm
       ue_r         <= |bank_ue || differ_report;
       req_r        <= request_report;
       differ_r[0]  <= |bank_differ;
-      request_r[0] <= |bank_req_differ || enable_differ;
+      request_r[0] <= |bank_req_differ || enable_differ || read_differ;
       for (int stage = 1; stage < VERDICT_DELAY; stage++) begin
         differ_r[stage]  <= differ_r[stage-1];
         request_r[stage] <= request_r[stage-1];
@@ -759,6 +796,11 @@ module hwd_tcm
   a_check_test_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check_test_r |-> !issue_valid && !(|core_op) && !(|bank_merging));
+
+  if (CORES == 3) begin : g_lag_check
+    a_copy_lag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_split |-> skew == 2'd1);
+  end
 
   a_queue_empty_in_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_split |-> queue_count == '0);

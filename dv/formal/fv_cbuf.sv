@@ -71,6 +71,7 @@ module fv_cbuf
       .i_w           (i_w),
       .i_ar_valid    (1'b0),
       .i_ar          ('0),
+      .i_fwd_differ  (1'b0),
       .o_aw_credit   (aw_credit),
       .o_w_credit    (w_credit),
       .o_ar_credit   (ar_credit),

@@ -30,6 +30,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_dcls.sv" -match "*'i_c2_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_chan.sv" -match "*'i_core_hold'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_chan.sv" -match "*'i_mask'*"
 
+// The control fields of the two system majorities are compared in the
+// forward pipeline only with three cores.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_chan_stage.sv" -match "*'i_ctrl*"
+
 // ----------------------------------------------------------------------------
 // Comparator with two cores
 // ----------------------------------------------------------------------------

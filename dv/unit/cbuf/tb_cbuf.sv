@@ -70,6 +70,7 @@ module tb_cbuf #(
       .i_w           (w),
       .i_ar_valid    (ar_valid),
       .i_ar          (ar),
+      .i_fwd_differ  (1'b0),
       .o_aw_credit   (aw_credit),
       .o_w_credit    (w_credit),
       .o_ar_credit   (ar_credit),
