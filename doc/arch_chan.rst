@@ -345,16 +345,23 @@ lines, save valid and restore ready) and the TCM request from the TCM first
 majority, so the readies and responses given to the cores depend only on
 credit and voted values. In split mode the port unit reads core 0's own
 vector as with two cores. ``o_tcm_copy`` is core 1's request with two
-cores and the TCM second majority with three. The TCM controller takes it
-as ``i_copy`` for its request check and check bits.
+cores and the TCM second majority, registered, with three. The TCM
+controller takes it as ``i_copy`` for its request check and check bits one
+cycle after the request, on its skew-1 path.
 
-Core 2's input vector is core 0's line of section 2.9 in the same cycle,
-so its responses, TCM ready, code word, request lines and sequencer
-controls equal core 0's. It takes the flag clear of a lock exit, because
-core 2 is never the lock-entry source. In split mode core 2's vector is
-zero except for the halt request, so the core is held in reset with halt
-requested and is given no valid or ready. Each core decodes the TCM read
-data and the restore stream in its own decoder, as cores 0 and 1 do.
+In lock mode each of the three cores has its own input line. The port
+unit keeps one copy of the B, R and restore presentation registers and of
+the AW, W, AR, TCM and save ready gates per core, and every copy reads the
+shared credit counters, commit-buffer outputs and voted requests. The
+copies load the same beats and pop on the voted readies. The handshakes
+towards the commit buffer and the checkpoint engine, and the quiet detect,
+take the majority of the three copies. The request lines and sequencer
+controls are gated per core. Core 2 takes the flag clear of a lock exit,
+because it is never the lock-entry source. In split mode cores 0 and 1
+take the lines of section 2.9, and core 2's line is zero except for the
+halt request, so the core is held in reset with halt requested and is
+given no valid or ready. Each core decodes the TCM read data and the
+restore stream in its own decoder.
 
 Core 2's staged vector leaves as ``o_cmp_c`` to the comparator beside
 ``o_cmp_a`` and ``o_cmp_b``, and it is 0 with two cores. The system first
@@ -363,9 +370,13 @@ core 0's staged vector in the forward pipeline (``hwd_chan_stage``), and
 the second majority takes the place of core 1's copy. The forwarded
 transfers, the non-idempotent path and the capture therefore carry the
 first majority, and the check bits and parities of write data, save words,
-addresses and IDs come from the second. In split mode core 2's vector is
-replaced by core 0's staged vector, so both majorities equal core 0's
-vector and the save-source swap of section 2.7 still applies.
+addresses and IDs come from the second. The control fields of the two
+majorities (``fwd_ctrl_t``) are registered side by side in the forward
+pipeline and compared in every cycle, and a difference leaves as
+``o_fwd_differ`` to the commit buffer's CBUF_UE source. In split mode
+core 2's vector is replaced by core 0's staged vector, so both majorities
+equal core 0's vector and the save-source swap of section 2.7 still
+applies.
 
 In lock mode ``o_halted`` rises once every core whose ``i_mask`` bit is
 clear reports halted. Core N's reset output is low while the common reset
@@ -374,14 +385,15 @@ section 2.6 are kept for cores 0 and 1 only, because core 2 mirrors core 0.
 
 The TCM read error of a single core is not a TCM_RD source with three
 cores. ``o_src_tcm_rd`` is raised when at least two cores' decoders report
-an uncorrectable word in the same cycle. The two voted requests of a lock
-mode read are compared when the read is accepted, and a difference sets the
-error flag of all three cores in the data cycle and raises
-``o_src_tcm_rd``. The restore reports stay the OR of all three decoders.
+an uncorrectable word in the same cycle. A lock-mode read is compared with
+the registered second majority in its data cycle, and a difference sets the
+error flag of all three cores in that cycle. The TCM controller makes the
+same compare and raises TCM_REQ. The restore reports stay the OR of all
+three decoders.
 
 The assertions of the 3-core build check that the forwarded vector and the
 copy equal the bitwise majority of the three staged vectors, that the TCM
 request given to the port unit in lock mode is the majority of the three
-requests, that a held core's reset is low, that core 2 is held in reset
-with halt requested in split mode, and that core 2's responses equal core
-0's in lock mode.
+requests, that the check copy is the registered majority, that a held
+core's reset is low, that core 2 is held in reset with halt requested in
+split mode, and that core 2's responses equal core 0's in lock mode.

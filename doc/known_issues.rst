@@ -197,7 +197,15 @@ Triple-core build
   the block where a rollback would do. No source of its own is assigned.
 * With three cores the TCM controller runs lock-mode requests on its
   skew-1 path, so a write holds the merge slot of its bank in the cycle
-  after the request, as a 2-core write does at skew 1.
+  after the request, as a 2-core write does at skew 1. The stall workload
+  of ``top3.stall`` gave STALL_CYCLES of 7,718 in 345,995 cycles (2.23%)
+  on this RTL, against 2.08% before, within the 3% target. The test takes
+  about 350 s of processor time, so on a loaded machine it can exceed the
+  runner's 600-s wall-clock limit.
+* ``top3.vote_tcm_first`` and ``_second`` force strobe bits only. No test
+  yet forces an address, write-enable or valid bit of a TCM majority, so
+  the read compare (error flag to all three cores, source 23) is not
+  exercised at the top.
 * The port unit's copies for cores 1 and 2 add about 300 registers (B, R
   and restore presentation) and one set of ready gates each. Their
   ``keep`` nets are not yet checked in a netlist.
