@@ -380,7 +380,8 @@ applies.
 
 In lock mode ``o_halted`` rises once every core whose ``i_mask`` bit is
 clear reports halted. Core N's reset output is low while the common reset
-is low or ``i_core_hold[N]`` is set. The outstanding-transaction counts of
+is low or ``i_core_hold[N]`` is set, and while the hold is set the core's
+line is zero except for the halt request, in both modes. The outstanding-transaction counts of
 section 2.6 are kept for cores 0 and 1 only, because core 2 mirrors core 0.
 
 The TCM read error of a single core is not a TCM_RD source with three

@@ -344,7 +344,9 @@ that cross units with three cores are given in the table below.
 
 The sequencer's single ``o_core_rst_n`` stays the common reset of the
 channel. The channel drives core N's reset low while the common reset is
-low or ``o_core_hold[N]`` is set, and core 2's halt request, reset and
+low or ``o_core_hold[N]`` is set, and then gives core N a line that is zero
+except for the halt request, so a retired core sees no valid or ready in
+either mode. Core 2's halt request, reset and
 request lines are held in split mode as section 11.7 of the interface
 specification states.
 

@@ -202,6 +202,10 @@ Triple-core build
   on this RTL, against 2.08% before, within the 3% target. The test takes
   about 350 s of processor time, so on a loaded machine it can exceed the
   runner's 600-s wall-clock limit.
+* The outstanding-transaction count of lock mode follows core 0's own
+  handshakes. Once core 0 is retired its line is held, so the count stays
+  at zero and a lock exit does not wait for transfers that cores 1 and 2
+  still have outstanding.
 * ``top3.vote_tcm_first`` and ``_second`` force strobe bits only. No test
   yet forces an address, write-enable or valid bit of a TCM majority, so
   the read compare (error flag to all three cores, source 23) is not

@@ -406,9 +406,23 @@ module hwd_chan
       end
     end
 
-    assign core_in[0] = i_split ? core0_in : lock_line[0];
-    assign core_in[1] = i_split ? core1_in : lock_line[1];
-    assign core_in[2] = lock_line[2];
+    // A retired core is held in reset with halt requested in both modes,
+    // and is given no valid or ready.
+    core_in_t run_line  [CORES];
+    core_in_t held_line;
+
+    always_comb begin
+      held_line          = '0;
+      held_line.halt_req = i_rst_n;
+    end
+
+    assign run_line[0] = i_split ? core0_in : lock_line[0];
+    assign run_line[1] = i_split ? core1_in : lock_line[1];
+    assign run_line[2] = lock_line[2];
+
+    for (genvar c = 0; c < CORES; c++) begin : g_held
+      assign core_in[c] = i_core_hold[c] ? held_line : run_line[c];
+    end
   end else begin : g_pair_lines
     assign core_in[0] = core0_in;
     assign core_in[1] = core1_in;
@@ -848,13 +862,18 @@ module hwd_chan
     for (genvar c = 0; c < CORES; c++) begin : g_retired
       a_retired_core_in_reset :
       assert property (i_core_hold[c] |-> !o_core_rst_n[c]);
+
+      a_retired_core_no_valid :
+      assert property (i_core_hold[c] |-> !o_core_rest[c].valid && !o_core_rsp[c].b_valid &&
+                       !o_core_rsp[c].r_valid && !o_core_tcm[c].ready);
     end
 
     a_core2_held_in_split :
     assert property (i_rst_n && i_split |-> !o_core_rst_n[2] && o_core_halt_req[2]);
 
     a_core2_same_inputs :
-    assert property (lock |-> o_core_rsp[2] == o_core_rsp[0] && o_core_tcm[2].ready == o_core_tcm[0].ready);
+    assert property (lock && !i_core_hold[0] && !i_core_hold[2] |->
+                     o_core_rsp[2] == o_core_rsp[0] && o_core_tcm[2].ready == o_core_tcm[0].ready);
   end
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_save_source
