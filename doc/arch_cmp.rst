@@ -25,8 +25,9 @@ The units contain the modules listed in the following table.
    * - ``hwd_tr_tree_pkg``
      - Tree shape and the test columns of the leaves (constant functions)
    * - ``hwd_cmp``
-     - Two comparator copies, their alarm registers and the self-test,
-       with three trees and a verdict stage per copy for three cores
+     - Two comparator copies, their alarm registers and the self-test with
+       its schedule table, with three trees and a verdict stage per copy for
+       three cores
    * - ``hwd_fence``
      - Two fence state copies, admission, gate probes and fail-safe pins
    * - ``hwd_fcu``
@@ -279,6 +280,65 @@ reopened, because a transfer compared in between is not admitted.
 (1, 0) after the next passing test, and ``o_test_failed`` is high in
 between.
 
+The schedule of the test is written in ``hwd_cmp`` as one constant table
+per build, ``PAIR_SCHEDULE`` with two cores and ``TRIPLE_SCHEDULE`` with
+three, with one row per step. A row is a packed structure (``step_t``),
+whose fields are given in the following table. A field with a value per
+copy holds copy 1 in its upper half, and a core mask holds core 0 in bit 0.
+The row of the current step drives the loads, the fence terms and the
+check-bit pairs, and holds the values that the checks expect. The windows
+of the alarm and gate checks are compared with the step number, as given
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``load``
+     - 2 x 2
+     - Load of each copy: ``LIVE`` (live vectors), ``CODE`` (code pattern
+       of phase step mod 4), ``ZEROS`` (a and c all zeros, b all ones) or
+       ``ONES`` (a and c all ones, b all zeros)
+   * - ``invert``
+     - 2 x 3
+     - Cores whose code pattern each copy inverts
+   * - ``error``
+     - 2 x 1
+     - Alarm word of each copy expected non-code
+   * - ``name``
+     - 2 x 3
+     - Names expected from each copy's verdict stage (0 with two cores)
+   * - ``reopen``
+     - 2 x 1
+     - Reopen term driven on each line
+   * - ``failstop``
+     - 2 x 1
+     - Fail-stop term driven on each line
+   * - ``close``
+     - 1
+     - Recover close driven
+   * - ``open``
+     - 1
+     - Both gate probes expected high
+   * - ``pair``
+     - 1
+     - Check-bit pair sent, with ``o_check_test`` high
+   * - ``check_a``, ``check_b``
+     - 8 each
+     - Check-bit pair, registered onto ``o_check_a`` and ``o_check_b``
+   * - ``verdict``
+     - 1
+     - Bank verdicts on ``i_check_diff`` checked
+   * - ``differ``
+     - 1
+     - Every bank expected to report a difference
+
+Rows past the last step hold the values of a live step and are reached
+only from an upset step register.
+
 3.4 Fence gate
 --------------
 
@@ -398,6 +458,15 @@ state of each root, the expected states and the column errors are
 registered together. A root whose state differs from its expected state,
 or a column error, is a checker fault.
 
+The register block takes the select, check and gate lines straight from its
+copy registers, so an upset of one copy is on its line for the cycle before
+the copy is reloaded. In the next cycle, when the checks of that cycle are
+registered here, the register block raises the two-rail repair hold-off
+``i_repair_hold`` (t high, f low). The registered line checks are then
+dropped, and fail-stop copy 0 follows the second flag decode described
+below in place of the fail-stop root. A pair that is not a code word is a
+checker fault.
+
 The select sweep runs for 148 cycles beside normal operation. A wait
 counter restarts at every sweep start, and the next sweep starts in the
 first cycle in which no sweep runs and the counter has reached
@@ -425,6 +494,10 @@ the codes and injections in the following table.
      - the configured code XOR a flip mask of 011, 011, 100 and 111 in
        steps 0, 1, 2 and 3 mod 4
      - the configured injections, with source step - 84 flipped
+   * - cycle after step 147
+     - the configured code
+     - the configured injections, with source 2 flipped on the gate line
+       and not on its check
 
 Each group puts one injected source in every tree, so every injection gate
 and every f-rail multiplexer input is seen at a root, and every select and
@@ -433,7 +506,12 @@ register block loads its select and injection copies flipped, so the lines
 from those copies take both values too. The code bits count only while the
 fail-stop bit is 0, which is why the masks flip them apart from the
 fail-stop bit. The fault unit raises the flip and walk requests one step
-ahead, because the copies are registers. While the sweep runs, fail-stop copy 0
+ahead, because the copies are registers. In step 147 the first drive alone
+requests a walk of source 2, and both drives request the repair hold-off
+for the next cycle, so the gate line of source 2 differs from its check
+exactly as in a repair. The check of that cycle is dropped only if both
+rails of the hold-off rise, so a hold-off that cannot rise is found in
+every sweep. While the sweep runs, fail-stop copy 0
 follows a second flag decode in place of the fail-stop root, because the
 trees then hold swept sources. That decode takes the source pairs through
 multiplexers, ORs in the configured injection and selects the sources with
@@ -471,8 +549,8 @@ are given in the following table.
    * - ``o_failstop[0]``
      - c + 2
      - Sticky until block reset. Set by the fail-stop root (the second
-       flag decode during the sweep), a checker fault or a non-code
-       ``i_failstop_req``.
+       flag decode during the sweep and under the repair hold-off), a
+       checker fault or a non-code ``i_failstop_req``.
    * - ``o_failstop[1]``
      - c + 2
      - Sticky until block reset. Set by the configured fail-stop flags, a
@@ -597,13 +675,17 @@ are listed in the following table.
      - A recover, an interrupt and a fail-stop source raised in the walk
        part give the recover pulse after one cycle and the status,
        interrupt and both fail-stop copies after two
+   * - ``sweep_hold_stuck``
+     - The register block's repair hold-off held at its quiet value on the
+       t rail, the f rail or both gives fail-stop with no status bit after
+       the sweep's hold-off test (``+rail=t``, ``f`` or ``both``)
 
 The ``selftest_*`` tests except ``selftest_restart`` feed the self-test
 source into the fault unit at fail-stop and require fail-stop with that
 source in the status and stopped pins. The ``sweep_*`` stuck tests require
 fail-stop with no status bit. The testbench drives the sweep period, and a
-start pulse sets it to 0 for one cycle. All 32 tests pass in the simulator, ``sweep_copy_stuck`` in each of its
-three cases
+start pulse sets it to 0 for one cycle. All 33 tests pass in the simulator,
+``sweep_copy_stuck`` and ``sweep_hold_stuck`` in each of their three cases
 (``make test TESTS=unit.cmp.<name>``). The first 14 also passed under
 Verilator 5.052 (``--binary --timing --assert``) before the self-test was
 extended, and the new ones were not run there. The units were also synthesized on their
@@ -631,8 +713,8 @@ and output delay. The results are given in the following table.
      - 348
      - 610
 
-The ``hwd_fcu`` figures were taken before the walk part and the second
-sweep drive were added, and have not been repeated since.
+The ``hwd_fcu`` figures were taken before the walk part, the second sweep
+drive and the repair hold-off were added, and have not been repeated since.
 
 The stuck-at coverage of the comparator tree, the fence gate with its term
 joins, the fault unit trees, the register block's select multiplexers and

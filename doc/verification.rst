@@ -67,10 +67,18 @@ every top-level test, selected on its command line.
    * - ``dv/tb/tests_ckpt.cpp``
      - Forced bits on the checkpoint capture and restore paths, and bit
        flips in the active checkpoint buffer.
+   * - ``dv/tb/tests_ckpt_faults.cpp``
+     - Faults of the checkpoint store: RAM address bits, capture and restore
+       counts, the duplicated control, the check-bit generators and the
+       staged save word, and uncorrectable restore words under each
+       reaction.
    * - ``dv/tb/tests_post.cpp``
      - Corrections after release 1.0: TCM repair on a core read, raw undo
        entries, register copies with parity, readies against the payload
        and the interrupt latency after a recovery.
+   * - ``dv/model/ckpt_model.h``
+     - The two checkpoint buffers filled from the capture core's save
+       stream, and the outcome of a capture or restore fault.
    * - ``dv/model/merge_model.{h,cpp}``
      - Expected bytes and responses of reads over held writes.
    * - ``dv/model/bus_script.{h,cpp}``
@@ -420,6 +428,54 @@ Faults are injected by the means listed in the table below.
    * - Checkpoint buffer
      - Data and check bits of one word of the active buffer inverted in the
        macro array, through ``tb_ckpt_flip``.
+   * - Checkpoint store
+     - An address bit of one buffer held on the address inputs of its
+       macros (``tb_ckpt_address``), a check-bit generator of the save stage
+       held at a value (``tb_ckpt_check``), a register of the force-point
+       table below written once (``tb_ckpt_deposit``) or held at a value
+       (``tb_ckpt_hold``), all read back through ``tb_ckpt_peek``.
+
+Top-level tests of the checkpoint store's control may hold the nets and
+registers in the table below with ``force``. Names are given from the
+testbench top (``hwd_tb_top``). A register is forced as a whole, so a stuck
+bit is forced with the register's own value and that bit changed.
+
+.. list-table:: Checkpoint store force points
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Name
+     - Fault
+   * - ``u_dut.u_ckpt.g_buffer[b].address``
+     - address of buffer b's RAM (8 bits), stuck bit
+   * - ``u_dut.u_ckpt.cap_count_r``
+     - capture count that addresses the RAM, skipped or stuck
+   * - ``u_dut.u_ckpt.cap_index_r``
+     - capture index folded into the check bits
+   * - ``u_dut.u_ckpt.issue_count_r``
+     - restore count that addresses the RAM
+   * - ``u_dut.u_ckpt.rest_index_r``
+     - restore index folded into the decode
+   * - ``u_dut.u_ckpt.active_r``, ``u_dut.u_ckpt.active_copy_r``
+     - active-buffer select, copy 0 (selects the RAM) and copy 1 (folded
+       into the code)
+   * - ``u_dut.u_ckpt.captured_r``, ``u_dut.u_ckpt.captured_copy_r``
+     - captured flag, copy 0 and copy 1
+   * - ``u_dut.u_ckpt.words_r``, ``u_dut.u_ckpt.words_copy_r``
+     - word counts of both buffers (``[buffer]``), copy 0 and copy 1
+   * - ``u_dut.u_chan.u_stage.save_own_check``
+     - check bits formed from the staged word (core 0's copy in lock mode)
+   * - ``u_dut.u_chan.u_stage.save_copy_check``
+     - check bits formed from the check copy (core 1's copy in lock mode)
+   * - ``u_dut.u_chan.u_stage.s1_save_data_r``,
+       ``u_dut.u_chan.u_stage.s1_save_last_r``
+     - staged save word and last flag, first copy
+   * - ``u_dut.u_chan.u_stage.s1_save_copy_r``,
+       ``u_dut.u_chan.u_stage.s1_save_last_copy_r``
+     - save word and last flag of the check copy, second copy
+   * - ``u_dut.u_chan.entry_save``
+     - source core's save word as selected for the check copy during a
+       lock entry, ahead of ``s1_save_copy_r``
 
 The assertions of the design state fault-free behaviour, and several of them
 watch the nets that the campaign forces. They are switched off from the
@@ -498,10 +554,50 @@ option ``--test`` selects the test.
        capture or restore, or flipped in the active buffer, and then a
        recovery (``dv/tests/cases/top_ckpt.list``). The test keeps its own
        copy of the committed checkpoint and checks every restore word that
-       either core takes. The fault must raise CKPT_CE or CKPT_UE. A wrong
-       word is accepted only when fail-stop follows its handshake within 16
-       cycles and CKPT_UE is set. A run without fail-stop must raise
-       CKPT_CE and end with the images of the fault-free run.
+       either core takes. On a capture path the close must not commit,
+       CKPT_CAP must be raised and a rollback must follow. Any other fault
+       must raise CKPT_CE or CKPT_UE. A wrong word is accepted only when
+       fail-stop follows its handshake within 16 cycles and CKPT_UE is set.
+       A run without fail-stop must end with the images of the fault-free
+       run, and one on the restore path or with a single flip must raise
+       CKPT_CE.
+   * - ``ckpt_address_entry``, ``ckpt_address_rollback``
+     - An address bit of the buffer given by ``--source`` held at a seeded
+       value from the start of a lock entry (from core 0 or core 1), or from
+       a recovery, until fail-stop. The entry's capture is clean and must
+       commit, and the restore must end in fail-stop with CKPT_UE.
+   * - ``ckpt_count``
+     - The capture count held for three cycles or advanced by one in the
+       middle of a close (``capture:stuck``, ``capture:skip``), followed by a
+       recovery, or the restore count treated the same way during a
+       recovery (``restore:*``). Fail-stop with CKPT_UE or CKPT_CTL must
+       follow.
+   * - ``ckpt_control``
+     - Copy 0 of the active select inverted (``active_flip``) or held through
+       a close (``active_stuck``), the captured flag held through a close
+       (``captured_stuck``), and one bit of the active buffer's word count
+       inverted (``words_flip``), each followed by a recovery. CKPT_CTL and
+       fail-stop must come before the recovery can resume the cores.
+   * - ``ckpt_check_close``
+     - One check-bit generator of the save stage held at a constant through
+       a software close. The close must not commit, CKPT_CAP alone must be
+       raised, RECOVERY_COUNT must rise by one, the older buffer must stay
+       active, and the loads, the TCM read-back and the system images must
+       equal the fault-free run.
+   * - ``ckpt_check_entry_flip``, ``ckpt_check_entry_stuck``
+     - A generator inverted for one word of a lock entry's capture, or held
+       at a constant through the entry. One fault must raise CKPT_CAP, save
+       the source core twice, commit once and end with the fault-free
+       images. Two must end in fail-stop with nothing committed.
+   * - ``ckpt_ue_reaction``
+     - Two data bits of one word of the active buffer inverted, with
+       CKPT_UE under the reaction code given by ``--filter``, then a
+       recovery. Every code must end in fail-stop.
+   * - ``ckpt_staged_entry``
+     - The staged save word (``data``) or its check copy (``copy``) held with
+       one bit inverted from the first save word of a lock entry. Both
+       captures must fail, and the entry must end in fail-stop with nothing
+       committed.
    * - ``dr01`` to ``dr21``
      - The design-review cases visible at the top (section 4.1).
    * - ``epoch_timer``, ``epoch_cbuf``, ``epoch_undo``, ``epoch_sw``, ``epoch_ni``
@@ -927,6 +1023,15 @@ option ``--test`` selects the test.
        ``ni`` starts the recovery after a non-idempotent access was sent, so
        the re-executed epoch repeats it from the replay slot.
 
+The checkpoint store tests of ``tests_ckpt_faults.cpp`` follow the
+capture core's save stream into the buffer model of ``ckpt_model.h`` and
+check every restore word that either core takes against the active buffer.
+A wrong word must be followed by fail-stop within 16 cycles of its
+handshake, the core that took it must not be resumed and must make no
+access, and no AW or AR valid may rise on a system port after fail-stop.
+The tests that write or hold a register are left out of the coverage run
+(``dv/coverage/skip.txt``).
+
 4.1 Design-review cases
 -----------------------
 
@@ -1026,6 +1131,11 @@ are named with the run that covers them.
        the compare tap, or on the restore path shared by both cores, is
        reported, and no core takes a wrong restore word unless fail-stop
        follows.
+   * - CK-01 to CK-05
+     - ``ckpt_address_*``, ``ckpt_count``, ``ckpt_control``,
+       ``ckpt_check_*``, ``ckpt_ue_reaction``, ``ckpt_staged_entry``
+     - Single faults of the checkpoint store's addressing, control and
+       check bits (``dv/tests/cases/top_ckpt.list``).
 
 4.2 Unit tests of the descriptor check
 --------------------------------------
@@ -1111,6 +1221,153 @@ In the last run on the merged 3-core design, the stall workload gave
 STALL_CYCLES of 7,141 in 342,839 cycles (2.08%) and 2.07% seen at core 0.
 The forward recoveries of the output flips started 10 to 17 cycles after
 the flip. The failing tests are listed in the known issues.
+
+4.4 Program lengths
+-------------------
+
+Most top tests run the seeded program of section 1.3 to its end, and its
+length sets their run time. The default of 20,000 operations takes about
+78,000 cycles at skew 1, of which about 8,500 go to the TCM initialization
+of the block, the footprint writes and the read-back. A test whose purpose
+is met in a shorter program sets ``--cycles`` in its list row, and the
+table below gives what each such test needs and the length that its rows
+run. The stall, fence and recovery-time tests of section 6 keep the lengths
+that their targets define, and tests not in the table keep their defaults.
+
+.. list-table:: Shortened programs
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - Test
+     - What the purpose needs
+     - Operations
+   * - ``smoke``
+     - The footprint writes, both interrupt lines, epochs closed by the
+       undo log and the timer, and the read-back, at each skew.
+     - 5,000
+   * - ``random``
+     - The burst, narrow, error and backpressure mix of the row over
+       several epochs, and with ``--errors`` released error writes that
+       raise SYS_WERR.
+     - 6,000
+   * - ``reset_core``, ``reset_ref``
+     - The reset falls 2,000 to 5,000 cycles (``reset_ref`` 3,000) into
+       the run, and the program runs on after it.
+     - 5,000
+   * - ``transient``, ``cmp_transient``, ``state_flip``, ``ckpt_mismatch``,
+       ``recovery_mismatch``, ``dr08``, ``dr07``
+     - Each flip falls while the program runs, 3,000 to 6,000 cycles after
+       start-up (``dr08`` 1,500 to 3,000 cycles apart, ``dr07`` at the first
+       non-idempotent write beat after 2,000 to 4,000 cycles). The rest of
+       the program then checks the images after the recovery. The test
+       fails when the program has ended before a flip.
+     - 5,000 (``dr07`` 6,000)
+   * - ``dr09``
+     - The split request comes 6,000 to 12,000 cycles after start-up, split
+       mode lasts 5,000 cycles, and the flip falls in the lock-entry
+       restore. The test fails when the program has ended before the
+       request.
+     - 12,000
+   * - ``dr02``, ``dr05``
+     - The flip waits for a stalled system write (``dr02``) after 3,000 to
+       6,000 cycles or for a checkpoint capture (``dr05``) after 2,000 to
+       4,000 cycles, and the program must still run then. These programs
+       go mostly to slow system memory.
+     - 3,000, 4,000
+   * - ``overlap``, ``dr04``, ``dr04_single_id``, ``dr03``, ``dr01``
+     - Overlapping bursts, single-ID order, error and non-idempotent regions
+       or back-to-back TCM stores over many epochs. Programs that go mostly
+       to system memory take 15 to 25 cycles an operation.
+     - 2,500 (``dr03`` 3,000, ``dr01`` 6,000)
+   * - ``ni_full``
+     - Non-idempotent and commit-buffer closes within the 30,000 cycles of
+       its check.
+     - 6,000
+   * - ``epoch_timer``, ``epoch_cbuf``, ``epoch_undo``
+     - The program still runs at the end of the 20,000 cycles in which the
+       closes are counted. The test fails when it has ended.
+     - 5,000, 2,000, 3,000
+   * - ``epoch_sw``, ``epoch_ni``
+     - Five software closes 1,500 cycles apart, and one close for every
+       non-idempotent access of the program.
+     - 5,000
+   * - ``dr10``, ``dr14``, ``wdt_early``, ``wdt_missing``, ``wdt_key``,
+       ``clkmon`` (slow and in window)
+     - Fixed phases of 4,000 to 22,000 cycles, for which the program is
+       background traffic.
+     - 5,000
+   * - ``dr18``
+     - A self-test window with a system read in flight on port 0.
+     - 10,000
+   * - ``reset_block``, ``reset_core_first``, ``reset_ref_first``
+     - One reset in mid-traffic with accesses in the first cycle after it,
+       then the rest of the program.
+     - 5,000
+   * - ``debug_mid``, ``debug_close``, ``debug_recovery``, ``debug_split``
+     - A debug request 1,500 to 7,000 cycles into the run, in traffic, in
+       a close, in a recovery or in split mode.
+     - 5,000
+   * - ``tcm_data_stuck_*``, ``tcm_check_stuck_*``
+     - A stuck bit from 800 to 1,200 cycles after start-up until its
+       recovery, then the rest of the program.
+     - 5,000
+   * - ``held_debug_recovery``, ``held_irq_recovery``
+     - A held request served, the next commit, and a rollback to it.
+     - 5,000
+   * - ``mode_change_flags``
+     - The lock exit and the lock entry from core 1 with held lines end
+       about 25,000 cycles into the run, and the program must still run
+       then. The test fails when it has ended.
+     - 3,500
+   * - ``split_backpressure``
+     - More than 3,000 beats on each system port in split mode (4,059 at
+       4,000 operations).
+     - 4,000
+   * - ``cbuf_aw_fault_recover``
+     - A faulty write address recovered before its B, then the rest of the
+       program.
+     - 5,000
+   * - ``post_irq_latency``
+     - A recovery at a sixth of the ideal run's cycles, after a
+       non-idempotent access in the ``ni`` rows.
+     - 6,000
+   * - ``post_ready_payload``
+     - Payload probes with non-idempotent and plain valids and a
+       non-idempotent close.
+     - 3,000
+   * - ``ckpt_restore_shared``, ``ckpt_buffer_single``
+     - A forced restore word or a flipped buffer word, the recovery and the
+       rest of the program.
+     - 5,000
+   * - ``chan_ready``, ``chan_irq_recovery``, ``chan_irq_repeat``
+     - Address handshakes with a region enabled, and a recovery 2,000 to
+       6,000 cycles into the run.
+     - 3,000
+   * - ``vcb_rollback``
+     - The phase of the row, looked for from 1,500 to 3,000 cycles after
+       start-up, in ``replay`` and ``ni_live`` at the next non-idempotent
+       access. The test fails when the phase is not reached.
+     - 1,200
+   * - ``vcb_mix``
+     - The mix of bursts, IDs, backpressure and error responses of the row,
+       with reads over held writes, B out of order across IDs and
+       interleaved R beats counted by the port watcher. Rows that set their
+       own length keep it.
+     - 1,200
+   * - ``vcb_split``
+     - Two lock exits with bursts held in the open epoch, which end within
+       7,000 cycles of start-up, and lock entries with split traffic in
+       flight.
+     - 2,000
+   * - ``vmd_recover_point``
+     - A recover request at its point of a recovery or a close, 1,000 to
+       3,000 cycles into the run, then 2,000 cycles and the rest of the
+       program.
+     - 3,000
+   * - ``tmr3_smoke``, ``tmr3_transient``, ``tmr3_double``
+     - A fault-free run of three cores, or a flip 3,000 to 4,000 cycles
+       after start-up and its forward recovery or rollback.
+     - 5,000
 
 5. Coverage
 ===========
@@ -1473,7 +1730,7 @@ The options are listed in the table below.
      - skew written to SKEW, 0 to 3
    * - ``--cycles N``
      - program length in operations (20,000 by default, 100,000 for
-       ``stall``)
+       ``stall``), set in the rows of section 4.4
    * - ``--backpressure P``
      - chance that a system channel is not ready in a cycle
    * - ``--core-backpressure P``
@@ -1705,6 +1962,17 @@ The tests ``core_bp_s0``, ``core_bp_s2``, ``split.backpressure``, ``dr18``,
 ``dr19`` and ``dr21`` pass with their list seeds. In ``dr18`` the flip falls
 inside the window with an R beat presented on port 0, and in ``dr21`` 174
 of the checked TCM reads tell the halves apart.
+
+The 31 tests of ``top_ckpt.list`` were run by ``make run-tests`` with
+their list seeds on the 2-core build after the checkpoint store took its
+folded buffer and index, its duplicated control and its capture-fault
+handling, and all passed. The 25 tests of the store's faults were also run
+on the RTL before that change, where 24 failed. ``top.ckpt.ue_failstop_s1``
+passed there, because that RTL already stopped at once on CKPT_UE under the
+fail-stop code. The first run of ``top.ckpt.capture_skip_s2`` on the new
+store hung the close, because the word that met the end of the buffer was
+dropped, and the store now fails such a capture. These tests were not run
+in ``make coverage`` or on the 3-core build.
 
 The first runs on the complete top failed on the causes in the table
 below, and each was fixed in the design or settled in the specification.

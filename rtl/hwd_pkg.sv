@@ -347,6 +347,12 @@ package hwd_pkg;
   localparam int APB_DATA_W = 32;
 
   // --------------------------------------------------------------------------
+  // Checkpoint store sources
+  // --------------------------------------------------------------------------
+  localparam int SRC_CKPT_CTL = 30;
+  localparam int SRC_CKPT_CAP = 31;
+
+  // --------------------------------------------------------------------------
   // Forwarded control fields
   // --------------------------------------------------------------------------
   // Valids, given readies and the W last flag of a staged vector, compared
