@@ -28,10 +28,13 @@ test``.
        the 3-core fence in the testbench does not reopen after the
        27-step self-test. The cause has not been found.
    * - ``top3.transient_axi_c0``
-     - The forward recovery starts, but the testbench's fence probe (both
-       open bits) reads closed for 98 to 140 cycles after it, where no
-       fence is expected. Whether the probe must stay high while all three
-       cores are halted is not settled.
+     - The forward recovery passes every other check, but the testbench's
+       fence probe (both open bits) counts 98 to 140 closed cycles. Every
+       one of them falls inside a self-test window, the periodic ones and
+       the two of the forward recovery, where the test of the fence close
+       terms closes both copies for single cycles by design (interface
+       specification sections 5.2 and 11.4). The probe must leave the
+       windows out, and the case is with the test.
    * - ``top3.transient_axi_c1``
      - As ``top3.transient_axi_c0``.
    * - ``top3.transient_axi_c2``
@@ -56,11 +59,6 @@ test``.
      - As ``top3.transient_state_c0``.
    * - ``top3.transient_state_c2``
      - As ``top3.transient_state_c0``.
-   * - ``top3.vote_sys_first``
-     - A system majority held with one bit inverted for 400 cycles raises
-       no fault source, where source 11 or 12 is expected.
-   * - ``top3.vote_sys_second``
-     - As ``top3.vote_sys_first``.
 
 1.2 Missed targets
 ------------------
@@ -119,23 +117,15 @@ The following parts are built only in part.
 * The triple-core configuration (interface specification section 11) is
   built in part. The top has the parameter ``CORES`` and the ports of core
   2, which the 2-core build ties as section 11.1 gives them. With three
-  cores the channel forms the TCM and system majorities, core 2's inputs,
-  the per-core TCM and restore decoders and the per-core reset hold, the
-  comparator gives the verdicts, and the sequencer and the register block
-  keep the masks, counts and retirement. The build lints and elaborates,
-  and the top-level tests of ``dv/tests/cases/top3.list`` run on it with
-  the failures of section 1.1. The parts in the list below are not yet
-  built.
-
-  * Each core's inputs from a register of its own after the last shared
-    register. Core 2 takes core 0's line in the same cycle, and cores 0
-    and 1 share it at skew 0 as in the 2-core build, so a flip on that
-    line reaches all three cores.
-  * The registered TCM second majority and its compare in the next cycle.
-    The second majority is formed in the request cycle and checked by the
-    request check of the 2-core build at skew 0. A read whose voted
-    requests differ is returned with the error flag to all three cores, but
-    it raises source 21 (TCM_RD) rather than source 23 (TCM_REQ).
+  cores the channel forms the TCM and system majorities, one lock-mode
+  input line per core with its own presentation registers and ready gates,
+  the per-core TCM and restore decoders and the per-core reset hold. The
+  TCM second majority is registered and compared with the first in the
+  next cycle, and the control fields of the two system majorities are
+  compared in every cycle. The comparator gives the verdicts, and the
+  sequencer and the register block keep the masks, counts and retirement.
+  The build lints and elaborates, and the top-level tests of
+  ``dv/tests/cases/top3.list`` run on it with the failures of section 1.1.
 * A minority taken during a lock exit, before its commit, now joins the
   exit as a forward recovery (interface section 11.7). Only the unit test
   ``unit.rsq.exit_minor`` covers it, and no 3-core top-level test makes a
@@ -240,6 +230,38 @@ Triple-core build
   any cycle. The sequencer also checks the state and the count before it
   takes one, which the model leaves out, so the model allows more than
   the sequencer does.
+* The per-core input lines and the registered TCM second majority were
+  merged after the 3-core synthesis run above, so its figures are not of
+  the current RTL. Registering the second majority removes the four paths
+  into the pending-write compare that the earlier run gave, but the TCM
+  first majority and the split-mode multiplexer behind it still sit
+  between the core outputs and the port unit's readies and bank request.
+* The sequencer's halt, resume, reset, save request and hold lines, the
+  interrupt and debug request lines and the TCM read code word reach the
+  three per-core lines as one net each. A stuck net there reaches all
+  three cores alike. The code word is corrected in each core's decoder,
+  and the sequencer lines are the merged outputs of its two copies.
+* The control compare of the two system majorities raises source 11,
+  which is fail-stop by default, so a transient in a majority gate stops
+  the block where a rollback would do. No source of its own is assigned.
+* With three cores the TCM controller runs lock-mode requests on its
+  skew-1 path, so a write holds the merge slot of its bank in the cycle
+  after the request, as a 2-core write does at skew 1. The stall workload
+  of ``top3.stall`` gave STALL_CYCLES of 7,718 in 345,995 cycles (2.23%)
+  on this RTL, against 2.08% before, within the 3% target. The test takes
+  about 350 s of processor time, so on a loaded machine it can exceed the
+  runner's 600-s wall-clock limit.
+* The outstanding-transaction count of lock mode follows core 0's own
+  handshakes. Once core 0 is retired its line is held, so the count stays
+  at zero and a lock exit does not wait for transfers that cores 1 and 2
+  still have outstanding.
+* ``top3.vote_tcm_first`` and ``_second`` force strobe bits only. No test
+  yet forces an address, write-enable or valid bit of a TCM majority, so
+  the read compare (error flag to all three cores, source 23) is not
+  exercised at the top.
+* The port unit's copies for cores 1 and 2 add about 300 registers (B, R
+  and restore presentation) and one set of ready gates each. Their
+  ``keep`` nets are not yet checked in a netlist.
 
 Top
 
