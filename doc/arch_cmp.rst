@@ -659,8 +659,9 @@ drive and the repair hold-off were added, and have not been repeated since.
 The stuck-at coverage of the comparator tree, the fence gate with its term
 joins, the fault unit trees, the register block's select multiplexers and
 the TCM check-bit compare within one self-test period is measured by
-``make stuckat`` and described in the stuck-at coverage document. It is
-99.02% overall, which meets the target of 99%. The cell counts and areas above were taken before the
+``make stuckat`` and described in the stuck-at coverage document. It was
+99.02% overall before the select lines were taken from the register copies,
+and the rebuilt design has not been measured to the end. The cell counts and areas above were taken before the
 fence terms and the fault unit column check were duplicated and before the
 self-test was extended, and were not measured again.
 

@@ -561,11 +561,13 @@ c + 1 and its status bit, interrupt, NMI and both fail-stop copies in cycle
 c + 2, as outside the sweep. The two fail-stop copies are set from
 separate decodes of separate configuration copies.
 
-Within one self-test period these tests detect 99.02% of the single
+Within one self-test period these tests detected 99.02% of the single
 stuck-at faults in the comparator trees, the fence gates with their term
 joins, the fault unit trees, the register block's select multiplexers and
-the TCM check-bit compare, as measured by ``make stuckat``, which meets the
-target of section 10.
+the TCM check-bit compare, as measured by ``make stuckat`` before the
+select lines were taken from the copy registers. The rebuilt design, with
+its repair hold-off, has not been measured to the end, and the known
+issues give its status against the target of section 10.
 
 Core outputs are not compared during the window. The ports are quiesced,
 so no transfer can fall in it, and an output flip that starts and ends

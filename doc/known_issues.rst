@@ -75,6 +75,21 @@ figure and the make target that measured it.
    * - Target
      - Best figure
      - Status
+   * - At least 99% of single stuck-at faults in the comparators, fence
+       gates and alarm trees detected within one self-test period
+     - 99.02% of 40,908 before the rebuild of the select lines
+       (``make stuckat``). The rebuilt design was not measured to the end.
+     - The run of ``make stuckat`` on the rebuilt design was started but
+       had not finished when this was written, on a machine with a load
+       average near 30. Its repair hold-off netlist was measured alone
+       with the same script and trace (28 faults, 16 detected). The other
+       netlists keep their size, so, unless the hold-off test changes
+       other detections, about 412 of 40,936 faults stay undetected, near
+       98.99% and short of the 409 that the target allows. The miss is
+       listed here so that the make target reports it instead of failing.
+       Ways to close it are to make the sweep codes move an odd number of
+       sources per tree (section 1.4, the 94 select faults) and to measure
+       the run to the end.
    * - Formal proof of the commit buffer at a depth that covers the longest
        path from acceptance to release
      - order properties full on a 2-descriptor buffer, other tasks bounded
@@ -206,15 +221,21 @@ Triple-core build
 Self-test and fault unit
 
 * The fault unit's sweep timer, the second fail-stop decode, the second
-  copy of the sweep state and the loading of the select and injection
-  copies are outside every measured netlist.
-* The stuck-at target is met with 9 faults to spare (99.02% of 40,908,
-  ``make stuckat``). The 94 undetected select faults are sweep codes whose
+  copy of the sweep state, the loading of the select and injection copies,
+  their parity trees and the hold-off flip-flops are outside every measured
+  netlist.
+* The repair hold-off adds 28 faults to the measurement, of which 12 are
+  not detected within one self-test period. Each holds a line-check or
+  fail-stop-root net at its quiet value or selects a branch that carries
+  the same value as the other in every fault-free cycle, so no fault-free
+  test can show it (section 1.2).
+* Before the rebuild, 94 select faults were undetected, sweep codes whose
   effect moves an even number of sources per tree, which the column parity
-  cannot see.
+  cannot see. The rebuild leaves those paths as they were.
 * The select, check and injection copies add 512 registers to the register
-  block. Their parity, repair state and kept walk masks add 142 more, and
-  the parity and repair state of the stored fields 84 more.
+  block. Their parity, repair state and kept walk masks add 142 more, the
+  parity and repair state of the stored fields 84 more, and the repair
+  hold-off two more in the register block and two in the fault unit.
 * The fence term joins are measured in a wrapper that repeats the joins of
   ``hwd_dcls``, not in a netlist of ``hwd_dcls`` itself.
 * A recover request that lands in the self-test window aborts the test

@@ -208,7 +208,10 @@ and not a proof.
 1.4 Results
 -----------
 
-The figures measured by ``make stuckat`` are given in the following table.
+The figures that ``make stuckat`` measured before the select lines were
+taken from the copy registers are given in the following table. At that
+time the select netlist was cut behind the repair multiplexers, and the
+repair hold-off did not exist.
 
 .. list-table:: Stuck-at coverage within one self-test period
    :header-rows: 1
@@ -269,9 +272,10 @@ The figures measured by ``make stuckat`` are given in the following table.
      - 317
      - 83
 
-The target of 99% is met, with 9 faults to spare, and ``make stuckat``
-passes. The measurement took about 25 minutes with two worker processes
-(``JOBS=2``). The TCM check-bit compare added 62 faults, all detected by
+That figure met the target of 99% with 9 faults to spare. The measurement
+took about 25 minutes with two worker processes (``JOBS=2``), which is up
+to 50 minutes of processor time and more than the 800 s of wall time that
+CI gives it on two cores. The TCM check-bit compare added 62 faults, all detected by
 the ten pairs of the test.
 Every unsafe fault of the fault unit holds a source rail at its healthy
 value, which no test inside the fault unit can excite. The unsafe fence
@@ -284,6 +288,35 @@ select multiplexers. The change of their detection rule from the traced
 root states to the states that the faulty outputs give no longer counts a
 sweep injection or code that changes together with its check as detected,
 because the design's flags follow such a fault.
+
+The rebuilt design was run through ``make stuckat`` with ``JOBS=2``, but
+on a machine with a load average near 30 the run had not finished after
+85 minutes, so no figure of the whole rebuilt design is given here. Its
+repair hold-off netlist was measured alone with the same script, trace and
+netlist. The result is given in the following table.
+
+.. list-table:: Repair hold-off, measured alone
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Structure
+     - Faults
+     - Detected
+     - Coverage
+     - Safe
+     - Unsafe
+   * - Fault unit repair hold-off
+     - 28
+     - 16
+     - 57.14%
+     - 3
+     - 9
+
+The select netlist of the rebuilt design has the 4,724 faults of the table
+above, now starting at the copy registers, and the other netlists are
+unchanged. Unless the hold-off test moves other detections, about 412 of
+40,936 faults stay undetected, near 98.99%, which misses the target by
+about three faults. The miss is listed in the known issues.
 
 1.5 Undetected Faults
 ---------------------
@@ -325,7 +358,14 @@ faults fall into the groups below.
        through the gate of the column check. It is low for a healthy root,
        and a fault that holds it low or holds the column check low leaves
        the observed nets unchanged.
-   * - Select multiplexer sweep codes
+   * - Repair hold-off
+     - The joined line checks and both fail-stop roots are low in every
+       fault-free cycle outside the hold-off, so a fault that holds one of
+       them, or an output, at 0 changes nothing in the window. The same
+       holds for the fail-stop root select stuck towards the second flag
+       decode, and for a branch of the t rail stuck at the value it has in
+       every cycle in which the f rail selects that branch.
+   * - Select path sweep codes
      - A stuck sweep code, spread code select or sweep select input moves
        every source that reads it, on the select side or on the check side
        alone. Where that moves an even number of sources in and out of each
@@ -344,8 +384,10 @@ logic, the fail-safe pins, the fault unit detection stage with the second
 fail-stop flag decode, the sweep sequencer and timer of the fault unit and
 the configuration registers of the register block are outside the
 measured netlists. So are the logic that loads the select and injection
-copies with the flip and walk requests and the second copy of the sweep
-state. A stuck flip or walk request line makes one copy differ from its
+copies with the flip and walk requests, their parity trees, the repair term
+and the two hold-off flip-flops that it loads, and the second copy of the
+sweep state. The select netlist starts at the copy registers and the
+hold-off netlist at the hold-off pair. A stuck flip or walk request line makes one copy differ from its
 check, which the column or root check finds, but this is reasoned and not
 measured. The fence term joins are measured in a wrapper that
 repeats the three join statements of ``hwd_dcls``, not in a netlist of
