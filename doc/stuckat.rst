@@ -291,7 +291,8 @@ because the design's flags follow such a fault.
 
 The rebuilt design was run through ``make stuckat`` with ``JOBS=2``, but
 on a machine with a load average near 30 the run had not finished after
-85 minutes, so no figure of the whole rebuilt design is given here. Its
+more than 80 minutes, so no figure of the whole rebuilt design is given
+here. Its
 repair hold-off netlist was measured alone with the same script, trace and
 netlist. The result is given in the following table.
 
