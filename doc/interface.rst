@@ -565,9 +565,9 @@ Within one self-test period these tests detected 99.02% of the single
 stuck-at faults in the comparator trees, the fence gates with their term
 joins, the fault unit trees, the register block's select multiplexers and
 the TCM check-bit compare, as measured by ``make stuckat`` before the
-select lines were taken from the copy registers. The rebuilt design, with
-its repair hold-off, has not been measured to the end, and the known
-issues give its status against the target of section 10.
+select lines were taken from the copy registers. With the lines taken from
+the copies and the repair hold-off measured as well, the figure is 98.99%
+of 40,936 faults, which misses the target of section 10 by three faults.
 
 Core outputs are not compared during the window. The ports are quiesced,
 so no transfer can fall in it, and an output flip that starts and ends

@@ -77,19 +77,15 @@ figure and the make target that measured it.
      - Status
    * - At least 99% of single stuck-at faults in the comparators, fence
        gates and alarm trees detected within one self-test period
-     - 99.02% of 40,908 before the rebuild of the select lines
-       (``make stuckat``). The rebuilt design was not measured to the end.
-     - The run of ``make stuckat`` on the rebuilt design was started but
-       had not finished when this was written, on a machine with a load
-       average near 30. Its repair hold-off netlist was measured alone
-       with the same script and trace (28 faults, 16 detected). The other
-       netlists keep their size, so, unless the hold-off test changes
-       other detections, about 412 of 40,936 faults stay undetected, near
-       98.99% and short of the 409 that the target allows. The miss is
-       listed here so that the make target reports it instead of failing.
-       Ways to close it are to make the sweep codes move an odd number of
-       sources per tree (section 1.4, the 94 select faults) and to measure
-       the run to the end.
+     - 98.99% of 40,936 (``make stuckat``), 99.02% of 40,908 before the
+       select lines were taken from the copy registers
+     - 412 faults stay undetected where the target allows 409. The select
+       paths, now measured from the copy registers, keep their 94
+       undetected faults, and the repair hold-off adds 12 that no
+       fault-free test can show. A way to close it is to make the sweep
+       codes move an odd number of sources per tree (section 1.4, the 94
+       select faults). The make target reports the miss because it is
+       listed here.
    * - Formal proof of the commit buffer at a depth that covers the longest
        path from acceptance to release
      - order properties full on a 2-descriptor buffer, other tasks bounded

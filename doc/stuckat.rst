@@ -289,14 +289,14 @@ root states to the states that the faulty outputs give no longer counts a
 sweep injection or code that changes together with its check as detected,
 because the design's flags follow such a fault.
 
-The rebuilt design was run through ``make stuckat`` with ``JOBS=2``, but
-on a machine with a load average near 30 the run had not finished after
-more than 80 minutes, so no figure of the whole rebuilt design is given
-here. Its
-repair hold-off netlist was measured alone with the same script, trace and
-netlist. The result is given in the following table.
+The rebuilt design, with the select netlist starting at the copy
+registers and the repair hold-off measured as a structure of its own, gives
+the figures in the following table (``make stuckat``, ``JOBS=2``). The run
+took 70 minutes on a machine with a load average near 30 and 1,191 s of
+processor time, more than the 800 s of wall time that CI gives it on two
+cores.
 
-.. list-table:: Repair hold-off, measured alone
+.. list-table:: Stuck-at coverage of the rebuilt design
    :header-rows: 1
    :widths: 40 12 12 12 12 12
 
@@ -306,18 +306,66 @@ netlist. The result is given in the following table.
      - Coverage
      - Safe
      - Unsafe
+   * - Comparator tree
+     - 12,326
+     - 12,253
+     - 99.41%
+     - 73
+     - 0
+   * - Fence gate, probe and term joins
+     - 250
+     - 209
+     - 83.60%
+     - 40
+     - 1
+   * - Fault unit, reaction trees
+     - 10,190
+     - 10,170
+     - 99.80%
+     - 20
+     - 0
+   * - Fault unit, leaf phase, injection and parity
+     - 5,292
+     - 5,120
+     - 96.75%
+     - 90
+     - 82
+   * - Fault unit, reaction select
+     - 8,064
+     - 8,064
+     - 100.00%
+     - 0
+     - 0
+   * - Register block select paths
+     - 4,724
+     - 4,630
+     - 98.01%
+     - 94
+     - 0
    * - Fault unit repair hold-off
      - 28
      - 16
      - 57.14%
      - 3
      - 9
+   * - TCM check-bit compare
+     - 62
+     - 62
+     - 100.00%
+     - 0
+     - 0
+   * - All
+     - 40,936
+     - 40,524
+     - 98.99%
+     - 320
+     - 92
 
-The select netlist of the rebuilt design has the 4,724 faults of the table
-above, now starting at the copy registers, and the other netlists are
-unchanged. Unless the hold-off test moves other detections, about 412 of
-40,936 faults stay undetected, near 98.99%, which misses the target by
-about three faults. The miss is listed in the known issues.
+The target of 99% is missed by three faults (409 undetected are allowed,
+412 remain), and the miss is listed in the known issues. The select paths
+keep their 94 undetected faults now that they start at the copy
+registers, and the 12 undetected faults of the hold-off make the
+difference.
 
 1.5 Undetected Faults
 ---------------------
