@@ -73,6 +73,17 @@ figure and the make target that measured it.
    * - Target
      - Best figure
      - Status
+   * - At least 99% of single stuck-at faults in the comparators, fence
+       gates and alarm trees detected within one self-test period
+     - 98.99% of 40,936 (``make stuckat``), 99.02% of 40,908 before the
+       select lines were taken from the copy registers
+     - 412 faults stay undetected where the target allows 409. The select
+       paths, now measured from the copy registers, keep their 94
+       undetected faults, and the repair hold-off adds 12 that no
+       fault-free test can show. A way to close it is to make the sweep
+       codes move an odd number of sources per tree (section 1.4, the 94
+       select faults). The make target reports the miss because it is
+       listed here.
    * - Formal proof of the commit buffer at a depth that covers the longest
        path from acceptance to release
      - order properties full on a 2-descriptor buffer, other tasks bounded
@@ -278,15 +289,21 @@ Self-test and fault unit
   an edit of a table must keep the two in step. Only the unit and top
   self-tests check that they agree.
 * The fault unit's sweep timer, the second fail-stop decode, the second
-  copy of the sweep state and the loading of the select and injection
-  copies are outside every measured netlist.
-* The stuck-at target is met with 9 faults to spare (99.02% of 40,908,
-  ``make stuckat``). The 94 undetected select faults are sweep codes whose
+  copy of the sweep state, the loading of the select and injection copies,
+  their parity trees and the hold-off flip-flops are outside every measured
+  netlist.
+* The repair hold-off adds 28 faults to the measurement, of which 12 are
+  not detected within one self-test period. Each holds a line-check or
+  fail-stop-root net at its quiet value or selects a branch that carries
+  the same value as the other in every fault-free cycle, so no fault-free
+  test can show it (section 1.2).
+* Before the rebuild, 94 select faults were undetected, sweep codes whose
   effect moves an even number of sources per tree, which the column parity
-  cannot see.
+  cannot see. The rebuild leaves those paths as they were.
 * The select, check and injection copies add 512 registers to the register
-  block. Their parity, repair state and kept walk masks add 142 more, and
-  the parity and repair state of the stored fields 84 more.
+  block. Their parity, repair state and kept walk masks add 142 more, the
+  parity and repair state of the stored fields 84 more, and the repair
+  hold-off two more in the register block and two in the fault unit.
 * The fence term joins are measured in a wrapper that repeats the joins of
   ``hwd_dcls``, not in a netlist of ``hwd_dcls`` itself.
 * A recover request that lands in the self-test window aborts the test

@@ -208,7 +208,10 @@ and not a proof.
 1.4 Results
 -----------
 
-The figures measured by ``make stuckat`` are given in the following table.
+The figures that ``make stuckat`` measured before the select lines were
+taken from the copy registers are given in the following table. At that
+time the select netlist was cut behind the repair multiplexers, and the
+repair hold-off did not exist.
 
 .. list-table:: Stuck-at coverage within one self-test period
    :header-rows: 1
@@ -269,9 +272,10 @@ The figures measured by ``make stuckat`` are given in the following table.
      - 317
      - 83
 
-The target of 99% is met, with 9 faults to spare, and ``make stuckat``
-passes. The measurement took about 25 minutes with two worker processes
-(``JOBS=2``). The TCM check-bit compare added 62 faults, all detected by
+That figure met the target of 99% with 9 faults to spare. The measurement
+took about 25 minutes with two worker processes (``JOBS=2``), which is up
+to 50 minutes of processor time and more than the 800 s of wall time that
+CI gives it on two cores. The TCM check-bit compare added 62 faults, all detected by
 the ten pairs of the test.
 Every unsafe fault of the fault unit holds a source rail at its healthy
 value, which no test inside the fault unit can excite. The unsafe fence
@@ -284,6 +288,84 @@ select multiplexers. The change of their detection rule from the traced
 root states to the states that the faulty outputs give no longer counts a
 sweep injection or code that changes together with its check as detected,
 because the design's flags follow such a fault.
+
+The rebuilt design, with the select netlist starting at the copy
+registers and the repair hold-off measured as a structure of its own, gives
+the figures in the following table (``make stuckat``, ``JOBS=2``). The run
+took 70 minutes on a machine with a load average near 30 and 1,191 s of
+processor time, more than the 800 s of wall time that CI gives it on two
+cores.
+
+.. list-table:: Stuck-at coverage of the rebuilt design
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Structure
+     - Faults
+     - Detected
+     - Coverage
+     - Safe
+     - Unsafe
+   * - Comparator tree
+     - 12,326
+     - 12,253
+     - 99.41%
+     - 73
+     - 0
+   * - Fence gate, probe and term joins
+     - 250
+     - 209
+     - 83.60%
+     - 40
+     - 1
+   * - Fault unit, reaction trees
+     - 10,190
+     - 10,170
+     - 99.80%
+     - 20
+     - 0
+   * - Fault unit, leaf phase, injection and parity
+     - 5,292
+     - 5,120
+     - 96.75%
+     - 90
+     - 82
+   * - Fault unit, reaction select
+     - 8,064
+     - 8,064
+     - 100.00%
+     - 0
+     - 0
+   * - Register block select paths
+     - 4,724
+     - 4,630
+     - 98.01%
+     - 94
+     - 0
+   * - Fault unit repair hold-off
+     - 28
+     - 16
+     - 57.14%
+     - 3
+     - 9
+   * - TCM check-bit compare
+     - 62
+     - 62
+     - 100.00%
+     - 0
+     - 0
+   * - All
+     - 40,936
+     - 40,524
+     - 98.99%
+     - 320
+     - 92
+
+The target of 99% is missed by three faults (409 undetected are allowed,
+412 remain), and the miss is listed in the known issues. The select paths
+keep their 94 undetected faults now that they start at the copy
+registers, and the 12 undetected faults of the hold-off make the
+difference.
 
 1.5 Undetected Faults
 ---------------------
@@ -325,7 +407,14 @@ faults fall into the groups below.
        through the gate of the column check. It is low for a healthy root,
        and a fault that holds it low or holds the column check low leaves
        the observed nets unchanged.
-   * - Select multiplexer sweep codes
+   * - Repair hold-off
+     - The joined line checks and both fail-stop roots are low in every
+       fault-free cycle outside the hold-off, so a fault that holds one of
+       them, or an output, at 0 changes nothing in the window. The same
+       holds for the fail-stop root select stuck towards the second flag
+       decode, and for a branch of the t rail stuck at the value it has in
+       every cycle in which the f rail selects that branch.
+   * - Select path sweep codes
      - A stuck sweep code, spread code select or sweep select input moves
        every source that reads it, on the select side or on the check side
        alone. Where that moves an even number of sources in and out of each
@@ -344,8 +433,10 @@ logic, the fail-safe pins, the fault unit detection stage with the second
 fail-stop flag decode, the sweep sequencer and timer of the fault unit and
 the configuration registers of the register block are outside the
 measured netlists. So are the logic that loads the select and injection
-copies with the flip and walk requests and the second copy of the sweep
-state. A stuck flip or walk request line makes one copy differ from its
+copies with the flip and walk requests, their parity trees, the repair term
+and the two hold-off flip-flops that it loads, and the second copy of the
+sweep state. The select netlist starts at the copy registers and the
+hold-off netlist at the hold-off pair. A stuck flip or walk request line makes one copy differ from its
 check, which the column or root check finds, but this is reasoned and not
 measured. The fence term joins are measured in a wrapper that
 repeats the three join statements of ``hwd_dcls``, not in a netlist of
