@@ -181,9 +181,11 @@ void TmrModel::minority(int core, TmrOutcome &o) {
   uint8_t bit = uint8_t(1u << core);
   o.core      = core;
   o.sources |= 1ull << (SRC_MINOR0 + core);
+  // The name of the minority sets the mask, and no forward recovery follows
+  // to clear it, so the mask stays until the next recovery.
   if (count_[size_t(core)] + 1 >= fail_count_) {
     retired_ |= bit;
-    mask_ &= uint8_t(~bit);
+    mask_ |= bit;
     count_[size_t(core)] = fail_count_;
     o.action             = TmrAction::RETIRE;
     return;

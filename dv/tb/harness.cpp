@@ -13,6 +13,8 @@
 #include "verilated.h"
 
 extern "C" int tb_core_count() __attribute__((weak));
+extern "C" int tb_core_mask() __attribute__((weak));
+extern "C" int tb_core_hold() __attribute__((weak));
 
 namespace hwd {
 
@@ -454,6 +456,14 @@ void Harness::sample_and_step() {
   SAMPLE_SYSTEM(s0, sys[0])
   SAMPLE_SYSTEM(s1, sys[1])
   bool in_reset = rst_asserted_;
+  if (core_count_ == 3 && tb_core_mask && tb_core_hold) {
+    svScope scope = svGetScopeFromName("TOP.hwd_tb_top");
+    if (scope) {
+      svSetScope(scope);
+      core_mask_ = uint8_t(tb_core_mask() & 7);
+      core_hold_ = uint8_t(tb_core_hold() & 7);
+    }
+  }
   for (int port = 0; port < 2; ++port) {
     sys_req_[port] = sys[port];
     sys_rsp_[port] = system_[port]->out();
@@ -540,7 +550,9 @@ void Harness::sample_and_step() {
   }
 
   // Reference checks of what the cores made and what left
-  if (!in_reset && !split_) {
+  if (!in_reset && !split_ && core_count_ == 3) {
+    release_triple(sys);
+  } else if (!in_reset && !split_) {
     for (int c = 0; c < 2; ++c) {
       const CoreOut &o  = core_driven_[c];
       const CoreIn  &in = core_in_[c];
@@ -587,9 +599,13 @@ void Harness::sample_and_step() {
   if (!in_reset) {
     // Save words of the capture core form the capture, a commit makes it the
     // checkpoint, and every restore must stream the checkpoint back.
-    const CoreOut &o0   = core_driven_[0];
-    const CoreOut &from = core_driven_[capture_core_];
-    const CoreIn  &feed = core_in_[capture_core_];
+    // A retired core 0 gets no restore, so another core's stream is checked
+    int lead = 0;
+    while (lead < core_count_ - 1 && (core_hold_ >> lead & 1)) lead++;
+    const CoreOut &o0   = core_driven_[lead];
+    const CoreIn  &rin  = core_in_[lead];
+    const CoreOut &from = core_driven_[capture_source()];
+    const CoreIn  &feed = core_in_[capture_source()];
     if (from.save_valid && feed.save_ready) {
       if (capture_.size() >= STATE_WORDS) capture_.clear();
       capture_.push_back(from.save_data);
@@ -597,15 +613,15 @@ void Harness::sample_and_step() {
     if (!feed.save_req && !from.save_valid && capture_.size() < STATE_WORDS) capture_.clear();
     // A recovery that starts during a restore puts the cores in reset, and
     // the next restore streams the checkpoint from its first word.
-    if (!in0.rst_n) restore_index_ = 0;
-    if (in0.rest_valid && o0.rest_ready) {
+    if (!rin.rst_n) restore_index_ = 0;
+    if (rin.rest_valid && o0.rest_ready) {
       if (checkpoint_.empty()) {
-        if (!in0.rest_last) fail("restore of the empty checkpoint is longer than one word");
-      } else if (restore_index_ >= checkpoint_.size() || in0.rest_data != checkpoint_[restore_index_]) {
+        if (!rin.rest_last) fail("restore of the empty checkpoint is longer than one word");
+      } else if (restore_index_ >= checkpoint_.size() || rin.rest_data != checkpoint_[restore_index_]) {
         fail("restore word " + std::to_string(restore_index_) + " differs from the committed checkpoint");
       }
       restore_index_++;
-      if (in0.rest_last) {
+      if (rin.rest_last) {
         if (!checkpoint_.empty() && restore_index_ != checkpoint_.size())
           fail("restore of " + std::to_string(restore_index_) + " words, the checkpoint has " +
                std::to_string(checkpoint_.size()));
@@ -697,10 +713,80 @@ void Harness::sample_and_step() {
     apb_wait_         = 0;
   }
 
+  if (top_->o_tb_discard) discards_++;
+
   // Models
+  if (input_hook_)
+    for (int c = 0; c < core_count_; ++c) input_hook_(c, core_in_[c]);
   for (int c = 0; c < core_count_; ++c) cores_[c]->step(core_in_[c]);
   for (int s = 0; s < 2; ++s) system_[s]->step(sys[s]);
 }
+
+// ----------------------------------------------------------------------------
+// Three cores
+// ----------------------------------------------------------------------------
+// The capture is formed from the cores that are not set aside, so a masked
+// core's save stream is not taken as the checkpoint.
+int Harness::capture_source() const {
+  if (core_count_ != 3) return capture_core_;
+  uint8_t excluded = core_mask_ | core_hold_;
+  if (!(excluded >> capture_core_ & 1)) return capture_core_;
+  for (int c = 0; c < 3; ++c)
+    if (!(excluded >> c & 1)) return c;
+  return capture_core_;
+}
+
+// Every core gets the same readies, so each transfer is recorded once with
+// the bitwise majority of the three cores' values, for both records.
+void Harness::release_triple(const std::array<AxiReq, 2> &sys) {
+  int lead = -1;
+  for (int c = 0; c < 3 && lead < 0; ++c)
+    if (core_in_[c].rst_n && !(core_hold_ >> c & 1)) lead = c;
+  if (lead >= 0) {
+    CoreOut voted    = core_driven_[0];
+    const CoreOut &a = core_driven_[0], &b = core_driven_[1], &c = core_driven_[2];
+    auto bit = [](bool x, bool y, bool z) { return (x && y) || (x && z) || (y && z); };
+    auto ax  = [](const AxiAx &x, const AxiAx &y, const AxiAx &z) {
+      auto m = [](uint64_t p, uint64_t q, uint64_t r) { return (p & q) | (p & r) | (q & r); };
+      AxiAx v;
+      v.id    = uint8_t(m(x.id, y.id, z.id));
+      v.addr  = m(x.addr, y.addr, z.addr);
+      v.len   = uint8_t(m(x.len, y.len, z.len));
+      v.size  = uint8_t(m(x.size, y.size, z.size));
+      v.burst = uint8_t(m(x.burst, y.burst, z.burst));
+      v.lock  = uint8_t(m(x.lock, y.lock, z.lock));
+      v.cache = uint8_t(m(x.cache, y.cache, z.cache));
+      v.prot  = uint8_t(m(x.prot, y.prot, z.prot));
+      v.qos   = uint8_t(m(x.qos, y.qos, z.qos));
+      return v;
+    };
+    voted.aw_valid = bit(a.aw_valid, b.aw_valid, c.aw_valid);
+    voted.aw       = ax(a.aw, b.aw, c.aw);
+    voted.w_valid  = bit(a.w_valid, b.w_valid, c.w_valid);
+    voted.w.data   = (a.w.data & b.w.data) | (a.w.data & c.w.data) | (b.w.data & c.w.data);
+    voted.w.strb   = uint8_t((a.w.strb & b.w.strb) | (a.w.strb & c.w.strb) | (b.w.strb & c.w.strb));
+    voted.w.last   = bit(a.w.last, b.w.last, c.w.last);
+    voted.ar_valid = bit(a.ar_valid, b.ar_valid, c.ar_valid);
+    voted.ar       = ax(a.ar, b.ar, c.ar);
+    const CoreIn &in = core_in_[lead];
+    for (int copy = 0; copy < 2; ++copy) {
+      if (voted.aw_valid && in.aw_ready)
+        release_.core_aw(copy, voted.aw, cycle_, regs_.in_ni_region(voted.aw.addr));
+      if (voted.w_valid && in.w_ready) release_.core_w(copy, voted.w);
+      if (voted.ar_valid && in.ar_ready) release_.core_ar(copy, voted.ar, cycle_);
+    }
+  }
+  const AxiRsp &r0 = system_[0]->out();
+  if (sys[0].aw_valid && r0.aw_ready) release_.sys_aw(sys[0].aw, cycle_);
+  if (sys[0].w_valid && r0.w_ready) release_.sys_w(sys[0].w, cycle_);
+  if (sys[0].ar_valid && r0.ar_ready) release_.sys_ar(sys[0].ar, cycle_);
+  if (r0.r_valid && sys[0].r_ready && r0.r_last) release_.sys_r_last(r0.r_id);
+  if (sys[1].aw_valid || sys[1].w_valid || sys[1].ar_valid) fail("system port 1 presents a request in lock mode");
+  if (top_->o_tb_discard) release_.discard();
+  if (failstop()) release_.failstop();
+}
+
+int Harness::seq_state() const { return top_->o_tb_seq_state; }
 
 // ----------------------------------------------------------------------------
 // APB

@@ -212,6 +212,17 @@ class Harness {
   // on core 1 S cycles later
   void idle_payload_noise(bool on) { idle_noise_ = on; }
 
+  // Three cores: the cores that the sequencer sets aside (masked) and holds in
+  // reset (retired), bit N for core N, read in the last cycle
+  uint8_t core_mask() const { return core_mask_; }
+  uint8_t core_hold() const { return core_hold_; }
+  int seq_state() const;
+  uint64_t discards() const { return discards_; }
+  // Changes what one core takes from the block, after sampling and before the
+  // core model steps
+  using InputHook = std::function<void(int core, CoreIn &in)>;
+  void set_input_hook(const InputHook &hook) { input_hook_ = hook; }
+
   // End of test: close the last epoch, drain, compare with the expected run
   void finish(const Expected &expected, bool expect_clean);
   void check_no_corruption();
@@ -338,6 +349,14 @@ class Harness {
   std::vector<uint8_t> window_history_;
   std::array<bool, 2> core_released_{false, false};
   std::array<uint64_t, 2> core_release_cycle_{0, 0};
+
+  // Three cores
+  uint8_t   core_mask_ = 0;
+  uint8_t   core_hold_ = 0;
+  uint64_t  discards_  = 0;
+  InputHook input_hook_;
+  int  capture_source() const;
+  void release_triple(const std::array<AxiReq, 2> &sys);
 
   std::vector<std::string> failures_;
 };

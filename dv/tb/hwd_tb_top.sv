@@ -1422,4 +1422,63 @@ module hwd_tb_top
     return 1;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Masks, held cores and comparator registers of three cores
+  // --------------------------------------------------------------------------
+  export "DPI-C" function tb_core_mask;
+  export "DPI-C" function tb_core_hold;
+  export "DPI-C" function tb_cmp_stuck;
+
+  // Cores set aside by the sequencer (bit N core N), and cores held in reset
+  // beyond the common reset (retired)
+`ifndef GATE_LEVEL
+  function automatic int tb_core_mask();
+    return int'(u_dut.u_chan.i_mask);
+  endfunction
+
+  function automatic int tb_core_hold();
+    return int'(u_dut.u_chan.i_core_hold);
+  endfunction
+`else
+  function automatic int tb_core_mask();
+    return 0;
+  endfunction
+
+  function automatic int tb_core_hold();
+    return 0;
+  endfunction
+`endif
+
+  // The vector register of core N in comparator copy k is held equal to that
+  // of core N + 1 (mod 3), so the tree of core N in that copy sees no
+  // difference. Bit 3k + N of the enable word selects the register.
+  logic [5:0] cmp_stuck_on = '0;
+
+`ifndef GATE_LEVEL
+  if (VOTE_CORES == 3) begin : g_cmp_stuck
+    always @(*) begin
+      if (cmp_stuck_on[0]) force u_dut.u_cmp.copy0_a_r = u_dut.u_cmp.copy0_b_r;
+      else release u_dut.u_cmp.copy0_a_r;
+      if (cmp_stuck_on[1]) force u_dut.u_cmp.copy0_b_r = u_dut.u_cmp.g_triple.copy0_c_r;
+      else release u_dut.u_cmp.copy0_b_r;
+      if (cmp_stuck_on[2]) force u_dut.u_cmp.g_triple.copy0_c_r = u_dut.u_cmp.copy0_a_r;
+      else release u_dut.u_cmp.g_triple.copy0_c_r;
+      if (cmp_stuck_on[3]) force u_dut.u_cmp.copy1_a_n_r = u_dut.u_cmp.copy1_b_n_r;
+      else release u_dut.u_cmp.copy1_a_n_r;
+      if (cmp_stuck_on[4]) force u_dut.u_cmp.copy1_b_n_r = u_dut.u_cmp.g_triple.copy1_c_n_r;
+      else release u_dut.u_cmp.copy1_b_n_r;
+      if (cmp_stuck_on[5]) force u_dut.u_cmp.g_triple.copy1_c_n_r = u_dut.u_cmp.copy1_a_n_r;
+      else release u_dut.u_cmp.g_triple.copy1_c_n_r;
+    end
+  end
+`endif
+
+  // Called as tb_cmp_stuck(copy, core, enable). Returns 0 where the build has
+  // no third core.
+  function automatic int tb_cmp_stuck(input int copy, input int core, input int enable);
+    if (VOTE_CORES != 3 || copy < 0 || copy > 1 || core < 0 || core > 2) return 0;
+    cmp_stuck_on[3*copy+core] = enable != 0;
+    return 1;
+  endfunction
+
 endmodule

@@ -413,7 +413,9 @@ void check_policy(Failures &failures) {
   TmrOutcome o = m.step(minority(1));
   if (o.action != TmrAction::RETIRE || m.retired() != 2 || m.count(1) != 4)
     fail(std::string("fourth minority gave ") + action_name(o.action));
-  if (m.core_status() != (0x2u << 4 | 4u << 12)) fail("CORE_STATUS after retirement");
+  // The name of the retiring minority sets the mask, which the next recovery
+  // clears.
+  if (m.core_status() != (0x2u | 0x2u << 4 | 4u << 12)) fail("CORE_STATUS after retirement");
   uint64_t expected_status = 1ull << SRC_MINOR1 | 1ull << SRC_RETIRE1;
   if (m.status() != expected_status) fail("sources after retirement");
   if (m.step(pass).sources != 1ull << SRC_RETIRE1) fail("RETIRE1 not held raised");
