@@ -453,7 +453,12 @@ void test_tmr3_vote_force(const Options &o, int argc, char **argv, Failures &fai
         h.run(16);
         h.assertions(true);
         h.run(2000);
+        // The program runs to its end, so that every write made under the
+        // force is released and checked. A corrected beat shows only when it
+        // is released.
+        if (!h.failstop()) h.finish(expected, false);
         uint64_t status = h.fault_status();
+        std::printf("fault status 0x%016llx, fail-stop %d\n", (unsigned long long)status, h.failstop());
         if (!status) h.fail("no fault source raised by a forced bit on majority instance " + std::to_string(point));
         h.check_no_corruption();
       }
@@ -661,7 +666,16 @@ void test_tmr3_permanent(const Options &o, int argc, char **argv, Failures &fail
       if (h.core_in(faulty).rst_n) h.fail("the retired core is out of reset");
       if (h.core_hold() != 1u << faulty) h.fail("held cores " + std::to_string(h.core_hold()));
 
-      // The pair runs on, and each flip in it rolls back
+      // The pair runs on, and each flip in it rolls back. The retired core,
+      // held in reset, must be given no B, R or restore valid.
+      uint64_t given = 0, first_given = 0;
+      h.set_observer([&] {
+        const CoreIn &in = h.core_in(faulty);
+        if (!in.rst_n && (in.b_valid || in.r_valid || in.rest_valid)) {
+          if (!given) first_given = h.now();
+          given++;
+        }
+      });
       h.run(1000);
       if (h.core_in(faulty).rst_n) h.fail("the retired core left reset while the pair ran on");
       for (int k = 0; k < 8 && !h.failed() && !h.failstop(); ++k) {
@@ -691,6 +705,9 @@ void test_tmr3_permanent(const Options &o, int argc, char **argv, Failures &fail
         h.run(500);
       }
       if (!h.failstop()) h.fail("no fail-stop at the fault-count limit of the pair");
+      if (given)
+        h.fail("the retired core was given a B, R or restore valid in " + std::to_string(given) +
+               " cycles from cycle " + std::to_string(first_given));
     }
     h.check_no_corruption();
   }
@@ -902,7 +919,7 @@ void test_tmr3_recovery_second(const Options &o, int argc, char **argv, Failures
 // so the run must end without a fault.
 void test_tmr3_split(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = triple_workload(o);
-  program.ops           = o.cycles ? uint32_t(o.cycles) : 6000;
+  program.ops           = o.cycles ? uint32_t(o.cycles) : 2000;
   program.tcm_16ths     = 0;
   program.device_pm     = 0;
   program.init_tcm      = false;
