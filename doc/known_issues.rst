@@ -27,40 +27,40 @@ test``.
      - Passes in ``make test``. In the Verilator build of ``make coverage``
        the 3-core fence in the testbench does not reopen after the
        27-step self-test. The cause has not been found.
-   * - ``top3.transient_axi_c0``
-     - The forward recovery starts, but the testbench's fence probe (both
-       open bits) reads closed for 200 to 260 cycles after it, where no
-       fence is expected. Whether the probe must stay high while all three
-       cores are halted is not settled.
-   * - ``top3.transient_axi_c1``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_axi_c2``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_tcm_c0``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_tcm_c1``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_tcm_c2``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_save_c0``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_save_c1``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_save_c2``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_state_c0``
-     - The harness checks every restore word against core 0's committed
-       checkpoint, which a forward recovery does not restore, so the check
-       fails on the state that the majority cores send.
-   * - ``top3.transient_state_c1``
-     - As ``top3.transient_state_c0``.
-   * - ``top3.transient_state_c2``
-     - As ``top3.transient_state_c0``.
    * - ``top3.vote_sys_first``
-     - A system majority held with one bit inverted for 400 cycles raises
-       no fault source, where source 11 or 12 is expected.
+     - A bit of the system first majority (``u_chan.g_sys_vote.sys_first``)
+       held inverted for 400 cycles through ``tb_vote_force`` raises no
+       fault source, and the images after the program's end equal the
+       reference run, so the forced bit changes nothing that leaves. The
+       forced bit here is handshake bit 6 of the compared vector. Whether the
+       named net feeds the forward pipeline and the check bits is asked of
+       the design, and the test stays as it is until then.
    * - ``top3.vote_sys_second``
-     - As ``top3.vote_sys_first``.
+     - As ``top3.vote_sys_first``, on the system second majority and
+       handshake bit 7.
+   * - ``top3.vote_sys_first_addr``
+     - As ``top3.vote_sys_first``, on write address bit 5. No write went to
+       a wrong address and no source was raised.
+   * - ``top3.vote_sys_second_addr``
+     - As ``top3.vote_sys_first_addr``, on the system second majority.
+   * - ``top3.vote_sys_first_data``
+     - As ``top3.vote_sys_first``, on write data bit 3, where source 10 is
+       expected when the beat is released.
+   * - ``top3.vote_sys_second_data``
+     - As ``top3.vote_sys_first_data``, on the system second majority.
+   * - ``top3.permanent_c0``
+     - Retirement, the pair's three rollbacks and the fail-stop follow the
+       model, but in each rollback the retired core's port carries
+       ``o_cN_rest_valid`` for the 256 restore words while its reset is
+       held, where interface specification sections 3.1 and 11.1 give a
+       held core no restore valid. For core 0 this also trips the
+       testbench's hold assertion on ``o_c0_rest_valid``, which ends the
+       test before the pair's flips.
+   * - ``top3.permanent_c1``
+     - As ``top3.permanent_c0``, for core 1 (768 cycles with a restore
+       valid over three rollbacks).
+   * - ``top3.permanent_c2``
+     - As ``top3.permanent_c1``, for core 2.
 
 1.2 Missed targets
 ------------------
@@ -139,21 +139,10 @@ The following parts are built only in part.
   bound are checked by the unit tests and not proved, and ``fv_rsq`` runs
   on the 2-core build only.
 
-* The 3-core tests in the list below are not yet written. The harness
-  drives and checks three cores, so each can be added as a row of
-  ``dv/tests/cases/top3.list``.
-
-  * A second core's transient in each step of a forward recovery.
-  * A permanent fault in one core through retirement to fail-stop.
-  * A comparator copy stuck at equal, found by the next self-test.
-  * An uncorrectable word in one core's TCM decoder.
-  * The corner cases of the requirements on three cores.
-  * The split-mode round trip from each source core.
-
-* ``tmr3_transient`` prints the cycles from the flip to the first read of
-  a nonzero RESYNC_COUNT, which counts recoveries started, so the printed
-  figure is the start of the forward recovery and not its end, and the
-  1,500-cycle bound is not checked.
+* ``tmr3_tcm_decoder`` runs for cores 1 and 2 only. The harness takes core
+  0's loads as the reference of the images, and the load that takes the
+  uncorrectable word is not executed again by a forward recovery, so a run
+  on core 0 would fail on its own load record.
 * ``make coverage`` counts only the 2-core harness. The tests of
   ``top3.list`` are named in its report and not run there, so the lines that
   only the 3-core build elaborates are not measured.
@@ -185,6 +174,35 @@ Tests of the corrections after release 1.0
 
 Triple-core build
 
+* Interface specification section 11.4 says that the fence stays open
+  throughout a forward recovery, while its steps 4 and 11 run the self-test,
+  which closes both fence copies for single cycles to test them and leaves
+  them to the REOPEN state to open again (one cycle in the measured runs).
+  The tests of a minority accept a closed fence in the self-test window and
+  in REOPEN only, and require the fail-safe pins to toggle in every cycle.
+* The uncorrectable word of ``tmr3_tcm_decoder`` is given at the core's
+  input by the harness, after the block's decoder. The core's outputs
+  then differ as they would for a word that its own decoder flags, but the
+  block's per-core decoder flags and the vote of source 21 do not see it, so
+  the test shows only that a differing core is handled as a minority.
+* ``tmr3_cmp_stuck`` holds the vector register of one core in one copy equal
+  to the next core's register. A fault on a tree output or in the verdict
+  stage of one copy is not injected at the top.
+* The interface specification does not say whether CORE_STATUS.MASK keeps
+  the bit of a retired core. The reference model follows section 9.5 of
+  the triple-core architecture, in which the name of the minority sets the
+  mask and only a forward recovery or a recovery clears it, and the RTL
+  agrees.
+* ``top3.stall`` runs 343,000 cycles, about 260 s of CPU time. On a loaded
+  machine it reached the runner's 600-s wall-clock limit, which is then
+  reported as a failure although the workload has not ended.
+* The transient, double, smoke and majority-force tests of three cores run
+  the 12,000-operation program to its end, about 50,000 cycles each, and
+  the majority-force tests 6,000 operations.
+* Output flips in step 4 of a forward recovery (the self-test window) are
+  not compared by design, so ``tmr3_forward_step`` flips a state word of
+  the second core there, which shows in the capture of step 6. The rows of
+  steps 1 to 11 each place one flip, at the start of the step.
 * The 3-core build has been neither synthesized nor timed. Its TCM first
   majority and the split-mode multiplexer behind it sit between the core
   outputs and the port unit's readies and bank request, which are already

@@ -420,6 +420,20 @@ Faults are injected by the means listed in the table below.
    * - Checkpoint buffer
      - Data and check bits of one word of the active buffer inverted in the
        macro array, through ``tb_ckpt_flip``.
+   * - Majority instance (3 cores)
+     - ``force`` of one output bit of a TCM, system or comparator majority
+       (``u_chan.g_tcm_vote.port_vote.tcm``, ``u_chan.g_tcm_vote.tcm_second``,
+       ``u_chan.g_sys_vote.sys_first``, ``u_chan.g_sys_vote.sys_second``,
+       ``u_cmp.g_triple.copy0_major``, ``u_cmp.g_triple.copy1_major_n``) to
+       the inverse of the instance's majority, through ``tb_vote_force``.
+   * - Comparator register (3 cores)
+     - ``force`` of the vector register of core N in comparator copy k
+       (``u_cmp.copy0_a_r``, ``u_cmp.copy0_b_r``,
+       ``u_cmp.g_triple.copy0_c_r`` and the inverted ``copy1`` registers)
+       to the register of core N + 1, through ``tb_cmp_stuck``.
+   * - Core input
+     - A value changed in what one core's model takes from the block, after
+       the harness has sampled it.
 
 The assertions of the design state fault-free behaviour, and several of them
 watch the nets that the campaign forces. They are switched off from the
@@ -1064,8 +1078,28 @@ on the 2-core harness unchanged. The harness reads the core count from the
 testbench, drives core 2 from a third program model and checks every cycle
 that the TCM requests, the TCM responses, the resets and the halt requests
 of cores 1 and 2 equal those of core 0 until a fault is injected. Expected
-images come from the fault-free reference run. The tests are given in the
-table below.
+images come from the fault-free reference run, and expected counts, masks
+and actions from the 3-core reference model (``dv/model/tmr_model.*``).
+
+With three cores the harness records each transfer that the cores make
+with the bitwise majority of their three values, because that is what the
+block may admit. The reference checkpoint is formed from the save stream of
+a core that the sequencer neither masks nor holds in reset, so a forward
+recovery is checked against the state of the two remaining cores. Restore
+words are checked on the first core that is not retired. The testbench
+gives the harness the mask and the held cores from the channel's ports
+``i_mask`` and ``i_core_hold``.
+
+A forward recovery is measured from the first cycle in which the driven
+outputs of two cores out of reset differ to the cycle in which the resume
+reaches the cores. Its bound is 1,500 cycles plus the wait, taken as the
+cycles by which the halt exceeded its own 17. The fence is counted as
+closed when either open bit is low. The self-test closes both copies for
+single cycles to test them and the REOPEN state opens them again, so the
+tests of a minority accept a closed fence in the self-test window and in
+REOPEN and fail on any other closed cycle, on any cycle without a toggle
+of the fail-safe pins and on any discard. The tests are given in the table
+below.
 
 .. list-table:: Triple-core tests
    :header-rows: 1
@@ -1080,25 +1114,81 @@ table below.
    * - ``tmr3_transient``
      - A one-cycle flip in the core given by ``--source`` on ``axi.ar[20]``,
        ``tcm.wdata[0]`` or ``save.data[17]``, or on a seeded state word
-       (``--filter``), outside a self-test window. The fence must stay
-       open, and one forward recovery must start within 1,500 cycles plus
-       the wait. The cycles from the flip to the first nonzero
-       RESYNC_COUNT are printed as ``forward recovery: N cycles``.
-       RESYNC_COUNT must read 1 at the end, the MINOR
-       bit of that core must be set, and the images must equal the
-       reference run.
+       (``--filter``), outside a self-test window. The forward recovery must
+       keep to its bound, with the fence, pin and discard checks above.
+       RESYNC_COUNT, CORE_STATUS and the MINOR bit must equal the model's,
+       RECOVERY_COUNT must read 0, CMP0 and CMP1 must stay clear, and the
+       images must equal the reference run.
    * - ``tmr3_double``
      - ``axi.ar[20]`` in one core and ``axi.ar[21]`` in the next flipped in
        one cycle. The fence must close within 3 cycles, counted as in the
        2-core fence campaign at the admission gate, no forward
        recovery may start, and the rollback must end in the reference
        images without fail-stop.
+   * - ``tmr3_forward_step``
+     - A flip of ``axi.ar[20]`` in core ``--source`` and a second transient
+       in the next core during step ``--filter`` of the forward recovery
+       (1 to 11 of interface section 11.4). Step 1 is a flip one cycle
+       after the first, steps 2 to 11 start at the sequencer states of the
+       path, and step 4 flips a state word, which shows in the capture,
+       because outputs are not compared in the self-test window. The
+       rollback must follow the commit of the forward recovery from step 7
+       on and precede it before. RECOVERY_COUNT, RESYNC_COUNT, CORE_STATUS
+       (mask cleared, count kept) and the fault count must equal the model's,
+       and the restored words and images must equal the checkpoint that the
+       harness expects.
+   * - ``tmr3_permanent``
+     - TCM write data bit 0 of core ``--source`` stuck at 1. The core must
+       be retired at the fourth minority, with CORE_STATUS and
+       RESYNC_COUNT from the model, RETIRE bit, interrupt and core reset
+       held. Flips in one core of the remaining pair must then roll back
+       three times and end in fail-stop at the fourth. The retired core may
+       be given no B, R or restore valid.
    * - ``tmr3_vote_force``
-     - One seeded bit of the majority instance given by ``--source`` held
-       inverted for 400 cycles through ``tb_vote_force``. A fault source
-       must be raised and no corrupted write may leave. Assertions are off
-       while the bit is held, because the block's own check of the voted
-       request fires on the force.
+     - One bit of the majority instance given by ``--source`` held
+       inverted for 400 cycles through ``tb_vote_force``. The bit is seed %
+       8 of the instance's vector, or for the system instances write
+       address bit 5 (``--filter aw_addr``) or write data bit 3 (``--filter
+       w_data``). A fault source must be raised, and unless the block is in
+       fail-stop the program runs to its end and the images must equal the
+       reference run. Assertions are off while the bit is held, because the
+       block's own check of the voted request fires on the force.
+   * - ``tmr3_cmp_stuck``
+     - The vector register of core N in comparator copy k held equal to that
+       of core N + 1 (``--source`` 3k + N), through ``tb_cmp_stuck``. The
+       next self-test must raise SELFTEST, with no comparator or minority
+       source before it. With ``--filter minority`` a flip in core N comes
+       first, which the copies name differently. The admission must close
+       within 3 cycles, CMP0 or CMP1 must be raised and no forward recovery
+       may start.
+   * - ``tmr3_tcm_decoder``
+     - Core ``--source`` (1 or 2) takes a TCM read with two data bits
+       inverted and the error flag set, as its own decoder gives an
+       uncorrectable word. Such reads are repeated 200 cycles apart, at most
+       eight times, until the core's outputs differ. The forward recovery
+       checks of ``tmr3_transient`` apply, and TCM_RD must stay clear.
+   * - ``tmr3_capture_minority``
+     - Corner case: a flip of ``save.data[17]`` in one core during the
+       capture of a software close. The close must go on as the close of the
+       forward recovery, with its software count, and the checks of
+       ``tmr3_transient`` apply.
+   * - ``tmr3_recovery_second``
+     - Corner case: a no-majority rollback, and a flip of ``rest_ready`` in
+       the third core during its restore. RECOVERY_COUNT and the fault count
+       must read 2, as the model gives, with no forward recovery and the
+       reference images.
+   * - ``overlap``, ``ni_full``, ``ckpt_double``
+     - Corner cases: the 2-core tests of section 4 (read overlapping part of
+       a held write under another ID, non-idempotent access with the buffer
+       full, double-bit error in the checkpoint store) run on three cores.
+   * - ``tmr3_split``
+     - Lock exit, 2,000 or more cycles of split mode and lock entry from
+       core ``--source``. Core 2 must be in reset with halt requested in
+       every split-mode cycle, the three cores must run together after the
+       entry, and no fault, recovery or forward recovery may occur. From
+       core 0 the images must equal the reference run. From core 1 the
+       program continues from core 1's split-mode state against port 0's
+       memory, so the run must end without fail-stop.
    * - ``tmr3_stall``
      - The stall workload of ``stall`` at the default timer on three cores.
        STALL_CYCLES and the stall seen at core 0 are printed and must each
@@ -1107,10 +1197,19 @@ table below.
      - CONFIG reads 3, SKEW reads 0 and ignores a write, CORE_STATUS and
        RESYNC_COUNT read 0 after a fault-free start.
 
-In the last run on the merged 3-core design, the stall workload gave
-STALL_CYCLES of 7,141 in 342,839 cycles (2.08%) and 2.07% seen at core 0.
-The forward recoveries of the output flips started 10 to 17 cycles after
-the flip. The failing tests are listed in the known issues.
+In the last run on the merged 3-core design, the forward recoveries of the
+transient tests ended 344 to 682 cycles after the first mismatching output,
+against the bound of 1,500 cycles plus the wait. The 645 cycles of an
+output flip outside a close match the budget of section 9.6 of the
+triple-core architecture, and the longer runs include a halt that waited
+up to 50 cycles for accepted transfers. In every run the fence was closed
+only in the self-test windows and in REOPEN (one cycle after each window
+in the run that printed them), and the fail-safe pins toggled in every
+cycle. On the RTL before the last merge of the main line, the stall workload gave
+STALL_CYCLES of 7,326 in 343,201 cycles (2.13%) and 2.13% seen at core 0.
+On the merged RTL it reached the runner's 600-s wall-clock limit after 180
+s of CPU time on a loaded machine. The failing tests
+are listed in the known issues.
 
 5. Coverage
 ===========
@@ -1658,9 +1757,10 @@ the machine did no other work of weight. The 2-core run under
 
 The full lists were run by ``make test`` on the complete top, built from
 ``rtl/hwd_dcls.f``, with random initial register values. On the 2-core
-build all 494 unit and top-level tests passed. On the 3-core build 11 of
-the 25 tests of ``top3.list`` passed, and the other 14 are listed in
-``doc/known_issues.rst``. The measured targets of the 2-core build are
+build all 494 unit and top-level tests passed. On the 3-core build 55 of
+the 65 tests of ``top3.list`` passed on the merged RTL. Nine fail and are
+listed in ``doc/known_issues.rst``, and ``top3.stall`` reached the runner's
+wall-clock limit on a loaded machine (section 4.3). The measured targets of the 2-core build are
 given in the table below.
 
 .. list-table:: Measured targets

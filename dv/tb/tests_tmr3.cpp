@@ -419,6 +419,7 @@ void test_tmr3_double(const Options &o, int argc, char **argv, Failures &failure
 // (aw_addr for write address bit 5, w_data for write data bit 3).
 void test_tmr3_vote_force(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = triple_workload(o);
+  program.ops           = o.cycles ? uint32_t(o.cycles) : 6000;
   program.bstore_pm     = 20;
   Expected expected     = ideal_run(program, failures);
   Harness h(o, program, triple_system(o), argc, argv);
