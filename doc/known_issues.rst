@@ -114,23 +114,15 @@ The following parts are built only in part.
 * The triple-core configuration (interface specification section 11) is
   built in part. The top has the parameter ``CORES`` and the ports of core
   2, which the 2-core build ties as section 11.1 gives them. With three
-  cores the channel forms the TCM and system majorities, core 2's inputs,
-  the per-core TCM and restore decoders and the per-core reset hold, the
-  comparator gives the verdicts, and the sequencer and the register block
-  keep the masks, counts and retirement. The build lints and elaborates,
-  and the top-level tests of ``dv/tests/cases/top3.list`` run on it with
-  the failures of section 1.1. The parts in the list below are not yet
-  built.
-
-  * Each core's inputs from a register of its own after the last shared
-    register. Core 2 takes core 0's line in the same cycle, and cores 0
-    and 1 share it at skew 0 as in the 2-core build, so a flip on that
-    line reaches all three cores.
-  * The registered TCM second majority and its compare in the next cycle.
-    The second majority is formed in the request cycle and checked by the
-    request check of the 2-core build at skew 0. A read whose voted
-    requests differ is returned with the error flag to all three cores, but
-    it raises source 21 (TCM_RD) rather than source 23 (TCM_REQ).
+  cores the channel forms the TCM and system majorities, one lock-mode
+  input line per core with its own presentation registers and ready gates,
+  the per-core TCM and restore decoders and the per-core reset hold. The
+  TCM second majority is registered and compared with the first in the
+  next cycle, and the control fields of the two system majorities are
+  compared in every cycle. The comparator gives the verdicts, and the
+  sequencer and the register block keep the masks, counts and retirement.
+  The build lints and elaborates, and the top-level tests of
+  ``dv/tests/cases/top3.list`` run on it with the failures of section 1.1.
 * The sequencer takes a minority during a lock exit, before its commit, as
   a no majority, which is fail-stop there. Interface specification section
   11.7 asks for a forward recovery merged with the exit instead.
@@ -193,9 +185,6 @@ Triple-core build
   the triple-core architecture, in which the name of the minority sets the
   mask and only a forward recovery or a recovery clears it, and the RTL
   agrees.
-* ``top3.stall`` runs 343,000 cycles, about 260 s of CPU time. On a loaded
-  machine it reached the runner's 600-s wall-clock limit, which is then
-  reported as a failure although the workload has not ended.
 * The transient, double, smoke and majority-force tests of three cores run
   the 12,000-operation program to its end, about 50,000 cycles each, and
   the majority-force tests 6,000 operations.
@@ -203,11 +192,40 @@ Triple-core build
   not compared by design, so ``tmr3_forward_step`` flips a state word of
   the second core there, which shows in the capture of step 6. The rows of
   steps 1 to 11 each place one flip, at the start of the step.
-* The 3-core build has been neither synthesized nor timed. Its TCM first
-  majority and the split-mode multiplexer behind it sit between the core
-  outputs and the port unit's readies and bank request, which are already
-  long paths at 425 MHz. Whether synthesis keeps the two instances of each
-  majority pair apart has not been checked in a netlist.
+* ``make synth`` has no setting for ``CORES`` on this branch, so the 3-core
+  build of this RTL has not been synthesized or timed. A 3-core synthesis
+  of the earlier RTL (``make synth CORES=3``, with a setting that this
+  branch does not have yet), in which the TCM second majority fed the
+  controller in the request cycle, missed the core clock by 73.7 ps on
+  four paths from ``i_c2_tcm_addr`` through that majority into the
+  pending-write compare of a bank. The second majority is now registered
+  ahead of the controller, which removes those paths, but the TCM first
+  majority and the split-mode multiplexer behind it still sit between the
+  core outputs and the port unit's readies and bank request. Whether
+  synthesis keeps the two instances of each majority pair apart has not
+  been checked in a netlist.
+* The sequencer's halt, resume, reset, save request and hold lines, the
+  interrupt and debug request lines and the TCM read code word reach the
+  three per-core lines as one net each. A stuck net there reaches all
+  three cores alike. The code word is corrected in each core's decoder,
+  and the sequencer lines are the merged outputs of its two copies.
+* The control compare of the two system majorities raises source 11,
+  which is fail-stop by default, so a transient in a majority gate stops
+  the block where a rollback would do. No source of its own is assigned.
+* With three cores the TCM controller runs lock-mode requests on its
+  skew-1 path, so a write holds the merge slot of its bank in the cycle
+  after the request, as a 2-core write does at skew 1. The stall workload
+  of ``top3.stall`` gave STALL_CYCLES of 7,718 in 345,995 cycles (2.23%)
+  on this RTL, against 2.08% before, within the 3% target. The test takes
+  about 350 s of processor time, so on a loaded machine it can exceed the
+  runner's 600-s wall-clock limit.
+* ``top3.vote_tcm_first`` and ``_second`` force strobe bits only. No test
+  yet forces an address, write-enable or valid bit of a TCM majority, so
+  the read compare (error flag to all three cores, source 23) is not
+  exercised at the top.
+* The port unit's copies for cores 1 and 2 add about 300 registers (B, R
+  and restore presentation) and one set of ready gates each. Their
+  ``keep`` nets are not yet checked in a netlist.
 
 Self-test and fault unit
 
