@@ -27,40 +27,19 @@ test``.
      - Passes in ``make test``. In the Verilator build of ``make coverage``
        the 3-core fence in the testbench does not reopen after the
        27-step self-test. The cause has not been found.
-   * - ``top3.vote_sys_first``
-     - A bit of the system first majority (``u_chan.g_sys_vote.sys_first``)
-       held inverted for 400 cycles through ``tb_vote_force`` raises no
-       fault source, and the images after the program's end equal the
-       reference run, so the forced bit changes nothing that leaves. The
-       forced bit here is handshake bit 6 of the compared vector. Whether the
-       named net feeds the forward pipeline and the check bits is asked of
-       the design, and the test stays as it is until then.
-   * - ``top3.vote_sys_second``
-     - As ``top3.vote_sys_first``, on the system second majority and
-       handshake bit 7.
-   * - ``top3.vote_sys_first_addr``
-     - As ``top3.vote_sys_first``, on write address bit 5. No write went to
-       a wrong address and no source was raised.
-   * - ``top3.vote_sys_second_addr``
-     - As ``top3.vote_sys_first_addr``, on the system second majority.
-   * - ``top3.vote_sys_first_data``
-     - As ``top3.vote_sys_first``, on write data bit 3, where source 10 is
-       expected when the beat is released.
    * - ``top3.vote_sys_second_data``
-     - As ``top3.vote_sys_first_data``, on the system second majority.
+     - Write data bit 3 of the system second majority held inverted for 400
+       cycles from a write beat raises only source 10 (CBUF_CE), and 18
+       released beats leave with that bit changed, so the system memory
+       differs from the reference. The check bits come from the second
+       majority and the data bits from the first, so the correction at the
+       port changes the correct data bit. Interface specification section
+       11.9 allows no wrong value to leave for a fault in one majority
+       instance.
    * - ``top3.permanent_c0``
-     - Retirement, the pair's three rollbacks and the fail-stop follow the
-       model, but in each rollback the retired core's port carries
-       ``o_cN_rest_valid`` for the 256 restore words while its reset is
-       held, where interface specification sections 3.1 and 11.1 give a
-       held core no restore valid. For core 0 this also trips the
-       testbench's hold assertion on ``o_c0_rest_valid``, which ends the
-       test before the pair's flips.
-   * - ``top3.permanent_c1``
-     - As ``top3.permanent_c0``, for core 1 (768 cycles with a restore
-       valid over three rollbacks).
-   * - ``top3.permanent_c2``
-     - As ``top3.permanent_c1``, for core 2.
+     - With core 0 retired at its fourth minority, the design assertion
+       ``a_core0_hold`` of the channel fails in the first rollback of the
+       pair, which ends the test. The same test passes for cores 1 and 2.
 
 1.2 Missed targets
 ------------------

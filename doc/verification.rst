@@ -1149,7 +1149,8 @@ below.
        inverted for 400 cycles through ``tb_vote_force``. The bit is seed %
        8 of the instance's vector, or for the system instances write
        address bit 5 (``--filter aw_addr``) or write data bit 3 (``--filter
-       w_data``). A fault source must be raised, and unless the block is in
+       w_data``), whose force starts when core 0 presents a write address
+       or a write beat. A fault source must be raised, and unless the block is in
        fail-stop the program runs to its end and the images must equal the
        reference run. Assertions are off while the bit is held, because the
        block's own check of the voted request fires on the force.

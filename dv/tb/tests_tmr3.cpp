@@ -444,7 +444,16 @@ void test_tmr3_vote_force(const Options &o, int argc, char **argv, Failures &fai
       int position             = int(o.seed % 8);
       const char *field        = o.filter == "aw_addr" ? "axi.aw[30]" : o.filter == "w_data" ? "axi.w.data[3]" : "";
       if (*field && (point == 2 || point == 3)) position = GIVEN_BITS + output_bit(field);
-      std::printf("majority instance %d, bit %d%s%s\n", point, position, *field ? " " : "", field);
+      // An address or data bit acts only on a transfer that carries it, so
+      // the force starts with a write address or beat from the cores.
+      if (*field && (point == 2 || point == 3)) {
+        bool beat = o.filter == "w_data";
+        h.run_until([&] { return beat ? h.core_driven(0).w_valid : h.core_driven(0).aw_valid; }, 20000,
+                    beat ? "a write beat" : "a write address");
+        svSetScope(scope);
+      }
+      std::printf("majority instance %d, bit %d%s%s from cycle %llu\n", point, position, *field ? " " : "", field,
+                  (unsigned long long)h.now());
       if (!scope || !tb_vote_force(point, position, 1)) {
         h.fail("majority instance " + std::to_string(point) + " refused the force");
       } else {
