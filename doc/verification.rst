@@ -1198,19 +1198,20 @@ below.
      - CONFIG reads 3, SKEW reads 0 and ignores a write, CORE_STATUS and
        RESYNC_COUNT read 0 after a fault-free start.
 
-In the last run on the merged 3-core design, the forward recoveries of the
-transient tests ended 344 to 682 cycles after the first mismatching output,
-against the bound of 1,500 cycles plus the wait. The 645 cycles of an
-output flip outside a close match the budget of section 9.6 of the
-triple-core architecture, and the longer runs include a halt that waited
-up to 50 cycles for accepted transfers. In every run the fence was closed
-only in the self-test windows and in REOPEN (one cycle after each window
-in the run that printed them), and the fail-safe pins toggled in every
-cycle. On the RTL before the last merge of the main line, the stall workload gave
-STALL_CYCLES of 7,326 in 343,201 cycles (2.13%) and 2.13% seen at core 0.
-On the merged RTL it reached the runner's 600-s wall-clock limit after 180
-s of CPU time on a loaded machine. The failing tests
-are listed in the known issues.
+The full list ran on the 3-core RTL before the last merge of the 3-core
+branch (the per-core input lines, the registered TCM second majority and
+the control compare of the system majorities were not yet in it). There the
+forward recoveries of the transient tests ended 344 to 682 cycles after the
+first mismatching output, against the bound of 1,500 cycles plus the wait.
+The 645 cycles of an output flip outside a close match the budget of
+section 9.6 of the triple-core architecture, and the longer runs include a
+halt that waited up to 50 cycles for accepted transfers. In every run the
+fence was closed only in the self-test windows and in REOPEN (one cycle
+after each window in the run that printed them), and the fail-safe pins
+toggled in every cycle. The stall workload gave STALL_CYCLES of 7,326 in
+343,201 cycles (2.13%) and 2.13% seen at core 0. The results on the merged
+RTL are given in section 9, and the failing tests are listed in the known
+issues.
 
 5. Coverage
 ===========
@@ -1758,10 +1759,16 @@ the machine did no other work of weight. The 2-core run under
 
 The full lists were run by ``make test`` on the complete top, built from
 ``rtl/hwd_dcls.f``, with random initial register values. On the 2-core
-build all 494 unit and top-level tests passed. On the 3-core build 55 of
-the 65 tests of ``top3.list`` passed on the merged RTL. Nine fail and are
-listed in ``doc/known_issues.rst``, and ``top3.stall`` reached the runner's
-wall-clock limit on a loaded machine (section 4.3). The measured targets of the 2-core build are
+build all 494 unit and top-level tests passed. On the 3-core build the 65
+tests of ``top3.list`` ran in full on the RTL before the last merge of the
+3-core branch, where 55 passed, nine failed on faults since corrected or
+still listed, and ``top3.stall`` reached the runner's wall-clock limit on
+a loaded machine. On the merged RTL 53 tests ran. Of the 47 run on the
+final merge, 45 passed, and ``top3.vote_sys_second_data`` and
+``top3.permanent_c0`` fail as the known issues give. Eight more passed on
+the merge before the last change to a retired core's line. ``top3.smoke``,
+``top3.split_c1``, ``top3.stall``, ``top3.corner.ni_buffer_full`` and
+``top3.corner.overlap_other_id`` were not run on the merged RTL. The measured targets of the 2-core build are
 given in the table below.
 
 .. list-table:: Measured targets
