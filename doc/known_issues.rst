@@ -27,38 +27,19 @@ test``.
      - Passes in ``make test``. In the Verilator build of ``make coverage``
        the 3-core fence in the testbench does not reopen after the
        27-step self-test. The cause has not been found.
-   * - ``top3.transient_axi_c0``
-     - The forward recovery passes every other check, but the testbench's
-       fence probe (both open bits) counts 98 to 140 closed cycles. Every
-       one of them falls inside a self-test window, the periodic ones and
-       the two of the forward recovery, where the test of the fence close
-       terms closes both copies for single cycles by design (interface
-       specification sections 5.2 and 11.4). The probe must leave the
-       windows out, and the case is with the test.
-   * - ``top3.transient_axi_c1``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_axi_c2``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_tcm_c0``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_tcm_c1``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_tcm_c2``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_save_c0``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_save_c1``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_save_c2``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_state_c0``
-     - The harness checks every restore word against core 0's committed
-       checkpoint, which a forward recovery does not restore, so the check
-       fails on the state that the majority cores send.
-   * - ``top3.transient_state_c1``
-     - As ``top3.transient_state_c0``.
-   * - ``top3.transient_state_c2``
-     - As ``top3.transient_state_c0``.
+   * - ``top3.vote_sys_second_data``
+     - Write data bit 3 of the system second majority held inverted for 400
+       cycles from a write beat raises only source 10 (CBUF_CE), and 18
+       released beats leave with that bit changed, so the system memory
+       differs from the reference. The check bits come from the second
+       majority and the data bits from the first, so the correction at the
+       port changes the correct data bit. Interface specification section
+       11.9 allows no wrong value to leave for a fault in one majority
+       instance.
+   * - ``top3.permanent_c0``
+     - With core 0 retired at its fourth minority, the design assertion
+       ``a_core0_hold`` of the channel fails in the first rollback of the
+       pair, which ends the test. The same test passes for cores 1 and 2.
 
 1.2 Missed targets
 ------------------
@@ -149,26 +130,10 @@ The following parts are built only in part.
   fault count, the fail-stop and the recovery bound of ``fv_rsq`` are
   proved on the 2-core build only.
 
-* The 3-core tests in the list below are not yet written. The harness
-  drives and checks three cores, so each can be added as a row of
-  ``dv/tests/cases/top3.list``.
-
-  * A second core's transient in each step of a forward recovery.
-  * A permanent fault in one core through retirement to fail-stop.
-  * A comparator copy stuck at equal, found by the next self-test.
-  * An uncorrectable word in one core's TCM decoder.
-  * The corner cases of the requirements on three cores.
-  * The split-mode round trip from each source core.
-
-* ``tmr3_transient`` prints the cycles from the flip to the first read of
-  a nonzero RESYNC_COUNT, which counts recoveries started, so the printed
-  figure is the start of the forward recovery and not its end, and the
-  1,500-cycle bound is not checked at the top. The sequencer's part of it
-  is proved (682 cycles from the minority, ``make formal``), not the path
-  from the first mismatching output to the sequencer.
-* ``make coverage`` counts only the 2-core harness. The tests of
-  ``top3.list`` are named in its report and not run there, so the lines that
-  only the 3-core build elaborates are not measured.
+* ``tmr3_tcm_decoder`` runs for cores 1 and 2 only. The harness takes core
+  0's loads as the reference of the images, and the load that takes the
+  uncorrectable word is not executed again by a forward recovery, so a run
+  on core 0 would fail on its own load record.
 
 1.4 Weaknesses
 --------------
@@ -247,6 +212,32 @@ Triple-core build
   into the pending-write compare that the earlier run gave, but the TCM
   first majority and the split-mode multiplexer behind it still sit
   between the core outputs and the port unit's readies and bank request.
+* Interface specification section 11.4 says that the fence stays open
+  throughout a forward recovery, while its steps 4 and 11 run the self-test,
+  which closes both fence copies for single cycles to test them and leaves
+  them to the REOPEN state to open again (one cycle in the measured runs).
+  The tests of a minority accept a closed fence in the self-test window and
+  in REOPEN only, and require the fail-safe pins to toggle in every cycle.
+* The uncorrectable word of ``tmr3_tcm_decoder`` is given at the core's
+  input by the harness, after the block's decoder. The core's outputs
+  then differ as they would for a word that its own decoder flags, but the
+  block's per-core decoder flags and the vote of source 21 do not see it, so
+  the test shows only that a differing core is handled as a minority.
+* ``tmr3_cmp_stuck`` holds the vector register of one core in one copy equal
+  to the next core's register. A fault on a tree output or in the verdict
+  stage of one copy is not injected at the top.
+* The interface specification does not say whether CORE_STATUS.MASK keeps
+  the bit of a retired core. The reference model follows section 9.5 of
+  the triple-core architecture, in which the name of the minority sets the
+  mask and only a forward recovery or a recovery clears it, and the RTL
+  agrees.
+* The transient, double, smoke and majority-force tests of three cores run
+  the 12,000-operation program to its end, about 50,000 cycles each, and
+  the majority-force tests 6,000 operations.
+* Output flips in step 4 of a forward recovery (the self-test window) are
+  not compared by design, so ``tmr3_forward_step`` flips a state word of
+  the second core there, which shows in the capture of step 6. The rows of
+  steps 1 to 11 each place one flip, at the start of the step.
 * The sequencer's halt, resume, reset, save request and hold lines, the
   interrupt and debug request lines and the TCM read code word reach the
   three per-core lines as one net each. A stuck net there reaches all
