@@ -27,40 +27,19 @@ test``.
      - Passes in ``make test``. In the Verilator build of ``make coverage``
        the 3-core fence in the testbench does not reopen after the
        27-step self-test. The cause has not been found.
-   * - ``top3.transient_axi_c0``
-     - The forward recovery starts, but the testbench's fence probe (both
-       open bits) reads closed for 98 to 140 cycles after it, where no
-       fence is expected. Whether the probe must stay high while all three
-       cores are halted is not settled.
-   * - ``top3.transient_axi_c1``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_axi_c2``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_tcm_c0``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_tcm_c1``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_tcm_c2``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_save_c0``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_save_c1``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_save_c2``
-     - As ``top3.transient_axi_c0``.
-   * - ``top3.transient_state_c0``
-     - The harness checks every restore word against core 0's committed
-       checkpoint, which a forward recovery does not restore, so the check
-       fails on the state that the majority cores send.
-   * - ``top3.transient_state_c1``
-     - As ``top3.transient_state_c0``.
-   * - ``top3.transient_state_c2``
-     - As ``top3.transient_state_c0``.
-   * - ``top3.vote_sys_first``
-     - A system majority held with one bit inverted for 400 cycles raises
-       no fault source, where source 11 or 12 is expected.
-   * - ``top3.vote_sys_second``
-     - As ``top3.vote_sys_first``.
+   * - ``top3.vote_sys_second_data``
+     - Write data bit 3 of the system second majority held inverted for 400
+       cycles from a write beat raises only source 10 (CBUF_CE), and 18
+       released beats leave with that bit changed, so the system memory
+       differs from the reference. The check bits come from the second
+       majority and the data bits from the first, so the correction at the
+       port changes the correct data bit. Interface specification section
+       11.9 allows no wrong value to leave for a fault in one majority
+       instance.
+   * - ``top3.permanent_c0``
+     - With core 0 retired at its fourth minority, the design assertion
+       ``a_core0_hold`` of the channel fails in the first rollback of the
+       pair, which ends the test. The same test passes for cores 1 and 2.
 
 1.2 Missed targets
 ------------------
@@ -75,6 +54,17 @@ figure and the make target that measured it.
    * - Target
      - Best figure
      - Status
+   * - At least 99% of single stuck-at faults in the comparators, fence
+       gates and alarm trees detected within one self-test period
+     - 98.99% of 40,936 (``make stuckat``), 99.02% of 40,908 before the
+       select lines were taken from the copy registers
+     - 412 faults stay undetected where the target allows 409. The select
+       paths, now measured from the copy registers, keep their 94
+       undetected faults, and the repair hold-off adds 12 that no
+       fault-free test can show. A way to close it is to make the sweep
+       codes move an odd number of sources per tree (section 1.4, the 94
+       select faults). The make target reports the miss because it is
+       listed here.
    * - Formal proof of the commit buffer at a depth that covers the longest
        path from acceptance to release
      - order properties full on a 2-descriptor buffer, other tasks bounded
@@ -119,23 +109,15 @@ The following parts are built only in part.
 * The triple-core configuration (interface specification section 11) is
   built in part. The top has the parameter ``CORES`` and the ports of core
   2, which the 2-core build ties as section 11.1 gives them. With three
-  cores the channel forms the TCM and system majorities, core 2's inputs,
-  the per-core TCM and restore decoders and the per-core reset hold, the
-  comparator gives the verdicts, and the sequencer and the register block
-  keep the masks, counts and retirement. The build lints and elaborates,
-  and the top-level tests of ``dv/tests/cases/top3.list`` run on it with
-  the failures of section 1.1. The parts in the list below are not yet
-  built.
-
-  * Each core's inputs from a register of its own after the last shared
-    register. Core 2 takes core 0's line in the same cycle, and cores 0
-    and 1 share it at skew 0 as in the 2-core build, so a flip on that
-    line reaches all three cores.
-  * The registered TCM second majority and its compare in the next cycle.
-    The second majority is formed in the request cycle and checked by the
-    request check of the 2-core build at skew 0. A read whose voted
-    requests differ is returned with the error flag to all three cores, but
-    it raises source 21 (TCM_RD) rather than source 23 (TCM_REQ).
+  cores the channel forms the TCM and system majorities, one lock-mode
+  input line per core with its own presentation registers and ready gates,
+  the per-core TCM and restore decoders and the per-core reset hold. The
+  TCM second majority is registered and compared with the first in the
+  next cycle, and the control fields of the two system majorities are
+  compared in every cycle. The comparator gives the verdicts, and the
+  sequencer and the register block keep the masks, counts and retirement.
+  The build lints and elaborates, and the top-level tests of
+  ``dv/tests/cases/top3.list`` run on it with the failures of section 1.1.
 * A minority taken during a lock exit, before its commit, now joins the
   exit as a forward recovery (interface section 11.7). Only the unit test
   ``unit.rsq.exit_minor`` covers it, and no 3-core top-level test makes a
@@ -148,26 +130,10 @@ The following parts are built only in part.
   fault count, the fail-stop and the recovery bound of ``fv_rsq`` are
   proved on the 2-core build only.
 
-* The 3-core tests in the list below are not yet written. The harness
-  drives and checks three cores, so each can be added as a row of
-  ``dv/tests/cases/top3.list``.
-
-  * A second core's transient in each step of a forward recovery.
-  * A permanent fault in one core through retirement to fail-stop.
-  * A comparator copy stuck at equal, found by the next self-test.
-  * An uncorrectable word in one core's TCM decoder.
-  * The corner cases of the requirements on three cores.
-  * The split-mode round trip from each source core.
-
-* ``tmr3_transient`` prints the cycles from the flip to the first read of
-  a nonzero RESYNC_COUNT, which counts recoveries started, so the printed
-  figure is the start of the forward recovery and not its end, and the
-  1,500-cycle bound is not checked at the top. The sequencer's part of it
-  is proved (682 cycles from the minority, ``make formal``), not the path
-  from the first mismatching output to the sequencer.
-* ``make coverage`` counts only the 2-core harness. The tests of
-  ``top3.list`` are named in its report and not run there, so the lines that
-  only the 3-core build elaborates are not measured.
+* ``tmr3_tcm_decoder`` runs for cores 1 and 2 only. The harness takes core
+  0's loads as the reference of the images, and the load that takes the
+  uncorrectable word is not executed again by a forward recovery, so a run
+  on core 0 would fail on its own load record.
 
 1.4 Weaknesses
 --------------
@@ -240,6 +206,64 @@ Triple-core build
   any cycle. The sequencer also checks the state and the count before it
   takes one, which the model leaves out, so the model allows more than
   the sequencer does.
+* The per-core input lines and the registered TCM second majority were
+  merged after the 3-core synthesis run above, so its figures are not of
+  the current RTL. Registering the second majority removes the four paths
+  into the pending-write compare that the earlier run gave, but the TCM
+  first majority and the split-mode multiplexer behind it still sit
+  between the core outputs and the port unit's readies and bank request.
+* Interface specification section 11.4 says that the fence stays open
+  throughout a forward recovery, while its steps 4 and 11 run the self-test,
+  which closes both fence copies for single cycles to test them and leaves
+  them to the REOPEN state to open again (one cycle in the measured runs).
+  The tests of a minority accept a closed fence in the self-test window and
+  in REOPEN only, and require the fail-safe pins to toggle in every cycle.
+* The uncorrectable word of ``tmr3_tcm_decoder`` is given at the core's
+  input by the harness, after the block's decoder. The core's outputs
+  then differ as they would for a word that its own decoder flags, but the
+  block's per-core decoder flags and the vote of source 21 do not see it, so
+  the test shows only that a differing core is handled as a minority.
+* ``tmr3_cmp_stuck`` holds the vector register of one core in one copy equal
+  to the next core's register. A fault on a tree output or in the verdict
+  stage of one copy is not injected at the top.
+* The interface specification does not say whether CORE_STATUS.MASK keeps
+  the bit of a retired core. The reference model follows section 9.5 of
+  the triple-core architecture, in which the name of the minority sets the
+  mask and only a forward recovery or a recovery clears it, and the RTL
+  agrees.
+* The transient, double, smoke and majority-force tests of three cores run
+  the 12,000-operation program to its end, about 50,000 cycles each, and
+  the majority-force tests 6,000 operations.
+* Output flips in step 4 of a forward recovery (the self-test window) are
+  not compared by design, so ``tmr3_forward_step`` flips a state word of
+  the second core there, which shows in the capture of step 6. The rows of
+  steps 1 to 11 each place one flip, at the start of the step.
+* The sequencer's halt, resume, reset, save request and hold lines, the
+  interrupt and debug request lines and the TCM read code word reach the
+  three per-core lines as one net each. A stuck net there reaches all
+  three cores alike. The code word is corrected in each core's decoder,
+  and the sequencer lines are the merged outputs of its two copies.
+* The control compare of the two system majorities raises source 11,
+  which is fail-stop by default, so a transient in a majority gate stops
+  the block where a rollback would do. No source of its own is assigned.
+* With three cores the TCM controller runs lock-mode requests on its
+  skew-1 path, so a write holds the merge slot of its bank in the cycle
+  after the request, as a 2-core write does at skew 1. The stall workload
+  of ``top3.stall`` gave STALL_CYCLES of 7,718 in 345,995 cycles (2.23%)
+  on this RTL, against 2.08% before, within the 3% target. The test takes
+  about 350 s of processor time, so on a loaded machine it can exceed the
+  runner's 600-s wall-clock limit.
+* The outstanding-transaction count of lock mode follows core 0's own
+  handshakes. Once core 0 is retired its line is held, so the count stays
+  at zero and a lock exit does not wait for transfers that cores 1 and 2
+  still have outstanding.
+* ``top3.vote_tcm_first`` and ``_second`` force strobe bits only. No test
+  yet forces an address, write-enable or valid bit of a TCM majority, so
+  the read compare (error flag to all three cores, source 23) is not
+  exercised at the top.
+* The port unit's copies for cores 1 and 2 add about 300 registers (B, R
+  and restore presentation) and one set of ready gates each. Their
+  ``keep`` nets are not yet checked in a netlist.
 
 Top
 
@@ -256,15 +280,21 @@ Self-test and fault unit
   an edit of a table must keep the two in step. Only the unit and top
   self-tests check that they agree.
 * The fault unit's sweep timer, the second fail-stop decode, the second
-  copy of the sweep state and the loading of the select and injection
-  copies are outside every measured netlist.
-* The stuck-at target is met with 9 faults to spare (99.02% of 40,908,
-  ``make stuckat``). The 94 undetected select faults are sweep codes whose
+  copy of the sweep state, the loading of the select and injection copies,
+  their parity trees and the hold-off flip-flops are outside every measured
+  netlist.
+* The repair hold-off adds 28 faults to the measurement, of which 12 are
+  not detected within one self-test period. Each holds a line-check or
+  fail-stop-root net at its quiet value or selects a branch that carries
+  the same value as the other in every fault-free cycle, so no fault-free
+  test can show it (section 1.2).
+* Before the rebuild, 94 select faults were undetected, sweep codes whose
   effect moves an even number of sources per tree, which the column parity
-  cannot see.
+  cannot see. The rebuild leaves those paths as they were.
 * The select, check and injection copies add 512 registers to the register
-  block. Their parity, repair state and kept walk masks add 142 more, and
-  the parity and repair state of the stored fields 84 more.
+  block. Their parity, repair state and kept walk masks add 142 more, the
+  parity and repair state of the stored fields 84 more, and the repair
+  hold-off two more in the register block and two in the fault unit.
 * The fence term joins are measured in a wrapper that repeats the joins of
   ``hwd_dcls``, not in a netlist of ``hwd_dcls`` itself.
 * A recover request that lands in the self-test window aborts the test
