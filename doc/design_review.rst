@@ -307,7 +307,7 @@ that show the behaviour unchanged.
      - ``make lint`` (both linters, both builds)
    * - RS-03
      - The comparator self-test schedule was built from step masks by helper functions. It is now one constant table per build in ``hwd_cmp`` with a row per step (``step_t``, ``doc/arch_cmp.rst`` section 3.3). All 32 rows of both tables were compared with the values of the former functions. The coverage exclusions of the removed functions were dropped.
-     - Every test of ``unit_cmp.list`` (43), the self-test and comparator top tests (``top.model.selftest``, ``top.model.selftest_tmr``, ``top.camp.cmp_transient0``, ``top.camp.cmp_transient1``, ``top.camp.cmp_stuck_equal``, ``top.dr.dr14_pins_selftest``, ``top.selftest2.recover_in_selftest``, ``top.selftest2.split_sweep``, ``top.src.stop_selftest``, ``top3.vote_cmp_copy0``, ``top3.vote_cmp_copy1``), a pattern trace of ``make stuckat`` equal to that of the former RTL, ``make stuckat``, the fence proofs ``fence/prove`` and ``fence/cover``
+     - Every test of ``unit_cmp.list`` (43), the self-test and comparator top tests (``top.model.selftest``, ``top.model.selftest_tmr``, ``top.camp.cmp_transient0``, ``top.camp.cmp_transient1``, ``top.camp.cmp_stuck_equal``, ``top.dr.dr14_pins_selftest``, ``top.selftest2.recover_in_selftest``, ``top.selftest2.split_sweep``, ``top.src.stop_selftest``, ``top3.vote_cmp_copy0``, ``top3.vote_cmp_copy1``), a pattern trace of ``make stuckat`` equal to that of the former RTL, ``make stuckat`` (99.02% of 40,908, as before), the fence proofs ``fence/prove`` and ``fence/cover``
 
 The full test list, ``make coverage``, ``make mutants``, synthesis and the
 layout were not run for these changes.
