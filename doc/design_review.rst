@@ -284,8 +284,66 @@ findings are listed in the table below.
      - note
      - Identical errors in two cores are outside the single-fault model, and the interface specification says so (section 11.9). The campaign flips different bits in two cores in one cycle, which must give a no majority, a fence and a rollback.
      - ``top3.double_c01``, ``top3.double_c12``, ``top3.double_c20``; the identical case in the model self-test ``top.model.selftest_tmr``
+   * - TR-07
+     - In the cycle before a repair, the fault unit's select, check and injection lines took the other copy through a multiplexer behind both parity trees. The select netlist of ``make stuckat`` started at the multiplexer outputs, so the multiplexers, the parity trees and the reload lines were not measured, and by reasoning more than 2,000 of their faults would stay undetected within one self-test period.
+     - high
+     - The lines come straight from the copy registers. The register block raises a two-rail hold-off pair in the cycle after the first reload of a select or injection copy, the fault unit drops its line checks while it is raised, and fail-stop copy 0 follows the second flag decode in that cycle. The sweep walks one injection line apart from its check after its last step and raises the pair, so a hold-off that cannot rise gives fail-stop. The select netlist now starts at the copy registers, and the hold-off is measured as a structure of its own.
+     - ``unit.regs.repair_lines``, ``unit.cmp.sweep_hold_t``, ``_f``, ``_both``, ``top.regs2.repair_*``, ``top.regs2.unresolved_*``, ``make stuckat``
+   * - TR-08
+     - The known issues said that a flipped bit in the first register copy was carried into the inverted copy at the next edge. The copies no longer load from each other outside a repair, so the entry was stale and no test showed either behaviour.
+     - low
+     - The entry now gives the measured behaviour: a bit of copy 0 held inverted for 80 cycles is reloaded from copy 1 in every cycle, REG stays raised, and the register keeps its written value during the hold and after the release.
+     - ``top.regs2.hold_first_epoch_timer``, ``_region_limit``, ``_react``
+   * - TR-09
+     - ``hwd_regs`` held about 680 lines of logic, past the house limit of about 600.
+     - note
+     - The APB decode, access checks, read-back, locks and pulses moved to ``hwd_regs_apb``. ``hwd_regs`` keeps the stored fields, the repair hold-off, the select lines and the outputs.
+     - ``make lint``, ``make elab``, ``unit.regs.*``
 
-1.5 Restructurings
+1.5 Review of the checkpoint store
+----------------------------------
+
+The checkpoint store was reviewed for single permanent faults in its own
+control, because it is read without any fault at every lock entry and, with
+three cores, at every forward recovery. The findings are listed in the table
+below.
+
+.. list-table:: Review of the checkpoint store
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CK-01
+     - Only the last flag is folded into a word's check bits. A stuck address bit of a buffer RAM, or a capture or restore count that skips, moves words between rows with valid check bits, and the next lock entry loads the same wrong words into all cores, which then run on without a mismatch.
+     - high
+     - The check bits cover the buffer number, the word index and the last flag. The index is counted by ``cap_index_r`` and ``rest_index_r``, separate from the counts that address the RAM, so a word read from the wrong row decodes as uncorrectable. The two word-count copies are loaded from the address count and the index count, and a restore whose two counts differ at its end, or that runs out of words before its last flag, stops the sequencer.
+     - ``top.ckpt.address_entry_b0_s1``, ``_b1_s3``, ``top.ckpt.address_rollback_b0_s0``, ``_b1_s2`` (a RAM address bit stuck at a lock entry and at a rollback), ``top.ckpt.capture_stuck_s0``, ``top.ckpt.capture_skip_s2``, ``top.ckpt.restore_stuck_s1``, ``top.ckpt.restore_skip_s3``
+   * - CK-02
+     - ``active_r``, ``captured_r`` and ``words_r`` are single registers. With the select stuck every lock entry restores the stale buffer, and a flip of it between a commit and a rollback restores a state that matches neither the undo log nor the held writes.
+     - high
+     - The select, the captured flag and both word counts are held in two copies. Copy 0 selects and bounds the RAM and copy 1 gives the buffer number and last flag of the code. The copies are compared in every cycle, and a difference raises CKPT_CTL (source 30) and ends in fail-stop whatever its reaction.
+     - ``top.ckpt.active_flip_s0``, ``top.ckpt.active_stuck_s1``, ``top.ckpt.captured_stuck_s2``, ``top.ckpt.words_flip_s3`` (each followed by a recovery, fail-stop before any resume)
+   * - CK-03
+     - A captured word whose two check-bit sets differ is stored uncorrectable and found only at the next restore, which ends in fail-stop. A buffer replaced before any restore hides the fault.
+     - medium
+     - The store checks every word as it takes it and raises CKPT_CAP (source 31) for a word that fails. A failed capture ends with ``o_cap_fail`` and is never committed. At an epoch close the sequencer takes it as a recover request and rolls back to the older buffer. At a lock entry it repeats the capture once, and a second failure ends in fail-stop.
+     - ``top.ckpt.check_close_own_s1``, ``top.ckpt.check_close_copy_s2`` (rollback to the older buffer, final TCM and system images against the fault-free run), ``top.ckpt.check_entry_flip_own_s0``, ``top.ckpt.check_entry_flip_copy_s3`` (repeated capture), ``top.ckpt.check_entry_stuck_own_s2``, ``top.ckpt.check_entry_stuck_copy_s1`` (fail-stop), ``top.ckpt.capture_data_s1``, ``top.ckpt.capture_copy_s1``
+   * - CK-04
+     - An uncorrectable restore word is handed to the cores, and under a CKPT_UE reaction other than fail-stop or recover the cores resume with it.
+     - high
+     - An uncorrectable word found by the store's decoder or by a core's restore decoder stops the sequencer in FAILSTOP with ``o_failstop_req`` non-code, whatever the reaction of source 9, so no core is resumed.
+     - ``top.ckpt.ue_log_s0``, ``top.ckpt.ue_irq_s1``, ``top.ckpt.ue_nmi_s2``, ``top.ckpt.ue_recover_s3``, ``top.ckpt.ue_failstop_s1`` (every reaction code of CKPT_UE from 0 to 4)
+   * - CK-05
+     - During a lock entry ``o_cmp_b`` repeats ``o_cmp_a``, so both check-bit sets of a captured word are formed from one staged word, and a fault ahead of the stage registers is stored with valid check bits.
+     - medium
+     - During a lock entry the check copy of the save word comes from a select of its own of the source core's save stream (``entry_save``), so the two check-bit sets are formed from two separately registered copies (``s1_save_data_r`` and ``s1_save_copy_r``). The compare vectors are unchanged, so the comparators stay quiet in split mode.
+     - ``top.ckpt.staged_data_s1``, ``top.ckpt.staged_copy_s2`` (a staged word copy stuck through a lock entry, fail-stop with nothing committed)
+
+1.6 Restructurings
 ------------------
 
 Three changes rework the RTL and its lint setup without changing the

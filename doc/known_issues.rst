@@ -131,9 +131,10 @@ The following parts are built only in part.
     request check of the 2-core build at skew 0. A read whose voted
     requests differ is returned with the error flag to all three cores, but
     it raises source 21 (TCM_RD) rather than source 23 (TCM_REQ).
-* The sequencer takes a minority during a lock exit, before its commit, as
-  a no majority, which is fail-stop there. Interface specification section
-  11.7 asks for a forward recovery merged with the exit instead.
+* A minority taken during a lock exit, before its commit, now joins the
+  exit as a forward recovery (interface section 11.7). Only the unit test
+  ``unit.rsq.exit_minor`` covers it, and no 3-core top-level test makes a
+  minority during a lock exit.
 * The 3-core proofs of ``dv/formal/rsq_tmr.sby`` cover invariants of the
   masks, counts and retirement only. The forward-recovery path and its
   bound are checked by the unit tests and not proved, and ``fv_rsq`` runs
@@ -257,39 +258,34 @@ Comparator with three cores
 
 Register block
 
-* In the cycle before a repair, the fault unit's select, check and
-  injection lines take the other copy through a repair multiplexer behind
-  the parity trees of the copies. The select netlist of ``make stuckat`` is
-  cut at the multiplexer outputs, which carry the names ``select_r``,
-  ``check_inv_r``, ``gate_r`` and ``gate_inv_r`` that ``doc/stuckat.rst``
-  gives to the copies, so the multiplexers and parity trees are not
-  measured. Their other-copy inputs and select lines act only in a repair
-  cycle, which the self-test never makes, and a select stuck at the other
-  copy passes the same values during the walk. By reasoning, more than 2,000
-  faults of these 512 multiplexers would stay undetected within one period,
-  far more than the 409 that the 99% target allows on 40,908 faults. A
-  stuck parity or reload line is found only by the next upset.
+* The fault unit's line checks are held off in the cycle after a repair
+  of a select or injection copy. A fault of the trees or of the select
+  decode that shows only in the disturbed cycle is not seen there, and
+  fail-stop copy 0 follows the second flag decode in that cycle. Repairs of
+  these copies in two cycles running hold off the first only, so the
+  second gives fail-stop.
+* The parity trees of the select and injection copies, the repair term and
+  the loading of the two hold-off flip-flops in the register block are
+  outside the ``make stuckat`` netlists, which start at the copy registers
+  and at the hold-off pair. A stuck parity line that the walk excites
+  makes the copy reload in every cycle, which raises REG, and a hold-off
+  flip-flop that cannot rise is found by the sweep's hold-off test. Both
+  are reasoned and not measured.
 * The parity trees (up to 225 inputs for REGION_BASE and REGION_LIMIT), the
-  comparison of the copies and the multiplexer that gives the outputs the
-  other copy before a repair sit between the configuration registers and
-  every consumer of the configuration. Only ``hwd_regs`` alone was
-  synthesized at the slow corner, with a constraint file that gives the
+  comparison of the copies and the multiplexer that gives the
+  configuration outputs the other copy before a repair sit between the
+  configuration registers and every consumer of the configuration. Only
+  ``hwd_regs`` alone was synthesized at the slow corner, before its APB
+  part moved to ``hwd_regs_apb`` and the hold-off was added, with a constraint file that gives the
   clock and 30% of the period to every input and output as the block's
   own constraints do. It met 425 MHz with +99.1 ps before buffer repair,
   the worst path running from ``i_psel`` through the write enable into the
   parity of the written field, and it took 22,864 cells and 2,817 um2.
-* The repair multiplexer of the select and injection copies adds the
-  parity trees of both copies to the path from the copies through the
-  fault unit's trees into its column check. The whole block was
-  synthesized at the slow corner with 4 threads (``make JOBS=4 synth``).
-  With the kept sweep masks taken off each copy ahead of its parity tree,
-  this path was the worst of the core clock at -70.8 ps. With the parity of
-  the masks folded in at the end of each tree instead, it left the list of
-  the worst paths, and the core clock gave -109.2 ps on a TCM path from
-  ``i_c0_tcm_addr`` into ``rmw_cancel_r`` of bank 0, which this change did
-  not touch. That run took 189,530 cells and 88,897 um2, and its estimate
-  of the layout met the 2,353-ps period with 70 ps to spare. The block was
-  not laid out again.
+* The parity trees no longer lie on the path from the select and injection
+  copies through the fault unit's trees into its column check. They feed
+  only the reloads and the hold-off flip-flops, whose pair reaches the
+  fault unit's fail-stop registers through two gate levels. The block has
+  not been synthesized since this change, so these paths are not timed.
 * Parity covers a whole field, so upsets in two elements of one array
   field, one in each copy, fail both parities and stay on REG until both
   elements are written, although each element alone could have been
@@ -384,24 +380,41 @@ TCM
 
 Checkpoint
 
-* A captured word whose two check-bit sets disagree is stored uncorrectable
-  and reported only when a restore reads it, as CKPT_UE (fail-stop by
-  default). The capture is not retried, so one transient behind the compare
-  tap turns the next rollback into fail-stop, and a checkpoint that is
-  replaced before any rollback hides the transient altogether.
-* Only the last flag is folded into a checkpoint word's check bits, not its
-  index. A stuck address bit of a checkpoint buffer, or a fault in the
-  capture or restore counters, moves words with valid check bits and is not
-  found by the decoders.
-* During a lock entry the source core's save stream takes core 0's place in
-  the staged vector and ``o_cmp_b`` repeats ``o_cmp_a``, so both check-bit
-  sets are formed from one staged word. A fault on that word ahead of the
-  stage registers is stored with valid check bits.
-* A core is given an uncorrectable restore word as it arrived. Under a
-  CKPT_UE reaction other than fail-stop or recover the cores resume with it.
+* A buffer RAM whose write enable sticks at 0, or that drops a write,
+  keeps the words of its previous capture, and their check bits match their
+  buffer and index. No capture generation is folded into the code, so a
+  restore from that buffer loads an older state that decodes clean.
+* A RAM row read in place of another whose index differs in three or more
+  bits can decode as a corrected data bit, as with any SECDED code. A stuck
+  address bit differs in one bit and a skipped count is caught by the count
+  compare, so only a fault inside the RAM's own row decode is exposed.
+* A difference between the two copies of the store's control ends in
+  fail-stop even while the cores run, so a transient upset of one copy
+  stops the block although the committed checkpoint may still be good.
+* The sequencer proofs (``dv/formal/rsq.sby``, ``rsq_tmr.sby``) tie
+  ``i_cap_fail`` and ``i_ckpt_stop`` to 0. The capture retry, the rollback
+  on a failed capture and the checkpoint stop are checked by the step
+  module's assertions, by ``unit.rsq.capture_close``, ``capture_entry`` and
+  ``ckpt_stop``, and by the top-level tests only.
 * The checkpoint path tests hold the bit inverted for a whole save or
   restore stream. A fault on a single word is covered only by the buffer
   flip tests.
+* The tests of the store's counts and control hold a register whole at the
+  value it had when the force began, as the force-point table asks, so a
+  held count or select is frozen in every bit rather than stuck in one.
+  A skip is a single write of the count plus one.
+* The address faults are forced on the address inputs of a buffer's macros
+  from the RAM's own input, not on ``g_buffer[b].address``, because the
+  driven value of a forced net cannot be read back. The fault reaches the
+  array in the same cycles.
+* The one-word check-bit flip of a lock entry inverts the other
+  generator's bits as read one cycle ahead, and the test takes CKPT_CAP
+  as the sign that a word was hit.
+* The ten tests that write or hold a register of the store or the save
+  stage are not in the coverage run (``dv/coverage/skip.txt``).
+* ``top.ckpt.ue_failstop_s1`` also passes on the RTL before the store's
+  change, which already stopped at once on CKPT_UE under the fail-stop
+  code. The other 24 new store tests fail there.
 
 Lines to the cores
 
@@ -443,6 +456,18 @@ Layout and equivalence
   commit buffer. This RTL has not been laid out, so the layout, equivalence
   and gate-level figures of the README are those of release 1.0, and the
   3-core build has not been synthesized.
+* The checkpoint store's folded buffer and index, its duplicated control,
+  the capture-fault handling and the restore stop were synthesized once in
+  the 2-core build with 3 threads (``make synth``). The core clock gives
+  -51.4 ps before buffer repair, and the estimate of the layout meets it
+  with 40 ps to spare. The worst path runs from ``running_r`` through the
+  32-bit epoch timer decrement of sequencer copy 0 to ``timer_r[30]``,
+  which the change does not touch, and every other endpoint in the report
+  has at least +16.0 ps, none of them in the checkpoint store or the
+  channel's stage. The block has 191,338 cells and 89,025 um2, 846 cells
+  and 76 um2 more than the run with 4 threads listed above. The runs differ
+  in thread count, so the slack difference is not a measured cost of the
+  change.
 * Hold is repaired on estimated wires with an 80 ps margin, because the
   extracted paths come out faster. The margin adds 43,452 hold buffers,
   about a quarter of the cells. The stock flow has no hold repair on the
@@ -514,10 +539,15 @@ Verification
 * A bad TCM word that is not in the undo log survives every recovery, and
   each scrub pass starts another recovery until the fault limit unless
   software rewrites the word (``top.faults.scrub_ue_persist``).
-* A flipped bit in the first register copy is carried into the inverted
-  copy at the next clock edge, so the mismatch is seen only briefly, and
-  under a reaction other than fail-stop the wrong value stays in use. This
-  follows from the register architecture and was not measured.
+* A bit of the first register copy held inverted is not carried into the
+  inverted copy. Held for 80 cycles, it is reloaded from the second copy in
+  every cycle, REG stays raised, and the register reads its written value
+  during the hold and after the release (``top.regs2.hold_first_*``). These
+  tests hold bits of EPOCH_TIMER, REGION_LIMIT and FCU_REACT only. A held
+  bit of the fault unit's select or injection copies is held off only once
+  and then gives fail-stop as a stuck line, which is checked in the unit
+  testbenches only (``unit.regs.repair_lines``,
+  ``unit.cmp.sweep_copy_stuck``).
 * The harness checks a system W beat before it tells the release checker
   of a fail-stop in the same cycle, so the TCM and register fault tests
   declare their fault to the checker themselves.
