@@ -11,7 +11,7 @@ the changes listed in section 1.3, and a fourth time after release 1.0
 (section 1.4). Each finding below was shown with a
 concrete failing case. The table gives the case, its severity, the fix now
 in the design or the specification, and the test or run that covers it.
-Section 1.5 lists the restructurings that change no behaviour.
+Section 1.6 lists the restructurings that change no behaviour.
 
 1.1 First review
 ----------------
