@@ -28,10 +28,13 @@ test``.
        the 3-core fence in the testbench does not reopen after the
        27-step self-test. The cause has not been found.
    * - ``top3.transient_axi_c0``
-     - The forward recovery starts, but the testbench's fence probe (both
-       open bits) reads closed for 98 to 140 cycles after it, where no
-       fence is expected. Whether the probe must stay high while all three
-       cores are halted is not settled.
+     - The forward recovery passes every other check, but the testbench's
+       fence probe (both open bits) counts 98 to 140 closed cycles. Every
+       one of them falls inside a self-test window, the periodic ones and
+       the two of the forward recovery, where the test of the fence close
+       terms closes both copies for single cycles by design (interface
+       specification sections 5.2 and 11.4). The probe must leave the
+       windows out, and the case is with the test.
    * - ``top3.transient_axi_c1``
      - As ``top3.transient_axi_c0``.
    * - ``top3.transient_axi_c2``
@@ -56,11 +59,6 @@ test``.
      - As ``top3.transient_state_c0``.
    * - ``top3.transient_state_c2``
      - As ``top3.transient_state_c0``.
-   * - ``top3.vote_sys_first``
-     - A system majority held with one bit inverted for 400 cycles raises
-       no fault source, where source 11 or 12 is expected.
-   * - ``top3.vote_sys_second``
-     - As ``top3.vote_sys_first``.
 
 1.2 Missed targets
 ------------------
@@ -92,6 +90,11 @@ figure and the make target that measured it.
        483 s and the beat data task 1,608 s of its 1,800-s limit.
        ``doc/formal.rst`` gives the depth and run time of each task and what
        it covers.
+   * - Core clock at 425 MHz with three cores
+     - -24.5 ps setup slack (``make synth CORES=3``)
+     - Four endpoints in TCM banks 6 and 2 fail, from ``i_c2_tcm_addr[1]``
+       through the first TCM majority (section 1.4). The figure is of the
+       RTL of commit ``a11dfef``.
 
 1.3 Features not yet complete
 -----------------------------
@@ -114,31 +117,26 @@ The following parts are built only in part.
 * The triple-core configuration (interface specification section 11) is
   built in part. The top has the parameter ``CORES`` and the ports of core
   2, which the 2-core build ties as section 11.1 gives them. With three
-  cores the channel forms the TCM and system majorities, core 2's inputs,
-  the per-core TCM and restore decoders and the per-core reset hold, the
-  comparator gives the verdicts, and the sequencer and the register block
-  keep the masks, counts and retirement. The build lints and elaborates,
-  and the top-level tests of ``dv/tests/cases/top3.list`` run on it with
-  the failures of section 1.1. The parts in the list below are not yet
-  built.
-
-  * Each core's inputs from a register of its own after the last shared
-    register. Core 2 takes core 0's line in the same cycle, and cores 0
-    and 1 share it at skew 0 as in the 2-core build, so a flip on that
-    line reaches all three cores.
-  * The registered TCM second majority and its compare in the next cycle.
-    The second majority is formed in the request cycle and checked by the
-    request check of the 2-core build at skew 0. A read whose voted
-    requests differ is returned with the error flag to all three cores, but
-    it raises source 21 (TCM_RD) rather than source 23 (TCM_REQ).
+  cores the channel forms the TCM and system majorities, one lock-mode
+  input line per core with its own presentation registers and ready gates,
+  the per-core TCM and restore decoders and the per-core reset hold. The
+  TCM second majority is registered and compared with the first in the
+  next cycle, and the control fields of the two system majorities are
+  compared in every cycle. The comparator gives the verdicts, and the
+  sequencer and the register block keep the masks, counts and retirement.
+  The build lints and elaborates, and the top-level tests of
+  ``dv/tests/cases/top3.list`` run on it with the failures of section 1.1.
 * A minority taken during a lock exit, before its commit, now joins the
   exit as a forward recovery (interface section 11.7). Only the unit test
   ``unit.rsq.exit_minor`` covers it, and no 3-core top-level test makes a
   minority during a lock exit.
-* The 3-core proofs of ``dv/formal/rsq_tmr.sby`` cover invariants of the
-  masks, counts and retirement only. The forward-recovery path and its
-  bound are checked by the unit tests and not proved, and ``fv_rsq`` runs
-  on the 2-core build only.
+* The 3-core proofs (``rsq_tmr.sby``, ``rsq_fwd.sby``, ``vote.sby``) hold
+  the comparator's self-test off in the vote proofs, prove the
+  forward-recovery bound on one sequencer copy for neighbours within the
+  bounds of ``doc/formal.rst`` section 2.5, and leave the split request
+  low, so the forward recovery merged with a lock exit is not proved. The
+  fault count, the fail-stop and the recovery bound of ``fv_rsq`` are
+  proved on the 2-core build only.
 
 * The 3-core tests in the list below are not yet written. The harness
   drives and checks three cores, so each can be added as a row of
@@ -154,7 +152,9 @@ The following parts are built only in part.
 * ``tmr3_transient`` prints the cycles from the flip to the first read of
   a nonzero RESYNC_COUNT, which counts recoveries started, so the printed
   figure is the start of the forward recovery and not its end, and the
-  1,500-cycle bound is not checked.
+  1,500-cycle bound is not checked at the top. The sequencer's part of it
+  is proved (682 cycles from the minority, ``make formal``), not the path
+  from the first mismatching output to the sequencer.
 * ``make coverage`` counts only the 2-core harness. The tests of
   ``top3.list`` are named in its report and not run there, so the lines that
   only the 3-core build elaborates are not measured.
@@ -198,11 +198,70 @@ Tests of the corrections after release 1.0
 
 Triple-core build
 
-* The 3-core build has been neither synthesized nor timed. Its TCM first
-  majority and the split-mode multiplexer behind it sit between the core
-  outputs and the port unit's readies and bank request, which are already
-  long paths at 425 MHz. Whether synthesis keeps the two instances of each
-  majority pair apart has not been checked in a netlist.
+* ``make synth CORES=3`` with 3 threads on the RTL of commit ``a11dfef``
+  (the reworked comparator self-test and the checkpoint store inputs of
+  the sequencer) gave a core clock slack of -24.5 ps at 425 MHz (section
+  1.2), 193,551 cells with 32,498 registers and 89,110.3 um2. The four
+  failing endpoints are registers of TCM banks 6 and 2 (bank 6
+  ``read_forward_r`` -24.5 ps, ``rmw_cancel_r`` -19.2 ps, ``rmw_forward_r``
+  -18.9 ps, bank 2 ``rmw_cancel_r`` -2.9 ps), all reached from
+  ``i_c2_tcm_addr[1]`` through the first TCM majority. On the RTL of
+  ``aa471c8`` and ``63cc774`` the same run gave -73.7 ps at four registers
+  of bank 1 behind the second TCM majority, with 194,520 cells. Layout and
+  equivalence have not been run on the 3-core build, and ``make pnr`` and
+  ``make eq`` stop for ``CORES=3``. The 50 MHz figure has not been
+  measured.
+* Synthesis joins the two system majorities into one. The log of ``make
+  synth CORES=3`` reports every one of the 380 bits of
+  ``u_chan.g_sys_vote.sys_first`` as one net with ``sys_second``, and 84
+  bits of the TCM pair (``port_vote`` and ``tcm_second``) the same way,
+  although both carry ``keep``. Both instances read the same wires, so a
+  single fault in the shared gates reaches the forwarded data and its check
+  bits alike, against interface specification section 11.2.
+* The vote proofs hold the comparator's self-test off, so the admission of
+  a live transfer in a self-test window is not proved. The cores are
+  quiesced there by the sequencer, which no proof ties to the comparator.
+* The 3-core proof tasks took 122.9 s of processor time together at a
+  load average of 16 to 31, of which the two vote inductions took 113.0 s.
+  Neither induction closes at depth 3, and the vote job has no cover task
+  for that reason. Whether ``make formal`` as a whole still fits its CI
+  budget with them has not been measured.
+* The mask model of the vote proofs lets each copy take a named core in
+  any cycle. The sequencer also checks the state and the count before it
+  takes one, which the model leaves out, so the model allows more than
+  the sequencer does.
+* The per-core input lines and the registered TCM second majority were
+  merged after the 3-core synthesis run above, so its figures are not of
+  the current RTL. Registering the second majority removes the four paths
+  into the pending-write compare that the earlier run gave, but the TCM
+  first majority and the split-mode multiplexer behind it still sit
+  between the core outputs and the port unit's readies and bank request.
+* The sequencer's halt, resume, reset, save request and hold lines, the
+  interrupt and debug request lines and the TCM read code word reach the
+  three per-core lines as one net each. A stuck net there reaches all
+  three cores alike. The code word is corrected in each core's decoder,
+  and the sequencer lines are the merged outputs of its two copies.
+* The control compare of the two system majorities raises source 11,
+  which is fail-stop by default, so a transient in a majority gate stops
+  the block where a rollback would do. No source of its own is assigned.
+* With three cores the TCM controller runs lock-mode requests on its
+  skew-1 path, so a write holds the merge slot of its bank in the cycle
+  after the request, as a 2-core write does at skew 1. The stall workload
+  of ``top3.stall`` gave STALL_CYCLES of 7,718 in 345,995 cycles (2.23%)
+  on this RTL, against 2.08% before, within the 3% target. The test takes
+  about 350 s of processor time, so on a loaded machine it can exceed the
+  runner's 600-s wall-clock limit.
+* The outstanding-transaction count of lock mode follows core 0's own
+  handshakes. Once core 0 is retired its line is held, so the count stays
+  at zero and a lock exit does not wait for transfers that cores 1 and 2
+  still have outstanding.
+* ``top3.vote_tcm_first`` and ``_second`` force strobe bits only. No test
+  yet forces an address, write-enable or valid bit of a TCM majority, so
+  the read compare (error flag to all three cores, source 23) is not
+  exercised at the top.
+* The port unit's copies for cores 1 and 2 add about 300 registers (B, R
+  and restore presentation) and one set of ready gates each. Their
+  ``keep`` nets are not yet checked in a netlist.
 
 Top
 
@@ -252,9 +311,10 @@ Comparator with three cores
 * The false rail of each no-majority word is the constant 0, so the word
   is checked as a two-rail word only by the inserted and complementary
   steps of the self-test.
-* The 3-core comparator has not been synthesized or timed at 425 MHz. Its
-  verdict stage adds the name decode and the verdict table behind four
-  cell levels of the trees, ahead of the word register.
+* The verdict stage of the 3-core comparator adds the name decode and the
+  verdict table behind four cell levels of the trees, ahead of the word
+  register. It met the clock in ``make synth CORES=3``, where no comparator
+  endpoint is among the failing ones.
 
 Register block
 

@@ -437,8 +437,12 @@ Faults are injected by the means listed in the table below.
 
 Top-level tests of the checkpoint store's control may hold the nets and
 registers in the table below with ``force``. Names are given from the
-testbench top (``hwd_tb_top``). A register is forced as a whole, so a stuck
-bit is forced with the register's own value and that bit changed.
+testbench top (``hwd_tb_top``). Each register of the checkpoint store
+loads only from its next state (``_nxt``), so a stuck flop is modelled by
+holding the next state at the stuck value and an upset by inverting it for
+one cycle. The stage registers of the channel have no next-state signal,
+and a register there is forced as a whole, with its own value and the stuck
+bit changed.
 
 .. list-table:: Checkpoint store force points
    :header-rows: 1
@@ -448,20 +452,23 @@ bit is forced with the register's own value and that bit changed.
      - Fault
    * - ``u_dut.u_ckpt.g_buffer[b].address``
      - address of buffer b's RAM (8 bits), stuck bit
-   * - ``u_dut.u_ckpt.cap_count_r``
+   * - ``u_dut.u_ckpt.cap_count_nxt``, ``u_dut.u_ckpt.cap_count_r``
      - capture count that addresses the RAM, skipped or stuck
-   * - ``u_dut.u_ckpt.cap_index_r``
+   * - ``u_dut.u_ckpt.cap_index_nxt``, ``u_dut.u_ckpt.cap_index_r``
      - capture index folded into the check bits
-   * - ``u_dut.u_ckpt.issue_count_r``
+   * - ``u_dut.u_ckpt.issue_count_nxt``, ``u_dut.u_ckpt.issue_count_r``
      - restore count that addresses the RAM
-   * - ``u_dut.u_ckpt.rest_index_r``
+   * - ``u_dut.u_ckpt.rest_index_nxt``, ``u_dut.u_ckpt.rest_index_r``
      - restore index folded into the decode
-   * - ``u_dut.u_ckpt.active_r``, ``u_dut.u_ckpt.active_copy_r``
+   * - ``u_dut.u_ckpt.active_nxt``, ``u_dut.u_ckpt.active_copy_nxt``
+       (registers ``active_r``, ``active_copy_r``)
      - active-buffer select, copy 0 (selects the RAM) and copy 1 (folded
        into the code)
-   * - ``u_dut.u_ckpt.captured_r``, ``u_dut.u_ckpt.captured_copy_r``
+   * - ``u_dut.u_ckpt.captured_nxt``, ``u_dut.u_ckpt.captured_copy_nxt``
+       (registers ``captured_r``, ``captured_copy_r``)
      - captured flag, copy 0 and copy 1
-   * - ``u_dut.u_ckpt.words_r``, ``u_dut.u_ckpt.words_copy_r``
+   * - ``u_dut.u_ckpt.words_nxt``, ``u_dut.u_ckpt.words_copy_nxt``
+       (registers ``words_r``, ``words_copy_r``)
      - word counts of both buffers (``[buffer]``), copy 0 and copy 1
    * - ``u_dut.u_chan.u_stage.save_own_check``
      - check bits formed from the staged word (core 0's copy in lock mode)
@@ -1242,18 +1249,18 @@ that their targets define, and tests not in the table keep their defaults.
      - What the purpose needs
      - Operations
    * - ``smoke``
-     - The footprint writes, both interrupt lines, epochs closed by the
-       undo log and the timer, and the read-back, at each skew.
+     - The footprint writes, both interrupt lines, several epoch closes
+       and the read-back, at each skew.
      - 5,000
    * - ``random``
      - The burst, narrow, error and backpressure mix of the row over
        several epochs, and with ``--errors`` released error writes that
        raise SYS_WERR.
-     - 6,000
+     - 4,000
    * - ``reset_core``, ``reset_ref``
      - The reset falls 2,000 to 5,000 cycles (``reset_ref`` 3,000) into
        the run, and the program runs on after it.
-     - 5,000
+     - 3,500
    * - ``transient``, ``cmp_transient``, ``state_flip``, ``ckpt_mismatch``,
        ``recovery_mismatch``, ``dr08``, ``dr07``
      - Each flip falls while the program runs, 3,000 to 6,000 cycles after
@@ -1261,7 +1268,7 @@ that their targets define, and tests not in the table keep their defaults.
        non-idempotent write beat after 2,000 to 4,000 cycles). The rest of
        the program then checks the images after the recovery. The test
        fails when the program has ended before a flip.
-     - 5,000 (``dr07`` 6,000)
+     - 3,500 (``dr07`` 6,000)
    * - ``dr09``
      - The split request comes 6,000 to 12,000 cycles after start-up, split
        mode lasts 5,000 cycles, and the flip falls in the lock-entry
@@ -1277,7 +1284,7 @@ that their targets define, and tests not in the table keep their defaults.
    * - ``overlap``, ``dr04``, ``dr04_single_id``, ``dr03``, ``dr01``
      - Overlapping bursts, single-ID order, error and non-idempotent regions
        or back-to-back TCM stores over many epochs. Programs that go mostly
-       to system memory take 15 to 25 cycles an operation.
+       to system memory take 13 to 20 cycles an operation.
      - 2,500 (``dr03`` 3,000, ``dr01`` 6,000)
    * - ``ni_full``
      - Non-idempotent and commit-buffer closes within the 30,000 cycles of
@@ -1302,18 +1309,18 @@ that their targets define, and tests not in the table keep their defaults.
    * - ``reset_block``, ``reset_core_first``, ``reset_ref_first``
      - One reset in mid-traffic with accesses in the first cycle after it,
        then the rest of the program.
-     - 5,000
+     - 3,500
    * - ``debug_mid``, ``debug_close``, ``debug_recovery``, ``debug_split``
      - A debug request 1,500 to 7,000 cycles into the run, in traffic, in
        a close, in a recovery or in split mode.
-     - 5,000
+     - 3,500 (``debug_split`` 5,000)
    * - ``tcm_data_stuck_*``, ``tcm_check_stuck_*``
      - A stuck bit from 800 to 1,200 cycles after start-up until its
        recovery, then the rest of the program.
-     - 5,000
+     - 3,500
    * - ``held_debug_recovery``, ``held_irq_recovery``
      - A held request served, the next commit, and a rollback to it.
-     - 5,000
+     - 3,500
    * - ``mode_change_flags``
      - The lock exit and the lock entry from core 1 with held lines end
        about 25,000 cycles into the run, and the program must still run
@@ -1326,23 +1333,23 @@ that their targets define, and tests not in the table keep their defaults.
    * - ``cbuf_aw_fault_recover``
      - A faulty write address recovered before its B, then the rest of the
        program.
-     - 5,000
+     - 3,500
    * - ``post_irq_latency``
      - A recovery at a sixth of the ideal run's cycles, after a
        non-idempotent access in the ``ni`` rows.
-     - 6,000
+     - 4,000
    * - ``post_ready_payload``
      - Payload probes with non-idempotent and plain valids and a
        non-idempotent close.
-     - 3,000
+     - 1,500
    * - ``ckpt_restore_shared``, ``ckpt_buffer_single``
      - A forced restore word or a flipped buffer word, the recovery and the
        rest of the program.
-     - 5,000
+     - 3,500
    * - ``chan_ready``, ``chan_irq_recovery``, ``chan_irq_repeat``
      - Address handshakes with a region enabled, and a recovery 2,000 to
        6,000 cycles into the run.
-     - 3,000
+     - 2,000 (``chan_irq_*`` 3,000)
    * - ``vcb_rollback``
      - The phase of the row, looked for from 1,500 to 3,000 cycles after
        start-up, in ``replay`` and ``ni_live`` at the next non-idempotent
@@ -1770,7 +1777,8 @@ Verilator builds, with the top tests of ``dv/coverage/skip.txt`` left out.
 Tests start longest first, by the processor seconds of each test in
 ``dv/tests/cases/times.tsv``, and a test with no entry starts before all
 others. ``make test RUNNER_ARGS=--record-times`` writes the times of the run
-back to that file. Proof tasks are ordered the same way by
+back to that file. It holds the simulator's figures of the rows measured for
+section 8.3 and older Verilator figures for the others. Proof tasks are ordered the same way by
 ``dv/formal/times.tsv``, which ``make formal-times`` rewrites from the last
 ``make formal``.
 
@@ -1789,6 +1797,46 @@ run that stalls ends at the harness's cycle watchdog.
 Each mutant of a top test builds the simulator's harness in its own copy.
 The copies share a compiler cache, which one unchanged copy fills before the
 mutants start, and the mutants of top tests start first.
+
+The shortened rows of section 4.4 were also run against planted faults,
+each in a copy of the RTL built into its own simulator harness. The table
+below gives each fault and the shortened rows that it failed. M10, M14,
+M18, M20, M21 and M28 are rows of ``dv/mutants/table.tsv``, and the close
+cause was planted for this check alone.
+
+.. list-table:: Shortened rows against planted faults
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Fault
+     - Rows that failed
+   * - M28, port check source stuck
+     - ``smoke_s0``, ``random_bp1``, ``dr01``, ``ni_buffer_full``,
+       ``epoch.software``, ``epoch.non_idempotent``, ``core_in_window``,
+       ``dr18``, ``block_first_cycle``, ``core_domain``,
+       ``ready_payload_s0``, ``ready_first_cycle_s0``, ``vcb.mix_s0``
+   * - M20, replay always requested
+     - ``output_transient``, ``dr05``, ``tcm_data_full``,
+       ``dr22_held_irq_recovery``, ``aw_fault_recover``,
+       ``irq_latency_s1``, ``restore_shared_s0``,
+       ``irq_after_recovery_s1``, ``rollback_open``,
+       ``recover_capture_s0``, ``during_recovery``
+   * - M21, core port taken without the core's ready
+     - ``core_bp_s0`` (``irq_after_repeat_s1``, without core
+       backpressure, passed)
+   * - M18, split-mode slice
+     - ``split.backpressure``, ``split_in_flight`` (``dr30_mode_change_flags``
+       passed)
+   * - M14, self-test busy flag
+     - ``dr14_pins_selftest``
+   * - M10, merge issue
+     - ``dr04_reads_overlap``, ``vcb.mix_s0``
+   * - Commit-buffer close counted under the undo log
+     - ``epoch.cbuf_high_water``
+
+M28, M20 and M10 stop the start-up of the block in most of their rows, so
+those rows fail before their own event. ``mode_change_flags``, ``dr09``
+and the 3-core rows were not run against a planted fault.
 
 8.2 CI run time
 ---------------
@@ -1909,6 +1957,80 @@ the machine did no other work of weight. The 2-core run under
    * - whole run
      - 18 min 45 s
      - not run
+
+8.3 Run time of the top tests
+-----------------------------
+
+The shorter programs of section 4.4 were measured on the simulator's harness
+by ``make run-tests`` with the seeds of their rows. The figures before the
+change come from a run of the unchanged lists with ``JOBS=6``, which was
+stopped after 220 of the 385 top tests. The figures after come from the last
+run of each changed row with ``JOBS=3``. The 41 rows that were shortened a
+second time count at their earlier, longer programs where the last run did
+not reach them. All runs shared the 8-core machine with other work at load
+averages of 20 to 40, which inflates the processor seconds of a test by half
+or more, so single figures can differ by that much between runs. The sums
+are given in the table below.
+
+.. list-table:: Processor time of the top tests, ``make run-tests``
+   :header-rows: 1
+   :widths: 46 14 20 20
+
+   * - Rows
+     - Tests
+     - Before
+     - After
+   * - Changed, measured before and after
+     - 106
+     - 4,954 s
+     - 2,844 s
+   * - Changed, not measured before
+     - 18
+     - not measured
+     - 347 s
+   * - Unchanged, measured
+     - 114
+     - 1,238 s
+     - 1,238 s (not run again)
+   * - Unchanged, not measured
+     - 175
+     - not measured
+     - not measured
+
+On the rows measured both times the processor time fell by 43%. The rows not
+measured before, other than the 28 that the merges added, hold about 1,700 s
+when their Verilator times in ``dv/tests/cases/times.tsv`` are scaled by the
+median ratio of the measured rows (11.8), which is an estimate. Counted that
+way the whole of the top lists falls from about 7,900 s to about 5,900 s, or
+by about 26%, short of the 40% that was aimed at. With the first run of each
+changed row instead, made at a lower load before the merges, the measured
+rows fell by 54% (4,853 s to 2,214 s) and the whole lists by about 33%. The
+rows left as they were are mostly fixed costs. The 28 ``src_failstop`` rows
+pay the TCM initialization of 2,048 cycles after each of their 448 block
+resets, the stall tests of both builds run the 100,000 operations that their
+target needs, and each 3-core test costs about 12 s beyond its cycles.
+
+The changed rows were run again after a merge of the port-packing unit into
+the top. Those runs reached 84 of the 124 changed rows, 41 of them among the
+41 rows shortened a second time, before they were stopped for time. Every
+one of them passed or failed as listed in the known issues. The 42 of them
+that ran with the same rows before the merge took 1,349 s at a load average
+of 32 to 40, against 916 s in the earlier run. The other rows ran on the top
+before the merge, which changed the port packing alone.
+
+After a later merge that changed the checkpoint store, the register block
+and the sequencer, 14 of the changed rows were run again (``lock.smoke_s1``,
+``lock.random_err``, ``camp.output_transient``, ``dr.dr08_two_transients``,
+``ckpt.restore_shared_s0``, ``ckpt.buffer_single_s2``,
+``ckpt.restore_shared_s3``, ``post.irq_latency_s1``,
+``chan.irq_after_recovery_s1``, ``vcb.rollback_open``,
+``dr.dr22_held_irq_recovery``, ``debug.during_recovery``,
+``reset.core_domain``, ``epoch.software``), and all passed. The 17 changed
+rows that no run had reached on the simulator (four ``vcb_mix`` rows,
+``vcb.split_in_flight`` and the twelve ``vmd_recover_point`` rows) were then
+run on the merged top, and all passed in 288 s. A further merge, which loads
+each checkpoint store register only from its next state, came after these
+runs, and the changed rows have not been run on it.
 
 9. Results
 ==========
