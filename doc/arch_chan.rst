@@ -372,8 +372,9 @@ transfers, the non-idempotent path and the capture therefore carry the
 first majority, and the check bits and parities of write data, save words,
 addresses and IDs come from the second. The control fields of the two
 majorities (``fwd_ctrl_t``) are registered side by side in the forward
-pipeline and compared in every cycle, and a difference leaves as
-``o_fwd_differ`` to the commit buffer's CBUF_UE source. In split mode
+pipeline and compared in every cycle. The payloads of both majorities
+are compared in the cycle after a transfer fires. A difference of either
+kind leaves as ``o_fwd_differ`` to the commit buffer's CBUF_UE source. In split mode
 core 2's vector is replaced by core 0's staged vector, so both majorities
 equal core 0's vector and the save-source swap of section 2.7 still
 applies.

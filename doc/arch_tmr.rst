@@ -148,9 +148,15 @@ forward pipeline therefore registers the control fields of both system
 instances side by side in t + 1 (the valids and given readies of AW, W, AR
 and the save stream, and the last flag of W) and compares them in every
 cycle, whether or not a transfer fires, so that a stuck bit is found
-without traffic. A difference is registered in t + 2 and raises source 11
-through the commit buffer, which is fail-stop by default, before any
-transfer of that epoch can be released.
+without traffic. The payload of every transfer that fires (address and ID
+fields, write data and strobes, save word and last flag) is registered
+from both instances in t + 1 for the stage anyway, and the two copies are
+compared in that cycle. This compare is needed because a bit that is wrong
+in the second instance alone gives a single-bit syndrome at the port, and
+the correction there would invert the right data bit of the first
+instance. A difference of either kind is registered in t + 2 and raises
+source 11 through the commit buffer, which is fail-stop by default, before
+any transfer of that epoch can be released.
 
 With a core masked or retired the instances keep all three inputs. Where
 the two other cores agree the majority equals their value, whatever the

@@ -1486,8 +1486,12 @@ verdict. The check bits and parities from the system second instance are
 tested where the data leaves the block, as core 1's copy is in the 2-core
 build (sections 5.4 and 5.6). The valids and given readies of AW, W, AR
 and the save stream, and the last flag of W, carry no check bits. They are
-compared between the two system instances in every cycle, and a difference
-raises source 11 in t + 3. The TCM read data and the restore stream travel
+compared between the two system instances in every cycle. The address and
+ID fields, write data, strobes and save words of every transfer that fires
+are compared between the two instances as well, because a bit that is
+wrong in the second instance alone would make the check at the port
+correct the right bit of the first. A difference of either kind raises
+source 11 in t + 3, before any write of that epoch is released. The TCM read data and the restore stream travel
 as code words and are decoded in each core's own decoder after the last
 shared register.
 
@@ -1712,8 +1716,8 @@ default reaction is log.
      - recover
    * - 11
      - CBUF_UE
-     - as in section 7.1, or the control fields of the two system majority
-       instances differ (section 11.2)
+     - as in section 7.1, or the forwarded fields of the two system
+       majority instances differ (section 11.2)
      - fail-stop
    * - 21
      - TCM_RD

@@ -27,15 +27,6 @@ test``.
      - Passes in ``make test``. In the Verilator build of ``make coverage``
        the 3-core fence in the testbench does not reopen after the
        27-step self-test. The cause has not been found.
-   * - ``top3.vote_sys_second_data``
-     - Write data bit 3 of the system second majority held inverted for 400
-       cycles from a write beat raises only source 10 (CBUF_CE), and 18
-       released beats leave with that bit changed, so the system memory
-       differs from the reference. The check bits come from the second
-       majority and the data bits from the first, so the correction at the
-       port changes the correct data bit. Interface specification section
-       11.9 allows no wrong value to leave for a fault in one majority
-       instance.
    * - ``top3.permanent_c0``
      - With core 0 retired at its fourth minority, the design assertion
        ``a_core0_hold`` of the channel fails in the first rollback of the

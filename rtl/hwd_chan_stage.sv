@@ -125,17 +125,25 @@ module hwd_chan_stage
   end
 
   // ==========================================================================
-  // Control check
+  // Majority compare
   // ==========================================================================
   // The valids and readies of the forwarded transfers have no check bits, so
   // with three cores the control fields of the two system majorities are
   // registered side by side and compared in every cycle, whether or not a
-  // transfer fires. A difference is reported one cycle later as an
-  // uncorrectable ingress word.
+  // transfer fires. The payloads of both majorities are compared in the
+  // cycle after they are captured, because a payload bit that differs only
+  // in the second majority would be corrected towards the wrong value at the
+  // port. A difference of either kind is reported one cycle later as an
+  // uncorrectable ingress word, well before the epoch of a held write closes.
   if (CORES == 3) begin : g_ctrl_check
     fwd_ctrl_t ctrl_r;
     fwd_ctrl_t ctrl_copy_r;
     logic      ctrl_differ_r;
+    logic      aw_differ;
+    logic      w_differ;
+    logic      ar_differ;
+    logic      save_copy_differ;
+    logic      data_differ_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -149,7 +157,22 @@ module hwd_chan_stage
       end
     end
 
-    assign o_ctrl_differ = ctrl_differ_r;
+    // Payloads
+    assign aw_differ = s1_aw_valid_r & (s1_aw_r != s1_aw_copy_r);
+    assign w_differ = s1_w_valid_r & (s1_w_r.data != s1_w_copy_r || s1_w_r.strb != s1_strb_copy_r);
+    assign ar_differ = s1_ar_valid_r & (s1_ar_r != s1_ar_copy_r);
+    assign save_copy_differ = s1_save_valid_r &
+        (s1_save_data_r != s1_save_copy_r || s1_save_last_r != s1_save_last_copy_r);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        data_differ_r <= 1'b0;
+      end else begin
+        data_differ_r <= aw_differ | w_differ | ar_differ | save_copy_differ;
+      end
+    end
+
+    assign o_ctrl_differ = ctrl_differ_r | data_differ_r;
   end else begin : g_ctrl_pair
     assign o_ctrl_differ = 1'b0;
   end
