@@ -27,10 +27,6 @@ test``.
      - Passes in ``make test``. In the Verilator build of ``make coverage``
        the 3-core fence in the testbench does not reopen after the
        27-step self-test. The cause has not been found.
-   * - ``top3.permanent_c0``
-     - With core 0 retired at its fourth minority, the design assertion
-       ``a_core0_hold`` of the channel fails in the first rollback of the
-       pair, which ends the test. The same test passes for cores 1 and 2.
 
 1.2 Missed targets
 ------------------

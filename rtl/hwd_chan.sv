@@ -834,12 +834,14 @@ module hwd_chan
   a_cores_in_reset_with_block :
   assert property (!i_rst_n |-> !o_core_rst_n[0] && !o_core_rst_n[1]);
 
+  // A retired core 0 is given the held line, whose requests and hold-off
+  // are low
   a_core0_requests_unmasked :
-  assert property (i_rst_n && !flag_clear[0] |->
+  assert property (i_rst_n && !flag_clear[0] && !core_hold[0] |->
       o_core_irq[0] == i_soc_irq[line_src] && o_core_dbg_req[0] == i_soc_dbg_req[line_src]);
 
   a_core0_hold :
-  assert property (i_rst_n && !flag_clear[0] |-> o_core_irq_hold[0] == (i_irq_holdoff && !i_split));
+  assert property (i_rst_n && !flag_clear[0] && !core_hold[0] |-> o_core_irq_hold[0] == (i_irq_holdoff && !i_split));
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_flag_clear
     a_flag_clear_lines :
@@ -874,6 +876,10 @@ module hwd_chan
     for (genvar c = 0; c < CORES; c++) begin : g_retired
       a_retired_core_in_reset :
       assert property (i_core_hold[c] |-> !o_core_rst_n[c]);
+
+      a_retired_core_lines_low :
+      assert property (i_core_hold[c] |-> o_core_irq[c] == '0 && !o_core_dbg_req[c] &&
+                       !o_core_irq_hold[c]);
 
       a_retired_core_no_valid :
       assert property (i_core_hold[c] |-> !o_core_rest[c].valid && !o_core_rsp[c].b_valid &&
