@@ -11,7 +11,7 @@ the changes listed in section 1.3, and a fourth time after release 1.0
 (section 1.4). Each finding below was shown with a
 concrete failing case. The table gives the case, its severity, the fix now
 in the design or the specification, and the test or run that covers it.
-Section 1.5 lists the restructurings that change no behaviour.
+Section 1.6 lists the restructurings that change no behaviour.
 
 1.1 First review
 ----------------
@@ -288,7 +288,7 @@ findings are listed in the table below.
      - In the cycle before a repair, the fault unit's select, check and injection lines took the other copy through a multiplexer behind both parity trees. The select netlist of ``make stuckat`` started at the multiplexer outputs, so the multiplexers, the parity trees and the reload lines were not measured, and by reasoning more than 2,000 of their faults would stay undetected within one self-test period.
      - high
      - The lines come straight from the copy registers. The register block raises a two-rail hold-off pair in the cycle after the first reload of a select or injection copy, the fault unit drops its line checks while it is raised, and fail-stop copy 0 follows the second flag decode in that cycle. The sweep walks one injection line apart from its check after its last step and raises the pair, so a hold-off that cannot rise gives fail-stop. The select netlist now starts at the copy registers, and the hold-off is measured as a structure of its own.
-     - ``unit.regs.repair_lines``, ``unit.cmp.sweep_hold_t``, ``_f``, ``_both``, ``top.regs2.repair_*``, ``top.regs2.unresolved_*``, ``make stuckat``
+     - ``unit.regs.repair_lines``, ``unit.cmp.sweep_hold_t``, ``_f``, ``_both``, ``top.regs2.repair_*``, ``top.regs2.unresolved_*``; ``make stuckat`` (98.99% of 40,936 faults, the hold-off 16 of 28, three faults short of the 99% target, listed in the known issues).
    * - TR-08
      - The known issues said that a flipped bit in the first register copy was carried into the inverted copy at the next edge. The copies no longer load from each other outside a repair, so the entry was stale and no test showed either behaviour.
      - low
@@ -365,7 +365,7 @@ that show the behaviour unchanged.
      - ``make lint`` (both linters, both builds)
    * - RS-03
      - The comparator self-test schedule was built from step masks by helper functions. It is now one constant table per build in ``hwd_cmp`` with a row per step (``step_t``, ``doc/arch_cmp.rst`` section 3.3). All 32 rows of both tables were compared with the values of the former functions. The coverage exclusions of the removed functions were dropped.
-     - Every test of ``unit_cmp.list`` (43), the self-test and comparator top tests (``top.model.selftest``, ``top.model.selftest_tmr``, ``top.camp.cmp_transient0``, ``top.camp.cmp_transient1``, ``top.camp.cmp_stuck_equal``, ``top.dr.dr14_pins_selftest``, ``top.selftest2.recover_in_selftest``, ``top.selftest2.split_sweep``, ``top.src.stop_selftest``, ``top3.vote_cmp_copy0``, ``top3.vote_cmp_copy1``), a pattern trace of ``make stuckat`` equal to that of the former RTL, ``make stuckat``, the fence proofs ``fence/prove`` and ``fence/cover``
+     - Every test of ``unit_cmp.list`` (43), the self-test and comparator top tests (``top.model.selftest``, ``top.model.selftest_tmr``, ``top.camp.cmp_transient0``, ``top.camp.cmp_transient1``, ``top.camp.cmp_stuck_equal``, ``top.dr.dr14_pins_selftest``, ``top.selftest2.recover_in_selftest``, ``top.selftest2.split_sweep``, ``top.src.stop_selftest``, ``top3.vote_cmp_copy0``, ``top3.vote_cmp_copy1``), a pattern trace of ``make stuckat`` equal to that of the former RTL, ``make stuckat`` (99.02% of 40,908, as before), the fence proofs ``fence/prove`` and ``fence/cover``
 
 The full test list, ``make coverage``, ``make mutants``, synthesis and the
 layout were not run for these changes.

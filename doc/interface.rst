@@ -561,11 +561,13 @@ c + 1 and its status bit, interrupt, NMI and both fail-stop copies in cycle
 c + 2, as outside the sweep. The two fail-stop copies are set from
 separate decodes of separate configuration copies.
 
-Within one self-test period these tests detect 99.02% of the single
+Within one self-test period these tests detected 99.02% of the single
 stuck-at faults in the comparator trees, the fence gates with their term
 joins, the fault unit trees, the register block's select multiplexers and
-the TCM check-bit compare, as measured by ``make stuckat``, which meets the
-target of section 10.
+the TCM check-bit compare, as measured by ``make stuckat`` before the
+select lines were taken from the copy registers. With the lines taken from
+the copies and the repair hold-off measured as well, the figure is 98.99%
+of 40,936 faults, which misses the target of section 10 by three faults.
 
 Core outputs are not compared during the window. The ports are quiesced,
 so no transfer can fall in it, and an output flip that starts and ends
@@ -1482,9 +1484,16 @@ A transfer that the three cores made in cycle t is forwarded with the
 majority of the system first instance in cycle t + 3, together with its
 verdict. The check bits and parities from the system second instance are
 tested where the data leaves the block, as core 1's copy is in the 2-core
-build (sections 5.4 and 5.6). The TCM read data and the restore stream
-travel as code words and are decoded in each core's own decoder after the
-last shared register.
+build (sections 5.4 and 5.6). The valids and given readies of AW, W, AR
+and the save stream, and the last flag of W, carry no check bits. They are
+compared between the two system instances in every cycle. The address and
+ID fields, write data, strobes and save words of every transfer that fires
+are compared between the two instances as well, because a bit that is
+wrong in the second instance alone would make the check at the port
+correct the right bit of the first. A difference of either kind raises
+source 11 in t + 3, before any write of that epoch is released. The TCM read data and the restore stream travel
+as code words and are decoded in each core's own decoder after the last
+shared register.
 
 The readies and responses given to the cores depend only on credit and on
 voted values. A core that differs therefore sees the same inputs as the
@@ -1705,6 +1714,11 @@ default reaction is log.
      - comparator copy 0 or 1 gives a no-majority verdict outside the
        self-test window
      - recover
+   * - 11
+     - CBUF_UE
+     - as in section 7.1, or the forwarded fields of the two system
+       majority instances differ (section 11.2)
+     - fail-stop
    * - 21
      - TCM_RD
      - the decoders of at least two cores found an uncorrectable word in

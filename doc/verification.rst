@@ -435,6 +435,20 @@ Faults are injected by the means listed in the table below.
        of the force-point table below forced to a new value for one clock
        edge (``tb_ckpt_deposit``) or held at a value (``tb_ckpt_hold``), all
        read back through ``tb_ckpt_peek``.
+   * - Majority instance (3 cores)
+     - ``force`` of one output bit of a TCM, system or comparator majority
+       (``u_chan.g_tcm_vote.port_vote.tcm``, ``u_chan.g_tcm_vote.tcm_second``,
+       ``u_chan.g_sys_vote.sys_first``, ``u_chan.g_sys_vote.sys_second``,
+       ``u_cmp.g_triple.copy0_major``, ``u_cmp.g_triple.copy1_major_n``) to
+       the inverse of the instance's majority, through ``tb_vote_force``.
+   * - Comparator register (3 cores)
+     - ``force`` of the vector register of core N in comparator copy k
+       (``u_cmp.copy0_a_r``, ``u_cmp.copy0_b_r``,
+       ``u_cmp.g_triple.copy0_c_r`` and the inverted ``copy1`` registers)
+       to the register of core N + 1, through ``tb_cmp_stuck``.
+   * - Core input
+     - A value changed in what one core's model takes from the block, after
+       the harness has sampled it.
 
 Top-level tests of the checkpoint store's control may hold the nets and
 registers in the table below with ``force``. Names are given from the
@@ -1190,8 +1204,28 @@ on the 2-core harness unchanged. The harness reads the core count from the
 testbench, drives core 2 from a third program model and checks every cycle
 that the TCM requests, the TCM responses, the resets and the halt requests
 of cores 1 and 2 equal those of core 0 until a fault is injected. Expected
-images come from the fault-free reference run. The tests are given in the
-table below.
+images come from the fault-free reference run, and expected counts, masks
+and actions from the 3-core reference model (``dv/model/tmr_model.*``).
+
+With three cores the harness records each transfer that the cores make
+with the bitwise majority of their three values, because that is what the
+block may admit. The reference checkpoint is formed from the save stream of
+a core that the sequencer neither masks nor holds in reset, so a forward
+recovery is checked against the state of the two remaining cores. Restore
+words are checked on the first core that is not retired. The testbench
+gives the harness the mask and the held cores from the channel's ports
+``i_mask`` and ``i_core_hold``.
+
+A forward recovery is measured from the first cycle in which the driven
+outputs of two cores out of reset differ to the cycle in which the resume
+reaches the cores. Its bound is 1,500 cycles plus the wait, taken as the
+cycles by which the halt exceeded its own 17. The fence is counted as
+closed when either open bit is low. The self-test closes both copies for
+single cycles to test them and the REOPEN state opens them again, so the
+tests of a minority accept a closed fence in the self-test window and in
+REOPEN and fail on any other closed cycle, on any cycle without a toggle
+of the fail-safe pins and on any discard. The tests are given in the table
+below.
 
 .. list-table:: Triple-core tests
    :header-rows: 1
@@ -1206,25 +1240,82 @@ table below.
    * - ``tmr3_transient``
      - A one-cycle flip in the core given by ``--source`` on ``axi.ar[20]``,
        ``tcm.wdata[0]`` or ``save.data[17]``, or on a seeded state word
-       (``--filter``), outside a self-test window. The fence must stay
-       open, and one forward recovery must start within 1,500 cycles plus
-       the wait. The cycles from the flip to the first nonzero
-       RESYNC_COUNT are printed as ``forward recovery: N cycles``.
-       RESYNC_COUNT must read 1 at the end, the MINOR
-       bit of that core must be set, and the images must equal the
-       reference run.
+       (``--filter``), outside a self-test window. The forward recovery must
+       keep to its bound, with the fence, pin and discard checks above.
+       RESYNC_COUNT, CORE_STATUS and the MINOR bit must equal the model's,
+       RECOVERY_COUNT must read 0, CMP0 and CMP1 must stay clear, and the
+       images must equal the reference run.
    * - ``tmr3_double``
      - ``axi.ar[20]`` in one core and ``axi.ar[21]`` in the next flipped in
        one cycle. The fence must close within 3 cycles, counted as in the
        2-core fence campaign at the admission gate, no forward
        recovery may start, and the rollback must end in the reference
        images without fail-stop.
+   * - ``tmr3_forward_step``
+     - A flip of ``axi.ar[20]`` in core ``--source`` and a second transient
+       in the next core during step ``--filter`` of the forward recovery
+       (1 to 11 of interface section 11.4). Step 1 is a flip one cycle
+       after the first, steps 2 to 11 start at the sequencer states of the
+       path, and step 4 flips a state word, which shows in the capture,
+       because outputs are not compared in the self-test window. The
+       rollback must follow the commit of the forward recovery from step 7
+       on and precede it before. RECOVERY_COUNT, RESYNC_COUNT, CORE_STATUS
+       (mask cleared, count kept) and the fault count must equal the model's,
+       and the restored words and images must equal the checkpoint that the
+       harness expects.
+   * - ``tmr3_permanent``
+     - TCM write data bit 0 of core ``--source`` stuck at 1. The core must
+       be retired at the fourth minority, with CORE_STATUS and
+       RESYNC_COUNT from the model, RETIRE bit, interrupt and core reset
+       held. Flips in one core of the remaining pair must then roll back
+       three times and end in fail-stop at the fourth. The retired core may
+       be given no B, R or restore valid.
    * - ``tmr3_vote_force``
-     - One seeded bit of the majority instance given by ``--source`` held
-       inverted for 400 cycles through ``tb_vote_force``. A fault source
-       must be raised and no corrupted write may leave. Assertions are off
-       while the bit is held, because the block's own check of the voted
-       request fires on the force.
+     - One bit of the majority instance given by ``--source`` held
+       inverted for 400 cycles through ``tb_vote_force``. The bit is seed %
+       8 of the instance's vector, or for the system instances write
+       address bit 5 (``--filter aw_addr``) or write data bit 3 (``--filter
+       w_data``), whose force starts when core 0 presents a write address
+       or a write beat. A fault source must be raised, and unless the block is in
+       fail-stop the program runs to its end and the images must equal the
+       reference run. Assertions are off while the bit is held, because the
+       block's own check of the voted request fires on the force.
+   * - ``tmr3_cmp_stuck``
+     - The vector register of core N in comparator copy k held equal to that
+       of core N + 1 (``--source`` 3k + N), through ``tb_cmp_stuck``. The
+       next self-test must raise SELFTEST, with no comparator or minority
+       source before it. With ``--filter minority`` a flip in core N comes
+       first, which the copies name differently. The admission must close
+       within 3 cycles, CMP0 or CMP1 must be raised and no forward recovery
+       may start.
+   * - ``tmr3_tcm_decoder``
+     - Core ``--source`` (1 or 2) takes a TCM read with two data bits
+       inverted and the error flag set, as its own decoder gives an
+       uncorrectable word. Such reads are repeated 200 cycles apart, at most
+       eight times, until the core's outputs differ. The forward recovery
+       checks of ``tmr3_transient`` apply, and TCM_RD must stay clear.
+   * - ``tmr3_capture_minority``
+     - Corner case: a flip of ``save.data[17]`` in one core during the
+       capture of a software close. The close must go on as the close of the
+       forward recovery, with its software count, and the checks of
+       ``tmr3_transient`` apply.
+   * - ``tmr3_recovery_second``
+     - Corner case: a no-majority rollback, and a flip of ``rest_ready`` in
+       the third core during its restore. RECOVERY_COUNT and the fault count
+       must read 2, as the model gives, with no forward recovery and the
+       reference images.
+   * - ``overlap``, ``ni_full``, ``ckpt_double``
+     - Corner cases: the 2-core tests of section 4 (read overlapping part of
+       a held write under another ID, non-idempotent access with the buffer
+       full, double-bit error in the checkpoint store) run on three cores.
+   * - ``tmr3_split``
+     - Lock exit, 2,000 or more cycles of split mode and lock entry from
+       core ``--source``. Core 2 must be in reset with halt requested in
+       every split-mode cycle, the three cores must run together after the
+       entry, and no fault, recovery or forward recovery may occur. From
+       core 0 the images must equal the reference run. From core 1 the
+       program continues from core 1's split-mode state against port 0's
+       memory, so the run must end without fail-stop.
    * - ``tmr3_stall``
      - The stall workload of ``stall`` at the default timer on three cores.
        STALL_CYCLES and the stall seen at core 0 are printed and must each
@@ -1233,10 +1324,20 @@ table below.
      - CONFIG reads 3, SKEW reads 0 and ignores a write, CORE_STATUS and
        RESYNC_COUNT read 0 after a fault-free start.
 
-In the last run on the merged 3-core design, the stall workload gave
-STALL_CYCLES of 7,141 in 342,839 cycles (2.08%) and 2.07% seen at core 0.
-The forward recoveries of the output flips started 10 to 17 cycles after
-the flip. The failing tests are listed in the known issues.
+The full list ran on the 3-core RTL before the last merge of the 3-core
+branch (the per-core input lines, the registered TCM second majority and
+the control compare of the system majorities were not yet in it). There the
+forward recoveries of the transient tests ended 344 to 682 cycles after the
+first mismatching output, against the bound of 1,500 cycles plus the wait.
+The 645 cycles of an output flip outside a close match the budget of
+section 9.6 of the triple-core architecture, and the longer runs include a
+halt that waited up to 50 cycles for accepted transfers. In every run the
+fence was closed only in the self-test windows and in REOPEN (one cycle
+after each window in the run that printed them), and the fail-safe pins
+toggled in every cycle. The stall workload gave STALL_CYCLES of 7,326 in
+343,201 cycles (2.13%) and 2.13% seen at core 0. The results on the merged
+RTL are given in section 9, and the failing tests are listed in the known
+issues.
 
 4.4 Program lengths
 -------------------
@@ -1258,18 +1359,18 @@ that their targets define, and tests not in the table keep their defaults.
      - What the purpose needs
      - Operations
    * - ``smoke``
-     - The footprint writes, both interrupt lines, epochs closed by the
-       undo log and the timer, and the read-back, at each skew.
+     - The footprint writes, both interrupt lines, several epoch closes
+       and the read-back, at each skew.
      - 5,000
    * - ``random``
      - The burst, narrow, error and backpressure mix of the row over
        several epochs, and with ``--errors`` released error writes that
        raise SYS_WERR.
-     - 6,000
+     - 4,000
    * - ``reset_core``, ``reset_ref``
      - The reset falls 2,000 to 5,000 cycles (``reset_ref`` 3,000) into
        the run, and the program runs on after it.
-     - 5,000
+     - 3,500
    * - ``transient``, ``cmp_transient``, ``state_flip``, ``ckpt_mismatch``,
        ``recovery_mismatch``, ``dr08``, ``dr07``
      - Each flip falls while the program runs, 3,000 to 6,000 cycles after
@@ -1277,7 +1378,7 @@ that their targets define, and tests not in the table keep their defaults.
        non-idempotent write beat after 2,000 to 4,000 cycles). The rest of
        the program then checks the images after the recovery. The test
        fails when the program has ended before a flip.
-     - 5,000 (``dr07`` 6,000)
+     - 3,500 (``dr07`` 6,000)
    * - ``dr09``
      - The split request comes 6,000 to 12,000 cycles after start-up, split
        mode lasts 5,000 cycles, and the flip falls in the lock-entry
@@ -1293,7 +1394,7 @@ that their targets define, and tests not in the table keep their defaults.
    * - ``overlap``, ``dr04``, ``dr04_single_id``, ``dr03``, ``dr01``
      - Overlapping bursts, single-ID order, error and non-idempotent regions
        or back-to-back TCM stores over many epochs. Programs that go mostly
-       to system memory take 15 to 25 cycles an operation.
+       to system memory take 13 to 20 cycles an operation.
      - 2,500 (``dr03`` 3,000, ``dr01`` 6,000)
    * - ``ni_full``
      - Non-idempotent and commit-buffer closes within the 30,000 cycles of
@@ -1318,18 +1419,18 @@ that their targets define, and tests not in the table keep their defaults.
    * - ``reset_block``, ``reset_core_first``, ``reset_ref_first``
      - One reset in mid-traffic with accesses in the first cycle after it,
        then the rest of the program.
-     - 5,000
+     - 3,500
    * - ``debug_mid``, ``debug_close``, ``debug_recovery``, ``debug_split``
      - A debug request 1,500 to 7,000 cycles into the run, in traffic, in
        a close, in a recovery or in split mode.
-     - 5,000
+     - 3,500 (``debug_split`` 5,000)
    * - ``tcm_data_stuck_*``, ``tcm_check_stuck_*``
      - A stuck bit from 800 to 1,200 cycles after start-up until its
        recovery, then the rest of the program.
-     - 5,000
+     - 3,500
    * - ``held_debug_recovery``, ``held_irq_recovery``
      - A held request served, the next commit, and a rollback to it.
-     - 5,000
+     - 3,500
    * - ``mode_change_flags``
      - The lock exit and the lock entry from core 1 with held lines end
        about 25,000 cycles into the run, and the program must still run
@@ -1342,23 +1443,23 @@ that their targets define, and tests not in the table keep their defaults.
    * - ``cbuf_aw_fault_recover``
      - A faulty write address recovered before its B, then the rest of the
        program.
-     - 5,000
+     - 3,500
    * - ``post_irq_latency``
      - A recovery at a sixth of the ideal run's cycles, after a
        non-idempotent access in the ``ni`` rows.
-     - 6,000
+     - 4,000
    * - ``post_ready_payload``
      - Payload probes with non-idempotent and plain valids and a
        non-idempotent close.
-     - 3,000
+     - 1,500
    * - ``ckpt_restore_shared``, ``ckpt_buffer_single``
      - A forced restore word or a flipped buffer word, the recovery and the
        rest of the program.
-     - 5,000
+     - 3,500
    * - ``chan_ready``, ``chan_irq_recovery``, ``chan_irq_repeat``
      - Address handshakes with a region enabled, and a recovery 2,000 to
        6,000 cycles into the run.
-     - 3,000
+     - 2,000 (``chan_irq_*`` 3,000)
    * - ``vcb_rollback``
      - The phase of the row, looked for from 1,500 to 3,000 cycles after
        start-up, in ``replay`` and ``ni_live`` at the next non-idempotent
@@ -1786,7 +1887,8 @@ Verilator builds, with the top tests of ``dv/coverage/skip.txt`` left out.
 Tests start longest first, by the processor seconds of each test in
 ``dv/tests/cases/times.tsv``, and a test with no entry starts before all
 others. ``make test RUNNER_ARGS=--record-times`` writes the times of the run
-back to that file. Proof tasks are ordered the same way by
+back to that file. It holds the simulator's figures of the rows measured for
+section 8.3 and older Verilator figures for the others. Proof tasks are ordered the same way by
 ``dv/formal/times.tsv``, which ``make formal-times`` rewrites from the last
 ``make formal``.
 
@@ -1805,6 +1907,46 @@ run that stalls ends at the harness's cycle watchdog.
 Each mutant of a top test builds the simulator's harness in its own copy.
 The copies share a compiler cache, which one unchanged copy fills before the
 mutants start, and the mutants of top tests start first.
+
+The shortened rows of section 4.4 were also run against planted faults,
+each in a copy of the RTL built into its own simulator harness. The table
+below gives each fault and the shortened rows that it failed. M10, M14,
+M18, M20, M21 and M28 are rows of ``dv/mutants/table.tsv``, and the close
+cause was planted for this check alone.
+
+.. list-table:: Shortened rows against planted faults
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Fault
+     - Rows that failed
+   * - M28, port check source stuck
+     - ``smoke_s0``, ``random_bp1``, ``dr01``, ``ni_buffer_full``,
+       ``epoch.software``, ``epoch.non_idempotent``, ``core_in_window``,
+       ``dr18``, ``block_first_cycle``, ``core_domain``,
+       ``ready_payload_s0``, ``ready_first_cycle_s0``, ``vcb.mix_s0``
+   * - M20, replay always requested
+     - ``output_transient``, ``dr05``, ``tcm_data_full``,
+       ``dr22_held_irq_recovery``, ``aw_fault_recover``,
+       ``irq_latency_s1``, ``restore_shared_s0``,
+       ``irq_after_recovery_s1``, ``rollback_open``,
+       ``recover_capture_s0``, ``during_recovery``
+   * - M21, core port taken without the core's ready
+     - ``core_bp_s0`` (``irq_after_repeat_s1``, without core
+       backpressure, passed)
+   * - M18, split-mode slice
+     - ``split.backpressure``, ``split_in_flight`` (``dr30_mode_change_flags``
+       passed)
+   * - M14, self-test busy flag
+     - ``dr14_pins_selftest``
+   * - M10, merge issue
+     - ``dr04_reads_overlap``, ``vcb.mix_s0``
+   * - Commit-buffer close counted under the undo log
+     - ``epoch.cbuf_high_water``
+
+M28, M20 and M10 stop the start-up of the block in most of their rows, so
+those rows fail before their own event. ``mode_change_flags``, ``dr09``
+and the 3-core rows were not run against a planted fault.
 
 8.2 CI run time
 ---------------
@@ -1926,14 +2068,95 @@ the machine did no other work of weight. The 2-core run under
      - 18 min 45 s
      - not run
 
+8.3 Run time of the top tests
+-----------------------------
+
+The shorter programs of section 4.4 were measured on the simulator's harness
+by ``make run-tests`` with the seeds of their rows. The figures before the
+change come from a run of the unchanged lists with ``JOBS=6``, which was
+stopped after 220 of the 385 top tests. The figures after come from the last
+run of each changed row with ``JOBS=3``. The 41 rows that were shortened a
+second time count at their earlier, longer programs where the last run did
+not reach them. All runs shared the 8-core machine with other work at load
+averages of 20 to 40, which inflates the processor seconds of a test by half
+or more, so single figures can differ by that much between runs. The sums
+are given in the table below.
+
+.. list-table:: Processor time of the top tests, ``make run-tests``
+   :header-rows: 1
+   :widths: 46 14 20 20
+
+   * - Rows
+     - Tests
+     - Before
+     - After
+   * - Changed, measured before and after
+     - 106
+     - 4,954 s
+     - 2,844 s
+   * - Changed, not measured before
+     - 18
+     - not measured
+     - 347 s
+   * - Unchanged, measured
+     - 114
+     - 1,238 s
+     - 1,238 s (not run again)
+   * - Unchanged, not measured
+     - 175
+     - not measured
+     - not measured
+
+On the rows measured both times the processor time fell by 43%. The rows not
+measured before, other than the 28 that the merges added, hold about 1,700 s
+when their Verilator times in ``dv/tests/cases/times.tsv`` are scaled by the
+median ratio of the measured rows (11.8), which is an estimate. Counted that
+way the whole of the top lists falls from about 7,900 s to about 5,900 s, or
+by about 26%, short of the 40% that was aimed at. With the first run of each
+changed row instead, made at a lower load before the merges, the measured
+rows fell by 54% (4,853 s to 2,214 s) and the whole lists by about 33%. The
+rows left as they were are mostly fixed costs. The 28 ``src_failstop`` rows
+pay the TCM initialization of 2,048 cycles after each of their 448 block
+resets, the stall tests of both builds run the 100,000 operations that their
+target needs, and each 3-core test costs about 12 s beyond its cycles.
+
+The changed rows were run again after a merge of the port-packing unit into
+the top. Those runs reached 84 of the 124 changed rows, 41 of them among the
+41 rows shortened a second time, before they were stopped for time. Every
+one of them passed or failed as listed in the known issues. The 42 of them
+that ran with the same rows before the merge took 1,349 s at a load average
+of 32 to 40, against 916 s in the earlier run. The other rows ran on the top
+before the merge, which changed the port packing alone.
+
+After a later merge that changed the checkpoint store, the register block
+and the sequencer, 14 of the changed rows were run again (``lock.smoke_s1``,
+``lock.random_err``, ``camp.output_transient``, ``dr.dr08_two_transients``,
+``ckpt.restore_shared_s0``, ``ckpt.buffer_single_s2``,
+``ckpt.restore_shared_s3``, ``post.irq_latency_s1``,
+``chan.irq_after_recovery_s1``, ``vcb.rollback_open``,
+``dr.dr22_held_irq_recovery``, ``debug.during_recovery``,
+``reset.core_domain``, ``epoch.software``), and all passed. The 17 changed
+rows that no run had reached on the simulator (four ``vcb_mix`` rows,
+``vcb.split_in_flight`` and the twelve ``vmd_recover_point`` rows) were then
+run on the merged top, and all passed in 288 s. A further merge, which loads
+each checkpoint store register only from its next state, came after these
+runs, and the changed rows have not been run on it.
+
 9. Results
 ==========
 
 The full lists were run by ``make test`` on the complete top, built from
 ``rtl/hwd_dcls.f``, with random initial register values. On the 2-core
-build all 494 unit and top-level tests passed. On the 3-core build 11 of
-the 25 tests of ``top3.list`` passed, and the other 14 are listed in
-``doc/known_issues.rst``. The measured targets of the 2-core build are
+build all 494 unit and top-level tests passed. On the 3-core build the 65
+tests of ``top3.list`` ran in full on the RTL before the last merge of the
+3-core branch, where 55 passed, nine failed on faults since corrected or
+still listed, and ``top3.stall`` reached the runner's wall-clock limit on
+a loaded machine. On the merged RTL 53 tests ran. Of the 47 run on the
+final merge, 45 passed, and ``top3.vote_sys_second_data`` and
+``top3.permanent_c0`` fail as the known issues give. Eight more passed on
+the merge before the last change to a retired core's line. ``top3.smoke``,
+``top3.split_c1``, ``top3.stall``, ``top3.corner.ni_buffer_full`` and
+``top3.corner.overlap_other_id`` were not run on the merged RTL. The measured targets of the 2-core build are
 given in the table below.
 
 .. list-table:: Measured targets
