@@ -103,20 +103,20 @@ of its own.
 One CI run may take 7,200 s, and it must fit on a machine with two cores.
 Each check therefore has a share of that limit, given in the table below,
 and `.ci/run` fails a check that runs longer than its share, even when the
-check itself passed. The shares add up to 7,020 s and follow the expected
-wall times on two cores in `doc/verification.rst` (section 8.2), which are
-estimates. The run ends with a line `N passed, N failed` that counts the
+check itself passed. The shares add up to 7,080 s and follow the wall
+times on two cores in `doc/verification.rst` (section 8.2), which are
+partly measured and partly estimated. The run ends with a line `N passed, N failed` that counts the
 checks.
 
 | Check | Share of the CI limit |
 | --- | --- |
-| `make lint` | 300 s |
-| `make test` | 3,300 s |
-| `make elab` | 120 s |
-| `make mutants` | 600 s |
-| `make coverage` | 1,000 s |
-| `make formal` | 900 s |
-| `make stuckat` | 800 s |
+| `make lint` | 240 s |
+| `make test` | 3,600 s |
+| `make elab` | 60 s |
+| `make mutants` | 540 s |
+| `make coverage` | 1,380 s |
+| `make formal` | 600 s |
+| `make stuckat` | 660 s |
 
 The block is laid out whole by `make pnr`, from `syn/config.mk` and
 `syn/hwd_dcls.sdc`, with no reduced sizes and the macros at the fixed
