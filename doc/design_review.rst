@@ -284,17 +284,17 @@ findings are listed in the table below.
      - note
      - Identical errors in two cores are outside the single-fault model, and the interface specification says so (section 11.9). The campaign flips different bits in two cores in one cycle, which must give a no majority, a fence and a rollback.
      - ``top3.double_c01``, ``top3.double_c12``, ``top3.double_c20``; the identical case in the model self-test ``top.model.selftest_tmr``
-   * - TR-07
+   * - RP-01
      - In the cycle before a repair, the fault unit's select, check and injection lines took the other copy through a multiplexer behind both parity trees. The select netlist of ``make stuckat`` started at the multiplexer outputs, so the multiplexers, the parity trees and the reload lines were not measured, and by reasoning more than 2,000 of their faults would stay undetected within one self-test period.
      - high
      - The lines come straight from the copy registers. The register block raises a two-rail hold-off pair in the cycle after the first reload of a select or injection copy, the fault unit drops its line checks while it is raised, and fail-stop copy 0 follows the second flag decode in that cycle. The sweep walks one injection line apart from its check after its last step and raises the pair, so a hold-off that cannot rise gives fail-stop. The select netlist now starts at the copy registers, and the hold-off is measured as a structure of its own.
      - ``unit.regs.repair_lines``, ``unit.cmp.sweep_hold_t``, ``_f``, ``_both``, ``top.regs2.repair_*``, ``top.regs2.unresolved_*``; ``make stuckat`` (98.99% of 40,936 faults, the hold-off 16 of 28, three faults short of the 99% target, listed in the known issues).
-   * - TR-08
+   * - RP-02
      - The known issues said that a flipped bit in the first register copy was carried into the inverted copy at the next edge. The copies no longer load from each other outside a repair, so the entry was stale and no test showed either behaviour.
      - low
      - The entry now gives the measured behaviour: a bit of copy 0 held inverted for 80 cycles is reloaded from copy 1 in every cycle, REG stays raised, and the register keeps its written value during the hold and after the release.
      - ``top.regs2.hold_first_epoch_timer``, ``_region_limit``, ``_react``
-   * - TR-09
+   * - RP-03
      - ``hwd_regs`` held about 680 lines of logic, past the house limit of about 600.
      - note
      - The APB decode, access checks, read-back, locks and pulses moved to ``hwd_regs_apb``. ``hwd_regs`` keeps the stored fields, the repair hold-off, the select lines and the outputs.
@@ -346,8 +346,8 @@ below.
 1.6 Restructurings
 ------------------
 
-Three changes rework the RTL and its lint setup without changing the
-behaviour of either build. They are listed in the table below with the runs
+Four changes rework the RTL, its lint setup and the build without changing
+the behaviour of either build. They are listed in the table below with the runs
 that show the behaviour unchanged.
 
 .. list-table:: Restructurings
@@ -366,6 +366,9 @@ that show the behaviour unchanged.
    * - RS-03
      - The comparator self-test schedule was built from step masks by helper functions. It is now one constant table per build in ``hwd_cmp`` with a row per step (``step_t``, ``doc/arch_cmp.rst`` section 3.3). All 32 rows of both tables were compared with the values of the former functions. The coverage exclusions of the removed functions were dropped.
      - Every test of ``unit_cmp.list`` (43), the self-test and comparator top tests (``top.model.selftest``, ``top.model.selftest_tmr``, ``top.camp.cmp_transient0``, ``top.camp.cmp_transient1``, ``top.camp.cmp_stuck_equal``, ``top.dr.dr14_pins_selftest``, ``top.selftest2.recover_in_selftest``, ``top.selftest2.split_sweep``, ``top.src.stop_selftest``, ``top3.vote_cmp_copy0``, ``top3.vote_cmp_copy1``), a pattern trace of ``make stuckat`` equal to that of the former RTL, ``make stuckat`` (99.02% of 40,908, as before), the fence proofs ``fence/prove`` and ``fence/cover``
+   * - RS-04
+     - Two Verilator coverage databases (``7846_0.dat``, ``7878_0.dat``) had been committed at the repository root. A run of the coverage build of the harness without a database folder wrote into the caller's working folder. Such a run now writes beside the harness binary in the build folder, the two files are removed, and ``.ci/run`` fails any check that leaves a file in the working tree.
+     - ``bash .ci/run`` (the working tree is checked after every target)
 
 The full test list, ``make coverage``, ``make mutants``, synthesis and the
 layout were not run for these changes.
