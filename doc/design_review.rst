@@ -347,8 +347,8 @@ below.
 ------------------
 
 Four changes rework the RTL, its lint setup and the build without changing
-the behaviour of either build. They are listed in the table below with the runs
-that show the behaviour unchanged.
+the behaviour of either build. They are listed in the table below with the
+runs that show the behaviour unchanged.
 
 .. list-table:: Restructurings
    :header-rows: 1
