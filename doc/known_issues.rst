@@ -69,11 +69,6 @@ figure and the make target that measured it.
        483 s and the beat data task 1,608 s of its 1,800-s limit.
        ``doc/formal.rst`` gives the depth and run time of each task and what
        it covers.
-   * - Core clock at 425 MHz with three cores
-     - -24.5 ps setup slack (``make synth CORES=3``)
-     - Four endpoints in TCM banks 6 and 2 fail, from ``i_c2_tcm_addr[1]``
-       through the first TCM majority (section 1.4). The figure is of the
-       RTL of commit ``a11dfef``.
 
 1.3 Features not yet complete
 -----------------------------
@@ -104,7 +99,13 @@ The following parts are built only in part.
   compared in every cycle. The comparator gives the verdicts, and the
   sequencer and the register block keep the masks, counts and retirement.
   The build lints and elaborates, and the top-level tests of
-  ``dv/tests/cases/top3.list`` run on it with the failures of section 1.1.
+  ``dv/tests/cases/top3.list`` run on it. The mutant table has no rows
+  drawn for the 3-core logic yet, and the 3-core build has been neither
+  laid out nor proved equal to a netlist.
+* ``hwd_rsq_seq`` still holds about 610 lines of logic, past the house
+  limit of about 600. The formal harnesses, the coverage exclusions and the
+  mutant table name its registers directly, so a split must move those
+  names with it, and it has not been made.
 * A minority taken during a lock exit, before its commit, now joins the
   exit as a forward recovery (interface section 11.7). Only the unit test
   ``unit.rsq.exit_minor`` covers it, and no 3-core top-level test makes a
@@ -161,19 +162,16 @@ Tests of the corrections after release 1.0
 
 Triple-core build
 
-* ``make synth CORES=3`` with 3 threads on the RTL of commit ``a11dfef``
-  (the reworked comparator self-test and the checkpoint store inputs of
-  the sequencer) gave a core clock slack of -24.5 ps at 425 MHz (section
-  1.2), 193,551 cells with 32,498 registers and 89,110.3 um2. The four
-  failing endpoints are registers of TCM banks 6 and 2 (bank 6
-  ``read_forward_r`` -24.5 ps, ``rmw_cancel_r`` -19.2 ps, ``rmw_forward_r``
-  -18.9 ps, bank 2 ``rmw_cancel_r`` -2.9 ps), all reached from
-  ``i_c2_tcm_addr[1]`` through the first TCM majority. On the RTL of
-  ``aa471c8`` and ``63cc774`` the same run gave -73.7 ps at four registers
-  of bank 1 behind the second TCM majority, with 194,520 cells. Layout and
-  equivalence have not been run on the 3-core build, and ``make pnr`` and
-  ``make eq`` stop for ``CORES=3``. The 50 MHz figure has not been
-  measured.
+* ``make synth CORES=3`` with 3 threads on the RTL of commit ``cb77a17``
+  (per-core input lines and the registered TCM second majority) gave a
+  core clock slack of +37.8 ps before buffer repair at 425 MHz, +81.7 ps at
+  the outputs and +18,057.1 ps on the reference clock, with 195,355 cells
+  and 89,320.6 um2. On the RTL of ``a11dfef``, before those changes, the
+  same run missed by 24.5 ps at registers of TCM banks 6 and 2 behind the
+  first TCM majority. The later change that compares the payloads of the
+  two system majorities has not been synthesized. Layout and equivalence
+  have not been run on the 3-core build, and ``make pnr`` and ``make eq``
+  stop for ``CORES=3``.
 * Synthesis joins the two system majorities into one. The log of ``make
   synth CORES=3`` reports every one of the 380 bits of
   ``u_chan.g_sys_vote.sys_first`` as one net with ``sys_second``, and 84
@@ -193,12 +191,6 @@ Triple-core build
   any cycle. The sequencer also checks the state and the count before it
   takes one, which the model leaves out, so the model allows more than
   the sequencer does.
-* The per-core input lines and the registered TCM second majority were
-  merged after the 3-core synthesis run above, so its figures are not of
-  the current RTL. Registering the second majority removes the four paths
-  into the pending-write compare that the earlier run gave, but the TCM
-  first majority and the split-mode multiplexer behind it still sit
-  between the core outputs and the port unit's readies and bank request.
 * Interface specification section 11.4 says that the fence stays open
   throughout a forward recovery, while its steps 4 and 11 run the self-test,
   which closes both fence copies for single cycles to test them and leaves
@@ -252,6 +244,11 @@ Triple-core build
   and restore presentation) and one set of ready gates each. Their
   ``keep`` nets are not yet checked in a netlist.
 
+* ``make synth`` of the 2-core build with 3 threads on commit ``cb77a17`` gave
+  +0.8 ps on the core clock (the sequencer's epoch timer) and -39.7 ps at
+  the outputs before buffer repair, from ``block_rst_n_r`` through the port
+  gates to ``o_c1_tcm_err``, with 190,658 cells and 88,958.5 um2. That
+  register drives every port gate, and the path has not been laid out.
 Top
 
 * Besides its declarations, instances and assertions, the top keeps its
