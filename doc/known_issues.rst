@@ -244,11 +244,6 @@ Triple-core build
   and restore presentation) and one set of ready gates each. Their
   ``keep`` nets are not yet checked in a netlist.
 
-* ``make synth`` of the 2-core build with 3 threads on commit ``cb77a17`` gave
-  +0.8 ps on the core clock (the sequencer's epoch timer) and -39.7 ps at
-  the outputs before buffer repair, from ``block_rst_n_r`` through the port
-  gates to ``o_c1_tcm_err``, with 190,658 cells and 88,958.5 um2. That
-  register drives every port gate, and the path has not been laid out.
 Top
 
 * Besides its declarations, instances and assertions, the top keeps its
@@ -487,6 +482,11 @@ Lines to the cores
 
 Layout and equivalence
 
+* ``make synth`` of the 2-core build with 3 threads on commit ``cb77a17``
+  gave +0.8 ps on the core clock (the sequencer's epoch timer) and -39.7 ps
+  at the outputs before buffer repair, from ``block_rst_n_r`` through the
+  port gates to ``o_c1_tcm_err``, with 190,658 cells and 88,958.5 um2. That
+  register drives every port gate, and the path has not been laid out.
 * Synthesis leaves the resets untimed. A layout of the RTL before the last
   retiming missed output setup by 316.4 ps on ``i_rst_n`` to
   ``o_c1_tcm_err``, because synthesis had moved the port gate to the start
@@ -508,8 +508,7 @@ Layout and equivalence
   ``o_c0_tcm_err``. The block has 190,492 cells and 88,949 um2. An earlier
   run of the corrections alone gave -105.2 ps on the descriptor write of the
   commit buffer. This RTL has not been laid out, so the layout, equivalence
-  and gate-level figures of the README are those of release 1.0, and the
-  3-core build has not been synthesized.
+  and gate-level figures of the README are those of release 1.0.
 * The checkpoint store's folded buffer and index, its duplicated control,
   the capture-fault handling and the restore stop were synthesized once in
   the 2-core build with 3 threads (``make synth``). The core clock gives
