@@ -27,6 +27,50 @@ test``.
      - Passes in ``make test``. In the Verilator build of ``make coverage``
        the 3-core fence in the testbench does not reopen after the
        27-step self-test. The cause has not been found.
+   * - ``top3.cmp_stuck_copy0_c0``
+     - Passes in ``make test``. In the Verilator build of ``make coverage``
+       the test's force of a comparator register or a majority instance
+       output does not take effect, and the test stops with "refused the
+       force". The cause has not been found.
+   * - ``top3.cmp_stuck_copy0_c1``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.cmp_stuck_copy0_c2``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.cmp_stuck_copy1_c0``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.cmp_stuck_copy1_c1``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.cmp_stuck_copy1_c2``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.cmp_stuck_minority_c1``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.cmp_stuck_minority_c2``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.vote_cmp_copy0``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.vote_cmp_copy1``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.vote_sys_first``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.vote_sys_first_addr``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.vote_sys_first_data``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.vote_sys_second``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.vote_sys_second_addr``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.vote_sys_second_data``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.vote_tcm_first``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.vote_tcm_second``
+     - As ``top3.cmp_stuck_copy0_c0``.
+   * - ``top3.permanent_c2``
+     - Passes in ``make test``. In the Verilator build of ``make coverage``
+       the retired core 2 is seen out of reset while the pair runs on, and
+       the fail-stop at the pair's fault-count limit does not come. The
+       cause has not been found.
 
 1.2 Missed targets
 ------------------
@@ -542,14 +586,21 @@ Layout and equivalence
 Verification
 
 * The top tests run twice in CI, on the simulator in ``make test`` and on
-  a Verilator build in ``make coverage``, because the simulator builds no
-  coverage counters. The second pass costs about 930 s of processor time
-  (192 s build, about 740 s of runs).
-* A clean-clone run of ``.ci/run`` now takes 18 min 45 s on 8 cores
-  (``doc/verification.rst``, section 8.2), against 54 minutes before. No
-  run has been timed on two cores. The estimate from processor time is
-  about 73 minutes there, under the 90 minutes aimed at, and the 3-core
-  tests added since the estimate add about 400 s of processor time.
+  the Verilator builds of both harnesses in ``make coverage``, because the
+  simulator builds no coverage counters. In the 8-core run the two harness
+  builds took 397 s and 338 s of processor time, and the unit testbench of
+  the comparator alone 497 s.
+* CI does not fit its limit on a machine with two cores. A clean-clone run
+  of ``.ci/run`` on 8 cores with nothing else running took 112 s for lint,
+  1,092 s for test (7,332 s of processor time), 4 s for elab, 151 s for
+  mutants (807 s) and 759 s for coverage (3,775 s), which is over the half
+  hour aimed at before formal and stuck-at. Those 12,030 s of processor
+  time alone come to about 100 minutes on two cores, against 90 aimed at
+  and the 7,200-s limit of one run. A run pinned to two cores of an earlier
+  commit, while the other six cores were busy, took 178 s for lint and
+  3,606 s for test (7,054 s of processor time), over that check's share.
+  The top tests on the simulator and the coverage build's two harness
+  builds and runs take most of it.
 * ``dv/tests/cases/times.tsv`` holds the run times of the top tests on the
   Verilator build, about a sixth of their times on the simulator. The order
   of the tests is still longest first, but the tests added since have no

@@ -11,9 +11,9 @@ reference clock.
 The top takes a parameter `CORES`, 2 by default. With 3 it serves a third
 core in lockstep at skew 0, votes every output 2 of 3 and resynchronizes a
 minority core by forward recovery (`doc/interface.rst`, section 11). The
-3-core build elaborates and lints clean and runs its own test list, but it
-is not finished: the tests that still fail and the parts not yet built are
-listed in `doc/known_issues.rst`.
+3-core build passes its own test list, but its closure is not finished: it
+has no mutant rows of its own and has not been laid out, and the parts
+still open are listed in `doc/known_issues.rst`.
 
 ```
             core 0                     core 1 (inputs delayed by S)
@@ -59,7 +59,10 @@ listed in `doc/known_issues.rst`.
   and written back.
 - Double-buffered 2 x 2 KiB checkpoints with SECDED, captured with check
   bits from core 1's copy and restored as code words that each core's own
-  copy decodes.
+  copy decodes. The check bits also cover the buffer and the word index,
+  the store's select, flag and word counts are held in two compared copies,
+  every word is checked as it is captured, and a restore that meets an
+  uncorrectable word ends in fail-stop.
 - Duplicated recovery and resynchronization sequencer with a transient and
   permanent fault counter.
 - Split-lock mode changes at run time.
@@ -96,9 +99,9 @@ make gls-top    # a top-level lockstep test on the netlist (outside CI)
 CI runs `bash .ci/run`, which installs what it needs and runs `make lint
 test elab mutants coverage formal stuckat`. A test or a missed target that
 is listed in `doc/known_issues.rst` is reported but does not fail CI.
-`make test` runs the top tests on the simulator. The simulator builds no
-coverage counters, so `make coverage` runs them again on a Verilator build
-of its own.
+`make test` runs the top tests of both builds on the simulator. The
+simulator builds no coverage counters, so `make coverage` runs them again on
+Verilator builds of its own, one for each build, and merges the counts.
 
 One CI run may take 7,200 s, and it must fit on a machine with two cores.
 Each check therefore has a share of that limit, given in the table below,
@@ -142,25 +145,27 @@ the specification's target are also listed in `doc/known_issues.rst`.
 
 | Item | Specification's target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests, 2-core build | all pass | 494 of 494 passed | `make test` |
-| Top-level tests, 3-core build | all pass | 11 of 25 passed, the other 14 listed in `doc/known_issues.rst` | `make test` (`dv/tests/cases/top3.list`) |
+| Unit and top-level tests, 2-core build | all pass | 535 of 535 passed | `make test` |
+| Top-level tests, 3-core build | all pass | 60 of 60 passed | `make test` (`dv/tests/cases/top3.list`) |
 | Planted test bugs (30 one-line mutants) | every one killed, at most two waived | 28 killed, 2 waived as proved equivalent | `make mutants`, `make formal` |
-| Line and branch coverage of the RTL, 2-core build | at least 90% each, every cover point hit | lines 99.9% (1,269 of 1,270), branches 99.6% (968 of 972), 42 of 42 cover points hit, no test left out; the 3-core build is not measured | `make coverage` |
+| Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,363 of 1,364), branches 99.6% (1,032 of 1,036), 42 of 42 cover points hit, no test left out; 21 tests that pass in `make test` fail in the coverage build and are listed in `doc/known_issues.rst` | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
 | Interrupt hold after a recovery, no access to repeat | 1,500 cycles plus drain (the specification's bound) | 102 cycles at skew 1, 81 at skew 3 | `make test` (`top.chan.irq_after_recovery_s1`, `_s3`) |
-| Epoch stall at the default timer on the stall workload | at most 3% | 2.18% (2-core), 2.13% (3-core) | `make test` (`top.perf.stall`, `top3.stall`) |
+| Forward recovery with three cores, from the first mismatching output to the resume | 1,500 cycles plus the wait for transfers accepted before the halt | 645 cycles for an output flip in core 0 or core 1 | `make test` (`top3.transient_axi_c0`, `top3.transient_state_c1`) |
+| Epoch stall at the default timer on the stall workload | at most 3% | 2.18% (2-core), 2.23% (3-core) | `make test` (`top.perf.stall`, `top3.stall`) |
 | Commit-buffer throughput (W ingress, release, R) | one beat per cycle | 1.00, 1.00, 1.00 beats per cycle | `make test` (`unit.cbuf.throughput`) |
-| Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.02% of 40,908 over the comparator trees, fence gates and terms, fault-unit trees and select, the register block's select copies and the TCM check-bit compare; the 3-core build is not measured | `make stuckat` |
+| Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 98.99% of 40,936, missed by 3 faults, with the fault unit's select lines now measured from the register copies and the repair hold-off measured; the 3-core build is not measured | `make stuckat` |
 | Formal proofs | every proof decided | every task passes; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
-| Core clock, current RTL, 2-core build | 425 MHz (2,353 ps) | +26.1 ps before buffer repair, met with 78 ps to spare by the estimate of the layout; 190,492 cells, 88,949 um2 | `make synth` (4 threads) |
-| Core clock, current RTL, 3-core build | 425 MHz (2,353 ps) | -24.5 ps before buffer repair, missed, at four registers of TCM banks 6 and 2 behind the first TCM majority; 193,551 cells, 89,110 um2; not laid out | `make synth CORES=3` (3 threads) |
+| Core clock, RTL of commit `cb77a17`, 2-core build | 425 MHz (2,353 ps) | +0.8 ps before buffer repair; outputs -39.7 ps before buffer repair on the port gates; 190,658 cells, 88,958 um2; not laid out | `make synth` (3 threads) |
+| Core clock, RTL of commit `cb77a17`, 3-core build | 425 MHz (2,353 ps) | +37.8 ps before buffer repair, outputs +81.7 ps, reference clock +18,057.1 ps; 195,355 cells, 89,321 um2; not laid out | `make synth CORES=3` (3 threads) |
 | Core clock, release 1.0 RTL, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +179.7 ps (WC), hold +42.5 ps (BC); outputs +75.1 ps setup, +30.2 ps hold | `make pnr`, `make pnr-check` |
 | Reference clock, release 1.0 RTL, after layout | 50 MHz | setup +13,731.0 ps, hold +79.1 ps | `make pnr`, `make pnr-check` |
 | Layout, release 1.0 RTL | every net routed, no router DRC violation | 254,428 nets routed, none unrouted, 0 DRC violations | `make pnr`, `make pnr-check` |
 | Equivalence of the netlists with the RTL, release 1.0 RTL | proved | synthesized netlist proved in 116 s and routed netlist in 152 s, 1,040 outputs and 4,812 macro pins each, registers matched freely and every read register bit found by name | `make eq` |
 | Gate level, release 1.0 RTL | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top`, `make gls` |
-| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | 18 min 45 s (lint 45 s, test 571 s, elab 1 s, mutants 74 s, coverage 289 s, formal 71 s, stuck-at 74 s); the 2-core run has not been timed | `bash .ci/run` |
+| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | missed: lint 112 s, test 1,092 s, elab 4 s, mutants 151 s, coverage 759 s, then formal and stuck-at (`doc/verification.rst`, section 8.2) | `bash .ci/run` |
+| CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | missed by estimate: the 8-core run took 12,030 s of processor time up to the end of coverage, about 100 minutes on two cores before formal and stuck-at; a pinned 2-core run of an earlier commit took 3,606 s for `make test` alone | `bash .ci/run` |
 
 Release 1.0 was laid out whole, and its routed netlist was proved equal to
 its RTL. The corrections of single faults after the compare tap, the
