@@ -593,10 +593,11 @@ Verification
 * CI does not fit its limit on a machine with two cores. A clean-clone run
   of ``.ci/run`` on 8 cores with nothing else running took 112 s for lint,
   1,092 s for test (7,332 s of processor time), 4 s for elab, 151 s for
-  mutants (807 s) and 759 s for coverage (3,775 s), which is over the half
-  hour aimed at before formal and stuck-at. Those 12,030 s of processor
-  time alone come to about 100 minutes on two cores, against 90 aimed at
-  and the 7,200-s limit of one run. A run pinned to two cores of an earlier
+  mutants (807 s), 759 s for coverage (3,775 s), 214 s for formal
+  (1,251 s) and 246 s for stuck-at (1,239 s), 43 minutes in all against
+  the half hour aimed at. Its 14,520 s of processor time come to about 121
+  minutes on two cores, against 90 aimed at and the 7,200-s limit of one
+  run, so a run on a 2-core machine is expected to fail. A run pinned to two cores of an earlier
   commit, while the other six cores were busy, took 178 s for lint and
   3,606 s for test (7,054 s of processor time), over that check's share.
   The top tests on the simulator and the coverage build's two harness

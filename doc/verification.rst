@@ -2064,23 +2064,26 @@ processor time of the check in parentheses.
      - 759 s (3,775 s)
      - stopped
    * - ``formal``
-     - see the note below
+     - 214 s (1,251 s)
      - not run
    * - ``stuckat``
-     - see the note below
+     - 246 s (1,239 s)
      - not run
+   * - whole run
+     - 43 min 0 s (242 min)
+     - stopped
 
 The 8-core run passed lint, test, elab and mutants. Its coverage figures
 passed (lines 99.9%, branches 99.6%, 42 of 42 cover points over both
 builds), but 21 top tests that pass on the simulator failed in the coverage
 build, and the check failed on them. They are now listed in
 ``doc/known_issues.rst``, so the coverage check passes on the same results.
-Formal and stuck-at were still running when this section was written.
+Formal passed every task, and stuck-at reported its listed miss (98.99%).
 
-The processor time up to the end of coverage, 12,030 s, is about 100
-minutes of wall time on two cores, before formal and stuck-at. CI therefore
-does not fit the 90 minutes aimed at on two cores, and is close to the
-7,200-s limit. The top tests on the simulator take 61% of that time.
+The whole run took 14,520 s of processor time, which is about 121 minutes
+of wall time on two cores. CI therefore does not fit the 90 minutes aimed
+at on two cores, nor the 7,200-s limit of one run. The top tests on the
+simulator take half of that time, and the coverage run a quarter.
 
 8.3 Run time of the top tests
 -----------------------------

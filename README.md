@@ -164,8 +164,8 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Layout, release 1.0 RTL | every net routed, no router DRC violation | 254,428 nets routed, none unrouted, 0 DRC violations | `make pnr`, `make pnr-check` |
 | Equivalence of the netlists with the RTL, release 1.0 RTL | proved | synthesized netlist proved in 116 s and routed netlist in 152 s, 1,040 outputs and 4,812 macro pins each, registers matched freely and every read register bit found by name | `make eq` |
 | Gate level, release 1.0 RTL | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top`, `make gls` |
-| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | missed: lint 112 s, test 1,092 s, elab 4 s, mutants 151 s, coverage 759 s, then formal and stuck-at (`doc/verification.rst`, section 8.2) | `bash .ci/run` |
-| CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | missed by estimate: the 8-core run took 12,030 s of processor time up to the end of coverage, about 100 minutes on two cores before formal and stuck-at; a pinned 2-core run of an earlier commit took 3,606 s for `make test` alone | `bash .ci/run` |
+| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | 43 min 0 s, missed (lint 112 s, test 1,092 s, elab 4 s, mutants 151 s, coverage 759 s, formal 214 s, stuck-at 246 s) | `bash .ci/run` |
+| CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | missed by estimate: the 8-core run took 14,520 s of processor time, about 121 minutes on two cores; a pinned 2-core run of an earlier commit took 3,606 s for `make test` alone | `bash .ci/run` |
 
 Release 1.0 was laid out whole, and its routed netlist was proved equal to
 its RTL. The corrections of single faults after the compare tap, the
