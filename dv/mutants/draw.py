@@ -76,7 +76,8 @@ def swap_less(text):
                     lambda match: swapped[match.group(1)])(text)
 
 
-drop_term = in_spans(r"\s*(&&|\|\||&|\||\^)\s*!?~?[\w.\[\]:']+(?=\s*[);]|$)", "")
+# XNOR is taken whole, so that dropping its term leaves no stray ~
+drop_term = in_spans(r"\s*(&&|\|\||~\^|\^~|&|\||\^)\s*!?~?[\w.\[\]:']+(?=\s*[);]|$)", "")
 
 
 OPERATORS = [
@@ -100,11 +101,22 @@ OPERATORS = [
 # Candidate lines
 # ----------------------------------------------------------------------------
 def read_file_list(path):
+    """Files of the list, each with the line ranges that follow its name on
+    the same line, or None for the whole file."""
     files = []
     for line in Path(path).read_text().splitlines():
-        line = line.split("//", 1)[0].split("#", 1)[0].strip()
-        if line and not line.startswith(("+", "-")):
-            files.append(line)
+        words = line.split("//", 1)[0].split("#", 1)[0].split()
+        if not words or words[0].startswith(("+", "-")):
+            continue
+        ranges = None
+        if len(words) > 1:
+            ranges = []
+            for word in words[1:]:
+                match = re.fullmatch(r"(\d+)(?:-(\d+))?", word)
+                if not match:
+                    sys.exit(f"draw.py: {path}: '{word}' is not a line range")
+                ranges.append((int(match.group(1)), int(match.group(2) or match.group(1))))
+        files.append((words[0], ranges))
     return files
 
 
@@ -167,10 +179,12 @@ def main():
     taken = {(row[1], row[2]) for row in rows}
 
     pools = {"control": {}, "data": {}}
-    for path in read_file_list(options.file_list):
+    for path, ranges in read_file_list(options.file_list):
         if path.endswith("_pkg.sv"):
             continue
         for number, old, kind, faults in candidates(path):
+            if ranges and not any(first <= number <= last for first, last in ranges):
+                continue
             if (path, str(number)) not in taken:
                 pools[kind][f"{path}:{number}"] = (old, faults)
 
