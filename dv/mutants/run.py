@@ -95,14 +95,14 @@ def copy_environment(options):
     return environment
 
 
-def prime_cache(options):
-    """Builds the harness of one unchanged copy with every job, so that the
+def prime_cache(options, cores):
+    """Builds the harnesses of one unchanged copy with every job, so that the
     copies built side by side afterwards find its objects in the cache."""
     work = Path(options.out).resolve() / "prime"
     prepare(None, work, apply=False)
     with open(work / "prime.log", "w") as log:
-        subprocess.run(copy_make(work, options, options.jobs) + ["tb", "TB_CORES=2"], stdout=log,
-                       stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+        subprocess.run(copy_make(work, options, options.jobs) + ["tb", f"TB_CORES={cores}"],
+                       stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                        env=copy_environment(options))
     shutil.rmtree(work, ignore_errors=True)
 
@@ -177,9 +177,12 @@ def main():
     start = time.monotonic()
     usage = os.times()
     # Mutants of top tests build a harness each, so they start first.
-    order = sorted(chosen, key=lambda row: test_kind(row["test"]) != "top")
-    if options.compiler_cache and test_kind(order[0]["test"]) == "top":
-        prime_cache(options)
+    harness = {"top": "2", "top3": "3"}
+    order = sorted(chosen, key=lambda row: test_kind(row["test"]) not in harness)
+    kinds = {test_kind(row["test"]) for row in chosen}
+    cores = " ".join(harness[kind] for kind in sorted(kinds) if kind in harness)
+    if options.compiler_cache and cores:
+        prime_cache(options, cores)
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         futures = {row["id"]: pool.submit(run_mutant, row, options) for row in order}
         for row in chosen:
