@@ -520,6 +520,35 @@ module tb_rsq;
     expect_equal("copy 1 comparator mask", mask_cmp[1], 3'b000);
   endtask
 
+  // A retirement taken by one copy alone holds the core out, and the copy
+  // compare reports the difference
+  task automatic test_retire_copy();
+    fault_limit = 3'd3;
+    for (int copy = 0; copy < 2; copy++) begin
+      int raised = 0;
+      block_reset();
+      for (int round = 1; round < 3; round++) begin
+        name_minor(2);
+        wait_running();
+      end
+
+      @(negedge clk);
+      minor[copy] = 3'b100;
+      @(negedge clk);
+      minor[copy] = '0;
+      for (int cycle = 0; cycle < 4; cycle++) begin
+        @(posedge clk);
+        raised += int'(src_rsq != TR_OK);
+      end
+      expect_equal($sformatf("core hold, copy %0d alone", copy), core_hold, 3'b100);
+      expect_equal($sformatf("channel mask, copy %0d alone", copy), mask, 3'b100);
+      expect_equal($sformatf("RETIRE2 raised, copy %0d alone", copy), src_retire[2] != TR_OK, 1);
+      expect_equal($sformatf("RSQ raised, copy %0d alone", copy), raised > 0, 1);
+    end
+    block_reset();
+    fault_limit = 3'd4;
+  endtask
+
   // A minority during a close makes it the first half of the forward
   // recovery, and one during the restore of a start is a no majority
   task automatic test_collide();
@@ -704,6 +733,7 @@ module tb_rsq;
       "clear":         test_clear();
       "no_majority":   test_no_majority();
       "copies":        test_copies();
+      "retire_copy":   test_retire_copy();
       "collide":       test_collide();
       "capture_close": test_capture_close();
       "capture_entry": test_capture_entry();
