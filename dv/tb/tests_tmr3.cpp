@@ -1042,6 +1042,46 @@ void test_tmr3_regs(const Options &o, int argc, char **argv, Failures &failures)
   for (const auto &f : h.failures()) failures.push_back(f);
 }
 
+// ----------------------------------------------------------------------------
+// Block reset at the core ports
+// ----------------------------------------------------------------------------
+// i_rst_n reaches the core ports without a register, so the readies, valids,
+// request lines, halt, resume, save request and reset of all three cores
+// are low in the cycle in which it falls. The reset is taken in a capture,
+// while the save request and the core resets are high.
+void test_tmr3_reset_path(const Options &o, int argc, char **argv, Failures &failures) {
+  ProgramConfig program = triple_workload(o);
+  program.ops           = 3000;
+  Harness h(o, program, triple_system(o), argc, argv);
+
+  if (start_triple(h)) {
+    auto saving = [&] {
+      for (int c = 0; c < 3; ++c)
+        if (!h.core_in(c).save_req || !h.core_in(c).rst_n) return false;
+      return true;
+    };
+    h.apb_write(reg::CTRL, h.regs().value(reg::CTRL) | reg::CTRL_CLOSE_REQ);
+    if (h.run_until(saving, 2000, "the save request of a software close")) {
+      h.set_core_reset(true);
+      h.cycle();
+      for (int c = 0; c < 3; ++c) {
+        const CoreIn &in = h.core_in(c);
+        std::string high = std::string(in.aw_ready ? " AWREADY" : "") + (in.w_ready ? " WREADY" : "") +
+                           (in.b_valid ? " BVALID" : "") + (in.ar_ready ? " ARREADY" : "") +
+                           (in.r_valid ? " RVALID" : "") + (in.tcm_ready ? " TCM ready" : "") +
+                           (in.tcm_err ? " TCM error" : "") + (in.irq ? " interrupt" : "") +
+                           (in.dbg_req ? " debug request" : "") + (in.halt_req ? " halt" : "") +
+                           (in.resume ? " resume" : "") + (in.rst_n ? " reset release" : "") +
+                           (in.save_req ? " save request" : "") + (in.save_ready ? " save ready" : "") +
+                           (in.rest_valid ? " restore valid" : "");
+        if (!high.empty())
+          h.fail("core " + std::to_string(c) + " keeps" + high + " high in the cycle in which i_rst_n falls");
+      }
+    }
+  }
+  for (const auto &f : h.failures()) failures.push_back(f);
+}
+
 struct TripleRegistrar {
   TripleRegistrar() {
     auto &r              = test_registry();
@@ -1050,6 +1090,7 @@ struct TripleRegistrar {
     r["tmr3_double"]     = test_tmr3_double;
     r["tmr3_vote_force"] = test_tmr3_vote_force;
     r["tmr3_regs"]       = test_tmr3_regs;
+    r["tmr3_reset_path"] = test_tmr3_reset_path;
     r["tmr3_stall"]      = test_tmr3_stall;
     r["tmr3_forward_step"]     = test_tmr3_forward_step;
     r["tmr3_permanent"]        = test_tmr3_permanent;
