@@ -1753,4 +1753,35 @@ module hwd_tb_top
     return 1;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Channel points of three cores
+  // --------------------------------------------------------------------------
+  export "DPI-C" function tb_chan_force;
+
+  // Point 1 or 2 holds the B ready of that port copy low, as the vote of the
+  // three copies reads it. Point 3 holds the error output of core 1's TCM
+  // decoder high.
+  logic [3:1] chan_force_on = '0;
+
+`ifndef GATE_LEVEL
+  if (VOTE_CORES == 3) begin : g_chan_force
+    always @(*) begin
+      if (chan_force_on[1]) force u_dut.u_chan.u_port.g_copies.b_ready_copy[1] = 1'b0;
+      else release u_dut.u_chan.u_port.g_copies.b_ready_copy[1];
+      if (chan_force_on[2]) force u_dut.u_chan.u_port.g_copies.b_ready_copy[2] = 1'b0;
+      else release u_dut.u_chan.u_port.g_copies.b_ready_copy[2];
+      if (chan_force_on[3]) force u_dut.u_chan.g_tcm[1].u_tcm.o_err = 1'b1;
+      else release u_dut.u_chan.g_tcm[1].u_tcm.o_err;
+    end
+  end
+`endif
+
+  // Called as tb_chan_force(point, enable). Returns 0 where the build has no
+  // third core.
+  function automatic int tb_chan_force(input int point, input int enable);
+    if (VOTE_CORES != 3 || point < 1 || point > 3) return 0;
+    chan_force_on[point] = enable != 0;
+    return 1;
+  endfunction
+
 endmodule

@@ -14,6 +14,7 @@
 
 extern "C" int tb_vote_force(int point, int position, int enable) __attribute__((weak));
 extern "C" int tb_cmp_stuck(int copy, int core, int enable) __attribute__((weak));
+extern "C" int tb_chan_force(int point, int enable) __attribute__((weak));
 
 using namespace hwd;
 
@@ -1082,6 +1083,116 @@ void test_tmr3_reset_path(const Options &o, int argc, char **argv, Failures &fai
   for (const auto &f : h.failures()) failures.push_back(f);
 }
 
+// ----------------------------------------------------------------------------
+// Port copy with its B ready held low
+// ----------------------------------------------------------------------------
+// The B handshake towards the commit buffer takes the majority of the three
+// port copies, so a copy whose ready is held low (copy 1, or 2 with --source
+// 2) cannot stop the B channel. The program must run to its end with the
+// reference images, no forward recovery and B responses taken by the cores
+// during the hold.
+void test_tmr3_copy_ready(const Options &o, int argc, char **argv, Failures &failures) {
+  ProgramConfig program = triple_workload(o);
+  Expected expected     = ideal_run(program, failures);
+  Harness h(o, program, triple_system(o), argc, argv);
+  int      copy      = o.source == 2 ? 2 : 1;
+  uint64_t responses = 0;
+  h.set_observer([&] { responses += h.core_in(0).b_valid && h.core_driven(0).b_ready; });
+
+  if (start_triple(h)) {
+    svScope scope = svGetScopeFromName("TOP.hwd_tb_top");
+    if (!tb_chan_force || !scope) {
+      h.fail("the testbench has no tb_chan_force, the copy's ready cannot be held");
+    } else {
+      svSetScope(scope);
+      h.assertions(false);
+      if (!tb_chan_force(copy, 1)) h.fail("port copy " + std::to_string(copy) + " refused the force");
+      responses = 0;
+      h.finish(expected, true);
+      std::printf("%llu B responses taken by core 0 with the ready of copy %d held low\n",
+                  (unsigned long long)responses, copy);
+      if (responses == 0) h.fail("no B response taken with the copy's ready held low");
+      if (read_register(h, reg::RESYNC_COUNT) != 0) h.fail("RESYNC_COUNT not zero with one copy's ready held");
+    }
+  }
+  for (const auto &f : h.failures()) failures.push_back(f);
+}
+
+// ----------------------------------------------------------------------------
+// Request lines of the three cores
+// ----------------------------------------------------------------------------
+// In lock mode every core gets core 0's interrupt, debug request and hold
+// lines in the same cycle. An interrupt and a debug request are raised on
+// the lock-mode source after the start, and the lines of cores 1 and 2 are
+// compared with core 0's in every cycle.
+void test_tmr3_lines(const Options &o, int argc, char **argv, Failures &failures) {
+  ProgramConfig program = triple_workload(o);
+  Harness h(o, program, triple_system(o), argc, argv);
+
+  if (start_triple(h)) {
+    uint64_t    start  = h.now();
+    uint64_t    raised = 0;
+    std::string differ;
+    h.add_irq({start + 100, 3, 400});
+    h.add_debug({start + 700, 0, 200});
+    h.set_observer([&] {
+      const CoreIn &lead = h.core_in(0);
+      raised += lead.irq != 0 || lead.dbg_req;
+      for (int c = 1; c < 3 && differ.empty(); ++c) {
+        const CoreIn &in = h.core_in(c);
+        if (in.irq == lead.irq && in.dbg_req == lead.dbg_req && in.irq_hold == lead.irq_hold) continue;
+        char text[160];
+        std::snprintf(text, sizeof text,
+                      "cycle %llu: core %d interrupts 0x%llx debug %d hold %d, core 0 0x%llx %d %d",
+                      (unsigned long long)h.now(), c, (unsigned long long)in.irq, in.dbg_req, in.irq_hold,
+                      (unsigned long long)lead.irq, lead.dbg_req, lead.irq_hold);
+        differ = text;
+      }
+    });
+    h.run(1500);
+    h.set_observer({});
+    std::printf("interrupt or debug request high at core 0 in %llu cycles\n", (unsigned long long)raised);
+    if (!differ.empty()) h.fail("request lines differ from core 0's, " + differ);
+    if (raised == 0) h.fail("no interrupt or debug request reached core 0");
+  }
+  for (const auto &f : h.failures()) failures.push_back(f);
+}
+
+// ----------------------------------------------------------------------------
+// Error output of one core's TCM decoder
+// ----------------------------------------------------------------------------
+// The error output of core 1's own TCM decoder is held high for the two
+// cycles after a TCM read that the cores take. An uncorrectable word in one
+// core's decoder is that core's minority, so TCM_RD must stay clear.
+void test_tmr3_decoder_flag(const Options &o, int argc, char **argv, Failures &failures) {
+  ProgramConfig program = triple_workload(o);
+  Harness h(o, program, triple_system(o), argc, argv);
+
+  if (start_triple(h)) {
+    svScope scope = svGetScopeFromName("TOP.hwd_tb_top");
+    bool    taken = h.run_until(
+        [&] {
+          const CoreOut &out = h.core_driven(0);
+          return out.tcm_req && !out.tcm_we && h.core_in(0).tcm_ready;
+        },
+        3000, "a TCM read in lock mode");
+    if (!tb_chan_force || !scope) {
+      h.fail("the testbench has no tb_chan_force, the decoder output cannot be held");
+    } else if (taken) {
+      svSetScope(scope);
+      h.assertions(false);
+      if (!tb_chan_force(3, 1)) h.fail("core 1's TCM decoder refused the force");
+      h.run(2);
+      svSetScope(scope);
+      tb_chan_force(3, 0);
+      h.assertions(true);
+      h.run(300);
+      if (h.fault_status() >> SRC_TCM_RD & 1) h.fail("TCM_RD raised by one core's decoder");
+    }
+  }
+  for (const auto &f : h.failures()) failures.push_back(f);
+}
+
 struct TripleRegistrar {
   TripleRegistrar() {
     auto &r              = test_registry();
@@ -1091,6 +1202,9 @@ struct TripleRegistrar {
     r["tmr3_vote_force"] = test_tmr3_vote_force;
     r["tmr3_regs"]       = test_tmr3_regs;
     r["tmr3_reset_path"] = test_tmr3_reset_path;
+    r["tmr3_copy_ready"] = test_tmr3_copy_ready;
+    r["tmr3_lines"]      = test_tmr3_lines;
+    r["tmr3_decoder_flag"] = test_tmr3_decoder_flag;
     r["tmr3_stall"]      = test_tmr3_stall;
     r["tmr3_forward_step"]     = test_tmr3_forward_step;
     r["tmr3_permanent"]        = test_tmr3_permanent;
