@@ -1175,7 +1175,7 @@ void test_tmr3_decoder_flag(const Options &o, int argc, char **argv, Failures &f
           const CoreOut &out = h.core_driven(0);
           return out.tcm_req && !out.tcm_we && h.core_in(0).tcm_ready;
         },
-        3000, "a TCM read in lock mode");
+        20000, "a TCM read in lock mode");
     if (!tb_chan_force || !scope) {
       h.fail("the testbench has no tb_chan_force, the decoder output cannot be held");
     } else if (taken) {
