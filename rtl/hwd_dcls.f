@@ -40,6 +40,7 @@ rtl/hwd_tcm.sv
 rtl/hwd_ckpt.sv
 rtl/hwd_rsq_seq_stats.sv
 rtl/hwd_rsq_seq_step.sv
+rtl/hwd_rsq_seq_trig.sv
 rtl/hwd_rsq_seq_core.sv
 rtl/hwd_rsq_seq.sv
 rtl/hwd_rsq.sv

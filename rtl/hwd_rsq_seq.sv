@@ -135,21 +135,10 @@ module hwd_rsq_seq
   localparam int unsigned DRAIN_TIMEOUT = 1024;
   localparam int DRAIN_CNT_W = 11;
 
-  // The channel drops its pending flag the cycle after the allow, so the
-  // non-idempotent trigger is masked for that long.
-  localparam int unsigned NI_MASK_CYCLES = 2;
-  localparam int NI_MASK_W = 2;
-
-  // The high-water flags fall only a few cycles after the commit that empties
-  // the undo log and releases the buffer, so they are ignored that long after
-  // a resume. A buffer close also waits for the previous release to drain,
-  // because a close cannot free what is already released.
-  localparam int unsigned HW_MASK_CYCLES = 4;
-  localparam int HW_MASK_W = 3;
-
-  // The release-idle flag also falls only a few cycles after the commit that
-  // releases the last epoch, so the switch to split mode ignores it as long.
-  localparam int unsigned RELEASE_SETTLE = HW_MASK_CYCLES;
+  // The release-idle flag falls only a few cycles after the commit that
+  // releases the last epoch, so the switch to split mode ignores it as long
+  // as the triggers mask the high-water flags after a resume.
+  localparam int unsigned RELEASE_SETTLE = 4;
 
   // --------------------------------------------------------------------------
   // Registers
@@ -159,15 +148,10 @@ module hwd_rsq_seq
   logic [RESET_CNT_W-1:0] reset_cnt_r, reset_cnt_nxt;
   logic [WAIT_CNT_W-1:0] wait_cnt_r, wait_cnt_nxt;
   logic [DRAIN_CNT_W-1:0] drain_cnt_r, drain_cnt_nxt;
-  logic [TIMER_W-1:0] timer_r, timer_nxt;
-  logic timer_due_r, timer_due_nxt;
   logic running_r, running_nxt;
-  logic [PERIOD_W-1:0] period_r, period_nxt;
   logic [FAULT_W-1:0] fault_count_r, fault_count_nxt;
   logic [CLEAR_W-1:0] clean_count_r, clean_count_nxt;
   logic [SKEW_W-1:0] skew_r, skew_nxt;
-  logic [NI_MASK_W-1:0] ni_mask_r, ni_mask_nxt;
-  logic [HW_MASK_W-1:0] hw_mask_r, hw_mask_nxt;
   close_cause_e close_cause_r, close_cause_nxt;
 
   logic drain_ok_r, drain_ok_nxt;
@@ -177,15 +161,12 @@ module hwd_rsq_seq
   logic cap_open_r, cap_open_nxt;
   logic cap_retry_r, cap_retry_nxt;
   logic exit_resync_r, exit_resync_nxt;
-  logic sw_pending_r, sw_pending_nxt;
-  logic ni_arm_r, ni_arm_nxt;
   logic holdoff_r, holdoff_nxt;
   logic fence_open_r, fence_open_nxt;
   logic timeout_r, timeout_nxt;
   logic failstop_req_r, failstop_req_nxt;
   logic close_start_r, close_start_nxt;
   logic stall_r, stall_nxt;
-  logic test_pending_r, test_pending_nxt;
 
   // Mode
   logic split_r, split_nxt;
@@ -199,7 +180,6 @@ module hwd_rsq_seq
   logic core_rst_n_r, core_rst_n_nxt;
   logic save_req_r, save_req_nxt;
   logic quiesce_r, quiesce_nxt;
-  logic ni_allow_r, ni_allow_nxt;
   logic test_start_r, test_start_nxt;
   logic test_active_r, test_active_nxt;
   logic reopen_r, reopen_nxt;
@@ -210,39 +190,6 @@ module hwd_rsq_seq
   logic discard_r, discard_nxt;
   logic drain_r, drain_nxt;
   logic replay_r, replay_nxt;
-
-  // --------------------------------------------------------------------------
-  // Triggers
-  // --------------------------------------------------------------------------
-  logic         timer_due;
-  logic         period_due;
-  logic         ni_due;
-  logic         cbuf_due;
-  logic         undo_due;
-  logic         close_due;
-  close_cause_e cause;
-
-  assign timer_due = timer_due_r || (timer_r[TIMER_W-1:1] == '0);
-  assign period_due = (period_r[PERIOD_W-1:1] == '0);
-  assign ni_due = i_ni_pending && !ni_arm_r && (ni_mask_r == '0);
-  assign cbuf_due = i_cbuf_hw && i_release_idle && (hw_mask_r == '0);
-  assign undo_due = i_undo_hw && (hw_mask_r == '0);
-  assign close_due = ni_due || cbuf_due || undo_due || sw_pending_r || timer_due;
-
-  // One cause per close, so the per-cause counts add up to the closes
-  always_comb begin
-    if (ni_due) begin
-      cause = CLOSE_NI;
-    end else if (cbuf_due) begin
-      cause = CLOSE_CBUF;
-    end else if (undo_due) begin
-      cause = CLOSE_UNDO;
-    end else if (sw_pending_r) begin
-      cause = CLOSE_SW;
-    end else begin
-      cause = CLOSE_TIMER;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Fault count limit
@@ -269,6 +216,10 @@ module hwd_rsq_seq
   logic enter_second;
   logic mask_clear;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic close_due;
+  close_cause_e cause;
+  logic test_due;
+  logic ni_armed;
   logic resync_due;
   logic resync_second;
   logic minor_fail;
@@ -310,7 +261,7 @@ module hwd_rsq_seq
       .i_release_settled (release_settled),
       .i_close_due       (close_due),
       .i_cause           (cause),
-      .i_test_due        (period_due || test_pending_r),
+      .i_test_due        (test_due),
       .i_limit_hit       (limit_hit),
       .i_resync_due      (resync_due),
       .i_resync_second   (resync_second),
@@ -353,6 +304,40 @@ module hwd_rsq_seq
       .o_resync_start    (resync_start),
       .o_enter_second    (enter_second),
       .o_mask_clear      (mask_clear)
+  );
+
+  // --------------------------------------------------------------------------
+  // Triggers
+  // --------------------------------------------------------------------------
+  hwd_rsq_seq_trig #(
+      .TIMER_W (TIMER_W),
+      .PERIOD_W(PERIOD_W)
+  ) u_trig (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_epoch_timer    (i_epoch_timer),
+      .i_selftest_period(i_selftest_period),
+      .i_sw_close       (i_sw_close),
+      .i_cbuf_hw        (i_cbuf_hw),
+      .i_undo_hw        (i_undo_hw),
+      .i_ni_pending     (i_ni_pending),
+      .i_release_idle   (i_release_idle),
+      .i_selftest_req   (i_selftest_req),
+      .i_state          (state_r),
+      .i_state_nxt      (state_nxt),
+      .i_running        (running_r),
+      .i_resume_nxt     (resume_nxt),
+      .i_test_start_nxt (test_start_nxt),
+      .i_close_start_nxt(close_start_nxt),
+      .i_commit_nxt     (commit_nxt),
+      .i_mode_change_nxt(mode_change_nxt),
+      .i_enter_flush    (enter_flush),
+      .i_enter_failstop (enter_failstop),
+      .o_close_due      (close_due),
+      .o_cause          (cause),
+      .o_test_due       (test_due),
+      .o_ni_armed       (ni_armed),
+      .o_ni_allow       (o_ni_allow)
   );
 
   // --------------------------------------------------------------------------
@@ -490,52 +475,6 @@ module hwd_rsq_seq
     rest_busy_nxt = (rest_busy_r && !i_rest_done && !abort_nxt) || rest_start_nxt;
     cap_open_nxt  = (cap_open_r && !commit_nxt && !abort_nxt) || cap_start_nxt;
 
-    // Epoch timer, reloaded as the cores resume. The expiry is latched so
-    // that the count needs no saturation, which keeps the enable off the
-    // carry chain.
-    if (resume_nxt) begin
-      timer_nxt = i_epoch_timer;
-      timer_due_nxt = 1'b0;
-    end else begin
-      timer_nxt = running_r ? timer_r - 1'b1 : timer_r;
-      timer_due_nxt = timer_due;
-    end
-
-    // Self-test period, reloaded by every self-test
-    if (test_start_nxt) begin
-      period_nxt = i_selftest_period;
-    end else if ((state_r == ST_RUN) && (period_r != '0)) begin
-      period_nxt = period_r - 1'b1;
-    end else begin
-      period_nxt = period_r;
-    end
-
-    // Software requests wait for the next close or self-test. A close
-    // request is dropped during a mode change, which has no epochs.
-    sw_pending_nxt   = ((sw_pending_r && !close_start_nxt) || i_sw_close) && !mode_change_nxt;
-    test_pending_nxt = (test_pending_r && !test_start_nxt) || i_selftest_req;
-
-    // High-water triggers masked after a resume
-    if (resume_nxt) begin
-      hw_mask_nxt = HW_MASK_W'(HW_MASK_CYCLES);
-    end else begin
-      hw_mask_nxt = (hw_mask_r != '0) ? hw_mask_r - 1'b1 : hw_mask_r;
-    end
-
-    // Held non-idempotent access, allowed once the old epoch has drained
-    ni_allow_nxt = 1'b0;
-    ni_arm_nxt   = ni_arm_r;
-    ni_mask_nxt  = (ni_mask_r != '0) ? ni_mask_r - 1'b1 : ni_mask_r;
-    if (enter_flush || enter_failstop) begin
-      ni_arm_nxt = 1'b0;
-    end else if (commit_nxt) begin
-      ni_arm_nxt = i_ni_pending;
-    end else if ((state_r == ST_RUN) && (state_nxt == ST_RUN) && ni_arm_r && i_release_idle) begin
-      ni_allow_nxt = 1'b1;
-      ni_arm_nxt   = 1'b0;
-      ni_mask_nxt  = NI_MASK_W'(NI_MASK_CYCLES);
-    end
-
     // Interrupt hold-off
     // An access kept in the replay slot must be repeated before any request
     // is taken, so the hold then lasts until the buffer takes the repeat. The
@@ -577,7 +516,7 @@ module hwd_rsq_seq
     stall_nxt = (((kind_r == SEQ_CLOSE) || (kind_r == SEQ_SELFTEST) || (kind_r == SEQ_RESYNC)) &&
                  (state_r != ST_RUN) && (state_r != ST_TEST_FAIL) &&
                  (state_r != ST_FAILSTOP)) ||
-        ((state_r == ST_RUN) && (i_cbuf_hw || i_undo_hw || ni_arm_r));
+        ((state_r == ST_RUN) && (i_cbuf_hw || i_undo_hw || ni_armed));
   end
 
   // --------------------------------------------------------------------------
@@ -615,15 +554,10 @@ module hwd_rsq_seq
       reset_cnt_r    <= '0;
       wait_cnt_r     <= '0;
       drain_cnt_r    <= '0;
-      timer_r        <= '0;
-      timer_due_r    <= 1'b0;
       running_r      <= 1'b0;
-      period_r       <= '0;
       fault_count_r  <= '0;
       clean_count_r  <= '0;
       skew_r         <= '0;
-      ni_mask_r      <= '0;
-      hw_mask_r      <= '0;
       close_cause_r  <= CLOSE_TIMER;
       drain_ok_r     <= 1'b0;
       replay_ok_r    <= 1'b0;
@@ -632,15 +566,12 @@ module hwd_rsq_seq
       cap_open_r     <= 1'b0;
       cap_retry_r    <= 1'b0;
       exit_resync_r  <= 1'b0;
-      sw_pending_r   <= 1'b0;
-      ni_arm_r       <= 1'b0;
       holdoff_r      <= 1'b0;
       fence_open_r   <= 1'b0;
       timeout_r      <= 1'b0;
       failstop_req_r <= 1'b0;
       close_start_r  <= 1'b0;
       stall_r        <= 1'b0;
-      test_pending_r <= 1'b0;
       split_r        <= 1'b0;
       half_swap_r    <= 1'b0;
       source_r       <= 1'b0;
@@ -651,15 +582,10 @@ module hwd_rsq_seq
       reset_cnt_r    <= reset_cnt_nxt;
       wait_cnt_r     <= wait_cnt_nxt;
       drain_cnt_r    <= drain_cnt_nxt;
-      timer_r        <= timer_nxt;
-      timer_due_r    <= timer_due_nxt;
       running_r      <= running_nxt;
-      period_r       <= period_nxt;
       fault_count_r  <= fault_count_nxt;
       clean_count_r  <= clean_count_nxt;
       skew_r         <= skew_nxt;
-      ni_mask_r      <= ni_mask_nxt;
-      hw_mask_r      <= hw_mask_nxt;
       close_cause_r  <= close_cause_nxt;
       drain_ok_r     <= drain_ok_nxt;
       replay_ok_r    <= replay_ok_nxt;
@@ -668,15 +594,12 @@ module hwd_rsq_seq
       cap_open_r     <= cap_open_nxt;
       cap_retry_r    <= cap_retry_nxt;
       exit_resync_r  <= exit_resync_nxt;
-      sw_pending_r   <= sw_pending_nxt;
-      ni_arm_r       <= ni_arm_nxt;
       holdoff_r      <= holdoff_nxt;
       fence_open_r   <= fence_open_nxt;
       timeout_r      <= timeout_nxt;
       failstop_req_r <= failstop_req_nxt;
       close_start_r  <= close_start_nxt;
       stall_r        <= stall_nxt;
-      test_pending_r <= test_pending_nxt;
       split_r        <= split_nxt;
       half_swap_r    <= half_swap_nxt;
       source_r       <= source_nxt;
@@ -691,7 +614,6 @@ module hwd_rsq_seq
       core_rst_n_r  <= 1'b0;
       save_req_r    <= 1'b0;
       quiesce_r     <= 1'b0;
-      ni_allow_r    <= 1'b0;
       test_start_r  <= 1'b0;
       test_active_r <= 1'b0;
       reopen_r      <= 1'b0;
@@ -708,7 +630,6 @@ module hwd_rsq_seq
       core_rst_n_r  <= core_rst_n_nxt;
       save_req_r    <= save_req_nxt;
       quiesce_r     <= quiesce_nxt;
-      ni_allow_r    <= ni_allow_nxt;
       test_start_r  <= test_start_nxt;
       test_active_r <= test_active_nxt;
       reopen_r      <= reopen_nxt;
@@ -752,7 +673,6 @@ module hwd_rsq_seq
   assign o_save_req      = save_req_r;
   assign o_quiesce       = quiesce_r;
   assign o_irq_holdoff   = holdoff_r;
-  assign o_ni_allow      = ni_allow_r;
   assign o_skew          = skew_r;
   assign o_test_start    = test_start_r;
   assign o_test_active   = test_active_r;

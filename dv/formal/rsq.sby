@@ -40,9 +40,9 @@ cover_slow:  skip 70
 smtbmc yices
 
 [script]
-copy_kept: read_slang -D SYNTHESIS -D FORMAL hwd_pkg.sv hwd_rsq_seq_stats.sv hwd_rsq_seq_step.sv hwd_rsq_seq_core.sv hwd_rsq_seq.sv hwd_rsq.sv fv_rsq.sv --top fv_rsq
-copy_tied: read_slang -D SYNTHESIS -D FORMAL -D FV_COPY_TIED hwd_pkg.sv hwd_rsq_seq_stats.sv hwd_rsq_seq_step.sv hwd_rsq_seq_core.sv hwd_rsq_seq.sv hwd_rsq.sv fv_rsq.sv --top fv_rsq
-copy_cut:  read_slang -D SYNTHESIS -D FORMAL -D FV_COPY_CUT hwd_pkg.sv hwd_rsq_seq_stats.sv hwd_rsq_seq_step.sv hwd_rsq_seq_core.sv hwd_rsq_seq.sv hwd_rsq.sv fv_rsq.sv --top fv_rsq
+copy_kept: read_slang -D SYNTHESIS -D FORMAL hwd_pkg.sv hwd_rsq_seq_stats.sv hwd_rsq_seq_step.sv hwd_rsq_seq_trig.sv hwd_rsq_seq_core.sv hwd_rsq_seq.sv hwd_rsq.sv fv_rsq.sv --top fv_rsq
+copy_tied: read_slang -D SYNTHESIS -D FORMAL -D FV_COPY_TIED hwd_pkg.sv hwd_rsq_seq_stats.sv hwd_rsq_seq_step.sv hwd_rsq_seq_trig.sv hwd_rsq_seq_core.sv hwd_rsq_seq.sv hwd_rsq.sv fv_rsq.sv --top fv_rsq
+copy_cut:  read_slang -D SYNTHESIS -D FORMAL -D FV_COPY_CUT hwd_pkg.sv hwd_rsq_seq_stats.sv hwd_rsq_seq_step.sv hwd_rsq_seq_trig.sv hwd_rsq_seq_core.sv hwd_rsq_seq.sv hwd_rsq.sv fv_rsq.sv --top fv_rsq
 prep -top fv_rsq
 
 # The recovery bound needs a deeper induction, so it runs alone
@@ -67,6 +67,7 @@ opt_clean
 rtl/hwd_pkg.sv
 rtl/hwd_rsq_seq_stats.sv
 rtl/hwd_rsq_seq_step.sv
+rtl/hwd_rsq_seq_trig.sv
 rtl/hwd_rsq_seq_core.sv
 rtl/hwd_rsq_seq.sv
 rtl/hwd_rsq.sv

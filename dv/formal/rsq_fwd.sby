@@ -16,7 +16,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL hwd_pkg.sv hwd_rsq_seq_stats.sv hwd_rsq_seq_step.sv hwd_rsq_seq_core.sv hwd_rsq_seq.sv fv_rsq_fwd.sv --top fv_rsq_fwd
+read_slang -D SYNTHESIS -D FORMAL hwd_pkg.sv hwd_rsq_seq_stats.sv hwd_rsq_seq_step.sv hwd_rsq_seq_trig.sv hwd_rsq_seq_core.sv hwd_rsq_seq.sv fv_rsq_fwd.sv --top fv_rsq_fwd
 prep -top fv_rsq_fwd
 opt_clean
 
@@ -24,6 +24,7 @@ opt_clean
 rtl/hwd_pkg.sv
 rtl/hwd_rsq_seq_stats.sv
 rtl/hwd_rsq_seq_step.sv
+rtl/hwd_rsq_seq_trig.sv
 rtl/hwd_rsq_seq_core.sv
 rtl/hwd_rsq_seq.sv
 dv/formal/fv_rsq_fwd.sv
