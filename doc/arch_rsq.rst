@@ -24,9 +24,10 @@ cores in reset and ends in fail-stop through ``o_src_rsq``.
 
 Each copy is built from the modules listed in the following table. The
 step module is combinational. It reads the registers of its copy and
-returns the next state, sequence and step pulses, so every register outside
-the statistics is held in ``hwd_rsq_seq``, where the formal invariants
-reach it by name.
+returns the next state, sequence and step pulses. The registers of the
+state machine, the counters and the control outputs are held in
+``hwd_rsq_seq``, those of the close and self-test triggers in its
+``u_trig`` instance, and the formal invariants reach both by name.
 
 .. list-table::
    :header-rows: 1
@@ -35,12 +36,14 @@ reach it by name.
    * - Module
      - Function
    * - ``hwd_rsq_seq``
-     - Registers of the copy, close triggers, counters, mode and skew,
-       recovery drain and replay, and the control outputs decoded from the
-       next state
+     - Registers of the copy, counters, mode and skew, recovery drain and
+       replay, and the control outputs decoded from the next state
    * - ``hwd_rsq_seq_step``
      - Next state and sequence, and the one-cycle steps of each transition,
        including the recovery and fail-stop overrides
+   * - ``hwd_rsq_seq_trig``
+     - Epoch timer, self-test period, close triggers and their masks,
+       pending software requests and the non-idempotent allow (section 6.2)
    * - ``hwd_rsq_seq_stats``
      - Epoch, close, stall, self-test and recovery counters of section 6.5
    * - ``hwd_rsq_seq_core``

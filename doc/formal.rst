@@ -21,9 +21,10 @@ and delays, inside a block that only the simulator reads (the ``FORMAL``
 macro is not defined there), so that the wrapper runs in simulation as
 well. Properties whose names start with ``h_``
 are helper invariants. They are proved like the others and make the
-properties inductive. Some of them name registers inside ``hwd_rsq_seq`` and
-``hwd_fence`` (``open0_r``, ``shut1_r``, ``failstop0_r`` and ``running1_r``),
-so they must follow any change to those registers.
+properties inductive. Some of them name registers inside ``hwd_rsq_seq``,
+its trigger instance ``u_trig`` and ``hwd_fence`` (``open0_r``, ``shut1_r``,
+``failstop0_r`` and ``running1_r``), so they must follow any change to
+those registers.
 
 Every trace starts with one reset cycle, and reset stays released after it.
 The skew is 1 in every job. The sequencer is built with 8-bit epoch timer,

@@ -146,10 +146,6 @@ The following parts are built only in part.
   ``dv/tests/cases/top3.list`` run on it. The mutant table has no rows
   drawn for the 3-core logic yet, and the 3-core build has been neither
   laid out nor proved equal to a netlist.
-* ``hwd_rsq_seq`` still holds about 610 lines of logic, past the house
-  limit of about 600. The formal harnesses, the coverage exclusions and the
-  mutant table name its registers directly, so a split must move those
-  names with it, and it has not been made.
 * A minority taken during a lock exit, before its commit, now joins the
   exit as a forward recovery (interface section 11.7). Only the unit test
   ``unit.rsq.exit_minor`` covers it, and no 3-core top-level test makes a
