@@ -346,7 +346,7 @@ below.
 1.6 Restructurings
 ------------------
 
-Four changes rework the RTL, its lint setup and the build without changing
+Five changes rework the RTL, its lint setup and the build without changing
 the behaviour of either build. They are listed in the table below with the
 runs that show the behaviour unchanged.
 
@@ -369,6 +369,9 @@ runs that show the behaviour unchanged.
    * - RS-04
      - Two Verilator coverage databases (``7846_0.dat``, ``7878_0.dat``) had been committed at the repository root. A run of the coverage build of the harness without a database folder wrote into the caller's working folder. Such a run now writes beside the harness binary in the build folder, the two files are removed, and ``.ci/run`` fails any check that leaves a file in the working tree.
      - ``bash .ci/run`` (the working tree is checked after every target)
+   * - RS-05
+     - ``hwd_rsq_seq`` held about 610 lines of logic, past the house limit of about 600. The epoch timer, the self-test period, the close triggers with their masks and cause, the pending software requests and the non-idempotent allow moved with their registers to ``hwd_rsq_seq_trig`` (instance ``u_trig``), and the formal invariants name those registers there. Counted as lines that are neither blank nor comment, outside the simulation-only assertions, the copy went from 621 to 564 lines and the new module has 131. The mutant rows M05 and M14 were moved to the new lines of their unchanged text.
+     - ``dv/equiv/rsq_seq_split.sh``, which proves every register and output of the former copy equal to those of the new one by induction on paired registers, for ``CORES`` = 2 and 3 (it stays out of ``make formal``, because its reference is the former revision). ``make lint``, ``make elab``, every test of ``unit_rsq.list``, ``unit.fv.rsq_*``, ``unit.fv.rsq_tmr_*``, ``unit.fv.rsq_fwd_*``, the proof tasks of ``rsq.sby``, ``rsq_fwd.sby`` and ``rsq_tmr.sby`` (``rsq/bound`` passed on a second run after the first reached its 900-s limit on a loaded machine), ``top.camp.output_transient``, ``top.dr.dr14_pins_selftest``, ``top.perf.recovery_s1``, ``top.lock.smoke_s1``, ``top.src.recover_0``, ``top3.transient_axi_c0``, ``top3.transient_state_c1``, ``top3.permanent_c0``, ``top3.double_c01``, ``top3.split_c0``, ``top3.split_c1``, ``top3.forward_step1``, and the mutants M05, M14 and M20
 
 The full test list, ``make coverage``, ``make mutants``, synthesis and the
 layout were not run for these changes.
