@@ -143,9 +143,8 @@ The following parts are built only in part.
   compared in every cycle. The comparator gives the verdicts, and the
   sequencer and the register block keep the masks, counts and retirement.
   The build lints and elaborates, and the top-level tests of
-  ``dv/tests/cases/top3.list`` run on it. The mutant table has no rows
-  drawn for the 3-core logic yet, and the 3-core build has been neither
-  laid out nor proved equal to a netlist.
+  ``dv/tests/cases/top3.list`` run on it. The 3-core build has been
+  neither laid out nor proved equal to a netlist.
 * A minority taken during a lock exit, before its commit, now joins the
   exit as a forward recovery (interface section 11.7). Only the unit test
   ``unit.rsq.exit_minor`` covers it, and no 3-core top-level test makes a
@@ -581,6 +580,19 @@ Layout and equivalence
 
 Verification
 
+* Mutant row M45 of the 3-core sequencer is open. It sets the reset value
+  of the core unit's pending forward recovery to 1, survives every test of
+  ``unit_rsq.list`` and has no test of its own, and it has been neither
+  run against a top test nor proved equivalent. Its unit
+  (``rsq_seq_core``) is not in ``dv/mutants/enabled_units.txt``, so ``make
+  mutants`` does not run it.
+* ``make mutants`` is expected to run past its share of 540 s on two
+  cores. The 14 rows of the 3-core logic add about 430 s of processor time
+  (396 s for M32 to M41 and 36 s for M42 to M45, each measured in one run
+  of ``dv/mutants/run.py`` with the row ids), which with the 807 s of the
+  30 earlier rows comes to about 620 s on two cores. Most of it is the
+  build of the 3-core harness, once for the compiler cache and once for
+  each of the seven mutants of 3-core tests.
 * The top tests run twice in CI, on the simulator in ``make test`` and on
   the Verilator builds of both harnesses in ``make coverage``, because the
   simulator builds no coverage counters. In the 8-core run the two harness

@@ -1323,6 +1323,35 @@ below.
    * - ``tmr3_regs``
      - CONFIG reads 3, SKEW reads 0 and ignores a write, CORE_STATUS and
        RESYNC_COUNT read 0 after a fault-free start.
+   * - ``tmr3_reset_path``
+     - A software close, and ``i_rst_n`` asserted in a cycle in which the
+       save request and the reset release of all three cores are high. In
+       that same cycle the readies, valids, interrupt and debug lines, halt,
+       resume, save request, save ready, restore valid, TCM error and reset
+       release of every core must be low (interface sections 3.4 and 11.1).
+   * - ``tmr3_lines``
+     - An interrupt and a debug request raised on the lock-mode source
+       after a fault-free start. For 1,500 cycles the interrupt, debug
+       request and hold lines of cores 1 and 2 must equal core 0's in every
+       cycle (interface section 11.1), and a raised line must reach core 0.
+   * - ``tmr3_decoder_flag``
+     - The error output of core 1's own TCM decoder in the channel held
+       high through ``tb_chan_force`` for the two cycles after a TCM read
+       that the cores take, with assertions off. TCM_RD must be clear 300
+       cycles later (interface section 11.8).
+   * - ``tmr3_copy_ready``
+     - The B ready of port copy ``--source`` (1 or 2) held low through
+       ``tb_chan_force``, as the vote of the three copies reads it, with
+       assertions off. The program must run to its end with the reference
+       images and RESYNC_COUNT 0, and core 0 must take B responses during
+       the hold (triple-core architecture, section 9.7).
+
+The sequencer unit testbench (``dv/unit/rsq``, ``unit_rsq.list``) runs one
+sequencer block with ``CORES`` set to 3. Its test ``retire_copy`` counts
+two forward recoveries of core 2 and then gives the third minority to one
+sequencer copy alone, once for each copy. The core must be held
+(``o_core_hold``) and set aside (``o_mask``), RETIRE2 must be raised, and
+the copy compare must raise RSQ within 4 cycles.
 
 The full list ran on the 3-core RTL before the last merge of the 3-core
 branch (the per-core input lines, the registered TCM second majority and
@@ -1895,17 +1924,88 @@ section 8.3 and older Verilator figures for the others. Proof tasks are ordered 
 8.1 Planted test bugs
 ---------------------
 
-Thirty one-line faults, drawn once across the units by
-``dv/mutants/draw.py``, are kept in ``dv/mutants/table.tsv`` with their old
-text, new text and the test that must catch each. They are deliberate test
-bugs, applied only to a copy of the RTL by ``make mutants``. In the last run
-28 were killed and 2 were waived as proved equivalent, each with its
-reason in the table. One row whose line was removed by a change of the
-commit buffer was replaced by the next row that the script drew. A build error or a wall-clock time-out never counts as a kill, and a
-run that stalls ends at the harness's cycle watchdog.
+One-line faults drawn by ``dv/mutants/draw.py`` are kept in
+``dv/mutants/table.tsv`` with their old text, new text and the test that
+must catch each. They are deliberate test bugs, applied only to a copy of
+the RTL by ``make mutants``, which runs the rows of the units listed in
+``dv/mutants/enabled_units.txt``. A build error or a wall-clock time-out
+never counts as a kill, and a run that stalls ends at the harness's cycle
+watchdog. The three draws made so far are given in the table below, and the
+table's header names the file list and seed file of each.
 
-Each mutant of a top test builds the simulator's harness in its own copy.
-The copies share a compiler cache, which one unchanged copy fills before the
+.. list-table:: Mutant draws
+   :header-rows: 1
+   :widths: 14 52 34
+
+   * - Rows
+     - Drawn from
+     - Result
+   * - M01 to M31
+     - Every unit of ``rtl/hwd_dcls.f``, seed file ``dv/mutants/seed``.
+       M31 replaced a row whose line was removed by a change of the commit
+       buffer.
+     - 28 killed, 2 waived as proved equivalent (M23, M31)
+   * - M32 to M41
+     - The 3-core logic of ``dv/mutants/tmr_units.f`` outside the
+       sequencer, seed file ``dv/mutants/seed_tmr``, 5 control and 5 data
+       rows
+     - 10 killed
+   * - M42 to M45
+     - The 3-core logic of the sequencer, ``dv/mutants/tmr_seq.f``, seed
+       file ``dv/mutants/seed_tmr_seq``, 2 control and 2 data rows, drawn
+       after the sequencer's trigger split was merged
+     - 3 killed by ``unit.rsq.forward``, M45 open
+
+The 3-core file list names each unit that the 3-core build added or
+changed, with the line ranges of the bodies of its ``CORES == 3`` branches
+and of the single lines that the 3-core build added or changed, so only
+lines that this build runs are drawn. The generate conditions are left
+out, because they are settled at elaboration, and so is ``hwd_split``,
+whose ``NUM_CORES`` arrays are those of the 2-core build. The sequencer
+files ``rtl/hwd_rsq_seq*.sv`` were left out of that list while the sequencer
+was being split, and were drawn on their own once the split was merged.
+Their list holds the core unit ``hwd_rsq_seq_core``, which is built only
+with three cores, and the lines of ``hwd_rsq_seq_step`` that run the
+forward recovery. Before the second draw the script was changed to drop
+an XNOR term whole, because it left a stray ``~`` that does not build. The
+first draw is unchanged by this.
+
+For each 3-core row the cheapest test that drives its line was named
+first. M32 survived ``unit.rsq.retire``, M36 survived ``top3.regs``, and M40
+survived ``top3.tcm_decoder_c1``, which gives the uncorrectable word at the
+core's input and not through the channel's decoder. M33, M34 and M38 were
+not run against an existing test, because none drives their difference
+(the block reset falling while core 2's save request and reset release are
+high, or one port copy that differs from the other two). The tests of
+section 4.3 were written for these rows from the specification:
+``unit.rsq.retire_copy`` (M32), ``top3.reset_path`` (M33, M38),
+``top3.copy_ready_c1`` (M34), ``top3.lines`` (M36) and
+``top3.decoder_flag_c1`` (M40). M35 was killed first by
+``top3.corner.overlap_other_id`` and is now run with the shorter
+``top3.lines``. M37 is run with ``unit.cmp.tmr_verdict_table``, which
+passes on the simulator and fails only in the coverage build (known
+issues). M42 to M44 were killed by ``unit.rsq.forward``. M45, which
+resets the pending forward recovery of the core unit to 1, survived every
+test of ``unit_rsq.list`` and is open, because no test was written for it
+in time. It has been neither run against a top test nor proved
+equivalent.
+
+The rows M32 to M41 took 396 s of processor time and 1,515 s of wall time
+in one run of ``python3 dv/mutants/run.py --jobs 2`` with their ids (the
+script that ``make mutants`` runs), pinned to five cores of the shared
+machine at load averages of 23 to 46, with M40 still named against
+``top3.tcm_decoder_c1``. The figure includes the build of the 3-core harness
+in an unchanged copy (about 200 s in a build of its own), which fills the
+compiler cache for the seven mutants of 3-core tests, each of which builds
+that harness again. M40 alone, then named against ``top3.decoder_flag_c1``, took 51 s in a
+later run on a warm compiler cache. M42 to M45 took 36 s in one such run. With the 807 s of
+the 30 earlier rows, ``make mutants`` is estimated at about 1,240 s of
+processor time, or about 620 s on two cores, over its share of 540 s. The
+whole target has not been run with the new rows.
+
+Each mutant of a top test builds the simulator's harness of its test (2 or
+3 cores) in its own copy. The copies share a compiler cache, which one
+unchanged copy fills with each harness that the rows need before the
 mutants start, and the mutants of top tests start first.
 
 The shortened rows of section 4.4 were also run against planted faults,
