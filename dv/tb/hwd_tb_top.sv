@@ -1342,7 +1342,10 @@ module hwd_tb_top
 
   localparam int VOTE_POINTS = 6;
   localparam int VOTE_W = hwd_pkg::CMP_W;
-  localparam int VOTE_CORES = $bits(u_dut.u_chan.i_core_hold);
+  // Taken from the parameter and not from $bits of a port inside the block.
+  // A $bits of that port made the Verilator build size it with the unit's
+  // default CORES and keep the 2-bit width in the 3-core instance.
+  localparam int VOTE_CORES = CORES;
 
   logic [VOTE_POINTS-1:0] vote_force_on = '0;
   logic [     VOTE_W-1:0] vote_mask    [VOTE_POINTS];
@@ -1361,10 +1364,20 @@ module hwd_tb_top
   if (VOTE_CORES == 3) begin : g_vote_force
     localparam int TCM_REQ_W = $bits(tcm_req_t);
 
+    core_out_t            port_model;
     logic [TCM_REQ_W-1:0] tcm_model;
     logic [   VOTE_W-1:0] sys_model;
     logic [   VOTE_W-1:0] copy0_model;
     logic [   VOTE_W-1:0] copy1_model;
+
+    // The TCM first majority is forced whole, with the bit flipped in its
+    // request field, because the coverage build does not apply a force to
+    // one field of a packed structure.
+    always_comb begin
+      port_model = core_out_t'(vote(VOTE_W'(u_dut.core_out[0]), VOTE_W'(u_dut.core_out[1]),
+                                    VOTE_W'(u_dut.core_out[2])));
+      port_model.tcm = port_model.tcm ^ vote_mask[0][TCM_REQ_W-1:0];
+    end
 
     assign tcm_model = TCM_REQ_W'(vote(VOTE_W'(u_dut.core_out[0].tcm), VOTE_W'(u_dut.core_out[1].tcm),
                                        VOTE_W'(u_dut.core_out[2].tcm)));
@@ -1383,21 +1396,34 @@ module hwd_tb_top
       vote_width[5] = VOTE_W;
     end
 
+    // One block per instance, as for the TCM points
     always @(*) begin
-      if (vote_force_on[0])
-        force u_dut.u_chan.g_tcm_vote.port_vote.tcm = tcm_model ^ vote_mask[0][TCM_REQ_W-1:0];
-      else release u_dut.u_chan.g_tcm_vote.port_vote.tcm;
+      if (vote_force_on[0]) force u_dut.u_chan.g_tcm_vote.port_vote = port_model;
+      else release u_dut.u_chan.g_tcm_vote.port_vote;
+    end
+
+    always @(*) begin
       if (vote_force_on[1])
         force u_dut.u_chan.g_tcm_vote.tcm_second = tcm_model ^ vote_mask[1][TCM_REQ_W-1:0];
       else release u_dut.u_chan.g_tcm_vote.tcm_second;
-      if (vote_force_on[2])
-        force u_dut.u_chan.g_sys_vote.sys_first = sys_model ^ vote_mask[2];
+    end
+
+    always @(*) begin
+      if (vote_force_on[2]) force u_dut.u_chan.g_sys_vote.sys_first = sys_model ^ vote_mask[2];
       else release u_dut.u_chan.g_sys_vote.sys_first;
-      if (vote_force_on[3])
-        force u_dut.u_chan.g_sys_vote.sys_second = sys_model ^ vote_mask[3];
+    end
+
+    always @(*) begin
+      if (vote_force_on[3]) force u_dut.u_chan.g_sys_vote.sys_second = sys_model ^ vote_mask[3];
       else release u_dut.u_chan.g_sys_vote.sys_second;
+    end
+
+    always @(*) begin
       if (vote_force_on[4]) force u_dut.u_cmp.g_triple.copy0_major = copy0_model ^ vote_mask[4];
       else release u_dut.u_cmp.g_triple.copy0_major;
+    end
+
+    always @(*) begin
       if (vote_force_on[5]) force u_dut.u_cmp.g_triple.copy1_major_n = copy1_model ^ vote_mask[5];
       else release u_dut.u_cmp.g_triple.copy1_major_n;
     end
@@ -1725,22 +1751,58 @@ module hwd_tb_top
   // of core N + 1 (mod 3), so the tree of core N in that copy sees no
   // difference. Bit 3k + N of the enable word selects the register.
   logic [5:0] cmp_stuck_on = '0;
+  logic [5:0] cmp_stuck_taken = '0;
 
 `ifndef GATE_LEVEL
   if (VOTE_CORES == 3) begin : g_cmp_stuck
+    logic [VOTE_W-1:0] shadow[6];
+    logic [VOTE_W-1:0] next  [6];
+
+    // Shadow registers
+    // The coverage build refuses a release of a register that the design
+    // writes with non-blocking assignments. A register that has been held
+    // therefore stays forced, to its shadow copy once the hold ends. The
+    // shadow loads the same input and reset value as the register, and reads
+    // of the next core take the shadow, so that no force reads a forced net.
+    assign next[0] = u_dut.u_cmp.in_a[0];
+    assign next[1] = u_dut.u_cmp.in_b[0];
+    assign next[2] = u_dut.u_cmp.g_triple.in_c[0];
+    assign next[3] = ~u_dut.u_cmp.in_a[1];
+    assign next[4] = ~u_dut.u_cmp.in_b[1];
+    assign next[5] = ~u_dut.u_cmp.g_triple.in_c[1];
+
+    for (genvar point = 0; point < 6; point++) begin : g_shadow
+      always_ff @(posedge u_dut.u_cmp.i_clk) begin
+        if (!u_dut.u_cmp.i_rst_n) shadow[point] <= point < 3 ? '0 : '1;
+        else shadow[point] <= next[point];
+      end
+    end
+
+    // Held registers
     always @(*) begin
-      if (cmp_stuck_on[0]) force u_dut.u_cmp.copy0_a_r = u_dut.u_cmp.copy0_b_r;
-      else release u_dut.u_cmp.copy0_a_r;
-      if (cmp_stuck_on[1]) force u_dut.u_cmp.copy0_b_r = u_dut.u_cmp.g_triple.copy0_c_r;
-      else release u_dut.u_cmp.copy0_b_r;
-      if (cmp_stuck_on[2]) force u_dut.u_cmp.g_triple.copy0_c_r = u_dut.u_cmp.copy0_a_r;
-      else release u_dut.u_cmp.g_triple.copy0_c_r;
-      if (cmp_stuck_on[3]) force u_dut.u_cmp.copy1_a_n_r = u_dut.u_cmp.copy1_b_n_r;
-      else release u_dut.u_cmp.copy1_a_n_r;
-      if (cmp_stuck_on[4]) force u_dut.u_cmp.copy1_b_n_r = u_dut.u_cmp.g_triple.copy1_c_n_r;
-      else release u_dut.u_cmp.copy1_b_n_r;
-      if (cmp_stuck_on[5]) force u_dut.u_cmp.g_triple.copy1_c_n_r = u_dut.u_cmp.copy1_a_n_r;
-      else release u_dut.u_cmp.g_triple.copy1_c_n_r;
+      if (cmp_stuck_taken[0]) force u_dut.u_cmp.copy0_a_r = cmp_stuck_on[0] ? shadow[1] : shadow[0];
+    end
+
+    always @(*) begin
+      if (cmp_stuck_taken[1]) force u_dut.u_cmp.copy0_b_r = cmp_stuck_on[1] ? shadow[2] : shadow[1];
+    end
+
+    always @(*) begin
+      if (cmp_stuck_taken[2])
+        force u_dut.u_cmp.g_triple.copy0_c_r = cmp_stuck_on[2] ? shadow[0] : shadow[2];
+    end
+
+    always @(*) begin
+      if (cmp_stuck_taken[3]) force u_dut.u_cmp.copy1_a_n_r = cmp_stuck_on[3] ? shadow[4] : shadow[3];
+    end
+
+    always @(*) begin
+      if (cmp_stuck_taken[4]) force u_dut.u_cmp.copy1_b_n_r = cmp_stuck_on[4] ? shadow[5] : shadow[4];
+    end
+
+    always @(*) begin
+      if (cmp_stuck_taken[5])
+        force u_dut.u_cmp.g_triple.copy1_c_n_r = cmp_stuck_on[5] ? shadow[3] : shadow[5];
     end
   end
 `endif
@@ -1750,6 +1812,7 @@ module hwd_tb_top
   function automatic int tb_cmp_stuck(input int copy, input int core, input int enable);
     if (VOTE_CORES != 3 || copy < 0 || copy > 1 || core < 0 || core > 2) return 0;
     cmp_stuck_on[3*copy+core] = enable != 0;
+    if (enable != 0) cmp_stuck_taken[3*copy+core] = 1'b1;
     return 1;
   endfunction
 
