@@ -947,28 +947,30 @@ void Harness::reset_system_space() {
 }
 
 void Harness::finish(const Expected &expected, bool expect_clean) {
-  // A hang is reported once core 0's program counter stays put for
-  // PROGRESS_LIMIT cycles, long before the overall limit.
+  // A hang is reported once the reference core's program counter stays put
+  // for PROGRESS_LIMIT cycles, long before the overall limit.
   constexpr uint64_t PROGRESS_LIMIT = 100000;
+  const CoreModel &reference = *cores_[reference_core_];
   uint64_t limit       = 40 * expected.cycles + 200000;
-  uint64_t last_pc     = cores_[0]->pc();
+  uint64_t last_pc     = reference.pc();
   uint64_t last_change = cycle_;
   bool     stuck       = false;
   run_until([&] {
-    if (cores_[0]->pc() != last_pc) {
-      last_pc     = cores_[0]->pc();
+    if (reference.pc() != last_pc) {
+      last_pc     = reference.pc();
       last_change = cycle_;
     } else if (cycle_ - last_change > PROGRESS_LIMIT) {
       stuck = true;
     }
-    return stuck || cores_[0]->finished();
+    return stuck || reference.finished();
   }, limit, "the end of the program");
   std::printf("program ended at cycle %llu, reference %llu cycles\n", (unsigned long long)cycle_,
               (unsigned long long)expected.cycles);
   if (stuck) {
     char text[160];
-    std::snprintf(text, sizeof text, "core 0 made no progress for %llu cycles at pc %llu, cycle %llu",
-                  (unsigned long long)PROGRESS_LIMIT, (unsigned long long)last_pc, (unsigned long long)cycle_);
+    std::snprintf(text, sizeof text, "core %d made no progress for %llu cycles at pc %llu, cycle %llu",
+                  reference_core_, (unsigned long long)PROGRESS_LIMIT, (unsigned long long)last_pc,
+                  (unsigned long long)cycle_);
     fail(text);
     return;
   }
@@ -985,7 +987,7 @@ void Harness::finish(const Expected &expected, bool expect_clean) {
 
   // Data returned to every core load, the TCM read-back included
   size_t missing = 0, wrong = 0;
-  for (const auto &l : cores_[0]->loads()) {
+  for (const auto &l : reference.loads()) {
     auto it = expected.loads.find(l.pc);
     if (it == expected.loads.end()) {
       missing++;
@@ -999,14 +1001,14 @@ void Harness::finish(const Expected &expected, bool expect_clean) {
   }
   if (wrong) fail(std::to_string(wrong) + " core loads returned data that differs from the reference");
   if (missing) fail(std::to_string(missing) + " core loads at program counters the reference never ran");
-  if (cores_[0]->loads().size() < expected.loads.size())
-    fail("core 0 made " + std::to_string(cores_[0]->loads().size()) + " loads, the reference " +
-         std::to_string(expected.loads.size()));
+  if (reference.loads().size() < expected.loads.size())
+    fail("core " + std::to_string(reference_core_) + " made " + std::to_string(reference.loads().size()) +
+         " loads, the reference " + std::to_string(expected.loads.size()));
 
   // B responses: OKAY from the commit buffer, the device's own for an
   // unbuffered non-idempotent write
   size_t wrong_b = 0;
-  for (const auto &wr : cores_[0]->write_responses()) {
+  for (const auto &wr : reference.write_responses()) {
     Target  t    = decode_target(wr.first);
     uint8_t want = RESP_OKAY;
     if (regs_.in_ni_region(wr.first) && t == Target::SLVERR) want = RESP_SLVERR;

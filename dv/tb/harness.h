@@ -225,6 +225,9 @@ class Harness {
 
   // End of test: close the last epoch, drain, compare with the expected run
   void finish(const Expected &expected, bool expect_clean);
+  // Core whose program, loads and write responses finish() checks, core 0
+  // unless a test faults it
+  void set_reference_core(int core) { reference_core_ = core; }
   void check_no_corruption();
 
   void fail(const std::string &reason);
@@ -248,6 +251,7 @@ class Harness {
   std::array<CoreIn, 3> core_in_;
   std::array<CoreOut, 3> core_driven_;
   int core_count_ = 2;
+  int reference_core_ = 0;
   SystemSpace space_;
   SystemSpace split_space_;
   bool split_ = false;

@@ -801,7 +801,9 @@ void test_tmr3_tcm_decoder(const Options &o, int argc, char **argv, Failures &fa
   watch_cycles(h, watch);
 
   if (start_triple(h)) {
-    if (core == 0) h.fail("core 0's loads are the reference of the images, so the decoder of core 1 or 2 is taken");
+    // The load that takes the word is not run again by the forward recovery,
+    // so the faulted core's own load record keeps it.
+    h.set_reference_core((core + 1) % 3);
     h.run(2000 + o.seed * 31 % 1000);
     wait_outside_window(h);
     check_together(h, watch, h.now());
