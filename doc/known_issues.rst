@@ -27,50 +27,6 @@ test``.
      - Passes in ``make test``. In the Verilator build of ``make coverage``
        the 3-core fence in the testbench does not reopen after the
        27-step self-test. The cause has not been found.
-   * - ``top3.cmp_stuck_copy0_c0``
-     - Passes in ``make test``. In the Verilator build of ``make coverage``
-       the test's force of a comparator register or a majority instance
-       output does not take effect, and the test stops with "refused the
-       force". The cause has not been found.
-   * - ``top3.cmp_stuck_copy0_c1``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.cmp_stuck_copy0_c2``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.cmp_stuck_copy1_c0``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.cmp_stuck_copy1_c1``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.cmp_stuck_copy1_c2``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.cmp_stuck_minority_c1``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.cmp_stuck_minority_c2``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.vote_cmp_copy0``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.vote_cmp_copy1``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.vote_sys_first``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.vote_sys_first_addr``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.vote_sys_first_data``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.vote_sys_second``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.vote_sys_second_addr``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.vote_sys_second_data``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.vote_tcm_first``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.vote_tcm_second``
-     - As ``top3.cmp_stuck_copy0_c0``.
-   * - ``top3.permanent_c2``
-     - Passes in ``make test``. In the Verilator build of ``make coverage``
-       the retired core 2 is seen out of reset while the pair runs on, and
-       the fail-stop at the pair's fault-count limit does not come. The
-       cause has not been found.
 
 1.2 Missed targets
 ------------------
@@ -162,11 +118,6 @@ The following parts are built only in part.
   fault count, the fail-stop and the recovery bound of ``fv_rsq`` are
   proved on the 2-core build only.
 
-* ``tmr3_tcm_decoder`` runs for cores 1 and 2 only. The harness takes core
-  0's loads as the reference of the images, and the load that takes the
-  uncorrectable word is not executed again by a forward recovery, so a run
-  on core 0 would fail on its own load record.
-
 1.4 Weaknesses
 --------------
 
@@ -249,6 +200,10 @@ Triple-core build
 * ``tmr3_cmp_stuck`` holds the vector register of one core in one copy equal
   to the next core's register. A fault on a tree output or in the verdict
   stage of one copy is not injected at the top.
+* The Verilator build refuses a release of the comparator's vector
+  registers. Once ``tb_cmp_stuck`` has held a register, the testbench keeps
+  it forced, to its own shadow register after the hold ends, and the
+  register's flop is not seen again in that run. No test ends a hold.
 * The interface specification does not say whether CORE_STATUS.MASK keeps
   the bit of a retired core. The reference model follows section 9.5 of
   the triple-core architecture, in which the name of the minority sets the
@@ -585,6 +540,12 @@ Layout and equivalence
 
 Verification
 
+* Until the 3-core force points took the core count from the wrapper's
+  parameter, the Verilator build of the 3-core harness gave the channel a
+  2-bit hold and mask input and left out every 3-core force point, so core
+  2 was never held or set aside in the channel. The coverage figures
+  measured before that change include such runs and have not been measured
+  again.
 * The top tests run twice in CI, on the simulator in ``make test`` and on
   the Verilator builds of both harnesses in ``make coverage``, because the
   simulator builds no coverage counters. In the 8-core run the two harness

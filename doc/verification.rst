@@ -1289,11 +1289,14 @@ below.
        within 3 cycles, CMP0 or CMP1 must be raised and no forward recovery
        may start.
    * - ``tmr3_tcm_decoder``
-     - Core ``--source`` (1 or 2) takes a TCM read with two data bits
+     - Core ``--source`` (0, 1 or 2) takes a TCM read with two data bits
        inverted and the error flag set, as its own decoder gives an
        uncorrectable word. Such reads are repeated 200 cycles apart, at most
        eight times, until the core's outputs differ. The forward recovery
-       checks of ``tmr3_transient`` apply, and TCM_RD must stay clear.
+       checks of ``tmr3_transient`` apply, and TCM_RD must stay clear. The
+       load data and write responses at the end are checked on the next
+       core, because the load that took the word is not run again by the
+       forward recovery.
    * - ``tmr3_capture_minority``
      - Corner case: a flip of ``save.data[17]`` in one core during the
        capture of a software close. The close must go on as the close of the
@@ -1534,9 +1537,9 @@ out of the coverage run, and the report lists them. The file gives the
 reason for each. Each of them needs a force that Verilator refuses, so the
 coverage build leaves that force out. They still run in ``make test``.
 
-The tests of ``top3.list`` are not counted, because the coverage run builds
-only the 2-core harness. The report names them, and the lines that only
-the 3-core build elaborates are not measured.
+The tests of ``top3.list`` run on a Verilator build of the 3-core harness,
+made with the same options and ``-GCORES=3``, and are counted into the same
+figures.
 
 The unit testbenches run under Verilator's timing support. The commit
 buffer testbench needed one change for it, because Verilator does not take a
