@@ -2028,8 +2028,12 @@ module tb_cmp;
     end
   endtask
 
+  // The vector is drawn once, because Verilator calls a function in a
+  // default pattern once for each element.
   task automatic show_triple_equal();
-    vec3 = '{default: random_vector()};
+    logic [CMP_W-1:0] base;
+    base = random_vector();
+    vec3 = '{default: base};
   endtask
 
   task automatic expect_rows3(logic [4:0] rows);
