@@ -8,25 +8,10 @@ found by a probe, a review or by reasoning.
 1.1 Failing tests
 -----------------
 
-The tests in the table below are known to fail. The test runner reads
-this table, so a listed failure is reported but does not fail ``make
-test``.
-
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``unit.cmp.tmr_verdict_table``
-     - Passes in ``make test``. In the Verilator build of ``make coverage``,
-       which starts the unit testbench from random register values, the
-       admission of the 3-core fence in the testbench is low in the verdict
-       cycle of the first row. The cause has not been found.
-   * - ``unit.cmp.tmr_selftest_pass``
-     - Passes in ``make test``. In the Verilator build of ``make coverage``
-       the 3-core fence in the testbench does not reopen after the
-       27-step self-test. The cause has not been found.
+No test is known to fail at present. A test that is known to fail is
+listed in this section, in a table of the test name and its reason. The
+test runner reads that table, so a listed failure is reported but does not
+fail ``make test``.
 
 1.2 Missed targets
 ------------------
