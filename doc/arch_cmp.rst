@@ -485,7 +485,7 @@ the codes and injections in the following table.
      - Select code of every source
      - Gate injections
    * - 0 to 31
-     - step / 4, so codes 0 to 7 for four phases each
+     - step / 4 XOR (i mod 7), so codes 0 to 7 for four phases each
      - none
    * - 32 to 83
      - source i takes i mod 5
@@ -498,6 +498,12 @@ the codes and injections in the following table.
      - the configured code
      - the configured injections, with source 2 flipped on the gate line
        and not on its check
+
+In the code part source i takes the step's code XOR (i mod 7), and so
+every code still reaches every source. With one code on every source a
+stuck code line would move all 64 sources between the same two trees, an
+even number that the column parity cannot see. With the offset every such
+line moves an odd number of sources out of some tree in some step.
 
 Each group puts one injected source in every tree, so every injection gate
 and every f-rail multiplexer input is seen at a root, and every select and

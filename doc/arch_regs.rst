@@ -649,7 +649,7 @@ following table.
        place of the copies.
    * - ``i_sweep_spread``, ``i_check_spread``
      - The sweep code of source i is i mod 5, otherwise
-       ``i_sweep_select`` or ``i_check_select``.
+       ``i_sweep_select`` or ``i_check_select`` XOR (i mod 7).
    * - ``i_sweep_flip``, ``i_check_flip``
      - The select copies hold their code XOR this mask from the next clock.
    * - ``i_sweep_walk``, ``i_check_walk``

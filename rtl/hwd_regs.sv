@@ -374,8 +374,8 @@ module hwd_regs
     logic [SELECT_W-1:0] sweep_code;
     logic [SELECT_W-1:0] check_code;
 
-    assign sweep_code = i_sweep_spread ? spread_code(source) : i_sweep_select;
-    assign check_code = i_check_spread ? spread_code(source) : i_check_select;
+    assign sweep_code = i_sweep_spread ? spread_code(source) : i_sweep_select ^ sweep_key(source);
+    assign check_code = i_check_spread ? spread_code(source) : i_check_select ^ sweep_key(source);
     assign o_select[source] = i_sweep ? sweep_code : select_r[source];
     assign o_select_check[source] = i_check_sweep ? check_code : ~check_inv_r[source];
     assign o_stop_check[source] = ~react_inv[source][REACT_W-1];

@@ -114,11 +114,19 @@ package hwd_tr_tree_pkg;
   // 5 to 7 reach the decode during the sweep. In the spread part of the sweep
   // source i takes reaction i mod 5, so each injected group of five sources
   // puts one source in every tree.
+  // In the code part source i takes the sweep code XOR (i mod 7), so that a
+  // stuck code line moves an odd number of sources out of some tree, which
+  // the column parity sees. Moving all 64 together would not change it.
   localparam int SELECT_W = 3;
   localparam int SWEEP_SPREAD = 5;
+  localparam int SWEEP_KEYS = 7;
 
   function automatic logic [SELECT_W-1:0] spread_code(int source);
     return SELECT_W'(unsigned'(source % SWEEP_SPREAD));
+  endfunction
+
+  function automatic logic [SELECT_W-1:0] sweep_key(int source);
+    return SELECT_W'(unsigned'(source % SWEEP_KEYS));
   endfunction
 
   function automatic int spread_group(int source);

@@ -386,9 +386,9 @@ module tb_cmp;
     assign copy_select[source] = SELECT_W'(react[source]) ^ flip_r;
     assign copy_check[source] = SELECT_W'(react[source]) ^ check_flip_r;
     assign select[source] = !sweep_codes ? copy_select[source]
-                          : sweep_spread ? spread_code(source) : sweep_select;
+                          : sweep_spread ? spread_code(source) : sweep_select ^ sweep_key(source);
     assign select_check[source] = !check_sweep ? copy_check[source]
-                                : check_spread ? spread_code(source) : check_select;
+                                : check_spread ? spread_code(source) : check_select ^ sweep_key(source);
     assign fcu_src[source] = (link_selftest && source == SRC_SELFTEST) ? src_test : src[source];
     assign stop_check[source] = react[source] >= REACT_FAILSTOP;
   end

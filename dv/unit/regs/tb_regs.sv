@@ -1312,8 +1312,9 @@ module tb_regs;
     sweep_inject = NUM_SRC'(1) << 40;
     #1;
     for (int source = 0; source < NUM_SRC; source++) begin
-      expect_equal($sformatf("code part: select %0d", source), select[source], 3'd6);
-      expect_equal($sformatf("code part: select check %0d", source), select_check[source], 3'd6);
+      expect_equal($sformatf("code part: select %0d", source), select[source], 3'd6 ^ sweep_key(source));
+      expect_equal($sformatf("code part: select check %0d", source), select_check[source],
+                   3'd6 ^ sweep_key(source));
     end
     expect_equal("code part: gate injection", gate_inject, NUM_SRC'(1) << 40);
     expect_equal("code part: gate check", gate_check, NUM_SRC'(1) << 40);
