@@ -347,11 +347,13 @@ stuckat:
 	      $$python -m venv $(STUCKAT_VENV) && break; fi; done; \
 	fi
 	@test -x $(STUCKAT_VENV)/bin/python || { echo "stuckat: no Python 3.12 or later"; exit 1; }
-	@$(STUCKAT_VENV)/bin/pip install -q -r dv/stuckat/requirements.txt
+	@if ! cmp -s dv/stuckat/requirements.txt $(STUCKAT_VENV)/requirements.txt; then \
+	  $(STUCKAT_VENV)/bin/pip install -q -r dv/stuckat/requirements.txt && \
+	  cp dv/stuckat/requirements.txt $(STUCKAT_VENV)/requirements.txt; fi
 	@$(STUCKAT_TRACE) > $(STUCKAT_DIR)/trace.txt 2> $(STUCKAT_DIR)/trace.log || \
 	  { tail -n 20 $(STUCKAT_DIR)/trace.log; echo "stuckat: the self-test trace did not run"; exit 1; }
 	STUCKAT_OUT=$(STUCKAT_DIR) TMPDIR=/tmp yosys -q -l $(STUCKAT_DIR)/yosys.log -c dv/stuckat/netlists.tcl
-	@status=0; $(STUCKAT_VENV)/bin/python dv/stuckat/stuckat.py --netlists $(STUCKAT_DIR) \
+	@status=0; NUMBA_CACHE_DIR=$(abspath $(STUCKAT_DIR))/numba $(STUCKAT_VENV)/bin/python dv/stuckat/stuckat.py --netlists $(STUCKAT_DIR) \
 	  --trace $(STUCKAT_DIR)/trace.txt --out $(STUCKAT_DIR) --jobs $(JOBS) || status=$$?; \
 	if [ $$status -eq 3 ] && grep -q '^   \* - At least 99% of single stuck-at faults' doc/known_issues.rst; then \
 	  echo "stuckat: the missed target is listed in doc/known_issues.rst"; \

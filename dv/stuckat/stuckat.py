@@ -9,11 +9,18 @@ import re
 import sys
 from pathlib import Path
 
+import numba
 import numpy as np
-from kyupy import logic, verilog
+from kyupy import logic, logic_sim, verilog
 from kyupy.circuit import Line
 from kyupy.logic_sim import LogicSim2V
 from kyupy.techlib import TechLib
+
+# The simulator compiles its propagation kernel in every run, which takes
+# about a minute of processor time. A copy compiled with caching replaces
+# it, and the make target keeps the cache in the build folder.
+c_prop_2v_cpu = numba.njit(cache=True)(logic_sim.c_prop_2v_cpu.py_func)
+logic_sim.c_prop_2v_cpu = c_prop_2v_cpu
 
 TARGET = 99.0
 MISSED = 3
@@ -112,18 +119,47 @@ class Netlist:
         # Unpacked arrays of the RTL arrive with element 0 in the top bits.
         frame = np.full((len(self.circuit.s_nodes), patterns), logic.ZERO, dtype=np.uint8)
         for name, bits in values.items():
-            for pattern, bit in enumerate(bits):
-                frame[self.index[name], pattern] = logic.ONE if bit else logic.ZERO
+            frame[self.index[name]] = np.where(np.asarray(bits, dtype=bool), logic.ONE, logic.ZERO)
         return frame
 
     def simulator(self, patterns):
         if patterns not in self.simulators:
-            self.simulators[patterns] = LogicSim2V(self.circuit, sims=patterns)
+            sim = LogicSim2V(self.circuit, sims=patterns)
+            sim.good = {}
+            readers = {}
+            for row, op in enumerate(sim.ops):
+                for source in op[2:6]:
+                    readers.setdefault(int(source), []).append(row)
+            sim.readers = readers
+            sim.writer = {int(op[1]): row for row, op in enumerate(sim.ops)}
+            sim.cones = {}
+            self.simulators[patterns] = sim
         return self.simulators[patterns]
 
-    def run(self, frames, outputs, line=-1, model=2):
+    # Operations downstream of a faulty line or of changed flip-flop outputs,
+    # in the simulator's order
+    @staticmethod
+    def cone_ops(sim, line, states):
+        key = (line, states)
+        if key not in sim.cones:
+            rows = {sim.writer[line]} if line >= 0 else set()
+            stack = list(rows) + [row for state in states for row in sim.readers.get(sim.ppi_offset + state, [])]
+            while stack:
+                row = stack.pop()
+                rows.add(row)
+                stack += [reader for reader in sim.readers.get(int(sim.ops[row, 1]), []) if reader not in rows]
+            sim.cones[key] = np.ascontiguousarray(sim.ops[sorted(rows)])
+            if len(sim.cones) > 8:
+                sim.cones.pop(next(iter(sim.cones)))
+        return sim.cones[key]
+
+    def run(self, frames, outputs, line=-1, model=2, keep=False):
         sim = self.simulator(max(8, frames[0].shape[1]))
+        rows = [self.index[name] for name in outputs]
+        if line >= 0:
+            return self.run_fault(sim, frames, rows, line, model)
         result = []
+        good = []
         for step, frame in enumerate(frames):
             if step == 0:
                 sim.s_assign[:, :frame.shape[1]] = frame
@@ -131,9 +167,52 @@ class Netlist:
                 sim.s_assign[sim.pi_s_locs, :frame.shape[1]] = frame[sim.pi_s_locs]
                 sim.s_assign[sim.ppio_s_locs] = sim.s_result[sim.ppio_s_locs]
             sim.s_to_c()
-            sim.c_prop(fault_line=line, fault_model=model)
+            sim.c_prop()
             sim.c_to_s()
-            result.append(sim.s_result[[self.index[name] for name in outputs], :frame.shape[1]] == logic.ONE)
+            if keep:
+                good.append((sim.c.copy(), sim.s_result.copy()))
+            result.append(sim.s_result[rows, :frame.shape[1]] == logic.ONE)
+        # The fault-free state of every step is kept with its frames, so that
+        # a faulty run only evaluates the cone of the fault.
+        if keep:
+            sim.good[tuple(id(frame) for frame in frames)] = (frames, good)
+        return result
+
+    # One step on a frame that differs from a base frame in a few inputs,
+    # evaluated in the cone of those inputs from the base frame's state
+    def run_changed(self, base, frame, outputs):
+        sim = self.simulator(max(8, frame.shape[1]))
+        key = (id(base),)
+        if key not in sim.good:
+            self.run([base], [], keep=True)
+        good = sim.good[key][1][0][0]
+        sim.c[...] = good
+        sim.s_assign[:, :frame.shape[1]] = frame
+        sim.s_to_c()
+        changed = np.any(sim.c[sim.pippi_c_locs] != good[sim.pippi_c_locs], axis=(1, 2))
+        states = tuple(int(state) for state in sim.pippi_s_locs[changed])
+        c_prop_2v_cpu(self.cone_ops(sim, -1, states), sim.c_locs, sim.c, -1, sim._full_mask, 2)
+        sim.c_to_s()
+        return sim.s_result[[self.index[name] for name in outputs], :frame.shape[1]] == logic.ONE
+
+    def run_fault(self, sim, frames, rows, line, model):
+        key = tuple(id(frame) for frame in frames)
+        if key not in sim.good:
+            self.run(frames, [], keep=True)
+        good = sim.good[key][1]
+        result = []
+        for step, frame in enumerate(frames):
+            sim.c[...] = good[step][0]
+            states = ()
+            if step > 0:
+                sim.s_assign[sim.pi_s_locs, :frame.shape[1]] = frame[sim.pi_s_locs]
+                sim.s_assign[sim.ppio_s_locs] = sim.s_result[sim.ppio_s_locs]
+                sim.s_to_c()
+                changed = np.any(sim.c[sim.ppi_c_locs] != good[step][0][sim.ppi_c_locs], axis=(1, 2))
+                states = tuple(int(state) for state in sim.ppio_s_locs[changed])
+            c_prop_2v_cpu(self.cone_ops(sim, line, states), sim.c_locs, sim.c, line, sim._full_mask, model)
+            sim.c_to_s()
+            result.append(sim.s_result[rows, :frame.shape[1]] == logic.ONE)
         return result
 
     def fault_sites(self):
@@ -519,14 +598,23 @@ class FaultUnit(Structure):
         root = self.netlist.run([frame], self.outputs, line, model)[0]
         return root[0::2] ^ root[1::2]
 
+    # Root code states and column checks of one step
+    def observe(self, frame, line=-1, model=2, base=None):
+        if base is None:
+            out = self.netlist.run([frame], self.outputs + self.checks, line, model)[0]
+        else:
+            out = self.netlist.run_changed(base, frame, self.outputs + self.checks)
+        roots = len(self.outputs)
+        return out[0:roots:2] ^ out[1:roots:2], out[roots:]
+
     # A root whose code state differs from its flags, or a root off its
     # expected column. The flags come from outside the netlist, so they are
     # the fault-free root states.
     def detected(self, line=-1, model=2):
         if self.expect is None:
             self.expect = self.root_code(self.test)
-        check = self.netlist.run([self.test], self.checks, line, model)[0]
-        differ = np.any(self.root_code(self.test, line, model) != self.expect, axis=0) | np.any(check, axis=0)
+        code, check = self.observe(self.test, line, model)
+        differ = np.any(code != self.expect, axis=0) | np.any(check, axis=0)
         return bool(np.any(differ & self.checked))
 
     def mission(self, line=-1, model=2):
@@ -605,6 +693,15 @@ class SelectPaths(Structure):
         if np.any((flags != traced)[:, unit.checked]):
             raise RuntimeError('expected root states from the select outputs disagree with the traced roots')
 
+        # Fault unit inputs that the select outputs drive, in output order
+        self.unit_rows = []
+        for name in self.outputs[:-sources]:
+            target = name.replace('o_', 'i_', 1)
+            if target not in unit.netlist.index:
+                raise RuntimeError(f'fault unit netlist has no input {target}')
+            self.unit_rows.append(unit.netlist.index[target])
+        self.bases = {}
+
         # Mission mode: the sweep off and the configuration of the trace
         quiet = dict(trace.regs[unit.window[0] - 1 if unit.window[0] > 0 else -1])
         quiet.update(i_sweep='0', i_sweep_spread='0', i_check_sweep='0', i_check_spread='0')
@@ -620,31 +717,55 @@ class SelectPaths(Structure):
         def codes(names):
             return [sum((row[name].astype(int) << bit) for bit, name in enumerate(source)).tolist() for source in names]
 
-        select = codes(self.names['select'])
-        inject = [row[name].astype(int).tolist() for name in self.names['inject']]
+        frame = self.unit.frame(src, [row[name].astype(int).tolist() for name in self.names['inject']],
+                                codes(self.names['select']), codes(self.names['check']), phase[:patterns])
+        return frame, self.expect(out, src)
+
+    def expect(self, out, src):
+        sources = self.unit.sources
         trees = len(self.unit.outputs) // 2
-        noncode = np.zeros((trees, patterns), dtype=bool)
-        for source, name in enumerate(self.names['gate_check']):
-            pairs = np.array(src[source][:patterns])
-            flag = ((pairs >> 1) == (pairs & 1)) | row[name]
-            code = np.array(select[source])
-            tree = np.where(code & 4, 4, code & 3)
-            for react in range(trees):
-                noncode[trees - 1 - react] |= flag & (tree == react)
-        frame = self.unit.frame(src, inject, select, codes(self.names['check']), phase[:patterns])
-        return frame, ~noncode
+        pairs = np.array([pattern[:out.shape[1]] for pattern in src])
+        flag = ((pairs >> 1) == (pairs & 1)) | out[-sources:]
+        bits = out[:3 * sources].reshape(sources, 3, -1)
+        tree = np.where(bits[:, 2], 4, bits[:, 0] + 2 * bits[:, 1])
+        noncode = np.array([np.any(flag & (tree == react), axis=0) for react in reversed(range(trees))])
+        return ~noncode
+
+    # Under a fault only the fault unit inputs that the faulty outputs change
+    # are replaced in the fault-free frame, and only their cone is evaluated.
+    # Outputs equal to the fault-free ones cannot differ at the roots.
+    def faulty(self, frame, src, phase, line, model):
+        if id(frame) not in self.bases:
+            good, _ = self.unit_frame(frame, src, phase)
+            self.bases[id(frame)] = (good, self.netlist.run([frame], self.outputs)[0])
+        base, good_out = self.bases[id(frame)]
+        out = self.netlist.run([frame], self.outputs, line, model)[0]
+        if np.array_equal(out, good_out):
+            return None, None, None
+        changed = base.copy()
+        changed[self.unit_rows] = np.where(out[:len(self.unit_rows)], logic.ONE, logic.ZERO)
+        code, check = self.unit.observe(changed, base=base)
+        return code, check, self.expect(out, src)
 
     def detected(self, line=-1, model=2):
         unit = self.unit
-        frame, expect = self.unit_frame(self.test, unit.test_src, unit.test_phase, line, model)
-        check = unit.netlist.run([frame], unit.checks)[0]
-        differ = np.any(unit.root_code(frame) != expect, axis=0) | np.any(check, axis=0)
+        if line < 0:
+            frame, expect = self.unit_frame(self.test, unit.test_src, unit.test_phase)
+            code, check = unit.observe(frame)
+        else:
+            code, check, expect = self.faulty(self.test, unit.test_src, unit.test_phase, line, model)
+            if code is None:
+                return False
+        differ = np.any(code != expect, axis=0) | np.any(check, axis=0)
         return bool(np.any(differ & unit.checked))
 
     def mission(self, line=-1, model=2):
         unit = self.unit
-        frame, _ = self.unit_frame(self.random, unit.random_src, unit.random_phase, line, model)
-        return unit.root_code(frame)
+        if line < 0:
+            frame, _ = self.unit_frame(self.random, unit.random_src, unit.random_phase)
+            return unit.root_code(frame)
+        code, _, _ = self.faulty(self.random, unit.random_src, unit.random_phase, line, model)
+        return self.good if code is None else code
 
 
 # ----------------------------------------------------------------------------
