@@ -727,8 +727,8 @@ joins, the fault unit trees, the register block's select multiplexers and
 the TCM check-bit compare within one self-test period is measured by
 ``make stuckat`` and described in the stuck-at coverage document. It was
 99.02% overall before the select lines were taken from the register copies,
-and 98.99% of 40,936 faults after it, three faults short of the target of
-99%. The cell counts and areas above were taken before the
+98.99% of 40,936 faults after it, three faults short of the target of 99%,
+and is 99.05% of 41,056 faults with the offset sweep codes. The cell counts and areas above were taken before the
 fence terms and the fault unit column check were duplicated and before the
 self-test was extended, and were not measured again.
 

@@ -288,7 +288,7 @@ findings are listed in the table below.
      - In the cycle before a repair, the fault unit's select, check and injection lines took the other copy through a multiplexer behind both parity trees. The select netlist of ``make stuckat`` started at the multiplexer outputs, so the multiplexers, the parity trees and the reload lines were not measured, and by reasoning more than 2,000 of their faults would stay undetected within one self-test period.
      - high
      - The lines come straight from the copy registers. The register block raises a two-rail hold-off pair in the cycle after the first reload of a select or injection copy, the fault unit drops its line checks while it is raised, and fail-stop copy 0 follows the second flag decode in that cycle. The sweep walks one injection line apart from its check after its last step and raises the pair, so a hold-off that cannot rise gives fail-stop. The select netlist now starts at the copy registers, and the hold-off is measured as a structure of its own.
-     - ``unit.regs.repair_lines``, ``unit.cmp.sweep_hold_t``, ``_f``, ``_both``, ``top.regs2.repair_*``, ``top.regs2.unresolved_*``; ``make stuckat`` (98.99% of 40,936 faults, the hold-off 16 of 28, three faults short of the 99% target, listed in the known issues).
+     - ``unit.regs.repair_lines``, ``unit.cmp.sweep_hold_t``, ``_f``, ``_both``, ``top.regs2.repair_*``, ``top.regs2.unresolved_*``; ``make stuckat`` (98.99% of 40,936 faults, the hold-off 16 of 28, three faults short of the 99% target; 99.05% of 41,056 since the sweep codes were offset by source number).
    * - RP-02
      - The known issues said that a flipped bit in the first register copy was carried into the inverted copy at the next edge. The copies no longer load from each other outside a repair, so the entry was stale and no test showed either behaviour.
      - low

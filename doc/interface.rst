@@ -566,8 +566,10 @@ stuck-at faults in the comparator trees, the fence gates with their term
 joins, the fault unit trees, the register block's select multiplexers and
 the TCM check-bit compare, as measured by ``make stuckat`` before the
 select lines were taken from the copy registers. With the lines taken from
-the copies and the repair hold-off measured as well, the figure is 98.99%
-of 40,936 faults, which misses the target of section 10 by three faults.
+the copies and the repair hold-off measured as well, the figure was 98.99%
+of 40,936 faults, three faults short of the target of section 10. With the
+code part of the sweep offset by source number it is 99.05% of 41,056
+faults, which meets the target.
 
 Core outputs are not compared during the window. The ports are quiesced,
 so no transfer can fall in it, and an output flip that starts and ends

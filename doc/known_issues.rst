@@ -85,17 +85,6 @@ figure and the make target that measured it.
    * - Target
      - Best figure
      - Status
-   * - At least 99% of single stuck-at faults in the comparators, fence
-       gates and alarm trees detected within one self-test period
-     - 98.99% of 40,936 (``make stuckat``), 99.02% of 40,908 before the
-       select lines were taken from the copy registers
-     - 412 faults stay undetected where the target allows 409. The select
-       paths, now measured from the copy registers, keep their 94
-       undetected faults, and the repair hold-off adds 12 that no
-       fault-free test can show. A way to close it is to make the sweep
-       codes move an odd number of sources per tree (section 1.4, the 94
-       select faults). The make target reports the miss because it is
-       listed here.
    * - Formal proof of the commit buffer at a depth that covers the longest
        path from acceptance to release
      - order properties full on a 2-descriptor buffer, other tasks bounded
@@ -131,7 +120,8 @@ The following parts are built only in part.
   forces nets inside the units.
 * The stuck-at coverage of the 3-core comparator, its majorities and its
   verdict stages (target 99%, interface specification section 11.11) has
-  not been measured, because ``make stuckat`` builds the 2-core comparator.
+  not been measured. ``make stuckat`` builds the 2-core comparator and has
+  no ``CORES=3`` variant, and its trace runs the 2-core comparator.
 * The triple-core configuration (interface specification section 11) is
   built in part. The top has the parameter ``CORES`` and the ports of core
   2, which the 2-core build ties as section 11.1 gives them. With three
@@ -311,9 +301,10 @@ Self-test and fault unit
   fail-stop-root net at its quiet value or selects a branch that carries
   the same value as the other in every fault-free cycle, so no fault-free
   test can show it (section 1.2).
-* Before the rebuild, 94 select faults were undetected, sweep codes whose
-  effect moves an even number of sources per tree, which the column parity
-  cannot see. The rebuild leaves those paths as they were.
+* 73 select path faults stay undetected (``make stuckat``). Each is on a
+  sweep code bit that synthesis shares among a group of sources, and moves
+  an even number of sources per tree, which the column parity cannot see
+  (``doc/stuckat.rst``, section 1.6).
 * The select, check and injection copies add 512 registers to the register
   block. Their parity, repair state and kept walk masks add 142 more, the
   parity and repair state of the stored fields 84 more, and the repair
@@ -459,7 +450,7 @@ TCM
 * The self-test selects in front of the TCM check-bit compare and the
   registers that carry the test pairs and verdicts are outside the
   ``make stuckat`` netlists. Their faults are covered by reasoning only
-  (``doc/stuckat.rst``, section 1.6).
+  (``doc/stuckat.rst``, section 1.7).
 * The fault-count policy for a TCM store transient rests on the sequencer
   merging a recover request that arrives while a recovery holds the cores in
   reset, and on the comparator reporting three cycles after the compare.

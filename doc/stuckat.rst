@@ -12,8 +12,9 @@ copies and checks, with a test valid at both gating stages, that each copy
 admits where the fence must be open and blocks everywhere else. Every
 4,096 cycles (the self-test period) the fault unit also runs a 148-cycle
 sweep on its own timer, in which the register block presents every
-reaction code on every source, then injects the sources in groups of
-five, one to each reaction tree, and finally walks its own select and
+reaction code on every source, with source i offset by i mod 7 so that
+the sources do not all hold the same code. It then injects the sources in
+groups of five, one to each reaction tree, and finally walks its own select and
 injection copies through flipped values (the walk part). In the cycle
 after the sweep the injection line of source 2 alone is flipped and the
 register block's repair hold-off must drop the check of that cycle, as it
@@ -361,13 +362,138 @@ cores.
      - 320
      - 92
 
-The target of 99% is missed by three faults (409 undetected are allowed,
-412 remain), and the miss is listed in the known issues. The select paths
-keep their 94 undetected faults now that they start at the copy
-registers, and the 12 undetected faults of the hold-off make the
-difference.
+That first measurement of the rebuilt design missed the target by three
+faults (409 undetected were allowed, 412 remained). The select paths kept
+their 94 undetected faults, and the 12 of the hold-off made the difference.
 
-1.5 Undetected Faults
+In the design as it stands, the code part of the sweep gives source i the
+step's code XOR (i mod 7), so a stuck code line no longer moves all 64
+sources between the same two trees. The XOR gates add 120 faults to the
+select paths. The figures are given in the following table (``make
+stuckat``, ``JOBS=2``).
+
+.. list-table:: Stuck-at coverage with the offset sweep codes
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Structure
+     - Faults
+     - Detected
+     - Coverage
+     - Safe
+     - Unsafe
+   * - Comparator tree
+     - 12,326
+     - 12,253
+     - 99.41%
+     - 73
+     - 0
+   * - Fence gate, probe and term joins
+     - 250
+     - 209
+     - 83.60%
+     - 40
+     - 1
+   * - Fault unit, reaction trees
+     - 10,190
+     - 10,170
+     - 99.80%
+     - 20
+     - 0
+   * - Fault unit, leaf phase, injection and parity
+     - 5,292
+     - 5,120
+     - 96.75%
+     - 90
+     - 82
+   * - Fault unit, reaction select
+     - 8,064
+     - 8,064
+     - 100.00%
+     - 0
+     - 0
+   * - Register block select paths
+     - 4,844
+     - 4,771
+     - 98.49%
+     - 73
+     - 0
+   * - Fault unit repair hold-off
+     - 28
+     - 16
+     - 57.14%
+     - 3
+     - 9
+   * - TCM check-bit compare
+     - 62
+     - 62
+     - 100.00%
+     - 0
+     - 0
+   * - All
+     - 41,056
+     - 40,665
+     - 99.05%
+     - 299
+     - 92
+
+The target of 99% is met with 19 faults to spare (410 undetected are
+allowed, 391 remain). Only the select paths changed. Every other structure
+gives the same figures as before.
+
+1.5 Run Time
+------------
+
+Each fault is simulated only in the cone of the faulty line, starting from
+the stored fault-free state of the same patterns. In a sequential step the
+cone also takes in every flip-flop whose faulty value differs from the
+fault-free one. For the select paths only the fault unit inputs that the
+faulty outputs change are replaced, and a fault that changes no output is
+not simulated in the fault unit. The simulator's compiled kernel, which
+takes about 50 s of processor time to build, is cached in
+``build/stuckat/numba``, and the packages are installed only when
+``dv/stuckat/requirements.txt`` has changed. On the netlists of the
+earlier design, a sample of about 50 faults of each structure (every fault
+of the hold-off and the check-bit compare) gave the same detected and
+unsafe verdicts as the full simulation, in a quarter of the time for the
+comparator and a seventh for the fault unit and the select paths.
+
+The run times of ``make stuckat JOBS=2`` are given in the following table.
+The two-core runs were made under ``taskset -c 4,5`` while the machine ran
+other work at a load average of 30 to 40, so their wall times are far above
+those of a quiet machine.
+
+.. list-table:: Run time of ``make stuckat JOBS=2``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - Wall time
+     - Processor time
+   * - Before, 8-core CI run
+     - 246 s
+     - 1,239 s
+   * - Before, two cores
+     - stopped after 40 min, the fault simulation not finished
+     - 295 s in the fault simulator's three processes by then
+   * - After, two cores, new build folder
+     - 840 s
+     - 155 s
+   * - After, two cores, build folder kept
+     - 503 s
+     - 114 s
+
+The processor time of the new build folder covers the virtual environment,
+the package installs and the kernel compile. Measured alone on the same
+machine, the virtual environment and the installs from the local package
+cache took 20 s of processor time, the kernel compile 53 s, the synthesis
+of the netlists 13 s and the trace simulation 1 s. The fault simulation
+takes the rest, 70 to 100 s. By the same subtraction it took about 1,150 s
+of the 1,239 s before. The processor time now fits the 660 s that CI gives
+``make stuckat`` on two cores with room to spare, but the wall time on a
+quiet two-core machine has not been measured.
+
+1.6 Undetected Faults
 ---------------------
 
 ``make stuckat`` prints every undetected fault and writes the list to
@@ -413,19 +539,27 @@ faults fall into the groups below.
        them, or an output, at 0 changes nothing in the window. The same
        holds for the fail-stop root select stuck towards the second flag
        decode, and for a branch of the t rail stuck at the value it has in
-       every cycle in which the f rail selects that branch.
+       every cycle in which the f rail selects that branch. Raising one of
+       these nets in a passing test would set a fail-stop copy, so a sweep
+       that drives the hold-off both ways cannot show them either. Only a
+       test capture of the outputs that does not stop the block could.
    * - Select path sweep codes
-     - A stuck sweep code, spread code select or sweep select input moves
-       every source that reads it, on the select side or on the check side
-       alone. Where that moves an even number of sources in and out of each
-       tree, the column parity does not change, and the flags follow the
-       faulty select, so the roots agree with them (94 faults).
+     - Synthesis shares one sweep code bit among all sources with the same
+       spread code bit and offset bit. A fault on that shared net, on its
+       constant inputs or on its spread select branch moves the whole group
+       on the select side or on the check side alone. Where that moves an
+       even number of sources in and out of each tree, the column parity
+       does not change, and the flags follow the faulty select, so the
+       roots agree with them (73 faults). A model of the sweep in which each
+       such group moves together finds every group with the offset
+       2i mod 7 in place of i mod 7. That offset has not been built or
+       measured.
    * - Fence term joins
      - The sequencer's reopen, the fault unit's fail-stop and its recover
        pulse are low throughout the test, so each stuck at 0 ahead of its
        join is not excited.
 
-1.6 Limits
+1.7 Limits
 ----------
 
 The alarm registers, the comparator input registers, the self-test verdict
@@ -450,3 +584,7 @@ test side is found at the next write, because the pair held outside the
 test differs. A line stuck on the mission side of a select acts as a stuck
 check bit of that path, which the compare finds at a write whose check bit
 differs from the stuck value. Both are reasoned and not measured.
+
+Only the 2-core build is measured. The 3-core comparator, with its
+majorities, the trees of cores 1 and 2 and the verdict stages, has no
+netlist, trace or make target here, so its figure is not known.

@@ -155,7 +155,8 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Forward recovery with three cores, from the first mismatching output to the resume | 1,500 cycles plus the wait for transfers accepted before the halt | 645 cycles for an output flip in core 0 or core 1 | `make test` (`top3.transient_axi_c0`, `top3.transient_state_c1`) |
 | Epoch stall at the default timer on the stall workload | at most 3% | 2.18% (2-core), 2.23% (3-core) | `make test` (`top.perf.stall`, `top3.stall`) |
 | Commit-buffer throughput (W ingress, release, R) | one beat per cycle | 1.00, 1.00, 1.00 beats per cycle | `make test` (`unit.cbuf.throughput`) |
-| Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 98.99% of 40,936, missed by 3 faults, with the fault unit's select lines now measured from the register copies and the repair hold-off measured; the 3-core build is not measured | `make stuckat` |
+| Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.05% of 41,056, met with 19 faults to spare, after the sweep's code part was offset by source number (98.99% of 40,936 before) | `make stuckat` |
+| Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | not measured, `make stuckat` has no 3-core variant | none |
 | Formal proofs | every proof decided | every task passes; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
 | Core clock, RTL of commit `cb77a17`, 2-core build | 425 MHz (2,353 ps) | +0.8 ps before buffer repair; outputs -39.7 ps before buffer repair on the port gates; 190,658 cells, 88,958 um2; not laid out | `make synth` (3 threads) |
 | Core clock, RTL of commit `cb77a17`, 3-core build | 425 MHz (2,353 ps) | +37.8 ps before buffer repair, outputs +81.7 ps, reference clock +18,057.1 ps; 195,355 cells, 89,321 um2; not laid out | `make synth CORES=3` (3 threads) |
