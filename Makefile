@@ -124,8 +124,9 @@ COV_TB3_RUN   = $(COV_TB3_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{s
 # A harness that fails to build is reported, and the runner then fails every
 # top test as not run, so the closing count is always printed.
 # The two harnesses compile the same testbench sources, so a compiler cache
-# in the build folder serves the second build. A caller that brings its own
-# cache (the mutant copies) keeps it.
+# in the build folder serves the second build. The coverage unit builds use
+# it as well, for the simulation runtime that each of them compiles again. A
+# caller that brings its own cache (the mutant copies) keeps it.
 HARNESS_CACHE = $(if $(OBJCACHE),,$(if $(shell command -v ccache),env OBJCACHE=ccache \
 	CCACHE_DIR=$(abspath $(BUILD))/ccache CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=1))
 
@@ -195,7 +196,7 @@ coverage:
 	$(PYTHON) dv/scripts/coverage.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --out $(COV_DIR) \
 	  --top-bin $(COV_TB_BIN) --top-build '$(HARNESS_CACHE) $(COV_TB_BUILD)' --top-run '$(COV_TB_RUN)' \
 	  --top3-bin $(COV_TB3_BIN) --top3-build '$(HARNESS_CACHE) $(COV_TB3_BUILD)' --top3-run '$(COV_TB3_RUN)' \
-	  --unit-build '$(COV_UNIT_BUILD)' --unit-run '$(COV_UNIT_RUN)' \
+	  --unit-build '$(HARNESS_CACHE) $(COV_UNIT_BUILD)' --unit-run '$(COV_UNIT_RUN)' \
 	  --rtl $(RTL_F) $(addprefix --rtl ,$(MACROS_LIST)) --shipped $(RTL_F) \
 	  --exclusions dv/coverage/exclusions.txt $(if $(wildcard $(COV_SKIP)),--skip $(COV_SKIP)) \
 	  $(COV_ARGS) $(TESTS)

@@ -316,6 +316,8 @@ def main():
     parser.add_argument("--skip", default="", help="file of top test names left out of the run")
     parser.add_argument("--times", default="dv/tests/cases/times.tsv",
                         help="CPU seconds of each test, longest run first")
+    parser.add_argument("--build-times", default="dv/coverage/build_times.tsv",
+                        help="CPU seconds of each coverage build, longest built first")
     parser.add_argument("--rtl", action="append", default=[])
     parser.add_argument("--shipped", action="append", default=[], help="file lists of the figures")
     parser.add_argument("--top-bin", required=True)
@@ -364,8 +366,7 @@ def main():
     problems += [f"{name} is in no list" for name in names if name not in tests]
     known = run_tests.read_known_issues(options.known_issues)
 
-    # Builds and runs. The unit testbenches build and run while the two
-    # harnesses, the longest builds, are still compiling.
+    # Builds and runs
     section("Builds")
     units = {}
     for test in selected:
@@ -384,33 +385,44 @@ def main():
     top_notes = {}
 
     # The harnesses build one after the other, so that the second finds the
-    # testbench objects of the first in the compiler cache, and the tests of
-    # each start as soon as it is built.
+    # testbench objects of the first in the compiler cache. Unit builds start
+    # longest first beside them, and the tests of every build are queued as
+    # soon as it is done, so that no core waits for the last build.
+    build_times = run_tests.read_times(options.build_times)
+    unit_order = sorted(units, key=lambda key: -build_times.get("unit/" + build_name(key), float("inf")))
     with concurrent.futures.ThreadPoolExecutor(1) as top_pool, \
             concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        top_futures = {}
+        pending = {}
         for kind in HARNESSES:
             if not any(test.kind == kind for test in top_tests):
-                top_futures[kind] = top_pool.submit(lambda: "not needed, no test selected")
+                top_notes[kind] = "not needed, no test selected"
             else:
                 binary, build = harness[kind]
-                top_futures[kind] = top_pool.submit(build_top, binary, build, kind, out_dir,
-                                                    options.build_timeout)
-        for key, result in zip(units, pool.map(lambda key: build_unit(key, units, options, out_dir),
-                                               units)):
-            unit_binaries[key] = result
-            print(f"unit {build_name(key):11} {result[1]}", flush=True)
-        futures = [pool.submit(run_one, test, options, data_dir, log_dir, unit_binaries)
-                   for test in run_tests.longest_first(selected, times) if test.kind == "unit"]
-        for kind in HARNESSES:
-            top_notes[kind] = top_futures[kind].result()
-            print(f"{HARNESSES[kind]:16} {top_notes[kind]}", flush=True)
-            kind_tests = [test for test in top_tests if test.kind == kind]
-            for test in kind_tests:
-                if not os.path.exists(harness[kind][0]):
-                    test.status, test.detail = "norun", f"no coverage build of the {HARNESSES[kind]}"
-            futures += [pool.submit(run_one, test, options, data_dir, log_dir, unit_binaries)
-                        for test in run_tests.longest_first(kind_tests, times) if test.status is None]
+                pending[top_pool.submit(build_top, binary, build, kind, out_dir,
+                                        options.build_timeout)] = ("top", kind)
+        for key in unit_order:
+            pending[pool.submit(build_unit, key, units, options, out_dir)] = ("unit", key)
+        futures = []
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, name = pending.pop(future)
+                if kind == "unit":
+                    unit_binaries[name] = future.result()
+                    print(f"unit {build_name(name):11} {unit_binaries[name][1]}", flush=True)
+                    ready = [test for test in selected if test.kind == "unit" and test.args
+                             and build_key(test) == name]
+                else:
+                    top_notes[name] = future.result()
+                    print(f"{HARNESSES[name]:16} {top_notes[name]}", flush=True)
+                    ready = [test for test in top_tests if test.kind == name]
+                    for test in ready:
+                        if not os.path.exists(harness[name][0]):
+                            test.status, test.detail = "norun", f"no coverage build of the {HARNESSES[name]}"
+                futures += [pool.submit(run_one, test, options, data_dir, log_dir, unit_binaries)
+                            for test in run_tests.longest_first(ready, times) if test.status is None]
+        futures += [pool.submit(run_one, test, options, data_dir, log_dir, unit_binaries)
+                    for test in selected if test.kind == "unit" and not test.args]
         for future in concurrent.futures.as_completed(futures):
             show(future.result())
 
