@@ -953,13 +953,24 @@ The RAM wrapper of the bank is replaced on both sides by a register of its
 inputs (``dv/eqy/hwd_ram_sp_box.sv``), so the two banks are equal only if
 they drive the array alike.
 
-Partitions are proved by SymbiYosys with Yices in prove mode at depth 10.
-The built-in SAT strategy was tried first, and it passed a control mutant
-that drops an address bit, because it ignores bits whose original value is
-undefined. With the committed settings, three control copies fail: the
-bank loading ``pend_row_r`` from ``rmw_addr_r[TCM_HALF_BIT:3]``, the bank
-with ``merged`` in place of ``copy_merged`` at the boxed copy encoder, and
-the port taking the restore data from ``rest_data[REST_W-2:0]``.
+Partitions are proved by SymbiYosys in prove mode with the ``abc pdr``
+engine, which proves each partition for every depth. The built-in SAT
+strategy was tried first, and it passed a control mutant that drops an
+address bit, because it ignores bits whose original value is undefined.
+With Yices at depth 10, three control copies fail: the bank loading
+``pend_row_r`` from ``rmw_addr_r[TCM_HALF_BIT:3]``, the bank with
+``merged`` in place of ``copy_merged`` at the boxed copy encoder, and the
+port taking the restore data from ``rest_data[REST_W-2:0]``. With
+``abc pdr`` the port control copy was run again and fails on the
+``o_rest`` partition. The two bank control copies were not run again.
+
+Over the many small partitions, ``abc pdr`` takes less processor time than
+Yices, because it runs one process for each partition, where the Yices
+engine runs the base case and the induction step in two, each with a solver
+of its own. Run
+on two cores at a load average of about 30, the ``m31`` run took 110 s of
+processor time with Yices and 87 s with ``abc pdr``, and the ``m23`` run
+57.8 s with Yices (in ``make formal``) and 44.0 s with ``abc pdr``.
 
 The run sizes are given in the following table. The earlier settings matched
 every internal net of the codecs and presentation stages bit by bit. The
@@ -1012,7 +1023,7 @@ check has run. On the changed write side every commit buffer task and
 pass (data_w in 759 seconds at a load average of about 20). The
 ``fence_prove``, ``cbuf_data_w`` and ``cbuf_data_aw`` times are from later
 runs with Bitwuzla, at a load average of 25 to 31. The two equivalence rows
-give the processor time of the runs in section 6.
+give the processor time of the runs with Yices in section 6.
 
 The 3-core tasks ``rsq_tmr_prove``, ``rsq_fwd_bound``, ``vote_one_free``
 and ``vote_two_free`` were timed on their own by the ``formal-task`` rule
@@ -1144,13 +1155,13 @@ vote inductions fail. The other tasks were not run again with them.
      - 2 s each
    * - ``eqy m23``
      - equivalence
-     - smtbmc Yices per partition
-     - 10
+     - abc pdr per partition
+     - full
      - 41.4 s
    * - ``eqy m31``
      - equivalence
-     - smtbmc Yices per partition
-     - 10
+     - abc pdr per partition
+     - full
      - 63.4 s
 
 8. Simulation

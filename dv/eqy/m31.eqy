@@ -31,7 +31,10 @@ join *
 # strategy. That strategy starts from undefined register values and passes a
 # bit whose original value is undefined, which could let a different slice
 # through.
+
+# The property-directed engine proves each partition for every depth, and
+# takes less processor time than Yices over the many small partitions.
 [strategy sby]
 use sby
 depth 10
-engine smtbmc yices
+engine abc pdr
