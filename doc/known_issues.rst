@@ -602,6 +602,14 @@ Verification
   3,606 s for test (7,054 s of processor time), over that check's share.
   The top tests on the simulator and the coverage build's two harness
   builds and runs take most of it.
+* On two cores of the shared machine at a load average of 30 to 39,
+  ``make coverage JOBS=2`` took 3,935 s (3,501 s of processor time), over
+  its 1,380-s share. The compiler cache for the unit builds and the
+  longest-first order take about 290 s of processor time off it, far less
+  than it needs. In ``make formal JOBS=2`` under the same load,
+  ``vote_one_free`` reached its 900-s wall-clock timeout after 27.5 s of
+  processor time, so the target fails on a machine that busy
+  (``doc/verification.rst``, section 8.2).
 * ``dv/tests/cases/times.tsv`` holds the run times of the top tests on the
   Verilator build, about a sixth of their times on the simulator. The order
   of the tests is still longest first, but the tests added since have no

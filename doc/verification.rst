@@ -2085,6 +2085,86 @@ of wall time on two cores. CI therefore does not fit the 90 minutes aimed
 at on two cores, nor the 7,200-s limit of one run. The top tests on the
 simulator take half of that time, and the coverage run a quarter.
 
+The coverage and formal targets were then measured on two cores of the
+shared 6-core machine, each under ``taskset`` on two cores of its own with
+``JOBS=2``, while other work held the load average at 30 to 39. Processor
+time under that load is two to three times that of a quiet machine
+(``cbuf_data_aw`` took 197 s against 74.1 s in ``dv/formal/times.tsv``),
+and the wall time is longer than half the processor time, because the two
+cores were shared. These figures compare the versions with each other, not
+with the 8-core run.
+
+``make coverage JOBS=2`` passed in 3,935 s of wall time and 3,501 s of
+processor time, with the figures of the 8-core run (lines 1,363 of 1,364,
+branches 1,032 of 1,036, 42 of 42 cover points). The two harness builds
+took 775 s of processor time, the twelve unit testbench builds 1,307 s, the
+595 tests 1,366 s, and the rest, with the merge and report, 53 s. The
+comparator testbench alone took 521 s to build, because the front end
+inlines its ``tick`` task at every call into one coroutine of 37 MB of C++.
+The front end refuses to keep that task apart, since it reads module
+variables.
+
+Two changes were made to the target. The unit builds now use the compiler
+cache of the harness builds, so that the simulation runtime is compiled
+once and not once for each testbench. The builds start longest first, by
+``dv/coverage/build_times.tsv``, and the tests of each build are queued as
+soon as it is done. The unit part was measured again by ``make coverage
+JOBS=2 TESTS=...`` with all 147 unit tests, which builds no harness. Its
+builds took 1,015 s of processor time against 1,307 s, and the comparator
+build 465 s against 521 s. Each of the 145 unit tests that pass wrote the
+same coverage database as in the run before the change, point for point and
+count for count, so the unit part adds the same figures. The harness
+builds, the top tests and the merge are unchanged, and the whole target was
+not run again after the change.
+
+In ``make formal``, the two equivalence runs now prove their partitions
+with ``abc pdr`` (``doc/formal.rst``, section 6). The target was started on
+two cores before the change, and it had finished 16 of its 25 runs after 70
+minutes, when it was stopped. Every finished run passed except
+``vote_one_free``, which reached its 900-s wall-clock timeout after 27.5 s
+of processor time, because the load left it almost no share of the cores.
+Other engines were tried on the two longest tasks at the same load.
+``abc pdr`` had not decided ``rsq_bound`` at its 900 s timeout, and on
+``cbuf_data_aw`` Boolector and Yices had reached steps 10 and 9 of 15 after
+16 minutes, where Bitwuzla had finished in 197 s of processor time. Both
+tasks keep their engines. The equivalence figures after the change were
+measured by ``eqy`` run alone with the options of the ``formal-eqy`` rule,
+not by a make target, and the ``m31`` run took 110 s that way with Yices.
+
+The measured parts are listed in the following table, as wall time with the
+processor time in parentheses, or as processor time alone.
+
+.. list-table:: Two-core runs before and after the changes
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Part
+     - Before
+     - After
+   * - ``make coverage``, whole target
+     - 3,935 s (3,501 s)
+     - not run
+   * - ``make coverage``, unit builds
+     - 1,307 s
+     - 1,015 s
+   * - ``make coverage``, unit builds and tests
+     - not measured apart
+     - 1,735 s (1,230 s)
+   * - ``make formal``, whole target
+     - 16 of 25 runs in 70 min, one timed out
+     - not run
+   * - ``eqy m23``
+     - 57.8 s
+     - 44.0 s
+   * - ``eqy m31``
+     - 107.1 s
+     - 87 s
+
+These changes take about 330 s of processor time off the two targets,
+far less than the third of the whole run that CI needs. The largest parts
+left are the comparator testbench build, the two harness builds and the
+top tests in the coverage build.
+
 8.3 Run time of the top tests
 -----------------------------
 
