@@ -608,8 +608,9 @@ Verification
   longest-first order take about 290 s of processor time off it, far less
   than it needs. In ``make formal JOBS=2`` under the same load,
   ``vote_one_free`` reached its 900-s wall-clock timeout after 27.5 s of
-  processor time, so the target fails on a machine that busy
-  (``doc/verification.rst``, section 8.2).
+  processor time, so the target failed after 4,387 s (1,093 s of
+  processor time) on a machine that busy (``doc/verification.rst``,
+  section 8.2).
 * ``dv/tests/cases/times.tsv`` holds the run times of the top tests on the
   Verilator build, about a sixth of their times on the simulator. The order
   of the tests is still longest first, but the tests added since have no

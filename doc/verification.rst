@@ -2108,22 +2108,22 @@ Two changes were made to the target. The unit builds now use the compiler
 cache of the harness builds, so that the simulation runtime is compiled
 once and not once for each testbench. The builds start longest first, by
 ``dv/coverage/build_times.tsv``, and the tests of each build are queued as
-soon as it is done. The unit part was measured again by ``make coverage
-JOBS=2 TESTS=...`` with all 147 unit tests, which builds no harness. Its
-builds took 1,015 s of processor time against 1,307 s, and the comparator
-build 465 s against 521 s. Each of the 145 unit tests that pass wrote the
-same coverage database as in the run before the change, point for point and
-count for count, so the unit part adds the same figures. The harness
-builds, the top tests and the merge are unchanged, and the whole target was
-not run again after the change.
+soon as it is done. The unit part was measured again by
+``make coverage JOBS=2 TESTS=...`` with all 147 unit tests, which builds no
+harness. Its builds took 1,015 s of processor time against 1,307 s, and the
+comparator build 465 s against 521 s. Each of the 145 unit tests that pass
+wrote the same coverage database as in the run before the change, point for
+point and count for count, so the unit part adds the same figures. The
+harness builds, the top tests and the merge are unchanged, and the whole
+target was not run again after the change.
 
 In ``make formal``, the two equivalence runs now prove their partitions
-with ``abc pdr`` (``doc/formal.rst``, section 6). The target was started on
-two cores before the change, and it had finished 16 of its 25 runs after 70
-minutes, when it was stopped. Every finished run passed except
-``vote_one_free``, which reached its 900-s wall-clock timeout after 27.5 s
-of processor time, because the load left it almost no share of the cores.
-Other engines were tried on the two longest tasks at the same load.
+with ``abc pdr`` (``doc/formal.rst``, section 6). Before the change,
+``make formal JOBS=2`` on two cores ran all 25 runs in 4,387 s of wall time
+and 1,093 s of processor time. Every run passed except ``vote_one_free``,
+which reached its 900-s wall-clock timeout after 27.5 s of processor time,
+because the load left it almost no share of the cores, so the target
+failed. Other engines were tried on the two longest tasks at the same load.
 ``abc pdr`` had not decided ``rsq_bound`` at its 900 s timeout, and on
 ``cbuf_data_aw`` Boolector and Yices had reached steps 10 and 9 of 15 after
 16 minutes, where Bitwuzla had finished in 197 s of processor time. Both
@@ -2151,7 +2151,7 @@ processor time in parentheses, or as processor time alone.
      - not measured apart
      - 1,735 s (1,230 s)
    * - ``make formal``, whole target
-     - 16 of 25 runs in 70 min, one timed out
+     - 4,387 s (1,093 s), one run timed out
      - not run
    * - ``eqy m23``
      - 57.8 s
