@@ -2106,7 +2106,7 @@ variables.
 
 Two changes were made to the target. The unit builds now use the compiler
 cache of the harness builds, so that the simulation runtime is compiled
-once and not once for each testbench. The builds start longest first, by
+once and not once for each testbench. They start longest first, by
 ``dv/coverage/build_times.tsv``, and the tests of each build are queued as
 soon as it is done. The unit part was measured again by
 ``make coverage JOBS=2 TESTS=...`` with all 147 unit tests, which builds no
