@@ -967,10 +967,11 @@ port taking the restore data from ``rest_data[REST_W-2:0]``. With
 Over the many small partitions, ``abc pdr`` takes less processor time than
 Yices, because it runs one process for each partition, where the Yices
 engine runs the base case and the induction step in two, each with a solver
-of its own. Run
-on two cores at a load average of about 30, the ``m31`` run took 110 s of
-processor time with Yices and 87 s with ``abc pdr``, and the ``m23`` run
-57.8 s with Yices (in ``make formal``) and 44.0 s with ``abc pdr``.
+of its own. On two cores at a load average of about 30,
+``make formal JOBS=2`` took 57.8 s of processor time for ``m23`` and
+107.1 s for ``m31`` with Yices, and
+``make formal-eqy/m23 formal-eqy/m31 JOBS=2`` took 47.6 s and 75.2 s with
+``abc pdr``.
 
 The run sizes are given in the following table. The earlier settings matched
 every internal net of the codecs and presentation stages bit by bit. The

@@ -2128,8 +2128,8 @@ failed. Other engines were tried on the two longest tasks at the same load.
 ``cbuf_data_aw`` Boolector and Yices had reached steps 10 and 9 of 15 after
 16 minutes, where Bitwuzla had finished in 197 s of processor time. Both
 tasks keep their engines. The equivalence figures after the change were
-measured by ``eqy`` run alone with the options of the ``formal-eqy`` rule,
-not by a make target, and the ``m31`` run took 110 s that way with Yices.
+measured by ``make formal-eqy/m23 formal-eqy/m31 JOBS=2``, which passed both
+runs in 157 s of wall time.
 
 The measured parts are listed in the following table, as wall time with the
 processor time in parentheses, or as processor time alone.
@@ -2155,10 +2155,10 @@ processor time in parentheses, or as processor time alone.
      - not run
    * - ``eqy m23``
      - 57.8 s
-     - 44.0 s
+     - 47.6 s
    * - ``eqy m31``
      - 107.1 s
-     - 87 s
+     - 75.2 s
 
 These changes take about 330 s of processor time off the two targets,
 far less than the third of the whole run that CI needs. The largest parts
