@@ -8,6 +8,8 @@
 
 namespace hwd {
 
+uint32_t default_footprint = 512;
+
 namespace {
 
 constexpr int SCRATCH_WORDS = STATE_WORDS - CoreModel::SCRATCH;
@@ -43,6 +45,8 @@ uint64_t rotl(uint64_t x, int n) { return n ? (x << n) | (x >> (64 - n)) : x; }
 // ----------------------------------------------------------------------------
 CoreModel::CoreModel(const ProgramConfig &config) : config_(config) {
   if (config_.script) engine_ = std::make_unique<ScriptEngine>(*config_.script);
+  // A footprint no larger than the hot set keeps half of its words cold.
+  if (config_.hot_words >= config_.cold_words) config_.hot_words = config_.cold_words / 2;
   reset_state();
 }
 

@@ -16,6 +16,12 @@
 
 namespace hwd {
 
+// TCM words of a program that sets no footprint of its own, from --footprint
+extern uint32_t default_footprint;
+// Footprint of the tests that fill the undo log with the footprint writes or
+// take the words from 2,048 up as free
+constexpr uint32_t LARGE_FOOTPRINT = 2048;
+
 // ----------------------------------------------------------------------------
 // Program profile, identical for both cores
 // ----------------------------------------------------------------------------
@@ -37,7 +43,7 @@ struct ProgramConfig {
   uint32_t tcm_16ths = 14;
   uint32_t hot_16ths = 15;
   uint32_t hot_words  = 256;
-  uint32_t cold_words = 2048;
+  uint32_t cold_words = default_footprint;
 
   uint64_t load_span  = 0x10000;
   uint64_t store_span = 0x4000;

@@ -1254,6 +1254,7 @@ void test_epoch_ni(const Options &o, int argc, char **argv, Failures &failures) 
 void test_stall(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o);
   p.ops           = o.cycles ? uint32_t(o.cycles) : 100000;
+  p.cold_words    = LARGE_FOOTPRINT;
   p.readback      = false;
   // The TCM reads as zero after reset, and the workload has no set-up phase.
   p.init_tcm      = false;
@@ -1283,6 +1284,7 @@ void test_stall(const Options &o, int argc, char **argv, Failures &failures) {
 
 void test_fence(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o);
+  p.cold_words    = LARGE_FOOTPRINT;
   Harness h(o, p, system_config(o), argc, argv);
   Random random(o.seed * 977);
   int count = o.injections ? o.injections : 12;
@@ -1343,7 +1345,9 @@ void test_recovery_time(const Options &o, int argc, char **argv, Failures &failu
   constexpr uint32_t budget        = 1500;
   constexpr uint32_t undo_mark_max = 0x3ff;
 
-  transient_run(o, argc, argv, failures, workload(o), 1, 1, {}, [&](Harness &h, int) {
+  ProgramConfig p = workload(o);
+  p.cold_words    = LARGE_FOOTPRINT;
+  transient_run(o, argc, argv, failures, p, 1, 1, {}, [&](Harness &h, int) {
     // First epoch closes at the default mark and leaves a full checkpoint
     if (!h.run_until([&] { return h.commits() > 0; }, 20000, "the first commit")) return h.now();
 
@@ -1497,6 +1501,7 @@ int main(int argc, char **argv) {
     else if (a == "--seed") o.seed = std::strtoull(value().c_str(), nullptr, 0);
     else if (a == "--skew") o.skew = std::atoi(value().c_str());
     else if (a == "--cycles") o.cycles = std::strtoull(value().c_str(), nullptr, 0);
+    else if (a == "--footprint") default_footprint = uint32_t(std::strtoul(value().c_str(), nullptr, 0));
     else if (a == "--backpressure") o.backpressure = std::atof(value().c_str());
     else if (a == "--core-backpressure") o.core_backpressure = std::atof(value().c_str());
     else if (a == "--errors") o.errors = true;
@@ -1524,6 +1529,10 @@ int main(int argc, char **argv) {
   }
   if (o.ref_period < 2) {
     std::printf("FAIL reference period %llu ps too short\n", (unsigned long long)o.ref_period);
+    return 2;
+  }
+  if (default_footprint < 2 || default_footprint > IRQ_TCM_BASE) {
+    std::printf("FAIL footprint %u outside 2..%u words\n", default_footprint, IRQ_TCM_BASE);
     return 2;
   }
   if (o.skew < 0 || o.skew > 3) {

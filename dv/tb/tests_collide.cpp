@@ -373,6 +373,7 @@ uint64_t pattern(std::mt19937_64 &random, uint16_t addr) { return (random() & ~0
 // write's second slot) or while it is held by a close or a self-test.
 void test_tcm_next_cycle(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = short_program(o, 2000);
+  p.cold_words    = LARGE_FOOTPRINT;
   collide_run(o, argc, argv, failures, p, system_config(o), {}, [&](Harness &h) {
     std::mt19937_64 random(o.seed);
     std::deque<TcmOp> ops;
@@ -437,6 +438,7 @@ void test_tcm_next_cycle(const Options &o, int argc, char **argv, Failures &fail
 // leaves the old data behind.
 void test_scrub_write(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = short_program(o, 500);
+  p.cold_words    = LARGE_FOOTPRINT;
   collide_run(o, argc, argv, failures, p, system_config(o), {}, [&](Harness &h) {
     if (!(read_reg(h, reg::CTRL) & reg::CTRL_SCRUB_EN)) h.fail("CTRL.SCRUB_EN clear after reset");
     std::mt19937_64 random(o.seed * 7 + 1);
@@ -809,6 +811,7 @@ struct BankStats {
 
 void test_tcm_bank(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = short_program(o, 1000);
+  p.cold_words    = LARGE_FOOTPRINT;
   collide_run(o, argc, argv, failures, p, system_config(o), {}, [&](Harness &h) {
     if (!enter_split(h)) return;
     h.run(200);

@@ -259,10 +259,11 @@ Access read_access(uint16_t word) { return {false, word, 0, 0}; }
 // ----------------------------------------------------------------------------
 // Run frame
 // ----------------------------------------------------------------------------
-ProgramConfig short_program(const Options &o) {
+ProgramConfig short_program(const Options &o, uint32_t footprint) {
   ProgramConfig p;
-  p.seed = o.seed;
-  p.ops  = o.cycles ? uint32_t(o.cycles) : 1500;
+  p.seed       = o.seed;
+  p.ops        = o.cycles ? uint32_t(o.cycles) : 1500;
+  p.cold_words = footprint;
   return p;
 }
 
@@ -354,8 +355,9 @@ struct Scene {
 // run closes with the program's own checks unless the body ended in
 // fail-stop, which it then must have expected.
 void fault_run(const Options &o, int argc, char **argv, Failures &failures,
-               const std::function<void(Scene &)> &body, bool assertions = true) {
-  ProgramConfig program = short_program(o);
+               const std::function<void(Scene &)> &body, bool assertions = true,
+               uint32_t footprint = LARGE_FOOTPRINT) {
+  ProgramConfig program = short_program(o, footprint);
   Expected expected     = ideal_run(program, failures);
   SubordinateConfig system;
   system.seed = o.seed;
@@ -858,7 +860,7 @@ void test_reg_copy_failstop(const Options &o, int argc, char **argv, Failures &f
     expect_status(s.h, 1ull << SRC_REG, 0, "after the register copies were forced apart");
     uint32_t first = read_reg(s.h, reg::FCU_FIRST);
     if (first != (FIRST_VALID | SRC_REG)) s.h.fail("FCU_FIRST reads " + hex64(first) + ", expected REG");
-  }, true);
+  }, true, default_footprint);
 }
 
 // Every field of both copies, one bit each, under the interrupt reaction.
@@ -900,7 +902,7 @@ void test_reg_copy_sweep(const Options &o, int argc, char **argv, Failures &fail
       }
     }
     h.assertions(true);
-  });
+  }, true, default_footprint);
 }
 
 // ----------------------------------------------------------------------------

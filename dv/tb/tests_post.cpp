@@ -327,8 +327,9 @@ struct Scene {
 // run closes with the program's own checks unless it ended in fail-stop.
 void tcm_run(const Options &o, int argc, char **argv, Failures &failures, const std::function<void(Scene &)> &body) {
   ProgramConfig program;
-  program.seed      = o.seed;
-  program.ops       = o.cycles ? uint32_t(o.cycles) : 1500;
+  program.seed       = o.seed;
+  program.ops        = o.cycles ? uint32_t(o.cycles) : 1500;
+  program.cold_words = LARGE_FOOTPRINT;
   Expected expected = ideal_run(program, {}, failures);
   SubordinateConfig system;
   system.seed = o.seed;

@@ -353,6 +353,7 @@ void fault_run(const Options &o, int argc, char **argv, Failures &failures,
   ProgramConfig program;
   program.seed          = o.seed;
   program.ops           = o.cycles ? uint32_t(o.cycles) : 1500;
+  program.cold_words    = LARGE_FOOTPRINT;
   Expected expected     = ideal_run(program, failures);
   SubordinateConfig system;
   system.seed = o.seed;

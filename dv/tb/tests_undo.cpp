@@ -269,8 +269,9 @@ void expect_image(Harness &h, TcmArray &tcm, const std::function<Code(uint16_t)>
 void undo_run(const Options &o, int argc, char **argv, Failures &failures,
               const std::function<void(Harness &, TcmArray &, Stores &)> &body) {
   ProgramConfig program;
-  program.seed = o.seed;
-  program.ops  = o.cycles ? uint32_t(o.cycles) : 1500;
+  program.seed       = o.seed;
+  program.ops        = o.cycles ? uint32_t(o.cycles) : 1500;
+  program.cold_words = LARGE_FOOTPRINT;
   RigConfig rig_config;
   rig_config.program               = program;
   rig_config.system.memory_latency = 1;
@@ -493,8 +494,9 @@ void test_tcm_compare_stuck(const Options &o, int argc, char **argv, Failures &f
   for (auto &word : words) args.push_back(word.data());
 
   ProgramConfig program;
-  program.seed = o.seed;
-  program.ops  = o.cycles ? uint32_t(o.cycles) : 20000;
+  program.seed       = o.seed;
+  program.ops        = o.cycles ? uint32_t(o.cycles) : 20000;
+  program.cold_words = LARGE_FOOTPRINT;
   SubordinateConfig system;
   system.seed = o.seed;
   Harness h(o, program, system, int(args.size()), args.data());

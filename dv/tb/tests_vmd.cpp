@@ -904,6 +904,7 @@ void test_vmd_skew_change(const Options &o, int argc, char **argv, Failures &fai
 // the timer closes the epoch, then a recovery with the log full
 void test_vmd_undo_full(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p  = workload(o, 3000);
+  p.cold_words      = LARGE_FOOTPRINT;
   p.tcm_16ths       = 16;
   p.hot_16ths       = 2;
   p.store_pm        = 450;
