@@ -94,7 +94,7 @@ def read_times(path):
 
 def write_times(path, times):
     header = ("# " + "=" * 76 + "\n"
-              f"# {Path(path).name}  CPU seconds of each test in its last run\n"
+              f"# {Path(path).name}  CPU seconds per test, written by run_tests.py\n"
               "# " + "=" * 76 + "\n\n")
     width = max([len(name) for name in times] + [40])
     rows = "".join(f"{name:{width}}  {times[name]:8.1f}\n" for name in sorted(times))
@@ -339,11 +339,12 @@ def main():
             for test in selected:
                 results.write(f"{test.name}\t{test.status}\t{test.seconds:.1f}\t{test.cpu:.1f}\n")
 
+    # Tests that left the lists are dropped from the times.
     if options.record_times:
         for test in selected:
             if test.status in ("pass", "fail", "timeout"):
                 times[test.name] = round(test.cpu, 1)
-        write_times(options.times, times)
+        write_times(options.times, {name: cpu for name, cpu in times.items() if name in tests})
 
     passed = [test for test in selected if test.status == "pass"]
     known_failed = [test for test in selected
