@@ -618,7 +618,12 @@ void Harness::sample_and_step() {
       if (checkpoint_.empty()) {
         if (!rin.rest_last) fail("restore of the empty checkpoint is longer than one word");
       } else if (restore_index_ >= checkpoint_.size() || rin.rest_data != checkpoint_[restore_index_]) {
-        fail("restore word " + std::to_string(restore_index_) + " differs from the committed checkpoint");
+        char text[160];
+        uint64_t want = restore_index_ < checkpoint_.size() ? checkpoint_[restore_index_] : 0;
+        std::snprintf(text, sizeof text,
+                      "restore word %zu differs from the committed checkpoint (0x%016llx, expected 0x%016llx)",
+                      restore_index_, (unsigned long long)rin.rest_data, (unsigned long long)want);
+        fail(text);
       }
       restore_index_++;
       if (rin.rest_last) {
