@@ -124,7 +124,10 @@ The model issues at most one operation per cycle and blocks on loads. It
 first writes every TCM word of its footprint with full strobes, so that its
 results do not depend on what the TCM held before, and takes no interrupt
 until this is done. It then runs the operations of its profile, flushes its
-stores, reads the footprint back through the TCM port and stays idle.
+stores, reads the footprint back through the TCM port and stays idle. The
+footprint is the lowest 512 TCM words and the 64 interrupt words, unless
+``--footprint`` or the test sets another size (section 4.4). Its lowest
+256 words form the hot set.
 
 The model follows the core integration contract. It halts at an operation
 boundary after its accepted transactions complete. A request still waiting
@@ -1343,13 +1346,20 @@ issues.
 -------------------
 
 Most top tests run the seeded program of section 1.3 to its end, and its
-length sets their run time. The default of 20,000 operations takes about
-78,000 cycles at skew 1, of which about 8,500 go to the TCM initialization
-of the block, the footprint writes and the read-back. A test whose purpose
-is met in a shorter program sets ``--cycles`` in its list row, and the
-table below gives what each such test needs and the length that its rows
-run. The stall, fence and recovery-time tests of section 6 keep the lengths
-that their targets define, and tests not in the table keep their defaults.
+length sets their run time. Each run also pays a fixed part: the TCM
+initialization of the block after reset (2,048 cycles), the footprint
+writes before the first operation and the read-back after the last. With
+the default footprint of 512 words the writes and the read-back are 1,152
+TCM operations, against 4,224 with 2,048 words. The smaller footprint
+ends a program about 5,500 cycles earlier (the median over the tests of
+section 8.3 that print their end cycle in both runs), and every test of
+those runs that keeps 2,048 words ended in the same cycle as before.
+
+A test whose purpose is met in a shorter program sets ``--cycles`` in its
+list row, and the table below gives what each such test needs and the
+length that its rows run. The stall, fence and recovery-time tests of
+section 6 keep the lengths that their targets define, and tests not in the
+table keep their defaults.
 
 .. list-table:: Shortened programs
    :header-rows: 1
@@ -1485,6 +1495,50 @@ that their targets define, and tests not in the table keep their defaults.
      - A fault-free run of three cores, or a flip 3,000 to 4,000 cycles
        after start-up and its forward recovery or rollback.
      - 5,000
+
+The tests in the table below keep a footprint of 2,048 words. Their own
+code sets it, except for ``top3.stall`` and ``top3.transient_state_c0``,
+whose list rows give ``--footprint 2048``. Every other program-based test
+runs the default.
+
+.. list-table:: Tests that keep the footprint of 2,048 words
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Test
+     - Why it needs the larger footprint
+   * - ``stall``, ``fence``, ``tmr3_stall``
+     - Targets of section 6, which keep the programs they were measured
+       on. The stall workload sends one sixteenth of its TCM accesses to
+       the words above the hot set.
+   * - ``recovery_time``
+     - The footprint writes fill the 512-entry undo log with distinct
+       words in the second epoch. A 512-word footprint has only 96 of its
+       576 writes left after the first close at 480 entries.
+   * - ``model_selftest``
+     - The state flips of its model runs fall at cycle 4,000, late in a
+       3,000-operation program with 512 words, where 14 of the 16 sampled
+       words no longer changed the run and the check failed.
+   * - ``top3.transient_state_c0``
+     - With 512 words the flipped state word first differs in a save
+       stream, where the harness takes the minority core's word as
+       committed (known issues, section 1.4). The block restores the
+       majority's word.
+   * - ``vmd_undo_full``
+     - The log must reach 510 entries in one epoch, which a 512-word
+       footprint gives only when almost every word is stored in it.
+   * - ``tcm_map``, ``tcm_read_ce``, ``tcm_read_ue``, ``tcm_scrub_ue``,
+       ``tcm_scrub_collide``, ``tcm_rmw_ce``, ``tcm_merge_ue``,
+       ``tcm_undo``, ``undo_raw``, ``undo_scrub``, ``undo_entry``,
+       ``tcm_compare_stuck``, ``tcm_stick_*``, ``tcm_request``,
+       ``tcm_read_repair``, ``tcm_repair_recovery``, ``post_read_ce``,
+       ``post_writeback_recover``, ``post_undo_raw``, ``tcm_next_cycle``,
+       ``scrub_write``, ``tcm_bank``
+     - TCM array, scrub, collision and bank tests, which drive the TCM
+       ports after the program ends. Their words (the free words from
+       word 0x1100 in most of them) and their bank and row placement were
+       chosen against a program that has written words 0 to 2,047, which
+       fill rows 0 to 511 of banks 0 to 3.
 
 5. Coverage
 ===========
@@ -1848,6 +1902,9 @@ The options are listed in the table below.
    * - ``--cycles N``
      - program length in operations (20,000 by default, 100,000 for
        ``stall``), set in the rows of section 4.4
+   * - ``--footprint N``
+     - TCM words of the program below the interrupt words (512 by
+       default), for the tests that do not set their own (section 4.4)
    * - ``--backpressure P``
      - chance that a system channel is not ready in a cycle
    * - ``--core-backpressure P``
@@ -1887,10 +1944,11 @@ Verilator builds, with the top tests of ``dv/coverage/skip.txt`` left out.
 Tests start longest first, by the processor seconds of each test in
 ``dv/tests/cases/times.tsv``, and a test with no entry starts before all
 others. ``make test RUNNER_ARGS=--record-times`` writes the times of the run
-back to that file. It holds the simulator's figures of the rows measured for
-section 8.3 and older Verilator figures for the others. Proof tasks are ordered the same way by
-``dv/formal/times.tsv``, which ``make formal-times`` rewrites from the last
-``make formal``.
+back to that file and drops the tests that are no longer listed. It now
+holds the simulator's figures of the runs of section 8.3, with the unit
+tests and the rows changed after the top run measured in a second run.
+Proof tasks are ordered the same way by ``dv/formal/times.tsv``, which
+``make formal-times`` rewrites from the last ``make formal``.
 
 8.1 Planted test bugs
 ---------------------
@@ -2088,76 +2146,98 @@ simulator take half of that time, and the coverage run a quarter.
 8.3 Run time of the top tests
 -----------------------------
 
-The shorter programs of section 4.4 were measured on the simulator's harness
-by ``make run-tests`` with the seeds of their rows. The figures before the
-change come from a run of the unchanged lists with ``JOBS=6``, which was
-stopped after 220 of the 385 top tests. The figures after come from the last
-run of each changed row with ``JOBS=3``. The 41 rows that were shortened a
-second time count at their earlier, longer programs where the last run did
-not reach them. All runs shared the 8-core machine with other work at load
-averages of 20 to 40, which inflates the processor seconds of a test by half
-or more, so single figures can differ by that much between runs. The sums
-are given in the table below.
+The top tests of both builds were run on the simulator's harness by ``make
+run-tests`` with ``JOBS=3`` and the footprint of section 4.4. The figures
+before the change come from ``make test`` with ``JOBS=6`` on the unchanged
+lists, run on the same machine earlier the same day and stopped after 254
+of the 448 top tests. Other work shared the machine during both runs, and
+it changed the processor time of one simulated cycle. Over the tests that
+print their end cycle in both runs, the median was 0.64 ms before and
+0.55 ms after for the 2-core build, and 0.76 ms and 0.81 ms for the 3-core
+build.
+
+Every top test passed except two, which were changed and run again on the
+final harness, where they passed. ``top3.transient_state_c0`` keeps 2,048
+words for the reason given in section 4.4. The state flips of
+``top.model.selftest`` fell too late in its shorter program to change the
+run, so its program keeps 2,048 words as well. The nine ``top.faults.reg_*`` rows,
+which were given the default footprint after the harness was built, were
+run in the same way. These rows count with their second run. The sums per
+list are given in the table below, over every test of the run after the
+change and over the tests measured in both runs.
 
 .. list-table:: Processor time of the top tests, ``make run-tests``
    :header-rows: 1
-   :widths: 46 14 20 20
+   :widths: 24 10 18 12 18 18
 
-   * - Rows
+   * - List
      - Tests
+     - After, every test
+     - In both runs
      - Before
      - After
-   * - Changed, measured before and after
-     - 106
-     - 4,954 s
-     - 2,844 s
-   * - Changed, not measured before
-     - 18
-     - not measured
-     - 347 s
-   * - Unchanged, measured
-     - 114
-     - 1,238 s
-     - 1,238 s (not run again)
-   * - Unchanged, not measured
-     - 175
-     - not measured
-     - not measured
+   * - ``top.list``
+     - 266
+     - 4,036 s
+     - 118
+     - 2,920 s
+     - 2,262 s
+   * - ``top3.list``
+     - 60
+     - 1,157 s
+     - 59
+     - 1,362 s
+     - 1,156 s
+   * - ``top_chan.list``
+     - 6
+     - 115 s
+     - 6
+     - 152 s
+     - 115 s
+   * - ``top_ckpt.list``
+     - 31
+     - 248 s
+     - 29
+     - 183 s
+     - 157 s
+   * - ``top_post.list``
+     - 25
+     - 187 s
+     - 17
+     - 244 s
+     - 169 s
+   * - ``top_regs.list``
+     - 36
+     - 45 s
+     - 3
+     - 4 s
+     - 4 s
+   * - ``top_tcm.list``
+     - 14
+     - 118 s
+     - 14
+     - 138 s
+     - 118 s
+   * - ``top_undo.list``
+     - 10
+     - 74 s
+     - 8
+     - 98 s
+     - 72 s
+   * - All lists
+     - 448
+     - 5,980 s
+     - 254
+     - 5,102 s
+     - 4,053 s
 
-On the rows measured both times the processor time fell by 43%. The rows not
-measured before, other than the 28 that the merges added, hold about 1,700 s
-when their Verilator times in ``dv/tests/cases/times.tsv`` are scaled by the
-median ratio of the measured rows (11.8), which is an estimate. Counted that
-way the whole of the top lists falls from about 7,900 s to about 5,900 s, or
-by about 26%, short of the 40% that was aimed at. With the first run of each
-changed row instead, made at a lower load before the merges, the measured
-rows fell by 54% (4,853 s to 2,214 s) and the whole lists by about 33%. The
-rows left as they were are mostly fixed costs. The 28 ``src_failstop`` rows
-pay the TCM initialization of 2,048 cycles after each of their 448 block
-resets, the stall tests of both builds run the 100,000 operations that their
-target needs, and each 3-core test costs about 12 s beyond its cycles.
-
-The changed rows were run again after a merge of the port-packing unit into
-the top. Those runs reached 84 of the 124 changed rows, 41 of them among the
-41 rows shortened a second time, before they were stopped for time. Every
-one of them passed or failed as listed in the known issues. The 42 of them
-that ran with the same rows before the merge took 1,349 s at a load average
-of 32 to 40, against 916 s in the earlier run. The other rows ran on the top
-before the merge, which changed the port packing alone.
-
-After a later merge that changed the checkpoint store, the register block
-and the sequencer, 14 of the changed rows were run again (``lock.smoke_s1``,
-``lock.random_err``, ``camp.output_transient``, ``dr.dr08_two_transients``,
-``ckpt.restore_shared_s0``, ``ckpt.buffer_single_s2``,
-``ckpt.restore_shared_s3``, ``post.irq_latency_s1``,
-``chan.irq_after_recovery_s1``, ``vcb.rollback_open``,
-``dr.dr22_held_irq_recovery``, ``debug.during_recovery``,
-``reset.core_domain``, ``epoch.software``), and all passed. The 17 changed
-rows that no run had reached on the simulator (four ``vcb_mix`` rows,
-``vcb.split_in_flight`` and the twelve ``vmd_recover_point`` rows) were then
-run on the merged top, and all passed in 288 s. A further merge, which loads
-each checkpoint store register only from its next state, came after these
-runs, and the changed rows have not been run on it.
+The simulated cycles do not depend on the load. Over the 191 tests that
+print their end cycle in both runs they fell by 11.9%, from 6,469,400 to
+5,701,293 cycles, by 12.4% in ``top.list`` and by 15.5% in ``top3.list``.
+The tests of ``top_tcm.list`` and ``top_undo.list`` keep 2,048 words and
+end in the same cycles as before. The tests measured in both runs took 21%
+less processor time (5,102 s against 4,053 s), a figure that also contains
+the change of load.
 
 9. Results
 ==========

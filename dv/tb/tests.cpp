@@ -246,10 +246,12 @@ void test_model_selftest(const Options &o, int, char **, Failures &failures) {
   }
 
   // A flip of a live state word changes the run, so the save stream carries
-  // the core's future.
+  // the core's future. The flip cycle was set for the larger footprint, which
+  // keeps the flip inside the program's operations.
   ProgramConfig p = workload(o);
   p.ops           = 3000;
   p.bstore_pm     = 20;
+  p.cold_words    = LARGE_FOOTPRINT;
   Expected ideal  = reference_run(p, {}, failures);
   int insensitive = 0;
   for (int word = 0; word < STATE_WORDS; word += 17) {
