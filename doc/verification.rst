@@ -1498,8 +1498,8 @@ table keep their defaults.
 
 The tests in the table below keep a footprint of 2,048 words. Their own
 code sets it, except for ``top3.stall`` and ``top3.transient_state_c0``,
-whose list rows give ``--footprint 2048``. Every other program-based test
-runs the default.
+whose list rows give ``--footprint 2048``. The other program-based tests
+run the default, except ``dr05``, which sets 4,000 words of its own.
 
 .. list-table:: Tests that keep the footprint of 2,048 words
    :header-rows: 1
