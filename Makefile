@@ -37,13 +37,15 @@ TB_BIN      := $(TB_DIR)/V$(TB_TOP)
 TB3_DIR     := $(BUILD)/tb3
 TB3_BIN     := $(TB3_DIR)/V$(TB_TOP)
 
-# Number of cores of the synthesized build, 2 or 3. The 3-core netlist has
-# a folder of its own, so that layout and equivalence never take it for the
-# 2-core one.
+# Number of cores of the synthesized build, 2 or 3. Every result of the
+# 3-core build has folders of its own (synth3, pnr3, eq3, gls3), so that no
+# step takes it for the 2-core one.
 CORES ?= 2
 
-SYNTH_DIR := $(BUILD)/synth$(filter-out 2,$(CORES))
-PNR_DIR   := $(BUILD)/pnr
+CORES_SUFFIX   := $(filter-out 2,$(CORES))
+TOP_PARAMETERS := $(if $(filter 3,$(CORES)),CORES=3)
+SYNTH_DIR      := $(BUILD)/synth$(CORES_SUFFIX)
+PNR_DIR        := $(BUILD)/pnr$(CORES_SUFFIX)
 
 .PHONY: all lint test elab model mutants synth pnr pnr-check eq gls coverage clean check-tools tb run-tests stuckat
 
@@ -219,7 +221,7 @@ synth:
 	@rm -f $(SYNTH_DIR)/summary.txt
 	SYNTH_TOP=$(TOP) SYNTH_FILE_LIST=$(RTL_F) SYNTH_SDC=$(SDC) SDC_PRE_PLACEMENT=1 \
 	SYNTH_LIBS="$(ASAP7_SLOW) $(MACRO_LIBS)" SYNTH_OUT=$(SYNTH_DIR) SYNTH_THREADS=$(JOBS) \
-	SYNTH_PARAMETERS="$(if $(filter 3,$(CORES)),CORES=3)" \
+	SYNTH_PARAMETERS="$(TOP_PARAMETERS)" \
 	  $(SYNTH_RUN) || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
 	@test -s $(SYNTH_DIR)/summary.txt || { echo "synth: no report"; exit 1; }
 	@cat $(SYNTH_DIR)/summary.txt
@@ -227,7 +229,7 @@ synth:
 # The router runs the stock flow on the synthesized netlist, and the report
 # reader then fails the target on any missing report or figure out of range.
 pnr: synth
-	@test "$(CORES)" = 2 || { echo "pnr: the layout is set up for CORES=2 only"; exit 1; }
+	@test -n "$(filter 2 3,$(CORES))" || { echo "pnr: CORES is 2 or 3"; exit 1; }
 	@test -n "$(PNR_EXE)" || { echo "pnr: the router is not on PATH"; exit 1; }
 	@mkdir -p $(PNR_DIR)
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
@@ -244,8 +246,8 @@ pnr-check:
 # ----------------------------------------------------------------------------
 # Equivalence and gate-level simulation
 # ----------------------------------------------------------------------------
-EQ_DIR     ?= $(BUILD)/eq
-GLS_DIR    := $(BUILD)/gls
+EQ_DIR     ?= $(BUILD)/eq$(CORES_SUFFIX)
+GLS_DIR    := $(BUILD)/gls$(CORES_SUFFIX)
 PNR_RESULT := $(PNR_DIR)/results/asap7/$(TOP)/base
 
 # The routed netlist by default; EQ_NETLIST=$(SYNTH_DIR)/$(TOP).v checks the
@@ -259,7 +261,7 @@ EQ_REGISTERS ?= free
 EQ_THREADS   ?= 4
 
 eq:
-	@test "$(CORES)" = 2 || { echo "eq: the reference is written for CORES=2 only"; exit 1; }
+	@test -n "$(filter 2 3,$(CORES))" || { echo "eq: CORES is 2 or 3"; exit 1; }
 	@test -s $(EQ_NETLIST) || { echo "eq: no netlist $(EQ_NETLIST)"; exit 1; }
 	@test -d $(SYNTH_DIR)/stages || { echo "eq: no synthesis stages in $(SYNTH_DIR)"; exit 1; }
 	@test -n "$(filter free paired,$(EQ_REGISTERS))" || { echo "eq: EQ_REGISTERS is free or paired"; exit 1; }
@@ -298,14 +300,16 @@ GLS_TOP_BIN     := $(GLS_TOP_DIR)/V$(TB_TOP)
 GLS_TOP_PROBES  := $(GLS_TOP_DIR)/hwd_gls_probes.svh
 GLS_TOP_NAME    := $(GLS_TOP_DIR)/netlist.txt
 GLS_TOP_SOURCES := dv/tb/hwd_tb_top.sv $(wildcard dv/tb/*.cpp dv/model/*.cpp)
-GLS_TOP_TESTS   ?= top.lock.smoke_s1
+GLS_TOP_TESTS   ?= $(if $(filter 3,$(CORES)),top3.smoke,top.lock.smoke_s1)
+GLS_TOP_HARNESS  = $(if $(filter 3,$(CORES)),--top3-bin,--top-bin) $(GLS_TOP_BIN) \
+	$(if $(filter 3,$(CORES)),--top3-run,--top-run) '$(GLS_TOP_RUN)'
 GLS_TOP_TIMEOUT ?= 7200
 
 .PHONY: gls-top gls-top-build
 
 gls-top: gls-top-build
 	$(PYTHON) dv/scripts/run_tests.py --jobs 1 --timeout $(GLS_TOP_TIMEOUT) \
-	  --out $(GLS_DIR)/tests --top-bin $(GLS_TOP_BIN) --top-run '$(GLS_TOP_RUN)' \
+	  --out $(GLS_DIR)/tests $(GLS_TOP_HARNESS) \
 	  --unit-build '$(UNIT_BUILD)' --unit-run '$(UNIT_RUN)' $(GLS_TOP_TESTS)
 
 # The path of the netlist is kept in a file that changes with it, so that a
@@ -329,7 +333,8 @@ $(GLS_TOP_BIN): $(GLS_TOP_PROBES) $(GLS_TOP_SOURCES) $(MACRO_SOURCES) $(GLS_PACK
 	@echo "gls-top: built $@"
 
 clean:
-	rm -rf $(BUILD)/tb $(BUILD)/tests $(BUILD)/synth $(BUILD)/pnr $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/eq $(BUILD)/gls
+	rm -rf $(BUILD)/tb $(BUILD)/tests $(BUILD)/synth $(BUILD)/pnr $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/eq $(BUILD)/gls \
+	  $(BUILD)/synth3 $(BUILD)/pnr3 $(BUILD)/eq3 $(BUILD)/gls3
 
 # ----------------------------------------------------------------------------
 # Stuck-at coverage of the checker trees and fence gate

@@ -146,6 +146,69 @@ module hwd_gls_reset_tb;
   logic i_c1_rest_ready;
   logic [63:0] o_c1_rest_data;
   logic o_c1_rest_last;
+  logic i_c2_awvalid;
+  logic o_c2_awready;
+  logic [AXI_ID_W-1:0] i_c2_awid;
+  logic [AXI_ADDR_W-1:0] i_c2_awaddr;
+  logic [AXI_LEN_W-1:0] i_c2_awlen;
+  logic [2:0] i_c2_awsize;
+  logic [1:0] i_c2_awburst;
+  logic i_c2_awlock;
+  logic [3:0] i_c2_awcache;
+  logic [2:0] i_c2_awprot;
+  logic [3:0] i_c2_awqos;
+  logic i_c2_wvalid;
+  logic o_c2_wready;
+  logic [AXI_DATA_W-1:0] i_c2_wdata;
+  logic [AXI_STRB_W-1:0] i_c2_wstrb;
+  logic i_c2_wlast;
+  logic o_c2_bvalid;
+  logic i_c2_bready;
+  logic [AXI_ID_W-1:0] o_c2_bid;
+  logic [1:0] o_c2_bresp;
+  logic i_c2_arvalid;
+  logic o_c2_arready;
+  logic [AXI_ID_W-1:0] i_c2_arid;
+  logic [AXI_ADDR_W-1:0] i_c2_araddr;
+  logic [AXI_LEN_W-1:0] i_c2_arlen;
+  logic [2:0] i_c2_arsize;
+  logic [1:0] i_c2_arburst;
+  logic i_c2_arlock;
+  logic [3:0] i_c2_arcache;
+  logic [2:0] i_c2_arprot;
+  logic [3:0] i_c2_arqos;
+  logic o_c2_rvalid;
+  logic i_c2_rready;
+  logic [AXI_ID_W-1:0] o_c2_rid;
+  logic [AXI_DATA_W-1:0] o_c2_rdata;
+  logic [1:0] o_c2_rresp;
+  logic o_c2_rlast;
+  logic i_c2_tcm_req;
+  logic i_c2_tcm_we;
+  logic [TCM_ADDR_W-1:0] i_c2_tcm_addr;
+  logic [TCM_DATA_W-1:0] i_c2_tcm_wdata;
+  logic [TCM_STRB_W-1:0] i_c2_tcm_wstrb;
+  logic o_c2_tcm_ready;
+  logic [TCM_DATA_W-1:0] o_c2_tcm_rdata;
+  logic o_c2_tcm_err;
+  logic [NUM_IRQ-1:0] i_c2_irq_in;
+  logic [NUM_IRQ-1:0] o_c2_irq;
+  logic i_c2_dbg_req_in;
+  logic o_c2_dbg_req;
+  logic o_c2_irq_hold;
+  logic o_c2_halt_req;
+  logic i_c2_halted;
+  logic o_c2_resume;
+  logic o_c2_rst_n;
+  logic o_c2_save_req;
+  logic i_c2_save_valid;
+  logic o_c2_save_ready;
+  logic [63:0] i_c2_save_data;
+  logic i_c2_save_last;
+  logic o_c2_rest_valid;
+  logic i_c2_rest_ready;
+  logic [63:0] o_c2_rest_data;
+  logic o_c2_rest_last;
   logic o_s0_awvalid;
   logic i_s0_awready;
   logic [AXI_ID_W-1:0] o_s0_awid;
@@ -332,6 +395,44 @@ module hwd_gls_reset_tb;
     i_c1_save_data = '0;
     i_c1_save_last = '0;
     i_c1_rest_ready = '0;
+    i_c2_awvalid = '0;
+    i_c2_awid = '0;
+    i_c2_awaddr = '0;
+    i_c2_awlen = '0;
+    i_c2_awsize = '0;
+    i_c2_awburst = '0;
+    i_c2_awlock = '0;
+    i_c2_awcache = '0;
+    i_c2_awprot = '0;
+    i_c2_awqos = '0;
+    i_c2_wvalid = '0;
+    i_c2_wdata = '0;
+    i_c2_wstrb = '0;
+    i_c2_wlast = '0;
+    i_c2_bready = '0;
+    i_c2_arvalid = '0;
+    i_c2_arid = '0;
+    i_c2_araddr = '0;
+    i_c2_arlen = '0;
+    i_c2_arsize = '0;
+    i_c2_arburst = '0;
+    i_c2_arlock = '0;
+    i_c2_arcache = '0;
+    i_c2_arprot = '0;
+    i_c2_arqos = '0;
+    i_c2_rready = '0;
+    i_c2_tcm_req = '0;
+    i_c2_tcm_we = '0;
+    i_c2_tcm_addr = '0;
+    i_c2_tcm_wdata = '0;
+    i_c2_tcm_wstrb = '0;
+    i_c2_irq_in = '0;
+    i_c2_dbg_req_in = 1'b0;
+    i_c2_halted = '0;
+    i_c2_save_valid = '0;
+    i_c2_save_data = '0;
+    i_c2_save_last = '0;
+    i_c2_rest_ready = '0;
     i_s0_awready = '0;
     i_s0_wready = '0;
     i_s0_bvalid = '0;
@@ -404,6 +505,22 @@ module hwd_gls_reset_tb;
         o_c1_save_req,
         o_c1_save_ready,
         o_c1_rest_valid,
+        o_c2_awready,
+        o_c2_wready,
+        o_c2_bvalid,
+        o_c2_arready,
+        o_c2_rvalid,
+        o_c2_tcm_ready,
+        o_c2_tcm_err,
+        o_c2_irq,
+        o_c2_dbg_req,
+        o_c2_irq_hold,
+        o_c2_halt_req,
+        o_c2_resume,
+        o_c2_rst_n,
+        o_c2_save_req,
+        o_c2_save_ready,
+        o_c2_rest_valid,
         o_s0_awvalid,
         o_s0_wvalid,
         o_s0_bready,
@@ -455,6 +572,22 @@ module hwd_gls_reset_tb;
     if ($isunknown(o_c1_save_req)) $display("unknown at %0t: o_c1_save_req", $time);
     if ($isunknown(o_c1_save_ready)) $display("unknown at %0t: o_c1_save_ready", $time);
     if ($isunknown(o_c1_rest_valid)) $display("unknown at %0t: o_c1_rest_valid", $time);
+    if ($isunknown(o_c2_awready)) $display("unknown at %0t: o_c2_awready", $time);
+    if ($isunknown(o_c2_wready)) $display("unknown at %0t: o_c2_wready", $time);
+    if ($isunknown(o_c2_bvalid)) $display("unknown at %0t: o_c2_bvalid", $time);
+    if ($isunknown(o_c2_arready)) $display("unknown at %0t: o_c2_arready", $time);
+    if ($isunknown(o_c2_rvalid)) $display("unknown at %0t: o_c2_rvalid", $time);
+    if ($isunknown(o_c2_tcm_ready)) $display("unknown at %0t: o_c2_tcm_ready", $time);
+    if ($isunknown(o_c2_tcm_err)) $display("unknown at %0t: o_c2_tcm_err", $time);
+    if ($isunknown(o_c2_irq)) $display("unknown at %0t: o_c2_irq", $time);
+    if ($isunknown(o_c2_dbg_req)) $display("unknown at %0t: o_c2_dbg_req", $time);
+    if ($isunknown(o_c2_irq_hold)) $display("unknown at %0t: o_c2_irq_hold", $time);
+    if ($isunknown(o_c2_halt_req)) $display("unknown at %0t: o_c2_halt_req", $time);
+    if ($isunknown(o_c2_resume)) $display("unknown at %0t: o_c2_resume", $time);
+    if ($isunknown(o_c2_rst_n)) $display("unknown at %0t: o_c2_rst_n", $time);
+    if ($isunknown(o_c2_save_req)) $display("unknown at %0t: o_c2_save_req", $time);
+    if ($isunknown(o_c2_save_ready)) $display("unknown at %0t: o_c2_save_ready", $time);
+    if ($isunknown(o_c2_rest_valid)) $display("unknown at %0t: o_c2_rest_valid", $time);
     if ($isunknown(o_s0_awvalid)) $display("unknown at %0t: o_s0_awvalid", $time);
     if ($isunknown(o_s0_wvalid)) $display("unknown at %0t: o_s0_wvalid", $time);
     if ($isunknown(o_s0_bready)) $display("unknown at %0t: o_s0_bready", $time);

@@ -332,9 +332,14 @@ module hwd_tb_top
     output logic [   UNDO_PTR_W-1:0] o_tb_undo_count
 );
 
+  // The netlist is built for one core count and takes no parameter.
+`ifndef GATE_LEVEL
   hwd_dcls #(
       .CORES(CORES)
   ) u_dut (
+`else
+  hwd_dcls u_dut (
+`endif
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_ref_clk(i_ref_clk),
@@ -1342,7 +1347,11 @@ module hwd_tb_top
 
   localparam int VOTE_POINTS = 6;
   localparam int VOTE_W = hwd_pkg::CMP_W;
+`ifndef GATE_LEVEL
   localparam int VOTE_CORES = $bits(u_dut.u_chan.i_core_hold);
+`else
+  localparam int VOTE_CORES = CORES;
+`endif
 
   logic [VOTE_POINTS-1:0] vote_force_on = '0;
   logic [     VOTE_W-1:0] vote_mask    [VOTE_POINTS];
