@@ -75,7 +75,7 @@ STUCKAT_TRACE = poppy sim -f dv/stuckat/trace.f --top tb_trace
 # The checker refuses inputs in its working folder and paths through links,
 # so the netlist, the reference and hard-linked stages go one folder below.
 EQ_BUDGET_S ?= 2400
-EQ_REF = gatesyn ref --top $(TOP) $(addprefix --lib ,$(MACRO_LIBS)) \
+EQ_REF = gatesyn ref --top $(TOP) $(addprefix -G ,$(TOP_PARAMETERS)) $(addprefix --lib ,$(MACRO_LIBS)) \
 	-o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/findings.txt -f $(RTL_F) \
 	> $(EQ_DIR)/ref.log 2>&1
 
@@ -105,7 +105,7 @@ GLS_RESET_RUN = poppy sim -nospecify --cache $(GLS_DIR)/cache \
 # Top harness on the netlist, with the probes read from its registers
 GLS_TOP_BUILD = poppy verilate --cc --exe --build -j $(JOBS) \
 	--assert --x-assign unique --x-initial unique -Wno-fatal \
-	+define+GATE_LEVEL +incdir+$(GLS_TOP_DIR) \
+	+define+GATE_LEVEL +incdir+$(GLS_TOP_DIR) $(addprefix -G,$(TOP_PARAMETERS)) \
 	--top-module $(TB_TOP) --Mdir $(GLS_TOP_DIR) -o $(notdir $(GLS_TOP_BIN)) \
 	-CFLAGS "-O2 $(addprefix -I,$(abspath $(TB_INCLUDES)))" \
 	$(GLS_CELL_MODELS) $(GLS_PACKAGES) $(MACRO_SOURCES) $(GLS_NETLIST) $(GLS_TOP_SOURCES)
