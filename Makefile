@@ -301,8 +301,10 @@ GLS_TOP_PROBES  := $(GLS_TOP_DIR)/hwd_gls_probes.svh
 GLS_TOP_NAME    := $(GLS_TOP_DIR)/netlist.txt
 GLS_TOP_SOURCES := dv/tb/hwd_tb_top.sv $(wildcard dv/tb/*.cpp dv/model/*.cpp)
 GLS_TOP_TESTS   ?= $(if $(filter 3,$(CORES)),top3.smoke,top.lock.smoke_s1)
-GLS_TOP_HARNESS  = $(if $(filter 3,$(CORES)),--top3-bin,--top-bin) $(GLS_TOP_BIN) \
-	$(if $(filter 3,$(CORES)),--top3-run,--top-run) '$(GLS_TOP_RUN)'
+# The 3-core netlist runs top3 tests alone. The runner needs a 2-core
+# harness, so it is given none, and a top test asked for there is not run.
+GLS_TOP_HARNESS  = $(if $(filter 3,$(CORES)),--top-bin '' --top-run '' --top3-bin $(GLS_TOP_BIN) \
+	--top3-run '$(GLS_TOP_RUN)',--top-bin $(GLS_TOP_BIN) --top-run '$(GLS_TOP_RUN)')
 GLS_TOP_TIMEOUT ?= 7200
 
 .PHONY: gls-top gls-top-build
