@@ -259,6 +259,7 @@ PNR_RESULT := $(PNR_DIR)/results/asap7/$(TOP)/base
 EQ_NETLIST   ?= $(PNR_RESULT)/6_final.v
 EQ_REGISTERS ?= free
 EQ_THREADS   ?= 4
+EQ_UNREAD    := syn/unread_registers.txt $(if $(CORES_SUFFIX),syn/unread_registers$(CORES_SUFFIX).txt)
 
 eq:
 	@test -n "$(filter 2 3,$(CORES))" || { echo "eq: CORES is 2 or 3"; exit 1; }
@@ -270,7 +271,7 @@ eq:
 	cp -al $(SYNTH_DIR)/stages $(EQ_DIR)/in/stages
 	$(EQ_REF) || { tail -n 20 $(EQ_DIR)/ref.log; exit 1; }
 	$(PYTHON) syn/check_registers.py --reference $(EQ_DIR)/in/ref.v \
-	  --netlist $(EQ_DIR)/in/net.v --unread syn/unread_registers.txt \
+	  --netlist $(EQ_DIR)/in/net.v $(addprefix --unread ,$(EQ_UNREAD)) \
 	  $(if $(filter paired,$(EQ_REGISTERS)),--paired $(EQ_DIR)/in/ref_paired.v $(EQ_DIR)/in/net_paired.v)
 	$(EQ_JOB)
 	@if $(EQ_RUN); then echo "eq: $(EQ_NETLIST) is equivalent to the RTL"; \

@@ -130,8 +130,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--reference", required=True, type=Path)
     parser.add_argument("--netlist", required=True, type=Path)
-    parser.add_argument("--unread", required=True, type=Path,
-                        help="patterns of register bits that nothing reads")
+    parser.add_argument("--unread", required=True, type=Path, action="append",
+                        help="patterns of register bits that nothing reads, one file each time")
     parser.add_argument("--paired", nargs=2, type=Path, metavar=("REFERENCE", "NETLIST"),
                         help="write copies whose flip-flops are named alike")
     args = parser.parse_args()
@@ -139,7 +139,7 @@ def main():
     try:
         reference = reference_bits(args.reference)
         netlist = netlist_bits(args.netlist)
-        allowed = read_allowed(args.unread)
+        allowed = [pattern for path in args.unread for pattern in read_allowed(path)]
     except (Failure, OSError) as error:
         print(f"check_registers: {error}")
         print("check_registers: FAILED")
