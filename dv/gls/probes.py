@@ -13,6 +13,10 @@ from pathlib import Path
 INSTANCE = re.compile(r"^\s*([A-Za-z_]\w*)\s+\\(\S+)\s+\(", re.MULTILINE)
 PLACEHOLDER = re.compile(r"@([A-Za-z_][\w.\[\]]*?)(?:\[(\d+):(\d+)\])?@")
 
+# The layout flow gives a tie cell that drives a constant register input the
+# name of that register and a suffix, so tie cells are no register bits.
+TIE_CELL = re.compile(r"^TIE(HI|LO)x\d+_")
+
 # Output pin of each flip-flop kind, and whether it holds the complement
 FLOP_PINS = [
     (re.compile(r"^DFF[HL]QNx\d+_"), "QN", True),
@@ -23,7 +27,7 @@ FLOP_PINS = [
 def registers(netlist):
     found = {}
     for cell, name in INSTANCE.findall(netlist):
-        if "$" not in name:
+        if "$" not in name or TIE_CELL.match(cell):
             continue
         found.setdefault(name.split("$", 1)[0], []).append((cell, name))
     return found
