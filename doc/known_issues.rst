@@ -144,8 +144,10 @@ The following parts are built only in part.
   sequencer and the register block keep the masks, counts and retirement.
   The build lints and elaborates, and the top-level tests of
   ``dv/tests/cases/top3.list`` run on it. The mutant table has no rows
-  drawn for the 3-core logic yet, and the 3-core build has been neither
-  laid out nor proved equal to a netlist.
+  drawn for the 3-core logic yet. The 3-core build of commit ``64c2906``
+  was laid out and proved equal to its synthesized and routed netlists
+  (``make pnr CORES=3``, ``make eq CORES=3``, ``doc/physical.rst`` section
+  1.4.2).
 * ``hwd_rsq_seq`` still holds about 610 lines of logic, past the house
   limit of about 600. The formal harnesses, the coverage exclusions and the
   mutant table name its registers directly, so a split must move those
@@ -213,9 +215,27 @@ Triple-core build
   and 89,320.6 um2. On the RTL of ``a11dfef``, before those changes, the
   same run missed by 24.5 ps at registers of TCM banks 6 and 2 behind the
   first TCM majority. The later change that compares the payloads of the
-  two system majorities has not been synthesized. Layout and equivalence
-  have not been run on the 3-core build, and ``make pnr`` and ``make eq``
-  stop for ``CORES=3``.
+  two system majorities has not been synthesized there.
+* On the RTL of ``64c2906`` the same run gave -43.6 ps before buffer
+  repair, from ``i_c2_tcm_addr[1]`` through the first TCM majority and the
+  port decode to the pending write register of TCM bank 0, with 195,815
+  cells. After placement the estimate of the path from
+  ``i_c0_tcm_addr[1]`` to the address of a bank 0 macro was -909.2 ps, and
+  only the timing repair of the clock tree step closed it. The layout met
+  every check (``make pnr CORES=3``, worst setup +155.4 ps at WC), but the
+  TCM address inputs through the majority to the banks and to
+  ``o_c2_tcm_ready`` remain the paths that depend most on buffer repair.
+* In the 3-core layout the ``core_io`` latency of 387 ps lies 3.2 ps inside
+  the lower end of the extracted ``core_clk`` tree at WC (383.8 ps to
+  452.1 ps, ``make pnr-check CORES=3``). A later layout whose tree starts
+  later fails ``pnr-check`` until the figure is moved.
+* The 3-core TCM runs lock-mode writes at a lag of one cycle, so the write
+  queue stages for skews 2 and 3 are never selected. Synthesis drops their
+  data and the accept line (``syn/unread_registers3.txt``), but keeps their
+  valid and address registers, which the check for a queued word reads,
+  because the register rule keeps every register that is read. That logic
+  sits beside the TCM address paths above and does nothing in this
+  build.
 * Synthesis joins the two system majorities into one. The log of ``make
   synth CORES=3`` reports every one of the 380 bits of
   ``u_chan.g_sys_vote.sys_first`` as one net with ``sys_second``, and 84

@@ -187,6 +187,17 @@ outputs is committed.
        ``GLS_NETLIST``) with ``GATE_LEVEL`` defined, then
        ``top.lock.smoke_s1`` (or ``GLS_TOP_TESTS``) on it. Not run in CI.
 
+Every target takes ``CORES=3`` for the 3-core build, whose results are
+written to ``build/synth3``, ``build/pnr3``, ``build/eq3`` and
+``build/gls3``, so that no step takes them for those of the 2-core build.
+The 3-core netlist holds the same 56 macros under the same instance names,
+so its layout reads the same ``syn/config.mk``, constraints and macro
+placement. ``eq`` writes the reference with ``CORES=3``, and its lookup by
+name also allows the bits of ``syn/unread_registers3.txt`` to be absent.
+These are the write queue stages and accept line that serve skews 2 and 3,
+which the 3-core TCM never selects. ``gls-top`` builds the 3-core harness
+on the netlist and runs ``top3.smoke``.
+
 The stock flow takes the settings of ``syn/config.mk`` for this block, as
 listed in the following table.
 
@@ -285,7 +296,11 @@ compiles no force point and takes its probe ports from
 RTL register names, and ``dv/gls/probes.py`` replaces every name with the
 output of the one flip-flop of the netlist that holds that bit. A register
 that is missing, placed twice or placed in a cell that is not a known
-flip-flop stops the build.
+flip-flop stops the build. The layout flow names a tie cell that drives a constant
+register input after that register, and such tie cells are left out of the
+lookup. In the 3-core layout six registers have one, among them
+``u_cmp.alarm_r[0][0]`` and ``u_cmp.alarm_r[1][0]``, which the probes read,
+and the write queue's ``queue_valid_r[1]`` and ``queue_valid_r[2]``.
 
 The probe ports, their use in the C++ harness and their source on the
 netlist are given in the following table.
@@ -670,6 +685,127 @@ netlist (828 s on a loaded machine) and passed ``gls`` and ``gls-top``.
      - passed, 36.9 s run
      - pass
      - ``gls-top GLS_NETLIST=...``
+
+1.4.2 Three-core layout
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The 3-core build was laid out from the RTL of the main branch commit
+``64c2906`` by ``make synth CORES=3`` and ``make -o synth pnr CORES=3``, with
+the settings, constraints and macro positions of the 2-core build, and read
+by ``make pnr-check CORES=3``. Both runs had 3 threads on cores shared with
+other work at a load average of 4 to 40, at a lowered priority, so the run
+time, the flow's own total, is no measure of the flow. The layout is given
+in the following table.
+
+.. list-table:: Three-core layouts
+   :header-rows: 1
+   :widths: 18 14 10 44 14
+
+   * - Netlist
+     - Cells after layout
+     - Router DRC
+     - Worst slack (ps)
+     - Run time
+   * - ``64c2906``, 195,815 cells
+     - 278,504, 56 macros
+     - 0
+     - setup +155.4 (WC ``core_clk``), hold +42.5 (BC ``core_io``), none
+       below zero
+     - 4,476 s
+
+Synthesis gave -43.6 ps on the core clock before buffer repair, from
+``i_c2_tcm_addr[1]`` through the first TCM majority and the port decode to
+the pending write register of TCM bank 0, +167.9 ps at the outputs and
++18,039.6 ps on the reference clock, in 89,371.8 um2. Paths of the same
+kind led the estimate after placement, where the worst ran from
+``i_c0_tcm_addr[1]``
+to the address of a bank 0 macro at -909.2 ps, and the timing repair of the
+clock tree step brought the estimate to +62.6 ps. The layout therefore
+needed no change of the RTL. The clock tree step inserted 48,813 hold
+buffers and the global route step 15,798 more.
+
+The worst slack of each corner, clock and check in the final report is
+given in the following table, with extracted wires. Paths to the outputs
+are counted under ``core_io``.
+
+.. list-table:: Slack of the 3-core layout (ps)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Clock
+     - Setup, WC
+     - Hold, WC
+     - Setup, BC
+     - Hold, BC
+   * - ``core_clk``
+     - +155.4
+     - +120.3
+     - +735.4
+     - +65.0
+   * - ``core_io``
+     - +171.7
+     - +290.1
+     - +536.6
+     - +42.5
+   * - ``ref_clk``
+     - +13,752.9
+     - +169.6
+     - +13,879.6
+     - +77.8
+
+The extracted tree of ``core_clk`` spans 383.8 ps to 452.1 ps at WC and
+219.4 ps to 276.9 ps at BC, so the ``core_io`` latency of 387 ps lies
+3.2 ps inside its lower end. All 284,254 signal nets are routed.
+
+The equivalence and gate-level runs of the 3-core build are given in the
+following table. Each make call also sets ``CORES=3``.
+
+.. list-table:: Equivalence and gate-level runs, 3-core build
+   :header-rows: 1
+   :widths: 40 24 16 20
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - Synthesized netlist, register bits of the RTL found by name
+     - 32,795 of 33,042, the 247 absent ones listed as unread
+     - every read bit
+     - ``eq EQ_NETLIST=build/synth3/hwd_dcls.v``
+   * - Synthesized netlist, equivalence with free registers
+     - proved in 1,973 s on 3 threads of a loaded machine, 1,325 outputs
+       and 4,812 macro pins
+     - proof
+     - ``eq EQ_NETLIST=build/synth3/hwd_dcls.v``
+   * - Synthesized netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls``
+   * - Synthesized netlist, ``top3.smoke``
+     - passed, 40.6 s run
+     - pass
+     - ``gls-top``
+   * - Routed netlist, register bits of the RTL found by name
+     - 32,750 of 33,042, the 292 absent ones listed as unread
+     - every read bit
+     - ``eq``
+   * - Routed netlist, equivalence with free registers
+     - proved in 251 s on 3 threads, 1,325 outputs and 4,812 macro
+       pins
+     - proof
+     - ``eq``
+   * - Routed netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls GLS_NETLIST=build/pnr3/results/asap7/hwd_dcls/base/6_final.v``
+   * - Routed netlist, ``top3.smoke``
+     - passed, 14.0 s run, 44 s with the build
+     - pass
+     - ``gls-top GLS_NETLIST=build/pnr3/results/asap7/hwd_dcls/base/6_final.v``
+
+The reset testbench drives and checks the ports of core 2 as well, in both
+builds. ``EQ_BUDGET_S=4800`` was given to both ``eq`` runs, because the
+checker got little processor time beside the other work.
 
 1.5 Not run
 -----------
