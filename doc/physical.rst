@@ -803,9 +803,19 @@ following table. Each make call also sets ``CORES=3``.
      - pass
      - ``gls-top GLS_NETLIST=build/pnr3/results/asap7/hwd_dcls/base/6_final.v``
 
-The reset testbench drives and checks the ports of core 2 as well, in both
-builds. ``EQ_BUDGET_S=4800`` was given to both ``eq`` runs, because the
-checker got little processor time beside the other work.
+``EQ_BUDGET_S=4800`` was given to both ``eq`` runs, because the checker
+got little processor time beside the other work.
+
+The reset testbench now drives every input of core 2 quiet and checks its
+control outputs, in both builds. Before, it declared no port of core 2, and
+since those ports were added it no longer compiled on either netlist. The
+netlist harness of ``gls-top`` no longer compiled either, because it gave
+the netlist the core count parameter and read the core count of the
+channel's votes from inside the design. Under ``GATE_LEVEL`` both now come
+from the harness's own parameter. On the 2-core synthesized netlist of the
+same commit (190,658 cells, ``make synth``), ``make gls`` passed with every
+control output known for 256 cycles, and ``make gls-top`` passed
+``top.lock.smoke_s1`` in a 9.6 s run, 88 s with the build.
 
 1.5 Not run
 -----------

@@ -163,6 +163,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Reference clock, RTL of commit `64c2906`, 3-core build, after layout | 50 MHz | setup +13,752.9 ps, hold +77.8 ps | `make pnr CORES=3`, `make pnr-check CORES=3` |
 | Layout, RTL of commit `64c2906`, 3-core build | every net routed, no router DRC violation | 284,254 nets routed, none unrouted, 0 DRC violations, 278,504 cells and 56 macros | `make pnr CORES=3`, `make pnr-check CORES=3` |
 | Equivalence of the netlists with the RTL, RTL of commit `64c2906`, 3-core build | proved | synthesized netlist proved in 1,973 s under heavy load and routed netlist in 251 s, 1,325 outputs and 4,812 macro pins each; registers matched freely and every read register bit found by name | `make eq CORES=3` |
+| Gate level, RTL of commit `64c2906`, 2-core build, synthesized netlist | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes, and every control output, those of core 2 included, is known after reset from unknown values; not laid out | `make gls-top`, `make gls` |
 | Gate level, RTL of commit `64c2906`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized netlist and the routed netlist, and on both netlists every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
 | Core clock, release 1.0 RTL, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +179.7 ps (WC), hold +42.5 ps (BC); outputs +75.1 ps setup, +30.2 ps hold | `make pnr`, `make pnr-check` |
 | Reference clock, release 1.0 RTL, after layout | 50 MHz | setup +13,731.0 ps, hold +79.1 ps | `make pnr`, `make pnr-check` |
