@@ -332,9 +332,14 @@ module hwd_tb_top
     output logic [   UNDO_PTR_W-1:0] o_tb_undo_count
 );
 
+  // The netlist is built for one core count and takes no parameter.
+`ifndef GATE_LEVEL
   hwd_dcls #(
       .CORES(CORES)
   ) u_dut (
+`else
+  hwd_dcls u_dut (
+`endif
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_ref_clk(i_ref_clk),
