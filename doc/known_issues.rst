@@ -102,23 +102,10 @@ Program lengths of the top tests
   lengths that the lists had before section 4.4 of the verification plan
   shortened them, and have not been measured again. Fewer operations may
   leave lines or branches that only the longer programs reached.
-* The 3-core harness costs about 12 s of processor time a test beyond its
-  cycles, so the shorter programs of ``top3.list`` save less than those of
-  the 2-core lists. The cause has not been looked into.
 * Every core-domain reset starts the TCM initialization of 2,048 cycles,
   which the ``src_failstop`` rows pay once for each of their 16 sources.
   These rows were not shortened.
-* In the 3-core build the harness forms the committed checkpoint from the
-  save stream of one core that is not masked. A state flip that reaches no
-  output before the next close leaves that core the minority in one save
-  word, and the harness then expects the flipped word in the restore,
-  while the block restores the word of the majority. With the 512-word
-  footprint, ``top3.transient_state_c0`` (seed 719, word 207 bit 41 of
-  core 0 flipped at cycle 5,943) failed on this at cycle 8,275: the block
-  restored 0xee93327d7326e198, the word that cores 1 and 2 saved at cycle
-  7,977, and the harness expected 0xee93307d7326e198, core 0's word. The
-  row keeps ``--footprint 2048``, with which it passes. The harness should
-  take the bitwise majority of the three save words.
+
 Tests of the corrections after release 1.0
 
 * ``post_reg_flip`` reaches the fields that ``tb_reg_flip`` numbers. The

@@ -608,7 +608,7 @@ void Harness::sample_and_step() {
     const CoreIn  &feed = core_in_[capture_source()];
     if (from.save_valid && feed.save_ready) {
       if (capture_.size() >= STATE_WORDS) capture_.clear();
-      capture_.push_back(from.save_data);
+      capture_.push_back(capture_word());
     }
     if (!feed.save_req && !from.save_valid && capture_.size() < STATE_WORDS) capture_.clear();
     // A recovery that starts during a restore puts the cores in reset, and
@@ -739,6 +739,16 @@ int Harness::capture_source() const {
   for (int c = 0; c < 3; ++c)
     if (!(excluded >> c & 1)) return c;
   return capture_core_;
+}
+
+// With no core set aside the capture takes the bitwise majority of the three
+// save words, so a state flip in one core that the save stream carries is
+// outvoted.
+uint64_t Harness::capture_word() const {
+  uint64_t word = core_driven_[capture_source()].save_data;
+  if (core_count_ != 3 || ((core_mask_ | core_hold_) & 7)) return word;
+  uint64_t a = core_driven_[0].save_data, b = core_driven_[1].save_data, c = core_driven_[2].save_data;
+  return (a & b) | (a & c) | (b & c);
 }
 
 // Every core gets the same readies, so each transfer is recorded once with

@@ -360,6 +360,7 @@ class Harness {
   uint64_t  discards_  = 0;
   InputHook input_hook_;
   int  capture_source() const;
+  uint64_t capture_word() const;
   void release_triple(const std::array<AxiReq, 2> &sys);
 
   std::vector<std::string> failures_;
