@@ -67,7 +67,7 @@ PNR_EXE := $(shell command -v laypnr)
 # ----------------------------------------------------------------------------
 # Stuck-at pattern trace
 # ----------------------------------------------------------------------------
-STUCKAT_TRACE = poppy sim -f dv/stuckat/trace.f --top tb_trace
+STUCKAT_TRACE = poppy sim -f dv/stuckat/trace.f --top tb_trace $(if $(filter 3,$(CORES)),-G CORES=3)
 
 # ----------------------------------------------------------------------------
 # Equivalence
