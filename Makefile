@@ -335,13 +335,19 @@ clean:
 # ----------------------------------------------------------------------------
 # Stuck-at coverage of the checker trees and fence gate
 # ----------------------------------------------------------------------------
-STUCKAT_DIR  ?= $(BUILD)/stuckat
-STUCKAT_VENV ?= $(STUCKAT_DIR)/venv
+# CORES=3 measures the 3-core comparator, its verdict stage and the fence in
+# a folder of its own. Both builds share the environment and the compiled
+# kernel of the 2-core folder.
+STUCKAT_DIR   ?= $(BUILD)/stuckat$(filter-out 2,$(CORES))
+STUCKAT_VENV  ?= $(BUILD)/stuckat/venv
+STUCKAT_NUMBA ?= $(BUILD)/stuckat/numba
+STUCKAT_TCL   := dv/stuckat/netlists$(filter-out 2,$(CORES)).tcl
+STUCKAT_ISSUE := $(if $(filter 3,$(CORES)),Single stuck-at faults of the 3-core build,At least 99% of single stuck-at faults)
 
 # The fault simulator needs Python 3.12 or later, which is not the default
 # python3 here, so the first interpreter that runs and is new enough is used.
 stuckat:
-	@mkdir -p $(STUCKAT_DIR)
+	@mkdir -p $(STUCKAT_DIR) $(BUILD)/stuckat
 	@if [ ! -x $(STUCKAT_VENV)/bin/python ]; then \
 	  for python in python3.13 python3.12 /usr/bin/python3.13 /usr/bin/python3.12; do \
 	    if $$python -c 'import sys; sys.exit(sys.version_info < (3, 12))' 2> /dev/null; then \
@@ -353,10 +359,10 @@ stuckat:
 	  cp dv/stuckat/requirements.txt $(STUCKAT_VENV)/requirements.txt; fi
 	@$(STUCKAT_TRACE) > $(STUCKAT_DIR)/trace.txt 2> $(STUCKAT_DIR)/trace.log || \
 	  { tail -n 20 $(STUCKAT_DIR)/trace.log; echo "stuckat: the self-test trace did not run"; exit 1; }
-	STUCKAT_OUT=$(STUCKAT_DIR) TMPDIR=/tmp yosys -q -l $(STUCKAT_DIR)/yosys.log -c dv/stuckat/netlists.tcl
-	@status=0; NUMBA_CACHE_DIR=$(abspath $(STUCKAT_DIR))/numba $(STUCKAT_VENV)/bin/python dv/stuckat/stuckat.py --netlists $(STUCKAT_DIR) \
-	  --trace $(STUCKAT_DIR)/trace.txt --out $(STUCKAT_DIR) --jobs $(JOBS) || status=$$?; \
-	if [ $$status -eq 3 ] && grep -q '^   \* - At least 99% of single stuck-at faults' doc/known_issues.rst; then \
+	STUCKAT_OUT=$(STUCKAT_DIR) TMPDIR=/tmp yosys -q -l $(STUCKAT_DIR)/yosys.log -c $(STUCKAT_TCL)
+	@status=0; NUMBA_CACHE_DIR=$(abspath $(STUCKAT_NUMBA)) $(STUCKAT_VENV)/bin/python dv/stuckat/stuckat.py --netlists $(STUCKAT_DIR) \
+	  --trace $(STUCKAT_DIR)/trace.txt --out $(STUCKAT_DIR) --jobs $(JOBS) --cores $(CORES) || status=$$?; \
+	if [ $$status -eq 3 ] && grep -q '^   \* - $(STUCKAT_ISSUE)' doc/known_issues.rst; then \
 	  echo "stuckat: the missed target is listed in doc/known_issues.rst"; \
 	elif [ $$status -ne 0 ]; then echo "stuckat: FAILED"; exit 1; fi
 

@@ -256,6 +256,7 @@ def pair(t, f):
 class Trace:
     def __init__(self, path):
         self.cmp, self.fence, self.fcu, self.regs, self.check, self.hold = [], [], [], [], [], []
+        self.cmp3, self.vote = [], []
         passed = False
         for number, line in enumerate(path.read_text().splitlines(), 1):
             words = line.split()
@@ -274,6 +275,10 @@ class Trace:
                 self.regs.append(dict(zip(REGS_FIELDS, words[2:])))
             elif words[0] == 'hold' and len(words) == 2 + len(HOLD_FIELDS):
                 self.hold.append(dict(zip(HOLD_FIELDS, words[2:])))
+            elif words[0] == 'cmp3' and len(words) == 7:
+                self.cmp3.append((int(words[2]), int(words[3]), words[4], words[5], words[6]))
+            elif words[0] == 'vote' and len(words) == 7:
+                self.vote.append(dict(zip(VOTE_FIELDS, words[2:])))
             elif line == 'trace: test passed':
                 passed = True
             elif not line.startswith(('trace:', 'warning')):
@@ -300,6 +305,10 @@ COPIES = ('select_r', 'check_inv_r', 'gate_r', 'gate_inv_r')
 
 # Inputs of the repair hold-off, the hold pair as t then f
 HOLD_FIELDS = ('pair', 'line_error', 'swept_r', 'stop_check_r', 'root_error_r')
+
+# Verdict stage of copy 0 with three cores: the test's check, the words of
+# both copies (copy 0 first, core 0 first, t then f) and the stage's state
+VOTE_FIELDS = ('check', 'word', 'name_r', 'minor_r', 'no_major')
 
 
 def vector_bits(name, text):
@@ -390,6 +399,188 @@ class Comparator(Structure):
 
     def mission(self, line=-1, model=2):
         return self.root_code(self.random, line, model)
+
+
+# ----------------------------------------------------------------------------
+# 3-core comparator, majority and trees of copy 0
+# ----------------------------------------------------------------------------
+# The netlist starts at the input registers of copy 0. Each core's tree
+# compares the core's vector with the majority of the three, and the verdict
+# stage names every core whose root is non-code in every checked step, so a
+# root whose code state differs from the fault-free one fails the test.
+CORE_ROOTS = ('u_tree0.o_root', 'g_triple.g_core[1].u_core_tree0.o_root', 'g_triple.g_core[2].u_core_tree0.o_root')
+CORE_INPUTS = ('copy0_a_r', 'copy0_b_r', 'g_triple.copy0_c_r')
+
+
+class Comparator3(Structure):
+    def __init__(self, netlist, trace):
+        leaves = sum(1 for node in netlist.circuit.io_nodes if node.name.startswith('copy0_a_r['))
+        super().__init__(netlist, f'3-core comparator, {leaves} leaves')
+        self.outputs = [f'{root}[{bit}]' for root in CORE_ROOTS for bit in (1, 0)]
+        missing = [name for name in self.outputs if name not in netlist.index]
+        if missing:
+            raise RuntimeError(f'3-core comparator netlist has no outputs {missing}')
+        if not trace.cmp3 or not trace.vote:
+            raise RuntimeError('trace: no 3-core comparator lines, the trace was run for two cores')
+
+        # Registers loaded in a cycle reach the name and alarm registers two
+        # cycles later, where the test checks them.
+        checked = {cycle for cycle, (_, _, fields) in enumerate(trace.fence) if fields['check'] == '1'}
+        vectors = []
+        names = []
+        for cycle, (busy, _, a, b, c) in enumerate(trace.cmp3):
+            if busy and cycle + 2 in checked and (a, b, c) not in vectors:
+                vectors.append((a, b, c))
+                names.append(trace.vote[cycle + 2]['name_r'])
+            if len(a) != leaves or len(b) != leaves or len(c) != leaves:
+                raise RuntimeError(f'trace has {len(a)} comparator leaves, the netlist {leaves}')
+        self.test = self.frame(vectors)
+        self.patterns = len(vectors)
+        self.expect_code = None
+        noncode = ~self.root_code(self.test)
+        traced = np.array([[name[2 - core] == '1' for name in names] for core in range(3)])
+        if not np.array_equal(noncode, traced):
+            raise RuntimeError('3-core comparator netlist disagrees with the traced names')
+
+        # Random equal vectors, half of them with one bit of one core flipped
+        a = self.rng.integers(0, 2, (MISSION, leaves))
+        cores = [a.copy(), a.copy(), a.copy()]
+        for pattern in range(1, MISSION, 2):
+            cores[self.rng.integers(3)][pattern, self.rng.integers(leaves)] ^= 1
+        self.random = self.frame([tuple(''.join(map(str, core[pattern])) for core in cores)
+                                  for pattern in range(MISSION)])
+
+    def frame(self, vectors):
+        values = {'i_rst_n': [1] * len(vectors)}
+        for core, name in enumerate(CORE_INPUTS):
+            for vector in vectors:
+                for bit, value in vector_bits(name, vector[core]).items():
+                    values.setdefault(bit, []).append(value)
+        return self.netlist.frame(values, len(vectors))
+
+    # The tree registers are clocked once with each pattern held, and the
+    # rows are the cores in order.
+    def root_code(self, frame, line=-1, model=2):
+        root = self.netlist.run([frame, frame], self.outputs, line, model)[-1]
+        return root[0::2] ^ root[1::2]
+
+    def detected(self, line=-1, model=2):
+        if self.expect_code is None:
+            self.expect_code = self.root_code(self.test)
+        return bool(np.any(self.root_code(self.test, line, model) != self.expect_code))
+
+    def mission(self, line=-1, model=2):
+        return self.root_code(self.random, line, model)
+
+    # The leaf inverters read the majority, so their fan-in cone is the
+    # majority with the input registers. The rest is the three trees.
+    def regions(self, sites):
+        inverters = [node for node in self.netlist.circuit.nodes if node.kind == 'INV1']
+        if not inverters:
+            raise RuntimeError('no leaf inverters in the 3-core comparator netlist')
+        majority = cone([node.ins[0] for node in inverters], forward=False)
+        return ['majority and input registers' if line.index in majority else 'trees' for line, _ in sites]
+
+
+# ----------------------------------------------------------------------------
+# 3-core verdict stage of copy 0
+# ----------------------------------------------------------------------------
+# The stage reads the words of both copies and the core mask, and keeps the
+# names and the minority it found. The test checks the alarm, which is the
+# inverted no-majority flag registered, and the registered names and
+# minority in every checked step, so the stage runs cycle by cycle through
+# the test window from its traced state.
+VOTE_STATE = ('name_r', 'minor_r')
+
+
+class Verdict(Structure):
+    def __init__(self, netlist, trace):
+        super().__init__(netlist, '3-core verdict stage')
+        stage = 'g_triple.g_verdict[0].'
+        self.flag = [stage + 'no_major']
+        self.state = [f'{stage}{name}[{bit}]' for name in VOTE_STATE for bit in (2, 1, 0)]
+        registers = sorted(netlist.registers)
+        if registers != sorted(self.state):
+            raise RuntimeError(f'verdict stage registers {registers}, expected {sorted(self.state)}')
+
+        # A register's name gives its next state, and its output port the
+        # state itself, which carries the faults of the register outputs.
+        ports = {node.name: index for index, node in enumerate(netlist.circuit.s_nodes) if node.kind == 'output'}
+        for name in self.state:
+            if name not in ports:
+                raise RuntimeError(f'verdict stage netlist has no output {name}')
+            netlist.index[f'port {name}'] = ports[name]
+        self.outputs = self.flag + [f'port {name}' for name in self.state]
+        words = sum(1 for node in netlist.circuit.io_nodes if node.name.startswith('g_triple.word['))
+        masks = sum(1 for node in netlist.circuit.io_nodes if node.name.startswith('i_mask['))
+        if not trace.vote:
+            raise RuntimeError('trace: no verdict stage lines, the trace was run for two cores')
+        if any(len(entry['word']) != words for entry in trace.vote):
+            raise RuntimeError(f'trace words are not {words} bits wide as in the netlist')
+        self.words, self.masks = words, masks
+
+        # The test window and one cycle before it, for the alarm of its first
+        # checked step
+        busy = [cycle for cycle, (flag, _, _) in enumerate(trace.fence) if flag]
+        first, last = max(busy[0] - 1, 0), busy[-1] + 1
+        cycles = trace.vote[first:last + 1]
+        state = {f'{stage}{name}[{2 - position}]': int(bit) for name in VOTE_STATE
+                 for position, bit in enumerate(cycles[0][name])}
+        self.test = [self.frame([entry['word']], [0], state if step == 0 else None)
+                     for step, entry in enumerate(cycles)]
+        self.checked = [entry['check'] == '1' for entry in cycles]
+        out = self.netlist.run(self.test, self.outputs)
+        for step, entry in enumerate(cycles):
+            traced = [int(entry['no_major'])] + [int(bit) for name in VOTE_STATE for bit in entry[name]]
+            if [int(value[0]) for value in out[step]] != traced:
+                raise RuntimeError(f'verdict stage netlist disagrees with the trace in cycle {first + step}')
+        self.expect = out
+
+        # Random words, a sticky mask, and names that the two copies share
+        # but for a few disagreements
+        patterns = MISSION // 8
+        mask = np.where(self.rng.random(patterns) < 0.25, 1 << self.rng.integers(0, 3, patterns), 0)
+        self.random = []
+        for step in range(MISSION_CYCLES):
+            t = self.rng.integers(0, 2, (3, patterns))
+            named = self.rng.random((3, patterns)) < 0.08
+            other = named ^ (self.rng.random((3, patterns)) < 0.02)
+            texts = []
+            for pattern in range(patterns):
+                text = ''
+                for names in (named, other):
+                    for core in range(3):
+                        bit = t[core, pattern]
+                        text += f'{bit}{bit}' if names[core, pattern] else f'{bit}{1 - bit}'
+                texts.append(text)
+            self.random.append(self.frame(texts, mask.tolist(), {name: 0 for name in self.state} if step == 0 else None))
+
+    def frame(self, words, masks, state=None):
+        values = {'i_rst_n': [1] * len(words)}
+        for word in words:
+            for bit, value in vector_bits('g_triple.word', word).items():
+                values.setdefault(bit, []).append(value)
+        for bit in range(self.masks):
+            values[f'i_mask[{bit}]'] = [(mask << (self.masks // 2) >> bit) & 1 for mask in masks]
+        if state:
+            values.update({name: [bit] * len(words) for name, bit in state.items()})
+        return self.netlist.frame(values, len(words))
+
+    # The flag of one step is the alarm of the next, and the names and the
+    # minority are checked in the step that shows them.
+    def detected(self, line=-1, model=2):
+        out = self.netlist.run(self.test, self.outputs, line, model)
+        for step in range(1, len(self.test)):
+            if self.checked[step] and (out[step - 1][0, 0] != self.expect[step - 1][0, 0] or
+                                       np.any(out[step][1:, 0] != self.expect[step][1:, 0])):
+                return True
+        return False
+
+    # A copy that reports no error where the fault-free one reports the
+    # missing majority or names a minority core
+    def mission(self, line=-1, model=2):
+        out = np.array(self.netlist.run(self.random, self.outputs, line, model))
+        return ~out[:, [0, 4, 5, 6]]
 
 
 # ----------------------------------------------------------------------------
@@ -893,6 +1084,7 @@ def main():
     parser.add_argument('--trace', type=Path, required=True)
     parser.add_argument('--out', type=Path, required=True)
     parser.add_argument('--jobs', type=int, default=1)
+    parser.add_argument('--cores', type=int, choices=(2, 3), default=2)
     args = parser.parse_args()
     trace = Trace(args.trace)
 
@@ -910,6 +1102,15 @@ def main():
         lambda: HoldOff(Netlist(args.netlists / 'hold.v'), units['fcu'], trace),
         lambda: CheckCompare(Netlist(args.netlists / 'check.v'), trace),
     ]
+
+    # The fault unit, the select paths, the hold-off and the check-bit compare
+    # do not change with the core count and are measured with two cores.
+    if args.cores == 3:
+        structures = [
+            lambda: Comparator3(Netlist(args.netlists / 'cmp3.v'), trace),
+            lambda: Verdict(Netlist(args.netlists / 'verdict.v'), trace),
+            lambda: Fence(Netlist(args.netlists / 'fence.v'), trace),
+        ]
 
     table = []
     report = []

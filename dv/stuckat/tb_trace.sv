@@ -2,7 +2,9 @@
 // tb_trace.sv  Trace of the self-test patterns for fault simulation
 // ============================================================================
 
-module tb_trace;
+module tb_trace #(
+    parameter int CORES = 2
+);
 
   import hwd_pkg::*;
   import hwd_regs_pkg::*;
@@ -55,12 +57,14 @@ module tb_trace;
   logic [ECC_CHECK_W-1:0] bank_b_r;
   logic [  TCM_BANKS-1:0] bank_differ;
 
-  hwd_cmp u_cmp (
+  hwd_cmp #(
+      .CORES(CORES)
+  ) u_cmp (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_a                  (vector),
       .i_b                  (vector),
-      .i_c                  ('0),
+      .i_c                  (CORES == 3 ? vector : '0),
       .i_mask               ('{default: '0}),
       .o_minor              (),
       .i_test_start         (test_start),
@@ -371,6 +375,26 @@ module tb_trace;
            u_fcu.swept_r, u_fcu.stop_check_r, u_fcu.root_error_r);
   endtask
 
+  // Input registers and verdict stage of copy 0 with three cores, printed
+  // from a block of their own because the names exist only in that build
+  event traced;
+  int   traced_cycle;
+
+  if (CORES == 3) begin : g_trace_triple
+    always @(traced) begin
+      $write("cmp3 %0d %0d %0d %b %b %b\n", traced_cycle, test_busy, u_cmp.step_r, u_cmp.copy0_a_r,
+             u_cmp.copy0_b_r, u_cmp.g_triple.copy0_c_r);
+      $write("vote %0d %b ", traced_cycle, u_cmp.check);
+      for (int copy = 0; copy < 2; copy++) begin
+        for (int core = 0; core < 3; core++) begin
+          $write("%b%b", u_cmp.g_triple.word[copy][core].t, u_cmp.g_triple.word[copy][core].f);
+        end
+      end
+      $write(" %b %b %b\n", u_cmp.g_triple.g_verdict[0].name_r,
+             u_cmp.g_triple.g_verdict[0].minor_r, u_cmp.g_triple.g_verdict[0].no_major);
+    end
+  end
+
   logic passed;
 
   always_ff @(posedge i_clk) begin
@@ -399,7 +423,10 @@ module tb_trace;
     for (int cycle = 0; cycle < TRACE_CYCLES; cycle++) begin
       @(negedge i_clk);
       trace_cycle(cycle);
+      traced_cycle = cycle;
+      ->traced;
     end
+    @(negedge i_clk);
     $display("trace: test %s", passed ? "passed" : "failed");
     $finish;
   end
