@@ -924,5 +924,5 @@ listed in the following table, and all of them pass in the simulator.
 
 The watch module of section 3.7 counts the cells of the 3-core comparator
 apart from those of ``cell_cover``. The stuck-at coverage of the 3-core comparator
-has not been measured, and the unit has not been synthesized with three
-cores.
+is measured by ``make stuckat CORES=3`` (``doc/stuckat.rst``, section 1.8),
+and the unit has not been synthesized with three cores.

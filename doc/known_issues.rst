@@ -43,6 +43,21 @@ figure and the make target that measured it.
        483 s and the beat data task 1,608 s of its 1,800-s limit.
        ``doc/formal.rst`` gives the depth and run time of each task and what
        it covers.
+   * - Single stuck-at faults of the 3-core build, at least 99% detected
+       within one self-test period (interface specification section 11.11)
+     - 94.98% of 43,144 faults, 2,167 undetected where 431 are allowed
+       (``make stuckat CORES=3``)
+     - The trees of the three cores reach 99.32%, and their 217 undetected
+       faults are the reset path. The majority reaches 83.34% (1,773
+       undetected, 187 unsafe), because cores 0 and 2 each differ from the
+       others in one step only, so every leaf sees one polarity of each.
+       The verdict stage reaches 48.18% (114 undetected, 88 unsafe),
+       because every naming step of the test is a disagreement between the
+       copies, so no minority, no second name and no mask is ever given.
+       The fence reaches 74.80% (63 undetected, 22 more than with two
+       cores), because the false rail of the no-majority words is always
+       0 and both words are non-code in the same steps. Copy 1 of the comparator is not measured separately.
+       ``doc/stuckat.rst`` section 1.8 gives the groups.
 
 1.3 Features not yet complete
 -----------------------------
@@ -59,10 +74,6 @@ The following parts are built only in part.
   netlists and not the block's own.
 * Only fault-free smoke tests run on a netlist, because the fault campaign
   forces nets inside the units.
-* The stuck-at coverage of the 3-core comparator, its majorities and its
-  verdict stages (target 99%, interface specification section 11.11) has
-  not been measured. ``make stuckat`` builds the 2-core comparator and has
-  no ``CORES=3`` variant, and its trace runs the 2-core comparator.
 * The triple-core configuration (interface specification section 11) is
   built in part. The top has the parameter ``CORES`` and the ports of core
   2, which the 2-core build ties as section 11.1 gives them. With three
@@ -283,6 +294,14 @@ Comparator with three cores
   verdict table behind four cell levels of the trees, ahead of the word
   register. It met the clock in ``make synth CORES=3``, where no comparator
   endpoint is among the failing ones.
+* The self-test never gives the verdict stage a minority, a second name in
+  one copy or a masked core, and it differs cores 0 and 2 from the others
+  in one polarity per leaf only. A stuck-at fault in the minority register,
+  the set-aside terms or the majority can therefore stay latent through
+  every self-test, and ``make stuckat CORES=3`` classes 275 of them as
+  unsafe (``doc/stuckat.rst``, section 1.8). Steps that give one minority
+  in both copies, and that invert cores 0 and 2 again with the other
+  polarity, have not been designed.
 
 Register block
 

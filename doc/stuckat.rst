@@ -30,7 +30,8 @@ The requirement is that at least 99% of single stuck-at faults in the
 comparators, fence gates and alarm trees are detected within one self-test
 period, measured by kyupy on a Yosys netlist. The TCM check-bit compare is
 measured with them. ``make stuckat`` runs the
-measurement. It installs kyupy 0.0.6 and numba from PyPI
+measurement, and ``make stuckat CORES=3`` runs it on the 3-core build
+(section 1.8). It installs kyupy 0.0.6 and numba from PyPI
 (``dv/stuckat/requirements.txt``) into a virtual environment under
 ``build/stuckat``, because kyupy 0.0.6 needs Python 3.12 or later. The
 make target fails when the measurement cannot run (a missing tool, a trace
@@ -585,6 +586,160 @@ test differs. A line stuck on the mission side of a select acts as a stuck
 check bit of that path, which the compare finds at a write whose check bit
 differs from the stuck value. Both are reasoned and not measured.
 
-Only the 2-core build is measured. The 3-core comparator, with its
-majorities, the trees of cores 1 and 2 and the verdict stages, has no
-netlist, trace or make target here, so its figure is not known.
+The 3-core build is measured apart, as described in section 1.8.
+
+1.8 Three Cores
+---------------
+
+With three cores each comparator copy registers the vectors of cores 0, 1
+and 2, forms their bitwise majority and reduces one tree per core, in
+which the core's vector is compared with the majority. The verdict stage
+of each copy names the cores whose words are non-code and gives the
+no-majority word and the minority. ``make stuckat CORES=3`` measures this
+logic and the fence gate in ``build/stuckat3``, with the same fault model,
+the same detected, safe and unsafe classes and the same target as the
+2-core run. The trace is run with ``CORES`` = 3, so the comparator applies
+its 3-core schedule (``TRIPLE_SCHEDULE``) with all three cores set to the
+same vector and no core masked, and the trace adds the input registers and
+the verdict stage of copy 0 in every cycle. The netlists are made by
+``dv/stuckat/netlists3.tcl`` as in section 1.1 and are given in the
+following table.
+
+.. list-table:: Structures measured with three cores
+   :header-rows: 1
+   :widths: 18 32 50
+
+   * - Structure
+     - Netlist
+     - Observation point and detection
+   * - Comparator
+     - Copy 0 of ``hwd_cmp`` with ``CORES`` = 3, cut at the input
+       registers ``copy0_a_r``, ``copy0_b_r`` and ``copy0_c_r``, which
+       become inputs: the majority, the leaf inverters and the trees of
+       the three cores at full width with their pipeline registers
+     - The three roots at the input of the verdict stage. The distinct
+       register contents whose names the test checks are applied, and a
+       root whose code state differs from the fault-free root is detected,
+       because the verdict stage registers the name of every core and the
+       test compares the names in every checked step.
+   * - Verdict stage
+     - Stage of copy 0, cut at the words of both copies
+       (``g_triple.word``), with the core mask and the name and minority
+       registers
+     - The no-majority flag, which is the alarm of the next cycle, and the
+       name and minority registers, simulated cycle by cycle through the
+       test window from the traced state. A difference from the fault-free
+       values in a checked step is detected.
+   * - Fence gate
+     - The 2-core fence netlist of section 1.1, since the fence has no core
+       count
+     - As in section 1.3, with the alarm words and terms of the 3-core test
+
+For the unsafe class the comparator takes 512 random patterns in which the
+three cores agree, and in half of them one bit of one core is flipped. A
+root that is code where the fault-free root is non-code is unsafe. The
+verdict stage runs 64 sequences of 200 cycles with random words, a name in
+8% of the words, a 2% chance that copy 1 disagrees on a core, and a core
+masked for the whole sequence in a quarter of them. The flag or a minority
+bit low where the fault-free stage raises it is unsafe.
+
+The figures measured by ``make stuckat CORES=3`` (``JOBS=1``) are given in
+the following table.
+
+.. list-table:: Stuck-at coverage of the 3-core build
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Structure
+     - Faults
+     - Detected
+     - Coverage
+     - Safe
+     - Unsafe
+   * - Comparator, trees of the three cores
+     - 32,034
+     - 31,817
+     - 99.32%
+     - 217
+     - 0
+   * - Comparator, majority and input registers
+     - 10,640
+     - 8,867
+     - 83.34%
+     - 1,586
+     - 187
+   * - Verdict stage
+     - 220
+     - 106
+     - 48.18%
+     - 26
+     - 88
+   * - Fence gate, probe and term joins
+     - 250
+     - 187
+     - 74.80%
+     - 62
+     - 1
+   * - All
+     - 43,144
+     - 40,977
+     - 94.98%
+     - 1,891
+     - 276
+
+The target of 99% is missed. At most 431 undetected faults are allowed,
+and 2,167 remain. The run took 171 s of processor time on one core with
+the compiled kernel already in ``build/stuckat/numba``, which both builds
+share, so it is not part of CI. The 2-core ``make stuckat`` gives the
+same 99.05% of 41,056 as before, in 101 s of processor time on one core
+(``JOBS=1``) with the same kernel. The undetected faults are written to
+``build/stuckat3/undetected.txt`` and fall into the groups in the
+following table.
+
+.. list-table:: Undetected faults of the 3-core build by cause
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Group
+     - Faults
+     - Cause
+   * - Tree reset path
+     - 217
+     - As in the 2-core comparator, the reset multiplexers of the three
+       tree registers, their constants and ``i_rst_n`` stuck at 1 change
+       nothing outside reset.
+   * - Majority
+     - 1,773
+     - Cores 0 and 2 each differ from the other two in one step only, with
+       the code pattern of that step, so every leaf sees only one polarity
+       of each of them. Core 1 differs alone in both polarities through the
+       ZEROS and ONES loads. A majority gate input or output that only the
+       missing polarity excites is never observed. 187 of these faults are
+       unsafe, because they let the majority follow a single failing core.
+   * - Verdict stage
+     - 114
+     - Every step that names a core names it in one copy only, or names a
+       different core in each copy, so the stage always sees a
+       disagreement. The test never gives a minority (one core named by
+       both copies), never names two cores in one copy and never masks a
+       core. The minority register, the mask and set-aside terms and most
+       of the two-name decode are therefore never excited, and 88 of these
+       faults are unsafe.
+   * - Fence gate
+     - 63
+     - 39 of the 41 faults of the 2-core groups of section 1.6 (the other
+       two are detected), and 24 more. Of these, 22 are on the alarm
+       inputs and the word decode. The false rail of the no-majority words
+       is always 0, so it is never excited stuck at 0, and both words are
+       non-code in the same steps, so a fault that hides one word behind
+       the other is not observed. The other two are branches of the test
+       valid stuck at 1, as in the 2-core group of the same name.
+
+Copy 1 of the comparator and its verdict stage are the mirror of copy 0
+with inverted registers and are not measured separately. The fault unit,
+the register block select paths, the repair hold-off and the TCM check-bit
+compare do not depend on the core count and are measured only by the
+2-core run. The comparator's input selection and sequencer, the alarm
+registers and the test's verdict logic are outside the netlists, as with
+two cores. The trace uses no core mask, and the mask inputs are classed
+in that configuration. The classification is a simulation and not a proof.

@@ -86,7 +86,7 @@ make elab       # elaboration check for latches, loops and drivers
 make mutants    # planted test bugs, dv/mutants/table.tsv
 make coverage   # line, branch and cover-point coverage
 make formal     # formal proofs and the mutant equivalence run
-make stuckat    # stuck-at coverage of the self-test
+make stuckat    # stuck-at coverage of the self-test, CORES=3 for the 3-core build (outside CI)
 make model      # protocol models of the commit buffer (outside CI)
 make synth      # full-size synthesis at the slow corner (outside CI), CORES=3 for the 3-core build
 make pnr        # layout of the whole block (outside CI)
@@ -156,7 +156,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Epoch stall at the default timer on the stall workload | at most 3% | 2.18% (2-core), 2.23% (3-core) | `make test` (`top.perf.stall`, `top3.stall`) |
 | Commit-buffer throughput (W ingress, release, R) | one beat per cycle | 1.00, 1.00, 1.00 beats per cycle | `make test` (`unit.cbuf.throughput`) |
 | Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.05% of 41,056, met with 19 faults to spare, after the sweep's code part was offset by source number (98.99% of 40,936 before) | `make stuckat` |
-| Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | not measured, `make stuckat` has no 3-core variant | none |
+| Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | 94.98% of 43,144 in the comparator trees and majority, the verdict stage and the fence of copy 0, missed (2,167 undetected, 431 allowed) | `make stuckat CORES=3` |
 | Formal proofs | every proof decided | every task passes; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
 | Core clock, RTL of commit `cb77a17`, 2-core build | 425 MHz (2,353 ps) | +0.8 ps before buffer repair; outputs -39.7 ps before buffer repair on the port gates; 190,658 cells, 88,958 um2; not laid out | `make synth` (3 threads) |
 | Core clock, RTL of commit `cb77a17`, 3-core build | 425 MHz (2,353 ps) | +37.8 ps before buffer repair, outputs +81.7 ps, reference clock +18,057.1 ps; 195,355 cells, 89,321 um2; not laid out | `make synth CORES=3` (3 threads) |
