@@ -688,9 +688,10 @@ the following table.
      - 276
 
 The target of 99% is missed. At most 431 undetected faults are allowed,
-and 2,167 remain. The run took 171 s of processor time on one core with
-the compiled kernel already in ``build/stuckat/numba``, which both builds
-share, so it is not part of CI. The 2-core ``make stuckat`` gives the
+and 2,167 remain. Two runs took 171 s and 214 s of processor time on one
+shared core, with the compiled kernel already in ``build/stuckat/numba``,
+which both builds share. That is more than the 60 s that would let CI run
+it, so CI runs only the 2-core measurement. The 2-core ``make stuckat`` gives the
 same 99.05% of 41,056 as before, in 101 s of processor time on one core
 (``JOBS=1``) with the same kernel. The undetected faults are written to
 ``build/stuckat3/undetected.txt`` and fall into the groups in the
