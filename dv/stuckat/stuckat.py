@@ -553,7 +553,8 @@ class Verdict(Structure):
                         bit = t[core, pattern]
                         text += f'{bit}{bit}' if names[core, pattern] else f'{bit}{1 - bit}'
                 texts.append(text)
-            self.random.append(self.frame(texts, mask.tolist(), {name: 0 for name in self.state} if step == 0 else None))
+            state = {name: 0 for name in self.state} if step == 0 else None
+            self.random.append(self.frame(texts, mask.tolist(), state))
 
     def frame(self, words, masks, state=None):
         values = {'i_rst_n': [1] * len(words)}
