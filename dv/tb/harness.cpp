@@ -741,12 +741,12 @@ int Harness::capture_source() const {
   return capture_core_;
 }
 
-// With no core set aside the capture takes the bitwise majority of the three
-// save words, so a state flip in one core that the save stream carries is
-// outvoted.
+// In lock mode with no core set aside the capture takes the bitwise majority
+// of the three save words, so a state flip in one core that the save stream
+// carries is outvoted. A lock entry takes the chosen core's state.
 uint64_t Harness::capture_word() const {
   uint64_t word = core_driven_[capture_source()].save_data;
-  if (core_count_ != 3 || ((core_mask_ | core_hold_) & 7)) return word;
+  if (core_count_ != 3 || split_ || capture_core_ != 0 || ((core_mask_ | core_hold_) & 7)) return word;
   uint64_t a = core_driven_[0].save_data, b = core_driven_[1].save_data, c = core_driven_[2].save_data;
   return (a & b) | (a & c) | (b & c);
 }
