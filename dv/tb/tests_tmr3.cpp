@@ -107,6 +107,10 @@ struct Watch {
   uint64_t commits_at_discard = 0;
   uint64_t commits_at_resume  = 0;
 
+  // Times each core has left reset
+  std::array<uint32_t, 3> releases = {0, 0, 0};
+  std::array<bool, 3>     in_reset = {true, true, true};
+
   // Runs of closed cycles with the sequencer state and the self-test window
   struct Span {
     uint64_t start, end;
@@ -180,6 +184,11 @@ void watch_forward(Harness &h, Watch &watch) {
 
 void watch_cycles(Harness &h, Watch &watch) {
   h.set_observer([&h, &watch] {
+    for (int c = 0; c < h.core_count() && c < 3; ++c) {
+      bool reset = !h.core_in(c).rst_n;
+      if (watch.in_reset[size_t(c)] && !reset) watch.releases[size_t(c)]++;
+      watch.in_reset[size_t(c)] = reset;
+    }
     if (watch.armed) watch_forward(h, watch);
     if (watch.parted || h.core_count() != 3) return;
     const CoreOut &lead = h.core_driven(0);
@@ -280,6 +289,12 @@ void test_tmr3_smoke(const Options &o, int argc, char **argv, Failures &failures
     check_together(h, watch, ~0ull);
     if (!h.pins_toggling(64)) h.fail("fail-safe pins not toggling at the end of a clean run");
     if (read_register(h, reg::RESYNC_COUNT) != 0) h.fail("RESYNC_COUNT not zero after a fault-free run");
+    // Only a minority starts a forward recovery, so each core leaves reset
+    // once, at start-up
+    for (int c = 0; c < 3; ++c)
+      if (watch.releases[size_t(c)] != 1)
+        h.fail("core " + std::to_string(c) + " left reset " + std::to_string(watch.releases[size_t(c)]) +
+               " times in a fault-free run");
   }
   for (const auto &f : h.failures()) failures.push_back(f);
 }
