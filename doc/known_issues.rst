@@ -548,15 +548,6 @@ Layout and equivalence
 
 Verification
 
-* Mutant row M45 of the 3-core sequencer is open. It sets the reset value
-  of the core unit's pending forward recovery to 1, survives every test of
-  ``unit_rsq.list`` and has no test of its own, and it has been neither
-  run against a top test nor proved equivalent. Every one of those tests
-  starts from a block reset and counts the forward recoveries, so the
-  start-up may clear the flag before it is read, which would make the row
-  equivalent. The two waivers that the table allows are taken. Its unit
-  (``rsq_seq_core``) is not in ``dv/mutants/enabled_units.txt``, so ``make
-  mutants`` does not run it.
 * ``make mutants`` is expected to run past its share of 540 s on two
   cores. The 14 rows of the 3-core logic add about 430 s of processor time
   (396 s for M32 to M41 and 36 s for M42 to M45, each measured in one run

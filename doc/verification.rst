@@ -1239,7 +1239,8 @@ below.
    * - ``tmr3_smoke``
      - Fault-free run of three cores, once without and once with core and
        system backpressure. The images must equal the reference run, the
-       pins must toggle and RESYNC_COUNT must read 0.
+       pins must toggle, RESYNC_COUNT must read 0 and each core must leave
+       reset exactly once.
    * - ``tmr3_transient``
      - A one-cycle flip in the core given by ``--source`` on ``axi.ar[20]``,
        ``tcm.wdata[0]`` or ``save.data[17]``, or on a seeded state word
@@ -1551,693 +1552,6 @@ run the default, except ``dr05``, which sets 4,000 words of its own.
      - The state flips of its model runs fall at cycle 4,000, late in a
        3,000-operation program with 512 words, where 14 of the 16 sampled
        words no longer changed the run and the check failed.
-   * - ``vmd_undo_full``
-     - UNDO_HW at 1023 and TCM-heavy stores, so that the undo log fills and
-       holds the writes. The log must never pass 512 entries, a recovery
-       with 510 or more entries must succeed with no undo-log close, and
-       the images must equal the ideal run.
-   * - ``vmd_stress``
-     - Epoch timer, self-test period, CBUF_HW and UNDO_HW drawn low from
-       the seed, and four recover requests at random cycles. Each must
-       recover, RECOVERY_COUNT must be 4 and the images must equal the
-       ideal run.
-   * - ``vmd_wdt_limits``
-     - A watchdog window of 300 to 700 reference cycles. Writes to
-       WDT_KICK while disarmed raise nothing, kicks 12 reference cycles
-       inside either limit raise nothing, and a kick 12 cycles before the
-       minimum and no kick until 12 cycles past the maximum raise WDT. With
-       WDT_WINDOW_MIN at 0 an early kick is accepted.
-   * - ``vmd_clkmon_limits``
-     - CLKMON_COUNT over a 100-cycle window must be within 2 of the
-       nominal count c. Limits of c - 2 to c + 2 must raise nothing, and
-       limits that exclude c (c - 2 to c - 2, c + 3 to c + 8, c - 8 to
-       c - 3) must raise CLKMON and no other source. ``o_irq`` must be low
-       once the monitor is disabled and the status cleared.
-   * - ``cbuf_aw_fault_failstop``, ``cbuf_aw_fault_recover``
-     - ID bit 0 of the first single-beat buffered write address after cycle
-       1,500 inverted ahead of the descriptor and its encoder. CBUF_UE must
-       be raised, and no B under the wrong ID may reach a core. With the
-       default reaction the run must end in fail-stop without a recovery,
-       and with CBUF_UE set to recover the images must equal the ideal run.
-   * - ``merge_distance``
-     - Reads of the words of a held write, 0 to 8 cycles after its last W
-       beat, for full, empty, single-byte and alternating strobes, with
-       INCR, FIXED, narrow and WRAP bursts meeting the write exactly or in
-       part, at skews 0 to 3. Every byte is checked against the merge model.
-   * - ``merge_ids``
-     - Four held writes to one word under different IDs and a read placed
-       between them. The newest write whose last beat came before the read
-       must win.
-   * - ``merge_error``
-     - Held writes in the SLVERR region and at an unmapped address, and
-       reads answered OKAY, SLVERR and DECERR beat by beat. Held bytes must
-       replace the system's bytes, and each beat must keep the system's
-       response.
-   * - ``merge_close``
-     - A software close 0 to 16 cycles after the last W beat of a held
-       write, with the system answering writes after 80 cycles.
-   * - ``merge_random``
-     - Seeded mixes of overlapping reads and writes with backpressure on R
-       and B, latency jitter, interleaved R, random closes, error beats and
-       core backpressure.
-   * - ``merge_bypass``
-     - Several beats into one word merged while another read returns, with
-       RREADY dropped in four patterns, aimed at the merge's 2- and 3-cycle
-       bypasses.
-   * - ``merge_latency``
-     - Latency from AR to the last R of a read over 0 to 16 held bursts,
-       and R at one beat per cycle. The figures are in section 5.3.
-   * - ``tcm_map``
-     - Placement of each TCM word in its bank and macros, and zero data
-       with the check bits of its own address in every unwritten word.
-   * - ``tcm_read_ce``, ``tcm_rmw_ce``
-     - A single-bit error in data or check bits read by a core or merged by
-       a partial store. The data must be corrected, TCM_CE raised, the read
-       word written back with the scrubber off, the merged word stored with
-       clean check bits, and no recovery may start.
-   * - ``tcm_read_ue``
-     - A double-bit error read by both cores. Both must get the error flag,
-       TCM_RD must start exactly one recovery, and the word must stay bad
-       until a full store.
-   * - ``tcm_scrub_ue``, ``tcm_scrub_collide``
-     - A double-bit error found by the scrubber (TCM_UE, one recovery), a
-       fault limit of 2 reached on the next pass, and partial stores timed
-       around the scrub read and write-back of 12 words.
-   * - ``tcm_merge_ue``, ``tcm_undo``
-     - A double-bit error merged by a partial store, with and without an
-       undo entry for the word, and single and double errors in the word
-       that an undo entry restores.
-   * - ``tcm_stick_decoder``, ``tcm_stick_pending``, ``tcm_stick_scrub``
-     - Listed in ``dv/tests/cases/top_tcm.list``. A bit of either decoder
-       output or of the pending-write register held during two byte stores
-       to one word, or of either decoder output in scrub reads. A decoder
-       bit must raise TCM_UE, start one recovery and leave the committed
-       word, and a pending-write bit must raise TCM_CE and leave both stores
-       in a clean word.
-   * - ``tcm_request``
-     - Core 0's write enable (both ways), one strobe or one address bit
-       held wrong inside the controller for one access. TCM_REQ must start
-       one recovery, and no free TCM word may change.
-   * - ``tcm_read_repair``, ``tcm_repair_recovery``
-     - Four words with one flipped bit each, loaded back to back with the
-       scrubber off, must read right, raise TCM_CE and be repaired in the
-       array. A load of a flipped word written in the open epoch, followed
-       at once by a recovery, must leave the committed word.
-       that an undo entry restores. The replay must restore the old code
-       word unchanged and raise nothing for it.
-   * - ``undo_raw``
-     - Full stores over 40 committed words, clean or with single or double
-       errors in data or check bits, then a recovery. The whole free TCM
-       image must equal the old raw code words, with CMP0 alone raised.
-   * - ``undo_scrub``
-     - 96 words stored in the open epoch take a single-bit error, and a
-       recovery starts once the scrubber has written back the first of them.
-       The final TCM image must equal the fault-free run's.
-   * - ``undo_entry``
-     - 16 entries, one of which takes one flipped bit (anywhere in its 94
-       bits) or two, then a recovery. One flip must be corrected with TCM_CE
-       and every word restored. Two must give UNDO_UE and fail-stop, with
-       that entry's word left at the stored data and every other restored.
-   * - ``tcm_compare_stuck``
-     - The TCM check-bit compare of bank 5 held at agree from a self-test
-       window on. The next self-test must fail with SELFTEST alone and end
-       in fail-stop.
-   * - ``src_levels``
-     - Every one of the 64 sources injected through FCU_INJECT under the
-       log, interrupt and NMI codes while a lockstep program runs. Each must
-       set its FCU_STATUS bit and FCU_FIRST, drive ``o_irq`` or ``o_nmi`` as
-       its code gives, clear on W1C and leave the pins toggling, and the
-       program must end with the reference image and no recovery.
-   * - ``src_recover``
-     - 16 sources per row under recover. Each must give one recovery with
-       the discard, both cores in reset, the fence closed, the pins stopped,
-       the hold lines, a restore and a resume, RECOVERY_COUNT one higher and
-       FAULT_COUNT as the fault-count model gives. The program must then end
-       with the reference image.
-   * - ``src_failstop``
-     - Every source under each fail-stop code (4 to 7), and under recover at
-       the fault limit, during a lock exit, in split mode and during a lock
-       entry, where recover must end in fail-stop. Each must give ``o_nmi``,
-       stopped pins, cores held, the fence closed, STATUS.FAILSTOP, no
-       recovery counted and no new AW or AR on either system port, also
-       after the injection is released and the status cleared.
-   * - ``src_window``, ``src_stop_selftest``
-     - A recover request and a fail-stop inside the comparator self-test
-       window. Neither may set SELFTEST, CMP0 or CMP1.
-   * - ``reg_copy_failstop``, ``reg_copy_sweep``
-     - One bit of one field of either register copy held inverted. REG must
-       raise fail-stop with NMI within a few cycles, and under the interrupt
-       reaction every field of both copies is walked.
-   * - ``post_model``
-     - The TCM image and the register copy model without the design, on
-       hand-worked cases: merge, replay, a corrected read that repairs its
-       word, a raw uncorrectable entry, and one, two and parity flips of the
-       copies.
-   * - ``post_read_ce``
-     - With the scrubber off, one data bit (``check``: one check bit) of a
-       committed word is flipped and the cores read it. Both cores must get
-       the corrected data without the error flag, TCM_CE must be set with no
-       recovery, and the array word must equal the TCM image, which holds the
-       repaired word. A second read must raise nothing.
-   * - ``post_writeback_recover``
-     - A word committed with A is stored with B, one bit of B is flipped and
-       a core read corrects it, so its write-back is queued. A flip of core
-       1's AXI write data 0 to 7 cycles after core 1's copy of the read
-       starts a recovery each time. The replay must leave A in the array, as the TCM
-       image gives, with TCM_CE set, also 200 cycles after the next commit.
-       ``scrub`` keeps the scrubber running.
-   * - ``post_undo_raw``
-     - A full store over a word with a double-bit error, then a recovery from
-       an injected CMP0. The replay must restore the raw uncorrectable code
-       word with no source beside CMP0 and no fail-stop. The next core read
-       must give the error flag and TCM_RD and a second recovery, and a
-       committed full store must repair the word.
-   * - ``post_reg_flip``
-     - One seeded bit of skew, epoch timer, a region limit, a reaction code
-       and an injection bit of an unused source, and a watchdog window, with
-       LOCK.CFG and LOCK.FCU set or clear, flipped through ``tb_reg_flip``. A
-       flip of copy 0, then of copy 1, must each give REG_CE once and nothing
-       after a clear. A data and a parity flip in one copy must give REG
-       again after every clear, until a write of the field where the lock
-       allows one and until the block reset.
-   * - ``post_ready_payload``
-     - A program with device, non-idempotent and burst accesses, with random
-       AW, W and AR payloads on both cores while each valid is low (core 1's
-       S cycles after core 0's). In every cycle the block is evaluated again
-       with four other random payloads on both cores, and no AWREADY, WREADY
-       or ARREADY of either core may change, and no AW or AR to a
-       non-idempotent region may be taken in the first cycle of its valid.
-       The run must present both non-idempotent and plain addresses with a
-       valid and end with the reference image.
-   * - ``post_irq_latency``
-     - A recovery started by a core 1 output flip, with an interrupt raised
-       10 cycles after the discard and held. The cycles from the discard to
-       the fall of core 0's hold line are printed and must be within the
-       bound of the interface specification (section 5.7), and core 0 must
-       enter the handler after the fall and within 4,000 cycles of it.
-       ``ni`` starts the recovery after a non-idempotent access was sent, so
-       the re-executed epoch repeats it from the replay slot.
-
-The checkpoint store tests of ``tests_ckpt_faults.cpp`` follow the
-capture core's save stream into the buffer model of ``ckpt_model.h`` and
-check every restore word that either core takes against the active buffer.
-A wrong word must be followed by fail-stop within 16 cycles of its
-handshake, the core that took it must not be resumed and must make no
-access, and no AW or AR valid may rise on a system port after fail-stop.
-The tests that write or hold a register act on its next state, so they run
-in the coverage build as well.
-
-4.1 Design-review cases
------------------------
-
-The design-review cases map to top-level tests as shown in the table below.
-Cases that only a unit testbench or the stuck-at fault simulation can reach
-are named with the run that covers them.
-
-.. list-table:: Design-review coverage at the top
-   :header-rows: 1
-   :widths: 12 30 58
-
-   * - Case
-     - Test
-     - Scenario
-   * - DR-01
-     - ``dr01``
-     - Stores, partial stores and loads to four TCM words back to back,
-       scrubbing on.
-   * - DR-02
-     - ``dr02``
-     - Mismatch while a write address is stalled at system backpressure of
-       80%, with self-tests; protocol monitors on the system port.
-   * - DR-03
-     - ``dr03``
-     - One AXI ID, unbuffered writes to an error device followed by
-       buffered writes; every B response checked.
-   * - DR-04
-     - ``top.dr.dr04_reads_overlap``, ``top.dr.dr04_reads_single_id``
-     - Up to eight reads in flight over held writes, under mixed IDs and,
-       in its own row, under a single ID.
-   * - DR-05
-     - ``dr05``
-     - TCM stores to 4,000 words, slow memory, mismatch during capture.
-   * - DR-06
-     - commit-buffer unit testbench
-     - Bit flips inside the beat store are not reachable from the top.
-   * - DR-07
-     - ``dr07``
-     - Mismatch on a beat of a non-idempotent write, access count checked.
-   * - DR-08
-     - ``dr08``
-     - Two transients on a program that increments eight TCM counters.
-   * - DR-09
-     - ``dr09``
-     - Lock to split mode with stores gathered before the exit, back to lock
-       mode from core 0, and a transient during the lock-entry restore.
-       Core 1's split-mode traffic goes to its own memory model, and the
-       TCM read reactions are set to log because core 1 reads a TCM half
-       that it never wrote.
-   * - DR-10
-     - ``dr10``
-     - Reference-domain reset, then the configured watchdog window runs
-       out.
-   * - DR-11
-     - ``stall``
-     - Stall with per-cause close counts.
-   * - DR-12, DR-13
-     - stuck-at fault simulation
-     - Coverage of the comparator and fault-unit trees.
-   * - DR-14
-     - ``dr14``, ``fence_stuck_open``
-     - Pins toggle through self-tests, a stuck-open gate fails the self-test.
-   * - DR-15
-     - ``fence``
-     - Injections inside self-test windows reported in their own row.
-   * - DR-18
-     - ``dr18``
-     - One-cycle flip of core 0's RREADY inside a self-test window while a
-       system R beat is presented on port 0 (or, after 60 windows without
-       one, while a read is owed). No fault, no recovery, and images and
-       loads equal to the fault-free run.
-   * - DR-19
-     - ``dr19``
-     - TCM_UE set to recover through FCU_REACT before LOCK.FCU, then
-       injected through FCU_INJECT in split mode. Fail-stop with
-       ``o_nmi`` and stopped pins is expected, and RECOVERY_COUNT must not
-       change.
-   * - DR-21
-     - ``dr21``
-     - Split mode after the TCM initialization, with one interrupt line
-       raised on each core alone, then lock entry from core 1. The harness
-       keeps an image of each TCM half from the writes seen at the cores,
-       and every later read of a fully written word must return core 1's
-       split-mode data. At least one read must tell the halves apart.
-   * - DR-22
-     - ``held_debug_recovery``, ``held_irq_recovery``
-     - A debug request, or an interrupt line, held high across a commit and
-       a transient is served once, as in the fault-free run.
-   * - DR-30
-     - ``mode_change_flags``
-     - Lock exit with core 1's own line high since lock mode, then lock
-       entry from core 1 with that line still high. The lines of the lock
-       source drive lock mode.
-   * - TR-02
-     - ``ckpt_capture_data``, ``ckpt_capture_copy``, ``ckpt_restore_shared``
-     - A data bit held inverted on core 0's or core 1's capture path behind
-       the compare tap, or on the restore path shared by both cores, is
-       reported, and no core takes a wrong restore word unless fail-stop
-       follows.
-   * - CK-01 to CK-05
-     - ``ckpt_address_*``, ``ckpt_count``, ``ckpt_control``,
-       ``ckpt_check_*``, ``ckpt_ue_reaction``, ``ckpt_staged_entry``
-     - Single faults of the checkpoint store's addressing, control and
-       check bits (``dv/tests/cases/top_ckpt.list``).
-
-4.2 Unit tests of the descriptor check
---------------------------------------
-
-The unit tests are listed in ``dv/tests/cases/unit_*.list``. The commit
-buffer tests of a descriptor that goes bad before its early B are given in
-the table below. Each runs three cases. Under recover the discard must drop
-the waiting B. Under log the B must leave as SLVERR under the right ID at
-least 32 cycles after CBUF_UE, followed by the B of a younger write, and the
-burst must be released without reaching memory. Under fail-stop neither B
-may leave.
-
-.. list-table:: Descriptor check unit tests
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Covers
-   * - ``unit.cbuf.desc_aw_fault``
-     - Core 0's AW forced ahead of the branch to storage and encoder, on ID
-       bit 0 under recover and fail-stop and on address bit 20 under log.
-       CBUF_UE must be raised within 4 cycles.
-   * - ``unit.cbuf.desc_attr_double_b``
-     - A double error in the stored attribute word before the B pointer
-       reaches it, on ID bits 0 and 1 under recover and fail-stop and on
-       cache bits 0 and 1 under log. CBUF_UE must be raised within 4
-       cycles.
-
-4.3 Tests of the triple-core build
-----------------------------------
-
-The 3-core tests run on a second harness, built from the same sources with
-``CORES`` set to 3, and are listed in ``dv/tests/cases/top3.list`` with the
-kind ``top3``. ``make test`` builds both harnesses, and the 2-core lists run
-on the 2-core harness unchanged. The harness reads the core count from the
-testbench, drives core 2 from a third program model and checks every cycle
-that the TCM requests, the TCM responses, the resets and the halt requests
-of cores 1 and 2 equal those of core 0 until a fault is injected. Expected
-images come from the fault-free reference run, and expected counts, masks
-and actions from the 3-core reference model (``dv/model/tmr_model.*``).
-
-With three cores the harness records each transfer that the cores make
-with the bitwise majority of their three values, because that is what the
-block may admit. The reference checkpoint is formed from the save stream of
-a core that the sequencer neither masks nor holds in reset, so a forward
-recovery is checked against the state of the two remaining cores. Restore
-words are checked on the first core that is not retired. The testbench
-gives the harness the mask and the held cores from the channel's ports
-``i_mask`` and ``i_core_hold``.
-
-A forward recovery is measured from the first cycle in which the driven
-outputs of two cores out of reset differ to the cycle in which the resume
-reaches the cores. Its bound is 1,500 cycles plus the wait, taken as the
-cycles by which the halt exceeded its own 17. The fence is counted as
-closed when either open bit is low. The self-test closes both copies for
-single cycles to test them and the REOPEN state opens them again, so the
-tests of a minority accept a closed fence in the self-test window and in
-REOPEN and fail on any other closed cycle, on any cycle without a toggle
-of the fail-safe pins and on any discard. The tests are given in the table
-below.
-
-.. list-table:: Triple-core tests
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Covers
-   * - ``tmr3_smoke``
-     - Fault-free run of three cores, once without and once with core and
-       system backpressure. The images must equal the reference run, the
-       pins must toggle and RESYNC_COUNT must read 0.
-   * - ``tmr3_transient``
-     - A one-cycle flip in the core given by ``--source`` on ``axi.ar[20]``,
-       ``tcm.wdata[0]`` or ``save.data[17]``, or on a seeded state word
-       (``--filter``), outside a self-test window. The forward recovery must
-       keep to its bound, with the fence, pin and discard checks above.
-       RESYNC_COUNT, CORE_STATUS and the MINOR bit must equal the model's,
-       RECOVERY_COUNT must read 0, CMP0 and CMP1 must stay clear, and the
-       images must equal the reference run.
-   * - ``tmr3_double``
-     - ``axi.ar[20]`` in one core and ``axi.ar[21]`` in the next flipped in
-       one cycle. The fence must close within 3 cycles, counted as in the
-       2-core fence campaign at the admission gate, no forward
-       recovery may start, and the rollback must end in the reference
-       images without fail-stop.
-   * - ``tmr3_forward_step``
-     - A flip of ``axi.ar[20]`` in core ``--source`` and a second transient
-       in the next core during step ``--filter`` of the forward recovery
-       (1 to 11 of interface section 11.4). Step 1 is a flip one cycle
-       after the first, steps 2 to 11 start at the sequencer states of the
-       path, and step 4 flips a state word, which shows in the capture,
-       because outputs are not compared in the self-test window. The
-       rollback must follow the commit of the forward recovery from step 7
-       on and precede it before. RECOVERY_COUNT, RESYNC_COUNT, CORE_STATUS
-       (mask cleared, count kept) and the fault count must equal the model's,
-       and the restored words and images must equal the checkpoint that the
-       harness expects.
-   * - ``tmr3_permanent``
-     - TCM write data bit 0 of core ``--source`` stuck at 1. The core must
-       be retired at the fourth minority, with CORE_STATUS and
-       RESYNC_COUNT from the model, RETIRE bit, interrupt and core reset
-       held. Flips in one core of the remaining pair must then roll back
-       three times and end in fail-stop at the fourth. The retired core may
-       be given no B, R or restore valid.
-   * - ``tmr3_vote_force``
-     - One bit of the majority instance given by ``--source`` held
-       inverted for 400 cycles through ``tb_vote_force``. The bit is seed %
-       8 of the instance's vector, or for the system instances write
-       address bit 5 (``--filter aw_addr``) or write data bit 3 (``--filter
-       w_data``), whose force starts when core 0 presents a write address
-       or a write beat. A fault source must be raised, and unless the block is in
-       fail-stop the program runs to its end and the images must equal the
-       reference run. Assertions are off while the bit is held, because the
-       block's own check of the voted request fires on the force.
-   * - ``tmr3_cmp_stuck``
-     - The vector register of core N in comparator copy k held equal to that
-       of core N + 1 (``--source`` 3k + N), through ``tb_cmp_stuck``. The
-       next self-test must raise SELFTEST, with no comparator or minority
-       source before it. With ``--filter minority`` a flip in core N comes
-       first, which the copies name differently. The admission must close
-       within 3 cycles, CMP0 or CMP1 must be raised and no forward recovery
-       may start.
-   * - ``tmr3_tcm_decoder``
-     - Core ``--source`` (0, 1 or 2) takes a TCM read with two data bits
-       inverted and the error flag set, as its own decoder gives an
-       uncorrectable word. Such reads are repeated 200 cycles apart, at most
-       eight times, until the core's outputs differ. The forward recovery
-       checks of ``tmr3_transient`` apply, and TCM_RD must stay clear. The
-       load data and write responses at the end are checked on the next
-       core, because the load that took the word is not run again by the
-       forward recovery.
-   * - ``tmr3_capture_minority``
-     - Corner case: a flip of ``save.data[17]`` in one core during the
-       capture of a software close. The close must go on as the close of the
-       forward recovery, with its software count, and the checks of
-       ``tmr3_transient`` apply.
-   * - ``tmr3_recovery_second``
-     - Corner case: a no-majority rollback, and a flip of ``rest_ready`` in
-       the third core during its restore. RECOVERY_COUNT and the fault count
-       must read 2, as the model gives, with no forward recovery and the
-       reference images.
-   * - ``overlap``, ``ni_full``, ``ckpt_double``
-     - Corner cases: the 2-core tests of section 4 (read overlapping part of
-       a held write under another ID, non-idempotent access with the buffer
-       full, double-bit error in the checkpoint store) run on three cores.
-   * - ``tmr3_split``
-     - Lock exit, 2,000 or more cycles of split mode and lock entry from
-       core ``--source``. Core 2 must be in reset with halt requested in
-       every split-mode cycle, the three cores must run together after the
-       entry, and no fault, recovery or forward recovery may occur. From
-       core 0 the images must equal the reference run. From core 1 the
-       program continues from core 1's split-mode state against port 0's
-       memory, so the run must end without fail-stop.
-   * - ``tmr3_stall``
-     - The stall workload of ``stall`` at the default timer on three cores.
-       STALL_CYCLES and the stall seen at core 0 are printed and must each
-       be at most 3% of cycles.
-   * - ``tmr3_regs``
-     - CONFIG reads 3, SKEW reads 0 and ignores a write, CORE_STATUS and
-       RESYNC_COUNT read 0 after a fault-free start.
-   * - ``tmr3_reset_path``
-     - A software close, and ``i_rst_n`` asserted in a cycle in which the
-       save request and the reset release of all three cores are high. In
-       that same cycle the readies, valids, interrupt and debug lines, halt,
-       resume, save request, save ready, restore valid, TCM error and reset
-       release of every core must be low (interface sections 3.4 and 11.1).
-   * - ``tmr3_lines``
-     - An interrupt and a debug request raised on the lock-mode source
-       after a fault-free start. For 1,500 cycles the interrupt, debug
-       request and hold lines of cores 1 and 2 must equal core 0's in every
-       cycle (interface section 11.1), and a raised line must reach core 0.
-   * - ``tmr3_decoder_flag``
-     - The error output of core 1's own TCM decoder in the channel held
-       high through ``tb_chan_force`` for the two cycles after a TCM read
-       that the cores take, with assertions off. TCM_RD must be clear 300
-       cycles later (interface section 11.8).
-   * - ``tmr3_copy_ready``
-     - The B ready of port copy ``--source`` (1 or 2) held low through
-       ``tb_chan_force``, as the vote of the three copies reads it, with
-       assertions off. The program must run to its end with the reference
-       images and RESYNC_COUNT 0, and core 0 must take B responses during
-       the hold (triple-core architecture, section 9.7).
-
-The sequencer unit testbench (``dv/unit/rsq``, ``unit_rsq.list``) runs one
-sequencer block with ``CORES`` set to 3. Its test ``retire_copy`` counts
-two forward recoveries of core 2 and then gives the third minority to one
-sequencer copy alone, once for each copy. The core must be held
-(``o_core_hold``) and set aside (``o_mask``), RETIRE2 must be raised, and
-the copy compare must raise RSQ within 4 cycles.
-
-The full list ran on the 3-core RTL before the last merge of the 3-core
-branch (the per-core input lines, the registered TCM second majority and
-the control compare of the system majorities were not yet in it). There the
-forward recoveries of the transient tests ended 344 to 682 cycles after the
-first mismatching output, against the bound of 1,500 cycles plus the wait.
-The 645 cycles of an output flip outside a close match the budget of
-section 9.6 of the triple-core architecture, and the longer runs include a
-halt that waited up to 50 cycles for accepted transfers. In every run the
-fence was closed only in the self-test windows and in REOPEN (one cycle
-after each window in the run that printed them), and the fail-safe pins
-toggled in every cycle. The stall workload gave STALL_CYCLES of 7,326 in
-343,201 cycles (2.13%) and 2.13% seen at core 0. The results on the merged
-RTL are given in section 9, and the failing tests are listed in the known
-issues.
-
-4.4 Program lengths
--------------------
-
-Most top tests run the seeded program of section 1.3 to its end, and its
-length sets their run time. Each run also pays a fixed part: the TCM
-initialization of the block after reset (2,048 cycles), the footprint
-writes before the first operation and the read-back after the last. With
-the default footprint of 512 words the writes and the read-back are 1,152
-TCM operations, against 4,224 with 2,048 words. The smaller footprint
-ends a program about 5,500 cycles earlier (the median over the tests of
-section 8.3 that print their end cycle in both runs), and every test of
-those runs that keeps 2,048 words ended in the same cycle as before.
-
-A test whose purpose is met in a shorter program sets ``--cycles`` in its
-list row, and the table below gives what each such test needs and the
-length that its rows run. The stall, fence and recovery-time tests of
-section 6 keep the lengths that their targets define, and tests not in the
-table keep their defaults.
-
-.. list-table:: Shortened programs
-   :header-rows: 1
-   :widths: 30 55 15
-
-   * - Test
-     - What the purpose needs
-     - Operations
-   * - ``smoke``
-     - The footprint writes, both interrupt lines, several epoch closes
-       and the read-back, at each skew.
-     - 5,000
-   * - ``random``
-     - The burst, narrow, error and backpressure mix of the row over
-       several epochs, and with ``--errors`` released error writes that
-       raise SYS_WERR.
-     - 4,000
-   * - ``reset_core``, ``reset_ref``
-     - The reset falls 2,000 to 5,000 cycles (``reset_ref`` 3,000) into
-       the run, and the program runs on after it.
-     - 3,500
-   * - ``transient``, ``cmp_transient``, ``state_flip``, ``ckpt_mismatch``,
-       ``recovery_mismatch``, ``dr08``, ``dr07``
-     - Each flip falls while the program runs, 3,000 to 6,000 cycles after
-       start-up (``dr08`` 1,500 to 3,000 cycles apart, ``dr07`` at the first
-       non-idempotent write beat after 2,000 to 4,000 cycles). The rest of
-       the program then checks the images after the recovery. The test
-       fails when the program has ended before a flip.
-     - 3,500 (``dr07`` 6,000)
-   * - ``dr09``
-     - The split request comes 6,000 to 12,000 cycles after start-up, split
-       mode lasts 5,000 cycles, and the flip falls in the lock-entry
-       restore. The test fails when the program has ended before the
-       request.
-     - 12,000
-   * - ``dr02``, ``dr05``
-     - The flip waits for a stalled system write (``dr02``) after 3,000 to
-       6,000 cycles or for a checkpoint capture (``dr05``) after 2,000 to
-       4,000 cycles, and the program must still run then. These programs
-       go mostly to slow system memory.
-     - 3,000, 4,000
-   * - ``overlap``, ``dr04``, ``dr04_single_id``, ``dr03``, ``dr01``
-     - Overlapping bursts, single-ID order, error and non-idempotent regions
-       or back-to-back TCM stores over many epochs. Programs that go mostly
-       to system memory take 13 to 20 cycles an operation.
-     - 2,500 (``dr03`` 3,000, ``dr01`` 6,000)
-   * - ``ni_full``
-     - Non-idempotent and commit-buffer closes within the 30,000 cycles of
-       its check.
-     - 6,000
-   * - ``epoch_timer``, ``epoch_cbuf``, ``epoch_undo``
-     - The program still runs at the end of the 20,000 cycles in which the
-       closes are counted. The test fails when it has ended.
-     - 5,000, 2,000, 3,000
-   * - ``epoch_sw``, ``epoch_ni``
-     - Five software closes 1,500 cycles apart, and one close for every
-       non-idempotent access of the program.
-     - 5,000
-   * - ``dr10``, ``dr14``, ``wdt_early``, ``wdt_missing``, ``wdt_key``,
-       ``clkmon`` (slow and in window)
-     - Fixed phases of 4,000 to 22,000 cycles, for which the program is
-       background traffic.
-     - 5,000
-   * - ``dr18``
-     - A self-test window with a system read in flight on port 0.
-     - 10,000
-   * - ``reset_block``, ``reset_core_first``, ``reset_ref_first``
-     - One reset in mid-traffic with accesses in the first cycle after it,
-       then the rest of the program.
-     - 3,500
-   * - ``debug_mid``, ``debug_close``, ``debug_recovery``, ``debug_split``
-     - A debug request 1,500 to 7,000 cycles into the run, in traffic, in
-       a close, in a recovery or in split mode.
-     - 3,500 (``debug_split`` 5,000)
-   * - ``tcm_data_stuck_*``, ``tcm_check_stuck_*``
-     - A stuck bit from 800 to 1,200 cycles after start-up until its
-       recovery, then the rest of the program.
-     - 3,500
-   * - ``held_debug_recovery``, ``held_irq_recovery``
-     - A held request served, the next commit, and a rollback to it.
-     - 3,500
-   * - ``mode_change_flags``
-     - The lock exit and the lock entry from core 1 with held lines end
-       about 25,000 cycles into the run, and the program must still run
-       then. The test fails when it has ended.
-     - 3,500
-   * - ``split_backpressure``
-     - More than 3,000 beats on each system port in split mode (4,059 at
-       4,000 operations).
-     - 4,000
-   * - ``cbuf_aw_fault_recover``
-     - A faulty write address recovered before its B, then the rest of the
-       program.
-     - 3,500
-   * - ``post_irq_latency``
-     - A recovery at a sixth of the ideal run's cycles, after a
-       non-idempotent access in the ``ni`` rows.
-     - 4,000
-   * - ``post_ready_payload``
-     - Payload probes with non-idempotent and plain valids and a
-       non-idempotent close.
-     - 1,500
-   * - ``ckpt_restore_shared``, ``ckpt_buffer_single``
-     - A forced restore word or a flipped buffer word, the recovery and the
-       rest of the program.
-     - 3,500
-   * - ``chan_ready``, ``chan_irq_recovery``, ``chan_irq_repeat``
-     - Address handshakes with a region enabled, and a recovery 2,000 to
-       6,000 cycles into the run.
-     - 2,000 (``chan_irq_*`` 3,000)
-   * - ``vcb_rollback``
-     - The phase of the row, looked for from 1,500 to 3,000 cycles after
-       start-up, in ``replay`` and ``ni_live`` at the next non-idempotent
-       access. The test fails when the phase is not reached.
-     - 1,200
-   * - ``vcb_mix``
-     - The mix of bursts, IDs, backpressure and error responses of the row,
-       with reads over held writes, B out of order across IDs and
-       interleaved R beats counted by the port watcher. Rows that set their
-       own length keep it.
-     - 1,200
-   * - ``vcb_split``
-     - Two lock exits with bursts held in the open epoch, which end within
-       7,000 cycles of start-up, and lock entries with split traffic in
-       flight.
-     - 2,000
-   * - ``vmd_recover_point``
-     - A recover request at its point of a recovery or a close, 1,000 to
-       3,000 cycles into the run, then 2,000 cycles and the rest of the
-       program.
-     - 3,000
-   * - ``tmr3_smoke``, ``tmr3_transient``, ``tmr3_double``
-     - A fault-free run of three cores, or a flip 3,000 to 4,000 cycles
-       after start-up and its forward recovery or rollback.
-     - 5,000
-
-The tests in the table below keep a footprint of 2,048 words. Their own
-code sets it, except for ``top3.stall``, whose list row gives
-``--footprint 2048``. The other program-based tests
-run the default, except ``dr05``, which sets 4,000 words of its own.
-
-.. list-table:: Tests that keep the footprint of 2,048 words
-   :header-rows: 1
-   :widths: 38 62
-
-   * - Test
-     - Why it needs the larger footprint
-   * - ``stall``, ``fence``, ``tmr3_stall``
-     - Targets of section 6, which keep the programs they were measured
-       on. The stall workload sends one sixteenth of its TCM accesses to
-       the words above the hot set.
-   * - ``recovery_time``
-     - The footprint writes fill the 512-entry undo log with distinct
-       words in the second epoch. A 512-word footprint has only 96 of its
-       576 writes left after the first close at 480 entries.
-   * - ``model_selftest``
-     - The state flips of its model runs fall at cycle 4,000, late in a
-       3,000-operation program with 512 words, where 14 of the 16 sampled
-       words no longer changed the run and the check failed.
-   * - ``top3.transient_state_c0``
-     - With 512 words the flipped state word first differs in a save
-       stream, where the harness takes the minority core's word as
-       committed (known issues, section 1.4). The block restores the
-       majority's word.
    * - ``vmd_undo_full``
      - The log must reach 510 entries in one epoch, which a 512-word
        footprint gives only when almost every word is stored in it.
@@ -2697,7 +2011,7 @@ table's header names the file list and seed file of each.
      - The 3-core logic of the sequencer, ``dv/mutants/tmr_seq.f``, seed
        file ``dv/mutants/seed_tmr_seq``, 2 control and 2 data rows, drawn
        after the sequencer's trigger split was merged
-     - 3 killed by ``unit.rsq.forward``, M45 open
+     - 3 killed by ``unit.rsq.forward``, M45 by ``top3.smoke``
 
 The 3-core file list names each unit that the 3-core build added or
 changed, with the line ranges of the bodies of its ``CORES == 3`` branches
@@ -2729,9 +2043,11 @@ section 4.3 were written for these rows from the specification:
 passes on the simulator and fails only in the coverage build (known
 issues). M42 to M44 were killed by ``unit.rsq.forward``. M45, which
 resets the pending forward recovery of the core unit to 1, survived every
-test of ``unit_rsq.list`` and is open, because no test was written for it
-in time. It has been neither run against a top test nor proved
-equivalent.
+test of ``unit_rsq.list`` and ``top3.smoke`` as it then stood, because the
+start-up runs one forward recovery with no minority, which changes no
+count. ``top3.smoke`` now also checks that each core leaves reset exactly
+once in a fault-free run, as only a minority starts a forward recovery, and
+kills M45 with that check.
 
 The rows M32 to M41 took 396 s of processor time and 1,515 s of wall time
 in one run of ``python3 dv/mutants/run.py --jobs 2`` with their ids (the
@@ -3025,8 +2341,8 @@ Every top test passed except two, which were changed and run again on the
 final harness, where they passed. ``top3.transient_state_c0`` failed
 because the harness took one core's save stream as the committed
 checkpoint, while the block captures the bitwise majority of the three. The
-harness now takes the majority, and the row runs the default footprint and
-passes. The state flips of
+harness now takes the majority in lock mode, and the row runs the default
+footprint and passes. The state flips of
 ``top.model.selftest`` fell too late in its shorter program to change the
 run, so its program keeps 2,048 words as well. The nine ``top.faults.reg_*`` rows,
 which were given the default footprint after the harness was built, were

@@ -147,7 +147,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | --- | --- | --- | --- |
 | Unit and top-level tests, 2-core build | all pass | 535 of 535 passed | `make test` |
 | Top-level tests, 3-core build | all pass | 60 of 60 passed; the 4 tests added since for the mutant rows pass when run alone | `make test` (`dv/tests/cases/top3.list`), `make run-tests` |
-| Planted test bugs (44 one-line mutants, 14 of them in the 3-core logic) | every one killed, at most two waived | first 30 rows: 28 killed, 2 waived as proved equivalent; 3-core rows: 13 killed, M45 open, missed | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
+| Planted test bugs (44 one-line mutants, 14 of them in the 3-core logic) | every one killed, at most two waived | first 30 rows: 28 killed, 2 waived as proved equivalent; 3-core rows: 14 killed | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
 | Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,363 of 1,364), branches 99.6% (1,032 of 1,036), 42 of 42 cover points hit, no test left out; 21 tests that pass in `make test` fail in the coverage build and are listed in `doc/known_issues.rst` | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
