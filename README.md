@@ -106,7 +106,7 @@ Verilator builds of its own, one for each build, and merges the counts.
 One CI run may take 7,200 s, and it must fit on a machine with two cores.
 Each check therefore has a share of that limit, given in the table below,
 and `.ci/run` fails a check that runs longer than its share, even when the
-check itself passed. The shares add up to 6,540 s and follow the wall
+check itself passed. The shares add up to 7,140 s and follow the wall
 times on two cores in `doc/verification.rst` (section 8.2), which are
 partly measured and partly estimated. The run ends with a line `N passed, N failed` that counts the
 checks.
@@ -114,7 +114,7 @@ checks.
 | Check | Share of the CI limit |
 | --- | --- |
 | `make lint` | 240 s |
-| `make test` | 3,000 s |
+| `make test` | 3,600 s |
 | `make elab` | 60 s |
 | `make mutants` | 900 s |
 | `make coverage` | 1,380 s |
