@@ -109,10 +109,6 @@ and are not fixed.
 
 Program lengths of the top tests
 
-* The coverage figures of ``make coverage`` were measured with the program
-  lengths that the lists had before section 4.4 of the verification plan
-  shortened them, and have not been measured again. Fewer operations may
-  leave lines or branches that only the longer programs reached.
 * Every core-domain reset starts the TCM initialization of 2,048 cycles,
   which the ``src_failstop`` rows pay once for each of their 16 sources.
   These rows were not shortened.
@@ -548,49 +544,15 @@ Layout and equivalence
 
 Verification
 
-* ``make mutants`` is expected to run past its share of 540 s on two
-  cores. The 14 rows of the 3-core logic add about 430 s of processor time
-  (396 s for M32 to M41 and 36 s for M42 to M45, each measured in one run
-  of ``dv/mutants/run.py`` with the row ids), which with the 807 s of the
-  30 earlier rows comes to about 620 s on two cores. Most of it is the
-  build of the 3-core harness, once for the compiler cache and once for
-  each of the seven mutants of 3-core tests.
-* Until the 3-core force points took the core count from the wrapper's
-  parameter, the Verilator build of the 3-core harness gave the channel a
-  2-bit hold and mask input and left out every 3-core force point, so core
-  2 was never held or set aside in the channel. The coverage figures
-  measured before that change include such runs and have not been measured
-  again.
-* The top tests run twice in CI, on the simulator in ``make test`` and on
-  the Verilator builds of both harnesses in ``make coverage``, because the
-  simulator builds no coverage counters. In the 8-core run the two harness
-  builds took 397 s and 338 s of processor time, and the unit testbench of
-  the comparator alone 497 s.
-* CI does not fit its limit on a machine with two cores. A clean-clone run
-  of ``.ci/run`` on 8 cores with nothing else running took 112 s for lint,
-  1,092 s for test (7,332 s of processor time), 4 s for elab, 151 s for
-  mutants (807 s), 759 s for coverage (3,775 s), 214 s for formal
-  (1,251 s) and 246 s for stuck-at (1,239 s), 43 minutes in all against
-  the half hour aimed at. Its 14,520 s of processor time come to about 121
-  minutes on two cores, against 90 aimed at and the 7,200-s limit of one
-  run, so a run on a 2-core machine is expected to fail. A run pinned to two cores of an earlier
-  commit, while the other six cores were busy, took 178 s for lint and
-  3,606 s for test (7,054 s of processor time), over that check's share.
-  The top tests on the simulator and the coverage build's two harness
-  builds and runs take most of it.
-* On two cores of the shared machine at a load average of 30 to 39,
-  ``make coverage JOBS=2`` took 3,935 s (3,501 s of processor time), over
-  its 1,380-s share. The compiler cache for the unit builds and the
-  longest-first order take about 290 s of processor time off it, far less
-  than it needs. In ``make formal JOBS=2`` under the same load,
-  ``vote_one_free`` reached its 900-s wall-clock timeout after 27.5 s of
-  processor time, so the target failed after 4,387 s (1,093 s of
-  processor time) on a machine that busy (``doc/verification.rst``,
-  section 8.2).
-* ``dv/tests/cases/times.tsv`` holds the run times of the top tests on the
-  Verilator build, about a sixth of their times on the simulator. The order
-  of the tests is still longest first, but the tests added since have no
-  entry and start before all others.
+* CI on two cores misses the 90 minutes aimed at. A clean-clone run of
+  commit ``4c5ffca`` pinned to two cores took 110 min 40 s, within
+  the 7,200-s limit of one run, with 3,505 s for ``make test``
+  (``doc/verification.rst``, section 8.2). The later commits add the rows
+  of M45 and a few short tests, which were not timed on two cores. The top
+  tests on the simulator take half of the run, and ``make coverage`` runs
+  them again on Verilator. The 30 minutes aimed at on eight cores were not
+  measured, because this machine has six. A 4-core run of commit
+  ``f53bce4`` took 58 min 36 s, with every check passed.
 * Verilator gives continuous assignments no line points, so the line figure
   overstates how much of files such as ``hwd_dcls.sv`` is exercised. Toggle
   and expression coverage are not measured.
