@@ -46,10 +46,12 @@ module hwd_cmp
   // alarm register.
   localparam int TREE_PIPE_LEVEL = 5;
 
-  // Three cores add three checked steps at step 16, and the fence steps from
-  // there on move by three
+  // Three cores change the loads from step 13 on and add verdict steps,
+  // and the fence steps move into the longer test
   localparam bit TRIPLE = (CORES == 3);
-  localparam int STEPS = TRIPLE ? 27 : 24;
+  localparam int TRIPLE_STEPS = 38;
+  localparam int TRIPLE_SPAN = 2 ** $clog2(TRIPLE_STEPS);
+  localparam int STEPS = TRIPLE ? TRIPLE_STEPS : 24;
   localparam int STEP_W = $clog2(STEPS);
   localparam int STEP_SPAN = 2 ** STEP_W;
   localparam logic [STEP_W-1:0] FIRST_STEP = '0;
@@ -88,6 +90,20 @@ module hwd_cmp
     logic                   verdict;   // bank verdicts checked
     logic                   differ;    // every bank expected to differ
   } step_t;
+
+  // Verdict columns of a 3-core step. Mask, flip and split go with the load
+  // like invert, and minor is checked with the names.
+  typedef struct packed {
+    logic [1:0][VOTE_W-1:0] mask;   // cores set aside in place of i_mask
+    logic [1:0]             flip;   // alarm word sent with both rails inverted
+    logic [1:0]             split;  // each inverted core on its own third of the leaves
+    logic [1:0][VOTE_W-1:0] minor;  // minority expected from the verdict stage
+  } vote_t;
+
+  typedef struct packed {
+    step_t step;
+    vote_t vote;
+  } triple_step_t;
 
   // verilog_format: off
   // Rows past the last step are reached only from an upset step register
@@ -131,45 +147,73 @@ module hwd_cmp
   };
 
   // With three cores a ZEROS or ONES load names core 1 in one copy only, so
-  // both no-majority words are non-code. Steps 13 to 15 invert core s in copy
-  // 0 and core s + 1 in copy 1, which are named in the inserted steps 16 to
-  // 18, and the fence steps from 16 on come three steps later.
-  localparam step_t TRIPLE_SCHEDULE[STEP_SPAN] = '{
-      //    load             invert             error  name               reopen stop   cl op pr a      b      vd df
-      0:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
-      1:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
-      2:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
-      3:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
-      4:  '{'{CODE,  ZEROS}, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 1, 1, 8'h00, 8'h00, 0, 0},
-      5:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 1, 1, 8'hff, 8'hff, 0, 0},
-      6:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 1, 1, 8'h01, 8'h00, 0, 0},
-      7:  '{'{ZEROS, CODE }, '{3'b000, 3'b000}, 2'b11, '{3'b000, 3'b010}, 2'b00, 2'b00, 0, 0, 1, 8'h00, 8'h02, 1, 0},
-      8:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b01, 2'b00, 0, 0, 1, 8'h04, 8'h00, 1, 0},
-      9:  '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 1, 8'h00, 8'h08, 1, 1},
-      10: '{'{CODE,  ONES }, '{3'b000, 3'b000}, 2'b11, '{3'b010, 3'b000}, 2'b00, 2'b00, 0, 0, 1, 8'h10, 8'h00, 1, 1},
-      11: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b10, 2'b00, 0, 0, 1, 8'h00, 8'h20, 1, 1},
-      12: '{'{ONES,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 1, 8'h40, 8'h00, 1, 1},
-      13: '{'{CODE,  CODE }, '{3'b010, 3'b001}, 2'b11, '{3'b000, 3'b010}, 2'b00, 2'b00, 0, 0, 1, 8'h00, 8'h80, 1, 1},
-      14: '{'{CODE,  CODE }, '{3'b100, 3'b010}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 1, 1},
-      15: '{'{CODE,  CODE }, '{3'b001, 3'b100}, 2'b11, '{3'b010, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 1, 1},
-      16: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b11, '{3'b010, 3'b001}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 1, 1},
-      17: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b11, '{3'b100, 3'b010}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
-      18: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b11, '{3'b001, 3'b100}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
-      19: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
-      20: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b01, 0, 0, 0, 8'h00, 8'h01, 0, 0},
-      21: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
-      22: '{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b10, 0, 0, 0, 8'h00, 8'h01, 0, 0},
-      23: '{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
-      24: '{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 1, 1, 0, 8'h00, 8'h01, 0, 0},
-      25: '{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
-      26: '{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0},
-      default: PAST_END
+  // both no-majority words are non-code. Steps 13 and 15 name core 0 in copy
+  // 0 and core 2 in copy 1 alone, so the copies disagree on one core.
+  //
+  // From step 16 every load inverts the same cores in both copies. Cores 0
+  // and 2 are inverted in three code phases each, which gives every majority
+  // leaf both values of every core. A minority sets its core aside for the
+  // next verdict, and a mask sets a core aside in one copy only, so that one
+  // alarm word is non-code while the other is a code word in steps 20, 22,
+  // 24 and 26, each behind a reopen. The vote columns follow the step
+  // columns as mask, flip, split and minor.
+  localparam triple_step_t TRIPLE_PAST_END = '{PAST_END, '0};
+
+  localparam triple_step_t TRIPLE_SCHEDULE[TRIPLE_SPAN] = '{
+      //    load               invert             error  name               reopen stop   cl op pr a      b      vd df     mask               flip   split  minor
+      0:  '{'{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      1:  '{'{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b01, 2'b00, '{3'b000, 3'b000}}},
+      2:  '{'{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b10, 2'b00, '{3'b000, 3'b000}}},
+      3:  '{'{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      4:  '{'{'{CODE,  ZEROS}, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 1, 1, 8'h00, 8'h00, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      5:  '{'{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 1, 1, 8'hff, 8'hff, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      6:  '{'{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 1, 1, 8'h01, 8'h00, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      7:  '{'{'{ZEROS, CODE }, '{3'b000, 3'b000}, 2'b11, '{3'b000, 3'b010}, 2'b00, 2'b00, 0, 0, 1, 8'h00, 8'h02, 1, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      8:  '{'{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b01, 2'b00, 0, 0, 1, 8'h04, 8'h00, 1, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      9:  '{'{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 1, 8'h00, 8'h08, 1, 1}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      10: '{'{'{CODE,  ONES }, '{3'b000, 3'b000}, 2'b11, '{3'b010, 3'b000}, 2'b00, 2'b00, 0, 0, 1, 8'h10, 8'h00, 1, 1}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      11: '{'{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b10, 2'b00, 0, 0, 1, 8'h00, 8'h20, 1, 1}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      12: '{'{'{ONES,  CODE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 1, 8'h40, 8'h00, 1, 1}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      13: '{'{'{CODE,  CODE }, '{3'b000, 3'b001}, 2'b11, '{3'b000, 3'b010}, 2'b00, 2'b00, 0, 0, 1, 8'h00, 8'h80, 1, 1}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      14: '{'{'{CODE,  CODE }, '{3'b001, 3'b001}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 1, 1}, '{'{3'b000, 3'b100}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      15: '{'{'{CODE,  CODE }, '{3'b100, 3'b000}, 2'b11, '{3'b010, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 1, 1}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      16: '{'{'{CODE,  CODE }, '{3'b001, 3'b001}, 2'b11, '{3'b000, 3'b001}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 1, 1}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      17: '{'{'{CODE,  CODE }, '{3'b010, 3'b010}, 2'b01, '{3'b001, 3'b001}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b010, 3'b000}, 2'b00, 2'b00, '{3'b001, 3'b000}}},
+      18: '{'{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b11, '{3'b100, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      19: '{'{'{CODE,  CODE }, '{3'b100, 3'b100}, 2'b00, '{3'b001, 3'b001}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b010}, 2'b01, 2'b00, '{3'b001, 3'b001}}},
+      20: '{'{'{CODE,  CODE }, '{3'b100, 3'b100}, 2'b01, '{3'b010, 3'b010}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      21: '{'{'{CODE,  CODE }, '{3'b100, 3'b100}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b001, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      22: '{'{'{CODE,  CODE }, '{3'b010, 3'b010}, 2'b01, '{3'b100, 3'b100}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b100, 3'b000}}},
+      23: '{'{'{CODE,  CODE }, '{3'b001, 3'b001}, 2'b00, '{3'b100, 3'b100}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b001}, 2'b10, 2'b00, '{3'b000, 3'b100}}},
+      24: '{'{'{CODE,  CODE }, '{3'b100, 3'b100}, 2'b10, '{3'b100, 3'b100}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      25: '{'{'{CODE,  CODE }, '{3'b100, 3'b100}, 2'b00, '{3'b010, 3'b010}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b010, 3'b010}}},
+      26: '{'{'{CODE,  CODE }, '{3'b010, 3'b010}, 2'b10, '{3'b001, 3'b001}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      27: '{'{'{CODE,  CODE }, '{3'b010, 3'b010}, 2'b00, '{3'b100, 3'b100}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b100, 3'b100}}},
+      28: '{'{'{CODE,  CODE }, '{3'b011, 3'b011}, 2'b00, '{3'b100, 3'b100}, 2'b00, 2'b01, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b11, '{3'b000, 3'b000}}},
+      29: '{'{'{CODE,  CODE }, '{3'b101, 3'b101}, 2'b00, '{3'b010, 3'b010}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b11, '{3'b010, 3'b010}}},
+      30: '{'{'{CODE,  CODE }, '{3'b110, 3'b110}, 2'b00, '{3'b010, 3'b010}, 2'b00, 2'b10, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b11, '{3'b000, 3'b000}}},
+      31: '{'{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b11, '{3'b011, 3'b011}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      32: '{'{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b11, '{3'b101, 3'b101}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      33: '{'{'{CODE,  CODE }, '{3'b000, 3'b000}, 2'b11, '{3'b110, 3'b110}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      34: '{'{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b11, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      35: '{'{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 1, 1, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      36: '{'{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      37: '{'{'{LIVE,  LIVE }, '{3'b000, 3'b000}, 2'b00, '{3'b000, 3'b000}, 2'b00, 2'b00, 0, 0, 0, 8'h00, 8'h01, 0, 0}, '{'{3'b000, 3'b000}, 2'b00, 2'b00, '{3'b000, 3'b000}}},
+      default: TRIPLE_PAST_END
   };
   // verilog_format: on
 
-  localparam step_t SCHEDULE[STEP_SPAN] = TRIPLE ? TRIPLE_SCHEDULE : PAIR_SCHEDULE;
-
   localparam column_table_t COLUMN = leaf_columns(CMP_W);
+
+  function automatic logic [CMP_W-1:0] third(int core);
+    logic [CMP_W-1:0] leaves;
+    for (int leaf = 0; leaf < CMP_W; leaf++) begin
+      leaves[leaf] = (leaf % VOTE_W) == core;
+    end
+    return leaves;
+  endfunction
+
+  localparam logic [CMP_W-1:0] THIRDS[VOTE_W] = '{third(0), third(1), third(2)};
 
   function automatic logic [CMP_W-1:0] code_pattern(logic [PHASE_W-1:0] phase);
     logic [CMP_W-1:0] pattern;
@@ -232,7 +276,11 @@ module hwd_cmp
   // Loads and checks of the current step
   step_t row;
 
-  assign row = SCHEDULE[step_r];
+  if (TRIPLE) begin : g_triple_row
+    assign row = TRIPLE_SCHEDULE[step_r].step;
+  end else begin : g_pair_row
+    assign row = PAIR_SCHEDULE[step_r];
+  end
 
   // --------------------------------------------------------------------------
   // Alarm mask after an abort
@@ -266,10 +314,12 @@ module hwd_cmp
   // Input selection
   // --------------------------------------------------------------------------
   // Each copy loads its own vectors, so one alarm word can be non-code while
-  // the other is a code word.
+  // the other is a code word. A core's inversion covers the leaves in its
+  // reach, which is every leaf but in a split step of the 3-core test.
   logic             complement_load[2];
   logic [CMP_W-1:0] in_a           [2];
   logic [CMP_W-1:0] in_b           [2];
+  logic [CMP_W-1:0] reach          [2] [VOTE_W];
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_select
     assign complement_load[copy] = (row.load[copy] == ZEROS) | (row.load[copy] == ONES);
@@ -281,8 +331,8 @@ module hwd_cmp
         in_a[copy] = {CMP_W{row.load[copy] == ONES}};
         in_b[copy] = ~in_a[copy];
       end else if (busy_r && row.load[copy] == CODE) begin
-        in_a[copy] = CODE_PATTERN[step_r[PHASE_W-1:0]] ^ {CMP_W{row.invert[copy][0]}};
-        in_b[copy] = CODE_PATTERN[step_r[PHASE_W-1:0]] ^ {CMP_W{row.invert[copy][1]}};
+        in_a[copy] = CODE_PATTERN[step_r[PHASE_W-1:0]] ^ ({CMP_W{row.invert[copy][0]}} & reach[copy][0]);
+        in_b[copy] = CODE_PATTERN[step_r[PHASE_W-1:0]] ^ ({CMP_W{row.invert[copy][1]}} & reach[copy][1]);
       end
     end
   end
@@ -355,11 +405,18 @@ module hwd_cmp
   // --------------------------------------------------------------------------
   // Pair or triple
   // --------------------------------------------------------------------------
-  tr_t               alarm_nxt[2];
-  logic [VOTE_W-1:0] minor    [2];
-  logic [VOTE_W-1:0] name     [2];
+  tr_t               alarm_nxt   [2];
+  logic [VOTE_W-1:0] minor       [2];
+  logic [VOTE_W-1:0] name        [2];
+  logic [VOTE_W-1:0] expect_minor[2];
 
   if (!TRIPLE) begin : g_pair
+    for (genvar copy = 0; copy < 2; copy++) begin : g_reach
+      for (genvar core = 0; core < VOTE_W; core++) begin : g_reach_core
+        assign reach[copy][core] = '1;
+      end
+    end
+
     assign copy0_ref    = copy0_b_r;
     assign copy1_ref_n  = copy1_b_n_r;
     assign alarm_nxt[0] = root[0];
@@ -368,7 +425,24 @@ module hwd_cmp
     assign minor[1]     = '0;
     assign name[0]      = '0;
     assign name[1]      = '0;
+    assign expect_minor = '{default: '0};
   end else begin : g_triple
+    vote_t vote_row;
+
+    assign vote_row = TRIPLE_SCHEDULE[step_r].vote;
+
+    for (genvar copy = 0; copy < 2; copy++) begin : g_expect
+      assign expect_minor[copy] = vote_row.minor[copy];
+    end
+
+    // Split steps give core k the leaves whose index is k modulo 3, so every
+    // inverted core differs from the majority on leaves of its own
+    for (genvar copy = 0; copy < 2; copy++) begin : g_reach
+      for (genvar core = 0; core < VOTE_W; core++) begin : g_reach_core
+        assign reach[copy][core] = vote_row.split[copy] ? THIRDS[core] : '1;
+      end
+    end
+
     // Core 2's load. It follows core 0 in the complementary steps, so that
     // core 1 is the one named there.
     logic [CMP_W-1:0] in_c[2];
@@ -379,7 +453,7 @@ module hwd_cmp
         if (busy_r && complement_load[copy]) begin
           in_c[copy] = {CMP_W{row.load[copy] == ONES}};
         end else if (busy_r && row.load[copy] == CODE) begin
-          in_c[copy] = CODE_PATTERN[step_r[PHASE_W-1:0]] ^ {CMP_W{row.invert[copy][2]}};
+          in_c[copy] = CODE_PATTERN[step_r[PHASE_W-1:0]] ^ ({CMP_W{row.invert[copy][2]}} & reach[copy][2]);
         end
       end
     end
@@ -456,6 +530,38 @@ module hwd_cmp
       );
     end
 
+    // Verdict controls of a test load, two cycles behind the load as its
+    // words are. The test mask stands in for the sequencer's mask, so that a
+    // retired core does not change the verdicts that the test expects.
+    typedef struct packed {
+      logic              test;
+      logic              flip;
+      logic [VOTE_W-1:0] mask;
+    } vote_ctl_t;
+
+    vote_ctl_t              ctl_load [2];
+    vote_ctl_t              ctl_reg  [2];
+    vote_ctl_t              ctl_vote [2];
+    logic      [VOTE_W-1:0] vote_mask[2];
+
+    for (genvar copy = 0; copy < 2; copy++) begin : g_vote_ctl
+      assign ctl_load[copy].test = busy_r & (row.load[copy] != LIVE);
+      assign ctl_load[copy].flip = busy_r & vote_row.flip[copy];
+      assign ctl_load[copy].mask = vote_row.mask[copy];
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          ctl_reg[copy]  <= '0;
+          ctl_vote[copy] <= '0;
+        end else begin
+          ctl_reg[copy]  <= ctl_load[copy];
+          ctl_vote[copy] <= ctl_reg[copy];
+        end
+      end
+
+      assign vote_mask[copy] = ctl_vote[copy].test ? ctl_vote[copy].mask : i_mask[copy];
+    end
+
     // Verdict of each copy, from the words of both copies. The copy sets
     // aside the core it has just named for the one cycle before the
     // sequencer mask holds it.
@@ -479,7 +585,7 @@ module hwd_cmp
         assign name_other[core] = word[1-copy][core].t ~^ word[1-copy][core].f;
       end
 
-      assign set_aside = i_mask[copy] | minor_r;
+      assign set_aside = vote_mask[copy] | minor_r;
       assign outside = name_own & ~set_aside;
       assign disagree = name_own != name_other;
       assign several = (name_own[0] & name_own[1]) | (name_own[0] & name_own[2]) |
@@ -496,7 +602,8 @@ module hwd_cmp
         end
       end
 
-      assign alarm_nxt[copy] = '{t: ~no_major, f: 1'b0};
+      // A flipped word inverts both rails, which keeps its code state
+      assign alarm_nxt[copy] = '{t: ~no_major ^ ctl_vote[copy].flip, f: ctl_vote[copy].flip};
       assign minor[copy]     = minor_r;
       assign name[copy]      = name_r;
     end
@@ -546,6 +653,7 @@ module hwd_cmp
   logic expect_code[2];
   logic alarm_miss [2];
   logic name_miss  [2];
+  logic minor_miss [2];
   logic check;
   logic gate_open;
   logic gate_miss;
@@ -562,7 +670,8 @@ module hwd_cmp
     assign alarm_code[copy]  = o_alarm[copy].t ^ o_alarm[copy].f;
     assign expect_code[copy] = ~row.error[copy];
     assign alarm_miss[copy]  = check & (alarm_code[copy] ^ expect_code[copy]);
-    assign name_miss[copy]   = check & ((name[copy] != row.name[copy]) | (minor[copy] != '0));
+    assign name_miss[copy]   = check & (name[copy] != row.name[copy]);
+    assign minor_miss[copy]  = check & (minor[copy] != expect_minor[copy]);
   end
 
   // Both probes must follow the expected fence state in every gate step
@@ -572,7 +681,8 @@ module hwd_cmp
 
   // Every bank must give the verdict of its pair
   assign check_miss = busy_r & row.verdict & (i_check_diff != {TCM_BANKS{row.differ}});
-  assign miss = alarm_miss[0] | alarm_miss[1] | name_miss[0] | name_miss[1] | gate_miss | check_miss;
+  assign miss = alarm_miss[0] | alarm_miss[1] | name_miss[0] | name_miss[1] | minor_miss[0] |
+      minor_miss[1] | gate_miss | check_miss;
 
   always_comb begin
     fail_nxt   = fail_r | miss;
@@ -670,12 +780,24 @@ module hwd_cmp
         && minor[0] == '0 && minor[1] == '0);
 
     for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+      logic flipped;
+      logic test_load;
+
+      assign flipped   = g_triple.ctl_vote[copy].flip;
+      assign test_load = g_triple.ctl_vote[copy].test;
+
       a_minor_one_hot :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(minor[copy]));
 
       a_minor_passes :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          minor[copy] != '0 |-> alarm_r[copy] == TR_OK);
+          minor[copy] != '0 |-> alarm_r[copy].t != alarm_r[copy].f);
+
+      a_flip_in_test :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) alarm_r[copy].f |-> $past(flipped));
+
+      a_test_mask_in_window :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) test_load |-> $past(busy_r, 2));
 
       a_minor_names_own :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
