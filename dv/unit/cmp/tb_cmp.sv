@@ -1999,7 +1999,7 @@ module tb_cmp;
   // --------------------------------------------------------------------------
   // Comparator with three cores
   // --------------------------------------------------------------------------
-  localparam int TMR_TEST_LENGTH = 27;
+  localparam int TMR_TEST_LENGTH = 38;
 
   task automatic reopen_fence3();
     reopen3 = '{default: 1'b1};
@@ -2266,7 +2266,7 @@ module tb_cmp;
         fail("minority reported from a test load");
       end
       length++;
-      if (length > TEST_LENGTH_MAX) begin
+      if (length > TMR_TEST_LENGTH + CMP_LAT) begin
         fail("3-core self-test did not finish");
       end
       tick();
@@ -2400,6 +2400,61 @@ module tb_cmp;
     end
   endtask
 
+  // Verdict stage lines that only the minority, set-aside, split and
+  // one-copy steps of the test reach
+  localparam int VOTE_LINES = 3;
+  string VOTE_LINE_NAME[VOTE_LINES] = '{
+      "minority register held at 0",
+      "test mask held at 0",
+      "two-name decode held at 0"
+  };
+
+  task automatic hold_vote_line(int copy, int line);
+    case ({copy[0], line[1:0]})
+      3'b000: force u_cmp3.g_triple.g_verdict[0].minor_r = '0;
+      3'b001: force u_cmp3.g_triple.vote_mask[0] = '0;
+      3'b010: force u_cmp3.g_triple.g_verdict[0].several = 1'b0;
+      3'b100: force u_cmp3.g_triple.g_verdict[1].minor_r = '0;
+      3'b101: force u_cmp3.g_triple.vote_mask[1] = '0;
+      3'b110: force u_cmp3.g_triple.g_verdict[1].several = 1'b0;
+      default: fail("no such verdict line");
+    endcase
+  endtask
+
+  task automatic free_vote_line(int copy, int line);
+    case ({copy[0], line[1:0]})
+      3'b000: release u_cmp3.g_triple.g_verdict[0].minor_r;
+      3'b001: release u_cmp3.g_triple.vote_mask[0];
+      3'b010: release u_cmp3.g_triple.g_verdict[0].several;
+      3'b100: release u_cmp3.g_triple.g_verdict[1].minor_r;
+      3'b101: release u_cmp3.g_triple.vote_mask[1];
+      3'b110: release u_cmp3.g_triple.g_verdict[1].several;
+      default: fail("no such verdict line");
+    endcase
+  endtask
+
+  // Each held line fails the test, with the sequencer's mask at 0 and at
+  // core 0. The mask is applied after the forced line is released.
+  task automatic test_tmr_selftest_vote_stuck();
+    logic [2:0] masks[2] = '{3'b000, 3'b001};
+    foreach (masks[index]) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        for (int line = 0; line < VOTE_LINES; line++) begin
+          $assertoff(0, tb_cmp.u_cmp3.g_triple_check);
+          apply_reset();
+          mask3 = '{default: masks[index]};
+          hold_vote_line(copy, line);
+          expect_failed_test3($sformatf("%s in copy %0d, mask %b", VOTE_LINE_NAME[line], copy,
+                                        masks[index]));
+          free_vote_line(copy, line);
+          ticks(CMP_LAT);
+          $asserton(0, tb_cmp.u_cmp3.g_triple_check);
+          expect_passed_test3($sformatf("the %s was released", VOTE_LINE_NAME[line]));
+        end
+      end
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -2462,6 +2517,7 @@ module tb_cmp;
       "tmr_selftest_tree_stuck": test_tmr_selftest_tree_stuck();
       "tmr_selftest_major_stuck": test_tmr_selftest_major_stuck();
       "tmr_cell_cover":       test_tmr_cell_cover();
+      "tmr_selftest_vote_stuck": test_tmr_selftest_vote_stuck();
       default:                fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d cycles, %0d model checks", test_name, cycle, checks);
