@@ -33,13 +33,14 @@ gates stuckat_cmp3 $out/cmp3.v
 # ----------------------------------------------------------------------------
 # Verdict stage of copy 0, cut at the words of both copies
 # ----------------------------------------------------------------------------
-# The alarm register of the copy takes the inverted no-majority flag and a
-# constant f rail, so the flag is the observation point in its place.
+# The alarm register of the copy takes the no-majority flag, with both rails
+# inverted in the flipped test steps, so the flag is the observation point
+# in its place. The cut is also at the core mask after the test mask select.
 yosys read_slang -D SYNTHESIS -G CORES=3 {*}$rtl rtl/hwd_cmp.sv --top hwd_cmp
 yosys rename hwd_cmp stuckat_verdict
 yosys proc
 yosys flatten
-yosys expose -input w:g_triple.word
+yosys expose -input w:g_triple.word w:g_triple.vote_mask
 yosys expose w:g_triple.g_verdict?0?.no_major w:g_triple.g_verdict?0?.name_r w:g_triple.g_verdict?0?.minor_r
 yosys delete -output w:o_*
 yosys delete w:g_triple.g_verdict?0?.no_major w:g_triple.g_verdict?0?.name_r w:g_triple.g_verdict?0?.minor_r %u %u %ci* %n

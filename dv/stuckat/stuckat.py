@@ -277,7 +277,7 @@ class Trace:
                 self.hold.append(dict(zip(HOLD_FIELDS, words[2:])))
             elif words[0] == 'cmp3' and len(words) == 7:
                 self.cmp3.append((int(words[2]), int(words[3]), words[4], words[5], words[6]))
-            elif words[0] == 'vote' and len(words) == 7:
+            elif words[0] == 'vote' and len(words) == 2 + len(VOTE_FIELDS):
                 self.vote.append(dict(zip(VOTE_FIELDS, words[2:])))
             elif line == 'trace: test passed':
                 passed = True
@@ -307,8 +307,9 @@ COPIES = ('select_r', 'check_inv_r', 'gate_r', 'gate_inv_r')
 HOLD_FIELDS = ('pair', 'line_error', 'swept_r', 'stop_check_r', 'root_error_r')
 
 # Verdict stage of copy 0 with three cores: the test's check, the words of
-# both copies (copy 0 first, core 0 first, t then f) and the stage's state
-VOTE_FIELDS = ('check', 'word', 'name_r', 'minor_r', 'no_major')
+# both copies (copy 0 first, core 0 first, t then f), the stage's state and
+# the core mask that the stage reads
+VOTE_FIELDS = ('check', 'word', 'name_r', 'minor_r', 'no_major', 'mask')
 
 
 def vector_bits(name, text):
@@ -512,11 +513,13 @@ class Verdict(Structure):
             netlist.index[f'port {name}'] = ports[name]
         self.outputs = self.flag + [f'port {name}' for name in self.state]
         words = sum(1 for node in netlist.circuit.io_nodes if node.name.startswith('g_triple.word['))
-        masks = sum(1 for node in netlist.circuit.io_nodes if node.name.startswith('i_mask['))
+        masks = sum(1 for node in netlist.circuit.io_nodes if node.name.startswith('g_triple.vote_mask['))
         if not trace.vote:
             raise RuntimeError('trace: no verdict stage lines, the trace was run for two cores')
         if any(len(entry['word']) != words for entry in trace.vote):
             raise RuntimeError(f'trace words are not {words} bits wide as in the netlist')
+        if masks != 6:
+            raise RuntimeError(f'verdict stage netlist has {masks} core mask bits, expected 6')
         self.words, self.masks = words, masks
 
         # The test window and one cycle before it, for the alarm of its first
@@ -526,7 +529,7 @@ class Verdict(Structure):
         cycles = trace.vote[first:last + 1]
         state = {f'{stage}{name}[{2 - position}]': int(bit) for name in VOTE_STATE
                  for position, bit in enumerate(cycles[0][name])}
-        self.test = [self.frame([entry['word']], [0], state if step == 0 else None)
+        self.test = [self.frame([entry['word']], [int(entry['mask'], 2)], state if step == 0 else None)
                      for step, entry in enumerate(cycles)]
         self.checked = [entry['check'] == '1' for entry in cycles]
         out = self.netlist.run(self.test, self.outputs)
@@ -562,7 +565,7 @@ class Verdict(Structure):
             for bit, value in vector_bits('g_triple.word', word).items():
                 values.setdefault(bit, []).append(value)
         for bit in range(self.masks):
-            values[f'i_mask[{bit}]'] = [(mask << (self.masks // 2) >> bit) & 1 for mask in masks]
+            values[f'g_triple.vote_mask[{bit}]'] = [(mask << (self.masks // 2) >> bit) & 1 for mask in masks]
         if state:
             values.update({name: [bit] * len(words) for name, bit in state.items()})
         return self.netlist.frame(values, len(words))

@@ -390,8 +390,9 @@ module tb_trace #(
           $write("%b%b", u_cmp.g_triple.word[copy][core].t, u_cmp.g_triple.word[copy][core].f);
         end
       end
-      $write(" %b %b %b\n", u_cmp.g_triple.g_verdict[0].name_r,
-             u_cmp.g_triple.g_verdict[0].minor_r, u_cmp.g_triple.g_verdict[0].no_major);
+      $write(" %b %b %b %b\n", u_cmp.g_triple.g_verdict[0].name_r,
+             u_cmp.g_triple.g_verdict[0].minor_r, u_cmp.g_triple.g_verdict[0].no_major,
+             u_cmp.g_triple.vote_mask[0]);
     end
   end
 
