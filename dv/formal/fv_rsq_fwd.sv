@@ -10,7 +10,7 @@ module fv_rsq_fwd
     parameter int QUIET_MAX = 4,
     parameter int CAP_MAX   = 261,
     parameter int REST_MAX  = 261,
-    parameter int TEST_MAX  = 27,
+    parameter int TEST_MAX  = 38,
     parameter int AGE_W     = 10
 ) (
     input logic i_clk,
@@ -355,15 +355,17 @@ module fv_rsq_fwd
   assign half2    = (kind == 3'd6) && second;
   assign selftest = (kind == 3'd2);
 
-  // The capture and the restore outlast wait_cnt_r, which stops at 31, so
-  // their cycles are counted by the neighbour model's waits
+  // The capture, the restore and the self-test outlast wait_cnt_r, which
+  // stops at 31, so their cycles are counted by the neighbour model's waits
   int position;
   int cap_position;
   int rest_position;
+  int test_position;
 
   assign position      = int'(wait_cnt);
   assign cap_position  = cap_start ? 0 : int'(cap_age_r);
   assign rest_position = rest_start ? 0 : int'(rest_age_r);
+  assign test_position = (wait_cnt == '0) ? 0 : int'(test_age_r);
 
   function automatic int step_left(int after, int last, int cycle);
     return (cycle > last) ? BEYOND : after + last - cycle;
@@ -382,9 +384,9 @@ module fv_rsq_fwd
       ST_QUIESCE: remain = selftest ? step_left(AFTER_QUIETS, LAST_QUIET, position) :
                            first ? step_left(AFTER_QUIET1, LAST_QUIET, position) :
                            half2 ? step_left(AFTER_QUIET2, LAST_QUIET, position) : BEYOND;
-      ST_TEST:    remain = selftest ? step_left(AFTER_TESTS, LAST_TEST, position) :
-                           first ? step_left(AFTER_TEST1, LAST_TEST, position) :
-                           half2 ? step_left(AFTER_TEST2, LAST_TEST, position) : BEYOND;
+      ST_TEST:    remain = selftest ? step_left(AFTER_TESTS, LAST_TEST, test_position) :
+                           first ? step_left(AFTER_TEST1, LAST_TEST, test_position) :
+                           half2 ? step_left(AFTER_TEST2, LAST_TEST, test_position) : BEYOND;
       ST_REOPEN:  remain = selftest ? step_left(AFTER_REOPENS, LAST_REOPEN, position) :
                            first ? step_left(AFTER_REOPEN1, LAST_REOPEN, position) :
                            half2 ? step_left(AFTER_REOPEN2, LAST_REOPEN, position) : BEYOND;
@@ -438,7 +440,8 @@ module fv_rsq_fwd
   h_test_age :
   assert property (@(posedge i_clk)
       !i_rst_n || state != ST_TEST || wait_cnt == '0 ||
-      (test_wait_r && test_age_r == AGE_W'(wait_cnt)));
+      (test_wait_r && (wait_cnt == '1 ? test_age_r >= AGE_W'(wait_cnt) :
+                       test_age_r == AGE_W'(wait_cnt))));
 
   h_cap_age :
   assert property (@(posedge i_clk)
