@@ -231,6 +231,14 @@ module fv_vote
   assert property (@(posedge i_clk)
       !i_rst_n || (!u_cmp.busy_r && u_cmp.flush_r == '0 && !u_cmp.failed_r));
 
+  // No test load is in the verdict pipeline, so the stage reads the mask
+  h_vote_live :
+  assert property (@(posedge i_clk)
+      !i_rst_n || (!u_cmp.g_triple.ctl_reg[0].test && !u_cmp.g_triple.ctl_reg[1].test &&
+                   !u_cmp.g_triple.ctl_vote[0].test && !u_cmp.g_triple.ctl_vote[1].test &&
+                   !u_cmp.g_triple.ctl_reg[0].flip && !u_cmp.g_triple.ctl_reg[1].flip &&
+                   !u_cmp.g_triple.ctl_vote[0].flip && !u_cmp.g_triple.ctl_vote[1].flip));
+
   h_fence_copies :
   assert property (@(posedge i_clk) !i_rst_n || (u_fence.open0_r == !u_fence.shut1_r));
 
