@@ -339,6 +339,33 @@ above.
 Rows past the last step hold the values of a live step and are reached
 only from an upset step register.
 
+A row of ``TRIPLE_SCHEDULE`` adds the verdict columns of a 3-core step
+(``vote_t``), given in the following table. Mask, flip and split act on the
+load of the same row, as ``invert`` does, and ``minor`` is checked with
+``name``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``mask``
+     - 2 x 3
+     - Cores that each copy's verdict stage sets aside for this load, in
+       place of ``i_mask``
+   * - ``flip``
+     - 2 x 1
+     - Alarm word of each copy sent with both rails inverted
+   * - ``split``
+     - 2 x 1
+     - Each inverted core changed only on the leaves whose index is the
+       core number modulo 3
+   * - ``minor``
+     - 2 x 3
+     - Minority expected from each copy's verdict stage
+
 3.4 Fence gate
 --------------
 
@@ -810,71 +837,83 @@ The timing of one vector is given in the following table.
 3.8.1 Self-test with three cores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The self-test takes 27 cycles. Three steps are added in which copy 0
-inverts core s and copy 1 core s + 1 (mod 3), and the loads of section 3.3
-from step 13 on follow three steps later. The loads are given in the
-following table.
+The self-test takes 38 cycles. Steps 0 to 12 load as in section 3.3, with
+core 2 loading core 0's value. From step 13 on the loads drive the verdict
+stage through every row of its table, and the loads are live from step 34.
+The loads are given in the following table, where "both" means the same
+load in both copies.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 42 43
+   :widths: 12 44 44
 
    * - Step
-     - Copy 0 loads
-     - Copy 1 loads
-   * - 0 to 12
-     - as in section 3.3, with core 2 loading core 0's value
-     - as in section 3.3, with core 2 loading core 0's value
-   * - 13 + s (s = 0, 1, 2)
-     - code pattern of phase (step mod 4), core s inverted
-     - code pattern of phase (step mod 4), core s + 1 (mod 3) inverted
-   * - 16 to 22
-     - code pattern of phase (step mod 4)
-     - code pattern of phase (step mod 4)
-   * - 23 to 26
+     - Load (code pattern of phase step mod 4)
+     - Verdict expected three steps later
+   * - 13
+     - core 0 inverted in copy 0 only
+     - no majority, the copies disagree on core 0
+   * - 14
+     - core 0 inverted in both, copy 0 masks core 2
+     - no majority in copy 0, minority of core 0 in copy 1
+   * - 15
+     - core 2 inverted in copy 1 only
+     - no majority, the copies disagree on core 2
+   * - 16, 20, 22, 24, 26
+     - one core inverted in both (0, 2, 1, 2, 1)
+     - minority of that core, in copy 0 only at step 20, where copy 1
+       still sets core 2 aside
+   * - 17, 19, 21, 23
+     - one core inverted in both, with a mask in one copy
+     - no majority in one copy and a code word in the other
+   * - 25, 27
+     - the core of the minority just named inverted again
+     - pass, because the core is set aside
+   * - 18, 31 to 33
+     - code pattern only
+     - pass
+   * - 28, 29, 30
+     - two cores inverted in both, each on its own third of the leaves
+       (0 and 1, 0 and 2, 1 and 2)
+     - no majority, two cores named
+   * - 34 to 37
      - live vectors
-     - live vectors
+     - none checked after step 36
 
-The checks run from step 3 to step 25 and read the registered names of
-each copy together with the no-majority words. They are given in the
-following table.
+Cores 0 and 2 are inverted in three different code phases of each copy,
+and the ``ZEROS`` and ``ONES`` loads outvote core 1 at both values, so every
+majority leaf sees each core outvoted at both values. The test mask and the
+flip travel with the load through two registers (``ctl_reg``, ``ctl_vote``)
+and reach the verdict stage together with the words of that load. The test
+mask replaces ``i_mask`` only for test loads, so a masked or retired core
+does not change the verdicts of the test, and the live loads of steps 34 to
+37 meet ``i_mask`` again. A flipped alarm word has both rails inverted,
+which keeps its code state. Loads 1 and 2 flip the code words of copy 0 and
+copy 1 that the open steps 4 and 5 admit, and loads 19 and 23 flip the
+non-code word of copy 0 and copy 1.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 40 40
+The checks run from step 3 to step 36 and compare the no-majority words,
+the registered names and the minority of each copy with the row. The fence
+terms are placed so that the one-copy words reach an open fence. The reopen
+terms of steps 19, 21, 23, 25, 27, 29 and 34 are followed by the one-copy
+non-code words of steps 20, 22, 24 and 26, by the fail-stop pulses of steps
+28 (copy 0) and 30 (copy 1), and by the recover close of step 35, which is
+also an open step. ``o_gate_test`` is high from step 4 to step 36. The TCM
+check-bit pairs keep steps 4 to 13. ``o_minor`` is held at 0 from step 3 to
+step 36 and for 3 cycles after an abort, so a test minority never reaches
+the sequencer. The last test loads leave no minority behind, so the first
+live verdict sets no core aside.
 
-   * - Step
-     - Names of copy k
-     - No-majority words
-   * - 7, 13 (copy 0), 10, 15 (copy 1)
-     - core 1 in the copy that loaded the complement, none in the other
-     - both non-code, because the copies disagree
-   * - 16 + s
-     - the core that copy k inverted
-     - both non-code
-   * - all other steps
-     - none
-     - both code
+Note that every reopen step and fail-stop step carries code words in both
+copies, because a non-code word in a reopen step would keep the fence
+closed and hide the term that follows. The two-name steps fall where the
+fence is closed after the fail-stop of step 30.
 
-Each copy's minority must stay 0 in every checked step. ``o_minor`` is held
-at 0 from step 3 to step 25 and for 3 cycles after an abort, so that a
-fault which makes a test load look like an agreed minority does not reach
-the sequencer. The fence terms of section 3.3 from step 16 on move by
-three: the reopen of step 16 to step 19, the fail-stop pulses to steps 20
-and 22, the reopens of steps 18 and 20 to steps 21 and 23, and the recover
-close and its open step to step 24. ``o_gate_test`` is high from step 4 to
-step 25. The TCM check-bit pairs keep steps 4 to 13.
-
-Note that the added checks fall in steps 16 to 18, while the fence is
-closed after the non-code words of step 15 and before the reopen of step
-19. Non-code words in a reopen step would block the reopen and hide the
-fail-stop pulse that follows it.
-
-Across the added steps each majority sees every input in both the deciding
-and the outvoted position. A tree held at equal misses its inverted core,
-a majority bit held at either value names all three cores of that copy in
-a step where the pattern bit has the other value, and a verdict stage that
-hides a no majority leaves a code word where a non-code word is expected.
+A tree held at equal misses its inverted core, a majority bit held at
+either value names all three cores of that copy in a step where the bit
+has the other value, a verdict stage that hides a no majority leaves a code
+word where a non-code word is expected, and a lost set-aside, mask or
+two-name decode turns an expected pass or no majority into a minority.
 
 3.8.2 Verification with three cores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -908,7 +947,7 @@ listed in the following table, and all of them pass in the simulator.
      - A minority followed by a difference of the same core passes, and by
        a difference of another core gives a no majority
    * - ``tmr_selftest_pass``
-     - The self-test takes 27 cycles and passes with no mask and with each
+     - The self-test takes 38 cycles and passes with no mask and with each
        core masked, keeps the alarms toward the fault unit masked and no
        minority on ``o_minor``, and the verdicts are checked again after
        it
@@ -921,6 +960,10 @@ listed in the following table, and all of them pass in the simulator.
    * - ``tmr_cell_cover``
      - Every cell of the six trees sees all four code words during one
        self-test (2,274 cells)
+   * - ``tmr_selftest_vote_stuck``
+     - The minority register, the test mask and the two-name decode of
+       each copy, each held at 0, fail the test with no mask and with core
+       0 masked, and the released line passes
 
 The watch module of section 3.7 counts the cells of the 3-core comparator
 apart from those of ``cell_cover``. The stuck-at coverage of the 3-core comparator

@@ -185,15 +185,19 @@ the sequencer in t + 4. The verdict stage therefore masks the named core
 itself from t + 3 and holds that mask until the sequencer's mask takes over
 in t + 4.
 
-The self-test grows to 27 steps with three cores. Its phase 1 loads equal
-patterns into all three vector registers of both copies. Three steps are
-inserted after step 16, in which copy 0 inverts the vector of core s and
-copy 1 that of core s + 1 (mod 3), for s = 0, 1 and 2. Each copy must then
-name exactly its inverted core, and both no-majority words must be non-code
-because the copies disagree. Across the three steps each majority sees every
-input in both the deciding and the outvoted position, and each verdict
-output takes both values. The fence steps of section 3.3 that follow step 16
-move by three, and the live vectors are loaded from step 23.
+The self-test grows to 38 steps with three cores. Its phase 1 loads equal
+patterns into all three vector registers of both copies. From step 13 on,
+the loads lead each copy's verdict stage through every row of its table:
+copies that disagree on one core, a minority of each core in both copies,
+a core set aside by the minority just named and by a test mask, a no
+majority in one copy while the other gives a code word, and two cores
+named in one step for each pair of cores. Cores 0 and 2 are inverted in
+three code phases, so each majority sees every input outvoted at both
+values. The test mask replaces the sequencer's mask for test loads only,
+so a masked or retired core does not change the verdicts of the test, and
+some steps send the alarm word with both rails inverted. The fence steps
+of section 3.3 move so that each one-copy word, fail-stop pulse and close
+meets an open fence, and the live vectors are loaded from step 34.
 
 9.5 Sequencer
 -------------

@@ -264,7 +264,7 @@ minority input is free, the split request, the capture failure and the
 checkpoint stop are held low, and the configuration is static. A failed
 capture inside a forward recovery is therefore not covered. The neighbours answer within the bounds of the
 table below, taken from interface specification section 11.4 for the
-capture, the restore and the 27-step self-test. Every other input is free.
+capture, the restore and the 38-step self-test. Every other input is free.
 
 .. list-table:: Neighbour bounds of the forward recovery
    :header-rows: 1
@@ -280,7 +280,7 @@ capture, the restore and the 27-step self-test. Every other input is free.
      - 4
      - ``o_quiesce`` held that long
    * - ``i_test_done``
-     - 27
+     - 38
      - after the ``o_test_start`` pulse
    * - ``i_cap_done``
      - 261
@@ -294,9 +294,9 @@ one cycle after the sequencer takes the minority, and closes with the
 ``o_resume`` pulse. A rollback, a fail-stop or a failed self-test inside it
 voids the bound, because the recovery of section 5.7 of the interface
 specification takes over. ``p_fwd_bound`` states that the resume comes at
-most 682 cycles after the window opens. The longest window starts one
+most 715 cycles after the window opens. The longest window starts one
 cycle into the quiesce step of a periodic self-test, which runs to its
-end before the forward recovery starts. From ``ST_RUN`` the bound is 647
+end before the forward recovery starts. From ``ST_RUN`` the bound is 669
 cycles. The window opens 4 cycles after the mismatching vector reaches
 the comparator, so the whole stays well within the 1,500-cycle target of
 interface specification section 11.11. The cores' halt is
@@ -307,8 +307,8 @@ The proof is a k-induction at depth 4. The helper invariant ``h_remain``
 bounds the window age plus the most cycles still to come, which the
 wrapper computes from the state, the sequence kind, the second-half flag
 and the cycle within the step. The steps are counted by the sequencer's
-``wait_cnt_r``, and the capture and the restore, which outlast that 5-bit
-counter, by the waits of the neighbour model. ``h_steps`` lists the states
+``wait_cnt_r``, and the capture, the restore and the 38-cycle self-test,
+which outlast that 5-bit counter, by the waits of the neighbour model. ``h_steps`` lists the states
 that each sequence passes through, ``h_pending`` keeps the minority
 pending until the first half starts, and the other helpers tie each
 neighbour wait to the step that started it. The last cycle of each step
@@ -542,9 +542,10 @@ the following table.
      - full, 4
      - pass
 
-The helper invariants ``h_test_idle``, ``h_fence_copies``,
+The helper invariants ``h_test_idle``, ``h_vote_live``, ``h_fence_copies``,
 ``h_fence_stop``, ``h_mask_single`` and, in the one_free task,
-``h_fence_running`` state that the self-test stays idle, that the fence
+``h_fence_running`` state that the self-test stays idle, that no test load
+with its test mask or flip is in the verdict pipeline, that the fence
 copies agree, that neither is stopped without a fail-stop input and that
 each mask names one core at most. The job reads the sources with
 ``--no-implicit-memories``, because the frontend refuses a reference into
@@ -897,7 +898,7 @@ concurrent assertions are listed in the following table.
      - ``rsq_tmr`` prove
      - ``unit.fv.rsq_tmr_1``, ``unit.fv.rsq_tmr_2``
    * - A forward recovery completes within a stated depth
-     - ``p_fwd_bound`` (682 cycles, induction depth 4)
+     - ``p_fwd_bound`` (715 cycles, induction depth 4)
      - ``rsq_fwd`` bound
      - ``unit.fv.rsq_fwd_1``, ``unit.fv.rsq_fwd_2``
 
@@ -1035,6 +1036,11 @@ sequencer. They took 6.7 s, 3.2 s, 60.6 s and 52.4 s of processor time,
 122.9 s together, and about 19 s of each vote task is the frontend
 reading the comparator. At depth 3 both
 vote inductions fail. The other tasks were not run again with them.
+With the 38-cycle self-test and the helper ``h_vote_live``, the tasks
+``rsq_fwd_bound``, ``vote_one_free`` and ``vote_two_free`` were run again
+by the ``formal-task`` rule with ``JOBS=1`` on two shared cores, and all
+three pass, in 2.2 s, 64.8 s and 50.8 s of processor time. ``rsq_tmr_prove``
+and the other jobs were not run again.
 
 .. list-table:: Tasks
    :header-rows: 1

@@ -43,21 +43,6 @@ figure and the make target that measured it.
        483 s and the beat data task 1,608 s of its 1,800-s limit.
        ``doc/formal.rst`` gives the depth and run time of each task and what
        it covers.
-   * - Single stuck-at faults of the 3-core build, at least 99% detected
-       within one self-test period (interface specification section 11.11)
-     - 94.98% of 43,144 faults, 2,167 undetected where 431 are allowed
-       (``make stuckat CORES=3``)
-     - The trees of the three cores reach 99.32%, and their 217 undetected
-       faults are the reset path. The majority reaches 83.34% (1,773
-       undetected, 187 unsafe), because cores 0 and 2 each differ from the
-       others in one step only, so every leaf sees one polarity of each.
-       The verdict stage reaches 48.18% (114 undetected, 88 unsafe),
-       because every naming step of the test is a disagreement between the
-       copies, so no minority, no second name and no mask is ever given.
-       The fence reaches 74.80% (63 undetected, 22 more than with two
-       cores), because the false rail of the no-majority words is always
-       0 and both words are non-code in the same steps. Copy 1 of the comparator is not measured separately.
-       ``doc/stuckat.rst`` section 1.8 gives the groups.
 
 1.3 Features not yet complete
 -----------------------------
@@ -222,10 +207,11 @@ Triple-core build
 * With three cores the TCM controller runs lock-mode requests on its
   skew-1 path, so a write holds the merge slot of its bank in the cycle
   after the request, as a 2-core write does at skew 1. The stall workload
-  of ``top3.stall`` gave STALL_CYCLES of 7,718 in 345,995 cycles (2.23%)
-  on this RTL, against 2.08% before, within the 3% target. The test takes
-  about 350 s of processor time, so on a loaded machine it can exceed the
-  runner's 600-s wall-clock limit.
+  of ``top3.stall`` gave STALL_CYCLES of 8,672 in 346,669 cycles (2.50%)
+  with the 38-cycle self-test, against 2.23% with the 27-cycle test and
+  2.08% before the skew-1 path, within the 3% target. The test took 200 s
+  to 350 s of processor time in the measured runs, so on a loaded machine
+  it can exceed the runner's 600-s wall-clock limit.
 * The outstanding-transaction count of lock mode follows core 0's own
   handshakes. Once core 0 is retired its line is held, so the count stays
   at zero and a lock exit does not wait for transfers that cores 1 and 2
@@ -281,30 +267,29 @@ Self-test and fault unit
 
 Comparator with three cores
 
-* The added self-test steps are checked in steps 16 to 18 and the fence
-  steps move by three from step 16 on. Section 9.4 of the triple-core
-  architecture places the added steps after step 16 and moves the fence
-  steps that follow it. Checks in steps 17 to 19 would meet the reopen of
-  step 16 with non-code words, close the fence and hide the fail-stop pulse
-  of copy 0.
 * A line of ``o_minor`` held at 0 after the verdict register is not found
   by the self-test, because the test holds ``o_minor`` at 0. It shows only
   as a disagreement of the sequencer copies at the next minority.
-* The false rail of each no-majority word is the constant 0, so the word
-  is checked as a two-rail word only by the inserted and complementary
-  steps of the self-test.
+* The false rail of each no-majority word is 0 outside the self-test.
+  Only the flipped words of steps 4, 5, 22 and 26 of the test carry a 1
+  on it, so a fault that needs the false rail high shows there alone.
 * The verdict stage of the 3-core comparator adds the name decode and the
   verdict table behind four cell levels of the trees, ahead of the word
   register. It met the clock in ``make synth CORES=3``, where no comparator
-  endpoint is among the failing ones.
-* The self-test never gives the verdict stage a minority, a second name in
-  one copy or a masked core, and it differs cores 0 and 2 from the others
-  in one polarity per leaf only. A stuck-at fault in the minority register,
-  the set-aside terms or the majority can therefore stay latent through
-  every self-test, and ``make stuckat CORES=3`` classes 275 of them as
-  unsafe (``doc/stuckat.rst``, section 1.8). Steps that give one minority
-  in both copies, and that invert cores 0 and 2 again with the other
-  polarity, have not been designed.
+  endpoint is among the failing ones. The test mask select ahead of the
+  set-aside term and the flip gate ahead of the alarm register were added
+  later, and ``make synth CORES=3`` has not been run with them.
+* The self-test votes its own loads with a test mask in place of the
+  sequencer's mask, so the mask lines into the verdict stage are never
+  read by the test and lie outside the ``make stuckat CORES=3`` netlist.
+  A select of the test mask stuck at its test value in live operation is
+  not found by the test either. It leaves the verdict stage without the
+  sequencer's mask. A retired or masked core that differs is then named
+  as a minority again, which the sequencer ignores by interface
+  specification section 11.10, and a difference of another core gives a
+  no majority, as it does with the mask.
+* The 3-core self-test takes 38 cycles, 11 more than before the verdict
+  steps were added, at every epoch close and every self-test period.
 
 Register block
 

@@ -600,8 +600,9 @@ logic and the fence gate in ``build/stuckat3``, with the same fault model,
 the same detected, safe and unsafe classes and the same target as the
 2-core run. The trace is run with ``CORES`` = 3, so the comparator applies
 its 3-core schedule (``TRIPLE_SCHEDULE``) with all three cores set to the
-same vector and no core masked, and the trace adds the input registers and
-the verdict stage of copy 0 in every cycle. The netlists are made by
+same vector and no core masked, and the trace adds the input registers,
+the verdict stage of copy 0 and the core mask that the stage reads in
+every cycle. The netlists are made by
 ``dv/stuckat/netlists3.tcl`` as in section 1.1 and are given in the
 following table.
 
@@ -624,8 +625,8 @@ following table.
        test compares the names in every checked step.
    * - Verdict stage
      - Stage of copy 0, cut at the words of both copies
-       (``g_triple.word``), with the core mask and the name and minority
-       registers
+       (``g_triple.word``) and at the core mask behind the test mask select
+       (``g_triple.vote_mask``), with the name and minority registers
      - The no-majority flag, which is the alarm of the next cycle, and the
        name and minority registers, simulated cycle by cycle through the
        test window from the traced state. A difference from the fault-free
@@ -664,36 +665,36 @@ the following table.
      - 0
    * - Comparator, majority and input registers
      - 10,640
-     - 8,867
-     - 83.34%
-     - 1,586
-     - 187
+     - 10,640
+     - 100.00%
+     - 0
+     - 0
    * - Verdict stage
      - 220
-     - 106
-     - 48.18%
-     - 26
-     - 88
+     - 205
+     - 93.18%
+     - 15
+     - 0
    * - Fence gate, probe and term joins
      - 250
-     - 187
-     - 74.80%
-     - 62
+     - 209
+     - 83.60%
+     - 40
      - 1
    * - All
      - 43,144
-     - 40,977
-     - 94.98%
-     - 1,891
-     - 276
+     - 42,871
+     - 99.37%
+     - 272
+     - 1
 
-The target of 99% is missed. At most 431 undetected faults are allowed,
-and 2,167 remain. Two runs took 171 s and 214 s of processor time on one
-shared core, with the compiled kernel already in ``build/stuckat/numba``,
-which both builds share. That is more than the 60 s that would let CI run
-it, so CI runs only the 2-core measurement. The 2-core ``make stuckat`` gives the
-same 99.05% of 41,056 as before, in 101 s of processor time on one core
-(``JOBS=1``) with the same kernel. The undetected faults are written to
+The target of 99% is met. At most 431 undetected faults are allowed, and
+273 remain. A run with ``JOBS=1`` took 155 s of processor time on a shared
+core, with the compiled kernel already in ``build/stuckat/numba``, which
+both builds share. That is more than the 60 s that would let CI run it, so
+CI runs only the 2-core measurement. The 2-core ``make stuckat`` gives the
+same 99.05% of 41,056 as before, in 107 s of processor time (``JOBS=1``)
+with the same kernel. The undetected faults are written to
 ``build/stuckat3/undetected.txt`` and fall into the groups in the
 following table.
 
@@ -709,32 +710,29 @@ following table.
      - As in the 2-core comparator, the reset multiplexers of the three
        tree registers, their constants and ``i_rst_n`` stuck at 1 change
        nothing outside reset.
-   * - Majority
-     - 1,773
-     - Cores 0 and 2 each differ from the other two in one step only, with
-       the code pattern of that step, so every leaf sees only one polarity
-       of each of them. Core 1 differs alone in both polarities through the
-       ZEROS and ONES loads. A majority gate input or output that only the
-       missing polarity excites is never observed. 187 of these faults are
-       unsafe, because they let the majority follow a single failing core.
-   * - Verdict stage
-     - 114
-     - Every step that names a core names it in one copy only, or names a
-       different core in each copy, so the stage always sees a
-       disagreement. The test never gives a minority (one core named by
-       both copies), never names two cores in one copy and never masks a
-       core. The minority register, the mask and set-aside terms and most
-       of the two-name decode are therefore never excited, and 88 of these
-       faults are unsafe.
+   * - Verdict stage reset path
+     - 15
+     - The reset multiplexers of the name and minority registers, their
+       constants, the reset inverter and ``i_rst_n`` stuck at 1, for the
+       same reason.
    * - Fence gate
-     - 63
-     - 39 of the 41 faults of the 2-core groups of section 1.6 (the other
-       two are detected), and 24 more. Of these, 22 are on the alarm
-       inputs and the word decode. The false rail of the no-majority words
-       is always 0, so it is never excited stuck at 0, and both words are
-       non-code in the same steps, so a fault that hides one word behind
-       the other is not observed. The other two are branches of the test
-       valid stuck at 1, as in the 2-core group of the same name.
+     - 41
+     - The same 41 faults as in the fence gate of the 2-core run (section
+       1.6). The alarm inputs and word decodes are all detected, because the
+       test gives each word both code values and both non-code values, the
+       non-code ones with the other word at a code value behind an open
+       fence.
+
+The test reaches every row of the verdict table. Cores 0 and 2 are
+inverted in three code phases of each copy, so every majority leaf sees
+each core outvoted at both values, and the test gives a minority of each
+core in both copies, a core set aside by the previous minority and by the
+test mask, two names in one step for each pair of cores, and copies that
+disagree on a single core. It flips both rails of a code word and of a
+non-code word of each copy, and it gives a non-code word in one copy
+behind an open fence while the other is a code word. The 3-core test
+before these steps gave 94.98% (1,773 undetected in the majority, 114 in
+the verdict stage and 63 in the fence gate).
 
 Copy 1 of the comparator and its verdict stage are the mirror of copy 0
 with inverted registers and are not measured separately. The fault unit,
@@ -742,5 +740,9 @@ the register block select paths, the repair hold-off and the TCM check-bit
 compare do not depend on the core count and are measured only by the
 2-core run. The comparator's input selection and sequencer, the alarm
 registers and the test's verdict logic are outside the netlists, as with
-two cores. The trace uses no core mask, and the mask inputs are classed
-in that configuration. The classification is a simulation and not a proof.
+two cores, and so are the registers that carry the test mask and the flip
+of each test load, the test mask select and the flip gates of the alarm
+words. The trace uses no core mask. The test loads are voted with the test
+mask, so the sequencer's mask lines (``i_mask``) are outside the verdict
+netlist and are not read by the test. The classification is a simulation
+and not a proof.
