@@ -450,6 +450,12 @@ void check_stopped(Harness &h, const std::string &what) {
 //   entry   recover while a lock entry has the cores halted, a pulse
 // Every source of the slice gets its own block reset. The fail-stop must
 // hold after the injection is released and the status cleared.
+// Under a code, a source is injected in a running program when the code and
+// the source number agree modulo 4, so that every source meets one running
+// fail-stop over the four codes, and at the limit every fourth source is.
+// The others are injected while the TCM initializes after the core-domain
+// reset, which saves its 2,048 cycles. The decode of the code and the count
+// is per source, and the stop that follows is one path for all of them.
 void test_src_failstop(const Options &o, int argc, char **argv, Failures &failures) {
   bool split_case = o.filter.rfind("split", 0) == 0 || o.filter.rfind("entry", 0) == 0;
   ProgramConfig p = split_case ? source_split_workload(o, 4000) : source_workload(o, 4000);
@@ -464,14 +470,21 @@ void test_src_failstop(const Options &o, int argc, char **argv, Failures &failur
   uint64_t selftest_added = 0;
   uint64_t compare_added  = 0;
   StopWatch watch;
+  int in_program = 0;
   for (int s = slice.first; s <= slice.last; ++s) {
-    std::string what = slice.mode + " " + label(s);
+    bool early       = coded ? (s + code) % 4 != 0 : slice.mode == "limit" && s % 4 != 0;
+    std::string what = slice.mode + " " + label(s) + (early ? " before start-up" : "");
     block_reset(h, [&] {
       if (slice.mode == "limit") h.apb_write(reg::FAULT_POLICY, (h.regs().value(reg::FAULT_POLICY) & ~7u) | 1u);
       set_reaction(h, s, coded ? uint32_t(code) : REACT_RECOVER);
     }, s != slice.first);
-    if (!wait_running(h)) break;
-    h.run(100 + random.below(500));
+    if (early) {
+      h.run(random.below(8));
+    } else {
+      if (!wait_running(h)) break;
+      h.run(100 + random.below(500));
+      in_program++;
+    }
     FaultPolicyModel model;
     model.configure(h.regs().value(reg::FAULT_POLICY));
     bool lock_mode = true;
@@ -573,6 +586,7 @@ void test_src_failstop(const Options &o, int argc, char **argv, Failures &failur
   }
   std::printf("%s: sources %d to %d, fail-stop at most %llu cycles after the injection write, %llu cycles\n",
               slice.mode.c_str(), slice.first, slice.last, (unsigned long long)longest, (unsigned long long)h.now());
+  std::printf("%d sources injected in a running program\n", in_program);
   std::printf("SELFTEST found set %llu times after fail-stop, CMP0 or CMP1 %llu times\n",
               (unsigned long long)selftest_added, (unsigned long long)compare_added);
   h.set_observer({});
