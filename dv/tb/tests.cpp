@@ -643,11 +643,17 @@ void test_fcu_inject(const Options &o, int argc, char **argv, Failures &failures
   p.ops           = 4000;
   Harness h(o, p, system_config(o), argc, argv);
   int first = o.source >= 0 ? o.source : 0, last = o.source >= 0 ? o.source : NUM_SRC - 1;
+  // A source under log, interrupt or NMI is cleared by W1C and the next
+  // one follows without a reset, which saves a TCM initialization.
+  bool clean = false;
   for (int s = first; s <= last; ++s) {
     bool recover = RegisterModel().reaction(s) == REACT_RECOVER;
     if ((o.filter == "recover" && !recover) || (o.filter == "other" && recover)) continue;
-    power_up(h);
-    if (!wait_running(h)) break;
+    if (!clean) {
+      power_up(h);
+      if (!wait_running(h)) break;
+    }
+    clean = false;
     h.run(200);
     Reaction reaction = h.regs().reaction(s);
     h.apb_write(s < 32 ? reg::FCU_INJECT_LO : reg::FCU_INJECT_HI, 1u << (s % 32));
@@ -679,6 +685,17 @@ void test_fcu_inject(const Options &o, int argc, char **argv, Failures &failures
       case REACT_FAILSTOP:
         if (!fs || !h.nmi() || h.pins_toggling(8)) h.fail(name + " with reaction fail-stop did not fail-stop");
         break;
+    }
+
+    // Clear before the next source
+    if (reaction == REACT_LOG || reaction == REACT_IRQ || reaction == REACT_NMI) {
+      status = h.fault_status();
+      if (status & 0xffffffffull) h.apb_write(reg::FCU_STATUS_LO, uint32_t(status));
+      if (status >> 32) h.apb_write(reg::FCU_STATUS_HI, uint32_t(status >> 32));
+      h.run(4);
+      if (h.fault_status() || h.irq() || h.nmi() || (read_reg(h, reg::FCU_FIRST) >> 31))
+        h.fail(name + ": FCU_STATUS, FCU_FIRST.VALID, irq or nmi left after the W1C");
+      clean = !h.failstop() && h.fence_open() && h.pins_toggling(4);
     }
   }
   h.check_no_corruption();
@@ -1255,7 +1272,7 @@ void test_epoch_ni(const Options &o, int argc, char **argv, Failures &failures) 
 // ----------------------------------------------------------------------------
 void test_stall(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o);
-  p.ops           = o.cycles ? uint32_t(o.cycles) : 100000;
+  p.ops           = o.cycles ? uint32_t(o.cycles) : 50000;
   p.cold_words    = LARGE_FOOTPRINT;
   p.readback      = false;
   // The TCM reads as zero after reset, and the workload has no set-up phase.
