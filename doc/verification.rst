@@ -571,6 +571,8 @@ option ``--test`` selects the test.
      - Campaign: an external alarm pair stuck at 00 and at 11.
    * - ``fcu_inject``
      - Every source injected through FCU_INJECT with its default reaction.
+       A log, interrupt or NMI source is cleared by W1C before the next,
+       without a reset.
    * - ``ckpt_mismatch``
      - Mismatch in the save stream during a checkpoint capture.
    * - ``recovery_mismatch``
@@ -998,7 +1000,10 @@ option ``--test`` selects the test.
        entry, where recover must end in fail-stop. Each must give ``o_nmi``,
        stopped pins, cores held, the fence closed, STATUS.FAILSTOP, no
        recovery counted and no new AW or AR on either system port, also
-       after the injection is released and the status cleared.
+       after the injection is released and the status cleared. Under the
+       codes and at the limit, a quarter of the sources are injected in a
+       running program and the rest during the TCM initialization
+       (section 4.4).
    * - ``src_window``, ``src_stop_selftest``
      - A recover request and a fail-stop inside the comparator self-test
        window. Neither may set SELFTEST, CMP0 or CMP1.
@@ -1390,9 +1395,10 @@ those runs that keeps 2,048 words ended in the same cycle as before.
 
 A test whose purpose is met in a shorter program sets ``--cycles`` in its
 list row, and the table below gives what each such test needs and the
-length that its rows run. The stall, fence and recovery-time tests of
-section 6 keep the lengths that their targets define, and tests not in the
-table keep their defaults.
+length that its rows run. The fence and recovery-time tests of section 6
+keep the lengths that their targets define, the stall tests run the
+50,000 operations of section 6, and tests not in the table keep their
+defaults.
 
 .. list-table:: Shortened programs
    :header-rows: 1
@@ -1465,8 +1471,10 @@ table keep their defaults.
      - 3,500
    * - ``debug_mid``, ``debug_close``, ``debug_recovery``, ``debug_split``
      - A debug request 1,500 to 7,000 cycles into the run, in traffic, in
-       a close, in a recovery or in split mode.
-     - 3,500 (``debug_split`` 5,000)
+       a close, in a recovery or in split mode. The split program goes to
+       system memory alone at about 15 cycles an operation, and the test
+       fails when it has ended before either core's handler.
+     - 3,500 (``debug_split`` 2,000)
    * - ``tcm_data_stuck_*``, ``tcm_check_stuck_*``
      - A stuck bit from 800 to 1,200 cycles after start-up until its
        recovery, then the rest of the program.
@@ -1524,10 +1532,66 @@ table keep their defaults.
        3,000 cycles into the run, then 2,000 cycles and the rest of the
        program.
      - 3,000
-   * - ``tmr3_smoke``, ``tmr3_transient``, ``tmr3_double``
-     - A fault-free run of three cores, or a flip 3,000 to 4,000 cycles
-       after start-up and its forward recovery or rollback.
+   * - ``rollback_held_burst``
+     - A close that halts core 0 with a gathered burst held, which came
+       near cycle 11,000 in the runs of 10,000 operations, the flip after
+       the resume and the burst presented again, then the rest of the
+       program.
+     - 4,000
+   * - ``tmr3_smoke``
+     - A fault-free run of three cores with several epoch closes.
      - 5,000
+   * - ``tmr3_transient``, ``tmr3_double``
+     - A flip 3,000 to 4,000 cycles after start-up, moved out of a
+       self-test window, and its forward recovery (about 650 cycles) or
+       rollback. The rest of the program then checks the images.
+     - 2,500
+   * - ``tmr3_forward_step``
+     - The first flip 2,000 to 3,000 cycles after start-up, the second in
+       its step and the rollback, which came before cycle 5,200 in the
+       runs of 6,000 operations. The rest of the program then checks the
+       images.
+     - 2,500
+   * - ``tmr3_tcm_decoder``
+     - Uncorrectable reads from 2,000 to 3,000 cycles after start-up until
+       the outputs differ, the forward recovery and the rest of the program.
+     - 3,000
+   * - ``tmr3_vote_force`` (instances 0, 1, 4 and 5)
+     - The force from 2,000 cycles after start-up for 400 cycles, 2,000
+       cycles more, and the rest of the program, in which every write made
+       under the force is released and checked.
+     - 2,500
+   * - ``tmr3_capture_minority``, ``tmr3_recovery_second``
+     - A software close or a recovery with its flip 2,000 to 3,000 cycles
+       after start-up, then the rest of the program.
+     - 3,000
+   * - ``src_levels``
+     - The walk of 192 injections, which took 12,961 cycles and ended near
+       cycle 16,500. The test fails when the program has ended before it.
+     - 6,000
+   * - ``src_recover``
+     - Sixteen recoveries 300 to 1,500 cycles apart with the software
+       closes before them. The test fails when the program has ended
+       before the last.
+     - 6,000
+
+Two tests reset the block less often than once per source. Under a
+fail-stop code, ``src_failstop`` injects a source in a running program
+only where the code and the source number are equal modulo 4, so each
+source meets one such fail-stop over the four codes. At the count limit
+every fourth source is injected in a running program. The other sources are
+injected within eight cycles of the core-domain reset, while the TCM
+initializes and the cores are held, and the next reset comes before the
+initialization ends. Each source is still checked for its FCU_STATUS bit,
+FCU_FIRST, ``o_nmi``, the stopped pins, STATUS.FAILSTOP and an unchanged
+RECOVERY_COUNT, because the decode of the code and of the count is per
+source. The held cores, the closed fence and the quiet system ports after
+the stop are one path for every source, so they are checked in a running
+program on 4 of the 16 sources of each row. ``fcu_inject`` clears a source
+under the log, interrupt or NMI reaction by W1C, checks that FCU_STATUS,
+FCU_FIRST.VALID, ``o_irq`` and ``o_nmi`` have fallen, and injects the next
+source without a reset. It resets before the first source and after every
+fail-stop or recovery.
 
 The tests in the table below keep a footprint of 2,048 words. Their own
 code sets it, except for ``top3.stall``, whose list row gives
@@ -1756,11 +1820,15 @@ cycle that its vector is registered by the comparators (t + S + 1 for core
 measurement does not depend on recovery.
 
 The stall is measured on the stall workload at the default timer over
-100,000 operations. It is read from STALL_CYCLES and also counted at core 0,
+50,000 operations, about 175,000 cycles and eight closes by the epoch
+timer. It is read from STALL_CYCLES and also counted at core 0,
 as every cycle with halt requested, halted, ports quiesced or the
 self-test busy. Both must be at most 3% of the cycles. The close count per
 cause and the average cycles of one close, which is the cost of one
-non-idempotent access, are printed beside it.
+non-idempotent access, are printed beside it. Every epoch of the workload
+ends at the timer with one close and holds about five self-test windows, so
+the share is the same in each, and eight epochs gave 2.06% where the
+seventeen closes of 100,000 operations gave 2.18%.
 
 The recovery time is measured by ``recovery_time`` at skews 1 and 3. The
 footprint writes at the start of the program go to distinct TCM words. The
@@ -2185,11 +2253,13 @@ program footprint of section 4.4 (11.9% fewer cycles over the tests
 measured before and after, section 8.3), the fault simulation of the
 stuck-at measurement in each fault's own cone (``doc/stuckat.rst``), the
 compiler cache and longest-first order of the coverage builds, and
-``abc pdr`` for the equivalence runs of the waived mutants. The largest
-parts left are the 448 block resets of the ``src_failstop`` rows, each
-followed by the TCM initialization of 2,048 cycles (about 740 s of
-processor time), the 65 tests of ``top3.list`` (about 1,180 s), the second
-run of every top test in ``make coverage``, and the comparator testbench's
+``abc pdr`` for the equivalence runs of the waived mutants, and the fewer
+resets and shorter programs of section 8.4. The largest parts left are the
+272 block resets of the ``src_failstop`` rows that still start a program
+(every source of the lock-exit, split and entry rows and a quarter of the
+code and count-limit rows), each followed by the TCM initialization of
+2,048 cycles, the 65 tests of ``top3.list`` (about 790 s), the second run
+of every top test in ``make coverage``, and the comparator testbench's
 coverage build (about 500 s).
 
 8.3 Run time of the top tests
@@ -2291,6 +2361,108 @@ end in the same cycles as before. The tests measured in both runs took 21%
 less processor time (5,102 s against 4,053 s), a figure that also contains
 the change of load.
 
+8.4 Fewer simulated cycles
+--------------------------
+
+The rows in the table below were changed as section 4.4 gives: fewer block
+resets in ``src_failstop`` and ``fcu_inject``, 50,000 operations in the two
+stall tests, and shorter programs in the other rows. Each changed row was
+run on the simulator's harness with its list seed by ``make run-tests``
+under ``taskset -c 0,1`` and ``JOBS=2``, once on the harness and lists of
+the commit before the change and once after, and every run passed. The
+processor time of the rows before the change is given from
+``times.tsv`` of the 2-core clean-clone run of section 8.2, and after it
+from the new run, whose figures were written to ``times.tsv``. The machine
+was loaded by other work during the new runs, which raises the processor
+time of a cycle, so the cycle counts are the firmer figure. A cycle count
+is the last cycle of the run (the measured span in the stall tests), summed
+over the rows that print it.
+
+.. list-table:: Changed rows, ``make run-tests``
+   :header-rows: 1
+   :widths: 34 8 14 14 15 15
+
+   * - Tests
+     - Rows
+     - Cycles before
+     - Cycles after
+     - Processor time before
+     - Processor time after
+   * - ``top.perf.stall``, ``top3.stall``
+     - 2
+     - 696,408
+     - 351,185
+     - 436 s
+     - 244 s
+   * - ``top.src.failstop*``, ``top.src.count_limit_*``
+     - 20
+     - 838,408
+     - 262,308
+     - 401 s
+     - 145 s
+   * - ``top.src.levels``, ``top.src.recover_*``
+     - 5
+     - 256,077
+     - 191,638
+     - 151 s
+     - 133 s
+   * - ``top.fcu.inject_other``, ``top.fcu.inject_recover``
+     - 2
+     -
+     -
+     - 79 s
+     - 38 s
+   * - ``top.corner.rollback_held_burst``, ``top.debug.split_mode``
+     - 2
+     - 128,273
+     - 57,808
+     - 75 s
+     - 37 s
+   * - ``top3.transient_*``, ``top3.double_*``
+     - 15
+     - 340,323
+     - 206,620
+     - 268 s
+     - 157 s
+   * - ``top3.forward_step*``
+     - 11
+     - 294,386
+     - 158,843
+     - 260 s
+     - 134 s
+   * - ``top3.tcm_decoder_*``
+     - 3
+     - 96,838
+     - 44,184
+     - 75 s
+     - 38 s
+   * - ``top3.vote_*`` (four rows), ``top3.corner.capture_minority``,
+       ``top3.corner.recovery_second``
+     - 6
+     - 175,808
+     - 91,165
+     - 106 s
+     - 75 s
+   * - All
+     - 66
+     - 2,826,521
+     - 1,363,751
+     - 1,852 s
+     - 1,000 s
+
+The stall tests measured 2.06% (``top.perf.stall``, 2.06% seen at core 0,
+8 timer closes in 176,878 cycles) and 2.13% (``top3.stall``, 2.12% seen at
+core 0, in 174,307 cycles), against the 3% target. The cost of one close
+was about 455 cycles. The ``fcu_inject`` rows print no end cycle. The
+``top3.tcm_decoder_c0`` row had no time in ``times.tsv``, and its figure
+before is that of the run on the commit before the change (19.9 s).
+
+The cut of about 850 s of processor time in ``make test`` is short of the
+1,500 s that was aimed at. ``top.ckpt.capture_data_s1`` and
+``top.ckpt.capture_copy_s1`` were shortened to 3,500 operations as well,
+but ``capture_data`` then no longer hit the commit-buffer close cover
+point, so both rows keep their 20,000 operations.
+
 9. Results
 ==========
 
@@ -2329,11 +2501,11 @@ given in the table below.
      - 3 per skew, none with a reaction
    * - Stall, stall workload, default timer
      - at most 3%
-     - 2.18% (STALL_CYCLES, 2.17% seen at core 0), 17 closes in 350,413
-       cycles
+     - 2.06% (STALL_CYCLES, 2.06% seen at core 0), 8 closes in 176,878
+       cycles (``make run-tests``, section 8.4)
    * - Cost of one non-idempotent access
      -
-     - one close, about 445 cycles
+     - one close, about 455 cycles
 
 The clock monitor, watchdog, single-domain reset, held-burst rollback,
 release ordering and debug request tests were run by ``make run-tests`` with
