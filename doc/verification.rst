@@ -1569,11 +1569,6 @@ defaults.
      - The walk of 192 injections, which took 12,961 cycles and ended near
        cycle 16,500. The test fails when the program has ended before it.
      - 6,000
-   * - ``src_recover``
-     - Sixteen recoveries 300 to 1,500 cycles apart with the software
-       closes before them. The test fails when the program has ended
-       before the last.
-     - 6,000
 
 Two tests reset the block less often than once per source. Under a
 fail-stop code, ``src_failstop`` injects a source in a running program
@@ -2400,12 +2395,12 @@ over the rows that print it.
      - 262,308
      - 401 s
      - 145 s
-   * - ``top.src.levels``, ``top.src.recover_*``
-     - 5
-     - 256,077
-     - 191,638
-     - 151 s
-     - 133 s
+   * - ``top.src.levels``
+     - 1
+     - 47,167
+     - 25,492
+     - 42 s
+     - 17 s
    * - ``top.fcu.inject_other``, ``top.fcu.inject_recover``
      - 2
      -
@@ -2444,11 +2439,11 @@ over the rows that print it.
      - 106 s
      - 75 s
    * - All
-     - 66
-     - 2,826,521
-     - 1,363,751
-     - 1,852 s
-     - 1,000 s
+     - 62
+     - 2,617,611
+     - 1,197,605
+     - 1,743 s
+     - 884 s
 
 The stall tests measured 2.06% (``top.perf.stall``, 2.06% seen at core 0,
 8 timer closes in 176,878 cycles) and 2.13% (``top3.stall``, 2.12% seen at
@@ -2457,11 +2452,14 @@ was about 455 cycles. The ``fcu_inject`` rows print no end cycle. The
 ``top3.tcm_decoder_c0`` row had no time in ``times.tsv``, and its figure
 before is that of the run on the commit before the change (19.9 s).
 
-The cut of about 850 s of processor time in ``make test`` is short of the
-1,500 s that was aimed at. ``top.ckpt.capture_data_s1`` and
-``top.ckpt.capture_copy_s1`` were shortened to 3,500 operations as well,
-but ``capture_data`` then no longer hit the commit-buffer close cover
-point, so both rows keep their 20,000 operations.
+The cut of about 860 s of processor time in ``make test`` is short of the
+1,500 s that was aimed at. Two more changes were made and taken back,
+because a shortened run no longer hit a cover point of ``hwd_cover.sv``
+that the full run hit on the coverage build: 3,500 operations in
+``top.ckpt.capture_data_s1`` and ``top.ckpt.capture_copy_s1`` (the
+commit-buffer close in ``capture_data``), and 6,000 operations in the
+``top.src.recover_*`` rows (the timer close in ``recover_0``). These rows
+keep their lengths.
 
 9. Results
 ==========
