@@ -1396,9 +1396,8 @@ those runs that keeps 2,048 words ended in the same cycle as before.
 A test whose purpose is met in a shorter program sets ``--cycles`` in its
 list row, and the table below gives what each such test needs and the
 length that its rows run. The fence and recovery-time tests of section 6
-keep the lengths that their targets define, the stall tests run the
-50,000 operations of section 6, and tests not in the table keep their
-defaults.
+keep the lengths that their targets define, ``stall`` runs the 60,000
+operations of section 6, and tests not in the table keep their defaults.
 
 .. list-table:: Shortened programs
    :header-rows: 1
@@ -1538,32 +1537,18 @@ defaults.
        the resume and the burst presented again, then the rest of the
        program.
      - 4,000
-   * - ``tmr3_smoke``
-     - A fault-free run of three cores with several epoch closes.
+   * - ``tmr3_smoke``, ``tmr3_transient``, ``tmr3_double``
+     - A fault-free run of three cores, or a flip 3,000 to 4,000 cycles
+       after start-up and its forward recovery or rollback.
      - 5,000
-   * - ``tmr3_transient``, ``tmr3_double``
-     - A flip 3,000 to 4,000 cycles after start-up, moved out of a
-       self-test window, and its forward recovery (about 650 cycles) or
-       rollback. The rest of the program then checks the images.
-     - 2,500
-   * - ``tmr3_forward_step``
-     - The first flip 2,000 to 3,000 cycles after start-up, the second in
-       its step and the rollback, which came before cycle 5,200 in the
-       runs of 6,000 operations. The rest of the program then checks the
-       images.
-     - 2,500
-   * - ``tmr3_tcm_decoder``
-     - Uncorrectable reads from 2,000 to 3,000 cycles after start-up until
-       the outputs differ, the forward recovery and the rest of the program.
-     - 3,000
    * - ``tmr3_vote_force`` (instances 0, 1, 4 and 5)
      - The force from 2,000 cycles after start-up for 400 cycles, 2,000
        cycles more, and the rest of the program, in which every write made
        under the force is released and checked.
      - 2,500
-   * - ``tmr3_capture_minority``, ``tmr3_recovery_second``
-     - A software close or a recovery with its flip 2,000 to 3,000 cycles
-       after start-up, then the rest of the program.
+   * - ``tmr3_recovery_second``
+     - A recovery with its flip 2,000 to 3,000 cycles after start-up, then
+       the rest of the program.
      - 3,000
    * - ``src_levels``
      - The walk of 192 injections, which took 12,961 cycles and ended near
@@ -1572,8 +1557,8 @@ defaults.
 
 Two tests reset the block less often than once per source. Under a
 fail-stop code, ``src_failstop`` injects a source in a running program
-only where the code and the source number are equal modulo 4, so each
-source meets one such fail-stop over the four codes. At the count limit
+only where the code and the source number add up to a multiple of 4, so
+each source meets one such fail-stop over the four codes. At the count limit
 every fourth source is injected in a running program. The other sources are
 injected within eight cycles of the core-domain reset, while the TCM
 initializes and the cores are held, and the next reset comes before the
@@ -1814,16 +1799,17 @@ cycle that its vector is registered by the comparators (t + S + 1 for core
 0, t + 1 for core 1). Between injections the block is reset, so the
 measurement does not depend on recovery.
 
-The stall is measured on the stall workload at the default timer over
-50,000 operations, about 175,000 cycles and eight closes by the epoch
-timer. It is read from STALL_CYCLES and also counted at core 0,
+The stall is measured on the stall workload at the default timer, over
+60,000 operations in ``stall`` (about 211,000 cycles, with nine closes by
+the epoch timer and one by the commit buffer) and over 100,000 operations
+in ``tmr3_stall``. It is read from STALL_CYCLES and also counted at core 0,
 as every cycle with halt requested, halted, ports quiesced or the
 self-test busy. Both must be at most 3% of the cycles. The close count per
 cause and the average cycles of one close, which is the cost of one
-non-idempotent access, are printed beside it. Every epoch of the workload
-ends at the timer with one close and holds about five self-test windows, so
-the share is the same in each, and eight epochs gave 2.06% where the
-seventeen closes of 100,000 operations gave 2.18%.
+non-idempotent access, are printed beside it. Almost every epoch of the
+workload ends at the timer with one close and holds about five self-test
+windows, so the share is about the same in each. Ten epochs gave 2.14%,
+where the seventeen of 100,000 operations gave 2.18%.
 
 The recovery time is measured by ``recovery_time`` at skews 1 and 3. The
 footprint writes at the start of the program go to distinct TCM words. The
@@ -2253,7 +2239,7 @@ resets and shorter programs of section 8.4. The largest parts left are the
 272 block resets of the ``src_failstop`` rows that still start a program
 (every source of the lock-exit, split and entry rows and a quarter of the
 code and count-limit rows), each followed by the TCM initialization of
-2,048 cycles, the 65 tests of ``top3.list`` (about 790 s), the second run
+2,048 cycles, the 65 tests of ``top3.list`` (about 1,180 s), the second run
 of every top test in ``make coverage``, and the comparator testbench's
 coverage build (about 500 s).
 
@@ -2360,18 +2346,18 @@ the change of load.
 --------------------------
 
 The rows in the table below were changed as section 4.4 gives: fewer block
-resets in ``src_failstop`` and ``fcu_inject``, 50,000 operations in the two
-stall tests, and shorter programs in the other rows. Each changed row was
-run on the simulator's harness with its list seed by ``make run-tests``
-under ``taskset -c 0,1`` and ``JOBS=2``, once on the harness and lists of
-the commit before the change and once after, and every run passed. The
-processor time of the rows before the change is given from
-``times.tsv`` of the 2-core clean-clone run of section 8.2, and after it
-from the new run, whose figures were written to ``times.tsv``. The machine
-was loaded by other work during the new runs, which raises the processor
-time of a cycle, so the cycle counts are the firmer figure. A cycle count
-is the last cycle of the run (the measured span in the stall tests), summed
-over the rows that print it.
+resets in ``src_failstop`` and ``fcu_inject``, 60,000 operations in
+``stall``, and shorter programs in the other rows. Each changed row was run
+on the simulator's harness with its list seed under ``taskset -c 0,1`` and
+two jobs, once by the test runner on the harness and lists of the commit
+before the change and once by ``make run-tests`` after it, and every run
+passed. The processor time before the change is given from ``times.tsv``
+of the 2-core clean-clone run of section 8.2, and after it from the new
+run, whose figures were written to ``times.tsv``. The machine was loaded
+by other work during the new runs, which raises the processor time of a
+cycle, so the cycle counts are the firmer figure. A cycle count is the last
+cycle of the run (the measured span in ``stall``), summed over the rows
+that print it.
 
 .. list-table:: Changed rows, ``make run-tests``
    :header-rows: 1
@@ -2383,12 +2369,12 @@ over the rows that print it.
      - Cycles after
      - Processor time before
      - Processor time after
-   * - ``top.perf.stall``, ``top3.stall``
-     - 2
-     - 696,408
-     - 351,185
-     - 436 s
-     - 244 s
+   * - ``top.perf.stall``
+     - 1
+     - 350,413
+     - 211,137
+     - 198 s
+     - 112 s
    * - ``top.src.failstop*``, ``top.src.count_limit_*``
      - 20
      - 838,408
@@ -2413,53 +2399,50 @@ over the rows that print it.
      - 57,808
      - 75 s
      - 37 s
-   * - ``top3.transient_*``, ``top3.double_*``
-     - 15
-     - 340,323
-     - 206,620
-     - 268 s
-     - 157 s
-   * - ``top3.forward_step*``
-     - 11
-     - 294,386
-     - 158,843
-     - 260 s
-     - 134 s
-   * - ``top3.tcm_decoder_*``
-     - 3
-     - 96,838
-     - 44,184
-     - 75 s
-     - 38 s
-   * - ``top3.vote_*`` (four rows), ``top3.corner.capture_minority``,
+   * - ``top3.vote_tcm_*``, ``top3.vote_cmp_*``,
        ``top3.corner.recovery_second``
-     - 6
-     - 175,808
-     - 91,165
-     - 106 s
-     - 75 s
+     - 5
+     - 144,431
+     - 76,726
+     - 81 s
+     - 64 s
    * - All
-     - 62
-     - 2,617,611
-     - 1,197,605
-     - 1,743 s
-     - 884 s
+     - 31
+     - 1,508,692
+     - 633,471
+     - 877 s
+     - 413 s
 
-The stall tests measured 2.06% (``top.perf.stall``, 2.06% seen at core 0,
-8 timer closes in 176,878 cycles) and 2.13% (``top3.stall``, 2.12% seen at
-core 0, in 174,307 cycles), against the 3% target. The cost of one close
-was about 455 cycles. The ``fcu_inject`` rows print no end cycle. The
-``top3.tcm_decoder_c0`` row had no time in ``times.tsv``, and its figure
-before is that of the run on the commit before the change (19.9 s).
+The cover points of ``hwd_cover.sv`` were compared on Verilator builds of
+the harness made with the command of ``make coverage`` (two jobs), each
+row run with its list seed and the arguments before and after the change,
+and with the test code of each commit where that changed. These rows hit
+the same cover points after the change as before: ``top.src.failstop4_0``,
+``top.src.count_limit_0``, ``top.src.levels``,
+``top.corner.rollback_held_burst``, ``top.debug.split_mode``, the four
+``top3.vote_*`` rows and ``top3.corner.recovery_second``.
+``top.fcu.inject_other`` hit two more. ``failstop4_0``, ``count_limit_0``
+and ``split_mode`` also hit the same line and branch points, while the
+other sampled rows left 4 to 14 line and branch points of their full runs
+unhit, such as traffic branches of the commit buffer and RAM rows. These
+were not looked for in the other tests. The other failstop and limit rows
+were not run on that build. ``top.perf.stall`` was
+not run on it either, because a run of that length takes longer there,
+and its 60,000 operations were chosen so that it closes by the timer and
+by the commit buffer as the run of 100,000 operations did. The stall
+measured 2.14% (STALL_CYCLES, 2.13% seen at core 0) in 211,137 cycles.
 
-The cut of about 860 s of processor time in ``make test`` is short of the
-1,500 s that was aimed at. Two more changes were made and taken back,
-because a shortened run no longer hit a cover point of ``hwd_cover.sv``
-that the full run hit on the coverage build: 3,500 operations in
-``top.ckpt.capture_data_s1`` and ``top.ckpt.capture_copy_s1`` (the
-commit-buffer close in ``capture_data``), and 6,000 operations in the
-``top.src.recover_*`` rows (the timer close in ``recover_0``). These rows
-keep their lengths.
+Several shortenings were taken back, because the shortened run no longer
+hit a cover point that the full run hit: the 3-core transient, double,
+forward-step, decoder and ``capture_minority`` rows (the timer or the
+commit-buffer close, seen in ``forward_step1``, ``transient_axi_c0``,
+``tcm_decoder_c1`` and ``capture_minority``, the other rows of those
+tests with them), the source recovery rows
+(the timer close in ``recover_0``) and the capture-fault rows of
+``top_ckpt.list`` (the commit-buffer close in ``capture_data_s1``).
+``top3.stall`` keeps 100,000 operations, because its close causes were not
+checked. With these taken back, the cut in ``make test`` is about 460 s of
+processor time, well short of the 1,500 s that was aimed at.
 
 9. Results
 ==========
@@ -2499,11 +2482,11 @@ given in the table below.
      - 3 per skew, none with a reaction
    * - Stall, stall workload, default timer
      - at most 3%
-     - 2.06% (STALL_CYCLES, 2.06% seen at core 0), 8 closes in 176,878
+     - 2.14% (STALL_CYCLES, 2.13% seen at core 0), 10 closes in 211,137
        cycles (``make run-tests``, section 8.4)
    * - Cost of one non-idempotent access
      -
-     - one close, about 455 cycles
+     - one close, about 450 cycles
 
 The clock monitor, watchdog, single-domain reset, held-burst rollback,
 release ordering and debug request tests were run by ``make run-tests`` with

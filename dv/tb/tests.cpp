@@ -1272,7 +1272,7 @@ void test_epoch_ni(const Options &o, int argc, char **argv, Failures &failures) 
 // ----------------------------------------------------------------------------
 void test_stall(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o);
-  p.ops           = o.cycles ? uint32_t(o.cycles) : 50000;
+  p.ops           = o.cycles ? uint32_t(o.cycles) : 60000;
   p.cold_words    = LARGE_FOOTPRINT;
   p.readback      = false;
   // The TCM reads as zero after reset, and the workload has no set-up phase.

@@ -451,8 +451,9 @@ void check_stopped(Harness &h, const std::string &what) {
 // Every source of the slice gets its own block reset. The fail-stop must
 // hold after the injection is released and the status cleared.
 // Under a code, a source is injected in a running program when the code and
-// the source number agree modulo 4, so that every source meets one running
-// fail-stop over the four codes, and at the limit every fourth source is.
+// the source number add up to a multiple of 4, so that every source meets
+// one running fail-stop over the four codes, and at the limit every fourth
+// source is.
 // The others are injected while the TCM initializes after the core-domain
 // reset, which saves its 2,048 cycles. The decode of the code and the count
 // is per source, and the stop that follows is one path for all of them.

@@ -1016,7 +1016,7 @@ void test_tmr3_split(const Options &o, int argc, char **argv, Failures &failures
 // ----------------------------------------------------------------------------
 void test_tmr3_stall(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = triple_workload(o);
-  program.ops           = o.cycles ? uint32_t(o.cycles) : 50000;
+  program.ops           = o.cycles ? uint32_t(o.cycles) : 100000;
   program.readback      = false;
   program.init_tcm      = false;
   Harness h(o, program, triple_system(o), argc, argv);
