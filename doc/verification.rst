@@ -2418,15 +2418,16 @@ the harness made with the command of ``make coverage`` (two jobs), each
 row run with its list seed and the arguments before and after the change,
 and with the test code of each commit where that changed. These rows hit
 the same cover points after the change as before: ``top.src.failstop4_0``,
-``top.src.count_limit_0``, ``top.src.levels``,
+``top.src.failstop7_2``, ``top.src.count_limit_0``,
+``top.src.count_limit_3``, ``top.src.levels``,
 ``top.corner.rollback_held_burst``, ``top.debug.split_mode``, the four
 ``top3.vote_*`` rows and ``top3.corner.recovery_second``.
-``top.fcu.inject_other`` hit two more. ``failstop4_0``, ``count_limit_0``
+``top.fcu.inject_other`` hit two more. The four failstop and limit rows
 and ``split_mode`` also hit the same line and branch points, while the
 other sampled rows left 4 to 14 line and branch points of their full runs
 unhit, such as traffic branches of the commit buffer and RAM rows. These
-were not looked for in the other tests. The other failstop and limit rows
-were not run on that build. ``top.perf.stall`` was
+were not looked for in the other tests. The other 16 failstop and limit
+rows were not run on that build. ``top.perf.stall`` was
 not run on it either, because a run of that length takes longer there,
 and its 60,000 operations were chosen so that it closes by the timer and
 by the commit buffer as the run of 100,000 operations did. The stall
