@@ -1513,8 +1513,10 @@ operations of section 6, and tests not in the table keep their defaults.
    * - ``vcb_rollback``
      - The phase of the row, looked for from 1,500 to 3,000 cycles after
        start-up, in ``replay`` and ``ni_live`` at the next non-idempotent
-       access. The test fails when the phase is not reached.
-     - 1,200
+       access. The test fails when the phase is not reached. The ``open``
+       and ``release`` phases were reached 4,200 to 6,800 cycles after
+       reset, while the non-idempotent phases need the longer program.
+     - 1,200 (``open``, ``release`` 600)
    * - ``vcb_mix``
      - The mix of bursts, IDs, backpressure and error responses of the row,
        with reads over held writes, B out of order across IDs and
@@ -2399,6 +2401,12 @@ that print it.
      - 57,808
      - 75 s
      - 37 s
+   * - ``top.vcb.rollback_open*``, ``top.vcb.rollback_release*``
+     - 7
+     - 240,854
+     - 137,204
+     - 146 s
+     - 80 s
    * - ``top3.vote_tcm_*``, ``top3.vote_cmp_*``,
        ``top3.corner.recovery_second``
      - 5
@@ -2407,11 +2415,11 @@ that print it.
      - 81 s
      - 64 s
    * - All
-     - 31
-     - 1,508,692
-     - 633,471
-     - 877 s
-     - 413 s
+     - 38
+     - 1,749,546
+     - 770,675
+     - 1,023 s
+     - 492 s
 
 The cover points of ``hwd_cover.sv`` were compared on Verilator builds of
 the harness made with the command of ``make coverage`` (two jobs), each
@@ -2420,11 +2428,12 @@ and with the test code of each commit where that changed. These rows hit
 the same cover points after the change as before: ``top.src.failstop4_0``,
 ``top.src.failstop7_2``, ``top.src.count_limit_0``,
 ``top.src.count_limit_3``, ``top.src.levels``,
-``top.corner.rollback_held_burst``, ``top.debug.split_mode``, the four
-``top3.vote_*`` rows and ``top3.corner.recovery_second``.
+``top.corner.rollback_held_burst``, ``top.debug.split_mode``, the seven
+``vcb_rollback`` rows of the table, the four ``top3.vote_*`` rows and
+``top3.corner.recovery_second``.
 ``top.fcu.inject_other`` hit two more. The four failstop and limit rows
 and ``split_mode`` also hit the same line and branch points, while the
-other sampled rows left 4 to 14 line and branch points of their full runs
+other sampled rows left up to 14 line and branch points of their full runs
 unhit, such as traffic branches of the commit buffer and RAM rows. These
 were not looked for in the other tests. The other 16 failstop and limit
 rows were not run on that build. ``top.perf.stall`` was
@@ -2442,7 +2451,7 @@ tests with them), the source recovery rows
 (the timer close in ``recover_0``) and the capture-fault rows of
 ``top_ckpt.list`` (the commit-buffer close in ``capture_data_s1``).
 ``top3.stall`` keeps 100,000 operations, because its close causes were not
-checked. With these taken back, the cut in ``make test`` is about 460 s of
+checked. With these taken back, the cut in ``make test`` is about 530 s of
 processor time, well short of the 1,500 s that was aimed at.
 
 9. Results
