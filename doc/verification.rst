@@ -1526,8 +1526,8 @@ operations of section 6, and tests not in the table keep their defaults.
    * - ``vcb_split``
      - Two lock exits with bursts held in the open epoch, which end within
        7,000 cycles of start-up, and lock entries with split traffic in
-       flight.
-     - 2,000
+       flight. The second lock exit resumed near cycle 6,600.
+     - 1,000
    * - ``vmd_recover_point``
      - A recover request at its point of a recovery or a close, 1,000 to
        3,000 cycles into the run, then 2,000 cycles and the rest of the
@@ -2407,6 +2407,12 @@ that print it.
      - 137,204
      - 146 s
      - 80 s
+   * - ``top.vcb.split_in_flight*``
+     - 2
+     - 70,822
+     - 36,256
+     - 41 s
+     - 24 s
    * - ``top3.vote_tcm_*``, ``top3.vote_cmp_*``,
        ``top3.corner.recovery_second``
      - 5
@@ -2415,44 +2421,44 @@ that print it.
      - 81 s
      - 64 s
    * - All
-     - 38
-     - 1,749,546
-     - 770,675
-     - 1,023 s
-     - 492 s
+     - 40
+     - 1,820,368
+     - 806,931
+     - 1,063 s
+     - 516 s
 
 The cover points of ``hwd_cover.sv`` were compared on Verilator builds of
-the harness made with the command of ``make coverage`` (two jobs), each
-row run with its list seed and the arguments before and after the change,
-and with the test code of each commit where that changed. These rows hit
-the same cover points after the change as before: ``top.src.failstop4_0``,
+the harness made with the command of ``make coverage`` (two jobs), each row
+run with its list seed and the arguments before and after the change, and
+with the test code of each commit where that changed. These rows hit the
+same cover points after the change as before: ``top.src.failstop4_0``,
 ``top.src.failstop7_2``, ``top.src.count_limit_0``,
 ``top.src.count_limit_3``, ``top.src.levels``,
 ``top.corner.rollback_held_burst``, ``top.debug.split_mode``, the seven
-``vcb_rollback`` rows of the table, the four ``top3.vote_*`` rows and
-``top3.corner.recovery_second``.
-``top.fcu.inject_other`` hit two more. The four failstop and limit rows
-and ``split_mode`` also hit the same line and branch points, while the
-other sampled rows left up to 14 line and branch points of their full runs
-unhit, such as traffic branches of the commit buffer and RAM rows. These
-were not looked for in the other tests. The other 16 failstop and limit
-rows were not run on that build. ``top.perf.stall`` was
-not run on it either, because a run of that length takes longer there,
-and its 60,000 operations were chosen so that it closes by the timer and
-by the commit buffer as the run of 100,000 operations did. The stall
-measured 2.14% (STALL_CYCLES, 2.13% seen at core 0) in 211,137 cycles.
+``vcb_rollback`` and two ``vcb_split`` rows of the table, the four
+``top3.vote_*`` rows and ``top3.corner.recovery_second``.
+``top.fcu.inject_other`` hit two more. The four failstop and limit rows,
+``split_mode`` and the ``vcb_split`` rows also hit the same line and branch
+points, while the other sampled rows left up to 14 line and branch points of
+their full runs unhit, such as traffic branches of the commit buffer and RAM
+rows. These were not looked for in the other tests. The other 16 failstop
+and limit rows were not run on that build. ``top.perf.stall`` was not run on
+it either, because a run of that length takes longer there, and its 60,000
+operations were chosen so that it closes by the timer and by the commit
+buffer as the run of 100,000 operations did. The stall measured 2.14%
+(STALL_CYCLES, 2.13% seen at core 0) in 211,137 cycles.
 
-Several shortenings were taken back, because the shortened run no longer
-hit a cover point that the full run hit: the 3-core transient, double,
+Several shortenings were taken back, because the shortened run no longer hit
+a cover point that the full run hit: the 3-core transient, double,
 forward-step, decoder and ``capture_minority`` rows (the timer or the
 commit-buffer close, seen in ``forward_step1``, ``transient_axi_c0``,
-``tcm_decoder_c1`` and ``capture_minority``, the other rows of those
-tests with them), the source recovery rows
-(the timer close in ``recover_0``) and the capture-fault rows of
-``top_ckpt.list`` (the commit-buffer close in ``capture_data_s1``).
-``top3.stall`` keeps 100,000 operations, because its close causes were not
-checked. With these taken back, the cut in ``make test`` is about 530 s of
-processor time, well short of the 1,500 s that was aimed at.
+``tcm_decoder_c1`` and ``capture_minority``, the other rows of those tests
+with them), the source recovery rows (the timer close in ``recover_0``) and
+the capture-fault rows of ``top_ckpt.list`` (the commit-buffer close in
+``capture_data_s1``). ``top3.stall`` keeps 100,000 operations, because its
+close causes were not checked. With these taken back, the cut in
+``make test`` is about 550 s of processor time, well short of the 1,500 s
+that was aimed at.
 
 9. Results
 ==========
