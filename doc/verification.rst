@@ -1396,8 +1396,9 @@ those runs that keeps 2,048 words ended in the same cycle as before.
 A test whose purpose is met in a shorter program sets ``--cycles`` in its
 list row, and the table below gives what each such test needs and the
 length that its rows run. The fence and recovery-time tests of section 6
-keep the lengths that their targets define, ``stall`` runs the 60,000
-operations of section 6, and tests not in the table keep their defaults.
+keep the lengths that their targets define, ``stall`` and ``tmr3_stall`` run
+the 60,000 operations of section 6, and tests not in the table keep their
+defaults.
 
 .. list-table:: Shortened programs
    :header-rows: 1
@@ -1802,16 +1803,17 @@ cycle that its vector is registered by the comparators (t + S + 1 for core
 measurement does not depend on recovery.
 
 The stall is measured on the stall workload at the default timer, over
-60,000 operations in ``stall`` (about 211,000 cycles, with nine closes by
-the epoch timer and one by the commit buffer) and over 100,000 operations
-in ``tmr3_stall``. It is read from STALL_CYCLES and also counted at core 0,
+60,000 operations (about 211,000 cycles in ``stall`` and 208,000 in
+``tmr3_stall``, each with nine closes by the epoch timer and one by the
+commit buffer). It is read from STALL_CYCLES and also counted at core 0,
 as every cycle with halt requested, halted, ports quiesced or the
 self-test busy. Both must be at most 3% of the cycles. The close count per
 cause and the average cycles of one close, which is the cost of one
 non-idempotent access, are printed beside it. Almost every epoch of the
 workload ends at the timer with one close and holds about five self-test
-windows, so the share is about the same in each. Ten epochs gave 2.14%,
-where the seventeen of 100,000 operations gave 2.18%.
+windows, so the share is about the same in each. Ten epochs gave 2.14%
+with two cores and 2.48% with three, where 100,000 operations gave 2.18%
+and 2.50%.
 
 The recovery time is measured by ``recovery_time`` at skews 1 and 3. The
 footprint writes at the start of the program go to distinct TCM words. The
@@ -1979,8 +1981,8 @@ The options are listed in the table below.
    * - ``--skew S``
      - skew written to SKEW, 0 to 3
    * - ``--cycles N``
-     - program length in operations (20,000 by default, 100,000 for
-       ``stall``), set in the rows of section 4.4
+     - program length in operations (20,000 by default, 60,000 for
+       ``stall`` and ``tmr3_stall``), set in the rows of section 4.4
    * - ``--footprint N``
      - TCM words of the program below the interrupt words (512 by
        default), for the tests that do not set their own (section 4.4)
@@ -2455,8 +2457,11 @@ commit-buffer close, seen in ``forward_step1``, ``transient_axi_c0``,
 ``tcm_decoder_c1`` and ``capture_minority``, the other rows of those tests
 with them), the source recovery rows (the timer close in ``recover_0``) and
 the capture-fault rows of ``top_ckpt.list`` (the commit-buffer close in
-``capture_data_s1``). ``top3.stall`` keeps 100,000 operations, because its
-close causes were not checked. With these taken back, the cut in
+``capture_data_s1``). ``top3.stall`` now prints its close causes as
+``top.perf.stall`` does, and runs 60,000 operations, which gave nine timer
+closes and one commit-buffer close and 2.48% (STALL_CYCLES, 2.47% seen at
+core 0) in 208,049 cycles, where 100,000 operations gave 2.50%. It was not
+run on the coverage build. With these taken back, the cut in
 ``make test`` is about 550 s of processor time, well short of the 1,500 s
 that was aimed at.
 

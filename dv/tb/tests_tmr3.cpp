@@ -1016,7 +1016,7 @@ void test_tmr3_split(const Options &o, int argc, char **argv, Failures &failures
 // ----------------------------------------------------------------------------
 void test_tmr3_stall(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = triple_workload(o);
-  program.ops           = o.cycles ? uint32_t(o.cycles) : 100000;
+  program.ops           = o.cycles ? uint32_t(o.cycles) : 60000;
   program.readback      = false;
   program.init_tcm      = false;
   Harness h(o, program, triple_system(o), argc, argv);
@@ -1025,16 +1025,22 @@ void test_tmr3_stall(const Options &o, int argc, char **argv, Failures &failures
     uint64_t start  = h.now();
     uint64_t stall0 = read_register(h, reg::STALL_CYCLES);
     uint64_t seen0  = h.observed_stall();
+    uint64_t epochs = h.commits();
     h.run_until([&] { return h.core(0).finished(); }, 40ull * program.ops, "the end of the workload");
     uint64_t cycles  = h.now() - start;
     uint64_t stall   = read_register(h, reg::STALL_CYCLES) - stall0;
     uint64_t seen    = h.observed_stall() - seen0;
     double   percent = 100.0 * double(stall) / double(cycles);
     double   seen_percent = 100.0 * double(seen) / double(cycles);
-    std::printf("stall workload: %llu cycles\n", (unsigned long long)cycles);
+    uint64_t closes  = h.commits() - epochs;
+    std::printf("stall workload: %llu cycles, %llu closes\n", (unsigned long long)cycles, (unsigned long long)closes);
     std::printf("  STALL_CYCLES          %llu (%.2f%%)\n", (unsigned long long)stall, percent);
     std::printf("  stall seen at core 0  %llu (%.2f%%), target 3%%\n", (unsigned long long)seen, seen_percent);
+    static const char *causes[5] = {"timer", "commit buffer", "undo log", "software", "non-idempotent"};
+    for (uint32_t c = 0; c < 5; ++c)
+      std::printf("  closes by %-15s %u\n", causes[c], read_register(h, reg::CLOSE_COUNT + 4 * c));
     if (percent > 3.0 || seen_percent > 3.0) h.fail("stall above 3% of cycles");
+    if (closes == 0) h.fail("no epoch closed during the stall measurement");
   }
   for (const auto &f : h.failures()) failures.push_back(f);
 }
