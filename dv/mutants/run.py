@@ -10,6 +10,7 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -95,19 +96,9 @@ def copy_environment(options):
     return environment
 
 
-def prime_cache(options, cores):
-    """Builds the harnesses of one unchanged copy with every job, so that the
-    copies built side by side afterwards find its objects in the cache."""
-    work = Path(options.out).resolve() / "prime"
-    prepare(None, work, apply=False)
-    with open(work / "prime.log", "w") as log:
-        subprocess.run(copy_make(work, options, options.jobs) + ["tb", f"TB_CORES={cores}"],
-                       stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                       env=copy_environment(options))
-    shutil.rmtree(work, ignore_errors=True)
-
-
-def run_mutant(row, options):
+def run_mutant(row, options, lead=None, built=None):
+    """Runs one row. The lead row builds its harness first and alone, so that
+    the other rows of top tests find its objects in the compiler cache."""
     work = Path(options.out).resolve() / row["id"]
     problem = prepare(row, work)
     if problem:
@@ -116,14 +107,25 @@ def run_mutant(row, options):
     if kind is None:
         return row, "no-test", f"test {row['test']} is in no list"
 
-    make = copy_make(work, options, options.build_jobs)
     environment = copy_environment(options)
     log = open(work / "mutant.log", "w")
     if kind in ("top", "top3"):
         # Only the harness that runs the test is built
         cores = "2" if kind == "top" else "3"
-        subprocess.run(make + ["tb", f"TB_CORES={cores}"], stdout=log, stderr=subprocess.STDOUT,
-                       stdin=subprocess.DEVNULL, env=environment)
+        if row["id"] == lead:
+            make = copy_make(work, options, options.jobs)
+            try:
+                subprocess.run(make + ["tb", f"TB_CORES={cores}"], stdout=log,
+                               stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, env=environment)
+            finally:
+                built.set()
+        else:
+            if built is not None:
+                built.wait()
+            make = copy_make(work, options, options.build_jobs)
+            subprocess.run(make + ["tb", f"TB_CORES={cores}"], stdout=log, stderr=subprocess.STDOUT,
+                           stdin=subprocess.DEVNULL, env=environment)
+    make = copy_make(work, options, options.build_jobs)
     results = work / "results.tsv"
     subprocess.run(make + ["run-tests", f"TESTS={row['test']}",
                            f"RUNNER_ARGS=--results {results}"],
@@ -134,6 +136,15 @@ def run_mutant(row, options):
         return row, "build-error", f"no result, see {work}/mutant.log"
     status = results.read_text().split("\t")[1]
     return row, RESULTS[status], f"see {work}/mutant.log"
+
+
+def run_row(row, options, lead, built):
+    # A lead row that stops before its build must not hold the others back
+    try:
+        return run_mutant(row, options, lead, built)
+    finally:
+        if row["id"] == lead:
+            built.set()
 
 
 # ----------------------------------------------------------------------------
@@ -176,15 +187,19 @@ def main():
     outcomes = []
     start = time.monotonic()
     usage = os.times()
-    # Mutants of top tests build a harness each, so they start first.
-    harness = {"top": "2", "top3": "3"}
-    order = sorted(chosen, key=lambda row: test_kind(row["test"]) not in harness)
-    kinds = {test_kind(row["test"]) for row in chosen}
-    cores = " ".join(harness[kind] for kind in sorted(kinds) if kind in harness)
-    if options.compiler_cache and cores:
-        prime_cache(options, cores)
+    # The first mutant of a top test builds its harness with every job while
+    # the mutants of unit tests run beside it. Both harnesses compile the
+    # same testbench sources, so the other mutants of top tests wait for that
+    # build and then find its objects in the compiler cache.
+    tops = [row for row in chosen if test_kind(row["test"]) in ("top", "top3")]
+    units = [row for row in chosen if row not in tops]
+    lead = tops[0]["id"] if tops and options.compiler_cache else None
+    built = threading.Event()
+    if lead is None:
+        built.set()
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        futures = {row["id"]: pool.submit(run_mutant, row, options) for row in order}
+        futures = {row["id"]: pool.submit(run_row, row, options, lead, built)
+                   for row in tops[:1] + units + tops[1:]}
         for row in chosen:
             row, result, detail = futures[row["id"]].result()
             waived = row["waiver"] not in ("", "-")
