@@ -2063,9 +2063,60 @@ processor time, or about 620 s on two cores, over its share of 540 s. The
 whole target has not been run with the new rows.
 
 Each mutant of a top test builds the simulator's harness of its test (2 or
-3 cores) in its own copy. The copies share a compiler cache, which one
-unchanged copy fills with each harness that the rows need before the
-mutants start, and the mutants of top tests start first.
+3 cores) in its own copy. The copies share a compiler cache. The first
+mutant of a top test builds its harness with every job while the mutants of
+unit tests run beside it, and fills the cache with the testbench objects
+that both harnesses compile. The other mutants of top tests start after
+that build. An unchanged copy was built for this before, which cost two
+harness builds that no mutant used.
+
+A row is run against the cheapest test found to kill it, because a
+mutant's cost is mostly its harness build and its test. A unit test needs
+no harness build. The rows below were moved to such tests after each was
+run against the new test in a mutant copy and killed. Their old tests are
+kept in this section's history and are not run by ``make mutants``.
+
+.. list-table:: Rows moved to cheaper tests
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - Row
+     - Old test
+     - New test
+     - Failure seen
+   * - M05
+     - ``top.camp.output_transient``
+     - ``unit.rsq.retire``
+     - sequencer not running
+   * - M12
+     - ``top.lock.smoke_s1``
+     - ``top.regs2.repair_skew_1_locked``
+     - assertion ``a_delay`` of ``hwd_chan_skew``
+   * - M19
+     - ``top.fcu.inject_other``
+     - ``unit.cbuf.read_partial_overlap``
+     - check error raised with no fault injected
+   * - M20
+     - ``top.camp.output_transient``
+     - ``unit.rsq.forward``
+     - 133 replays where none are expected
+   * - M28
+     - ``top.lock.smoke_s0``
+     - ``unit.cbuf.desc_single_flips``
+     - single descriptor flip failed at the port
+
+The other rows of top tests were run against the short top tests of their
+own harness (under 4 s each), and none of those killed them, so they keep
+their tests. M14 survived ``unit_rsq.list``,
+``top.selftest2.recover_in_selftest`` and ``top.src.stop_selftest``. M18
+survived ``top.vmd.split_exit_recover``, ``top.vmd.split_exit_release``,
+``top.vmd.split_entry_recover``, ``top.dr.dr19_split_recover`` and
+``top.collide.tcm_bank_split``. M45 survived the first six tests of
+``unit_rsq.list`` again. M07, M11 and M21 survived
+``top.camp.rsq_stuck_high``, ``top.camp.rsq_stuck_low``,
+``top.regs2.repair_gate_0_locked``, ``top.corner.ckpt_double_bit`` and
+``top.undo.compare_stuck_s2``, and M34 survived ``top3.regs``,
+``top3.corner.ckpt_double_bit`` and ``top3.reset_path``.
 
 The shortened rows of section 4.4 were also run against planted faults,
 each in a copy of the RTL built into its own simulator harness. The table
