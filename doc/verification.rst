@@ -2118,6 +2118,13 @@ survived ``top.vmd.split_exit_recover``, ``top.vmd.split_exit_release``,
 ``top.undo.compare_stuck_s2``, and M34 survived ``top3.regs``,
 ``top3.corner.ckpt_double_bit`` and ``top3.reset_path``.
 
+With these rows and the lead build, one run of ``make mutants JOBS=3``
+pinned to one core of the shared machine took 596 s of processor time and
+1,245 s of wall time. Its compiler cache had been filled by earlier runs,
+so the figure leaves out the first compile of the testbench sources. 42
+rows were killed and M23 and M31 survived as waived. The whole target was
+not run on one core before these changes.
+
 The shortened rows of section 4.4 were also run against planted faults,
 each in a copy of the RTL built into its own simulator harness. The table
 below gives each fault and the shortened rows that it failed. M10, M14,
