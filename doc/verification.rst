@@ -2115,8 +2115,13 @@ survived ``top.vmd.split_exit_recover``, ``top.vmd.split_exit_release``,
 ``unit_rsq.list`` again. M07, M11 and M21 survived
 ``top.camp.rsq_stuck_high``, ``top.camp.rsq_stuck_low``,
 ``top.regs2.repair_gate_0_locked``, ``top.corner.ckpt_double_bit`` and
-``top.undo.compare_stuck_s2``, and M34 survived ``top3.regs``,
-``top3.corner.ckpt_double_bit`` and ``top3.reset_path``.
+``top.undo.compare_stuck_s2``. M07 was then killed by
+``top.vmd.split_exit_recover``, but only after 12.5 s of processor time,
+so it keeps ``top.lock.smoke_s1``. M11 and M21 also survived
+``top.vmd.split_exit_recover``, ``top.camp.fence_stuck_open``,
+``top.regs.map`` and ``top.camp.inject_stuck``. M34 survived
+``top3.regs``, ``top3.corner.ckpt_double_bit``, ``top3.reset_path``,
+``top3.lines``, ``top3.cmp_stuck_minority_c1`` and ``top3.vote_sys_first``.
 
 With these rows and the lead build, one run of ``make mutants JOBS=3``
 pinned to one core of the shared machine took 596 s of processor time and
