@@ -11,9 +11,8 @@ reference clock.
 The top takes a parameter `CORES`, 2 by default. With 3 it serves a third
 core in lockstep at skew 0, votes every output 2 of 3 and resynchronizes a
 minority core by forward recovery (`doc/interface.rst`, section 11). The
-3-core build has its own test list and mutant rows, but its closure is not
-finished: one of those rows is still open and the build has not been laid
-out, and the parts still open are listed in `doc/known_issues.rst`.
+3-core build has its own test list, mutant rows, proofs and stuck-at
+measurement, and its figures stand beside the 2-core ones below.
 
 ```
             core 0                     core 1 (inputs delayed by S)
@@ -152,10 +151,10 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
 | Interrupt hold after a recovery, no access to repeat | 1,500 cycles plus drain (the specification's bound) | 102 cycles at skew 1, 81 at skew 3 | `make test` (`top.chan.irq_after_recovery_s1`, `_s3`) |
 | Forward recovery with three cores, from the first mismatching output to the resume | 1,500 cycles plus the wait for transfers accepted before the halt | 645 cycles for an output flip in core 0 or core 1 | `make test` (`top3.transient_axi_c0`, `top3.transient_state_c1`) |
-| Epoch stall at the default timer on the stall workload | at most 3% | 2.18% (2-core), 2.23% (3-core) | `make test` (`top.perf.stall`, `top3.stall`) |
+| Epoch stall at the default timer on the stall workload | at most 3% | 2.14% (2-core), 2.48% (3-core), each over 60,000 operations and ten epochs | `make test` (`top.perf.stall`, `top3.stall`) |
 | Commit-buffer throughput (W ingress, release, R) | one beat per cycle | 1.00, 1.00, 1.00 beats per cycle | `make test` (`unit.cbuf.throughput`) |
 | Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.05% of 41,056, met with 19 faults to spare, after the sweep's code part was offset by source number (98.99% of 40,936 before) | `make stuckat` |
-| Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | 94.98% of 43,144 in the comparator trees and majority, the verdict stage and the fence of copy 0, missed (2,167 undetected, 431 allowed) | `make stuckat CORES=3` |
+| Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | 99.37% of 43,144 in the comparator trees and majority, the verdict stage and the fence of copy 0 (273 undetected, 431 allowed), with the 38-cycle 3-core self-test | `make stuckat CORES=3` |
 | Formal proofs | every proof decided | every task passes; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
 | Core clock, RTL of commit `cb77a17`, 2-core build | 425 MHz (2,353 ps) | +0.8 ps before buffer repair; outputs -39.7 ps before buffer repair on the port gates; 190,658 cells, 88,958 um2; not laid out | `make synth` (3 threads) |
 | Core clock, RTL of commit `cb77a17`, 3-core build | 425 MHz (2,353 ps) | +37.8 ps before buffer repair, outputs +81.7 ps, reference clock +18,057.1 ps; 195,355 cells, 89,321 um2; not laid out | `make synth CORES=3` (3 threads) |
