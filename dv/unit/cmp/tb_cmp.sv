@@ -627,43 +627,63 @@ module tb_cmp;
     return 4;
   endfunction
 
+  // A test calls tick with its stimulus in place, and the model terms are
+  // taken at the call from the driven values, since the joined terms settle
+  // later. The model itself steps in a process of its own at the next falling
+  // edge, so that its body is compiled once and not at every call site.
+  bit                   tick_armed = 1'b0;
+  event                 tick_done;
+  bit                   tick_alarm_error;
+  bit                   tick_reopen_both;
+  bit                   tick_failstop;
+  bit                   tick_sticky;
+  bit                   tick_reset;
+  bit                   tick_differ;
+  logic     [CMP_W-1:0] tick_vec3        [3];
+  logic     [      2:0] tick_mask3       [2];
+  logic     [      2:0] tick_shown       [2];
+  logic     [      2:0] tick_hidden      [2];
+
   task automatic tick();
-    bit alarm_error;
-    bit reopen_both;
-    bit failstop_in;
-    bit sticky_in;
-    bit reset_in;
-    bit differ_in;
-    logic [2:0] names3_in;
-    logic [2:0] mask3_in[2];
-    logic [2:0] shown_in[2];
-    logic [2:0] hidden_in[2];
+    tick_vec3        = vec3;
+    tick_mask3       = mask3;
+    tick_shown       = name3_shown;
+    tick_hidden      = name3_hidden;
+    tick_alarm_error = !is_code(alarm[0]) || !is_code(alarm[1]) || close || test_close;
+    tick_reopen_both = (reopen[0] || test_reopen[0]) && (reopen[1] || test_reopen[1]);
+    tick_failstop    = fence_failstop[0] || fence_failstop[1] || test_failstop[0] || test_failstop[1];
+    tick_sticky      = fence_failstop[0] || fence_failstop[1];
+    tick_reset       = !rst_n;
+    tick_differ      = (vec_a != vec_b) && !test_busy;
+    tick_armed       = 1;
+    @(tick_done);
+  endtask
 
-    names3_in = names_of(vec3[0], vec3[1], vec3[2]);
-    for (int copy = 0; copy < 2; copy++) begin
-      mask3_in[copy]  = mask3[copy];
-      shown_in[copy]  = name3_shown[copy];
-      hidden_in[copy] = name3_hidden[copy];
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (tick_armed) begin
+        model_step();
+        tick_armed = 0;
+        ->tick_done;
+      end
     end
+  end
 
-    // Taken from the driven values, since the joined terms settle later
-    alarm_error = !is_code(alarm[0]) || !is_code(alarm[1]) || close || test_close;
-    reopen_both = (reopen[0] || test_reopen[0]) && (reopen[1] || test_reopen[1]);
-    failstop_in = fence_failstop[0] || fence_failstop[1] || test_failstop[0] || test_failstop[1];
-    sticky_in   = fence_failstop[0] || fence_failstop[1];
-    reset_in    = !rst_n;
-    differ_in   = (vec_a != vec_b) && !test_busy;
+  task automatic model_step();
+    logic [2:0] names3_in;
 
-    @(negedge clk);
+    names3_in = names_of(tick_vec3[0], tick_vec3[1], tick_vec3[2]);
     cycle++;
 
-    differ_history = {differ_history[1:0], differ_in};
-    if (reset_in) begin
+    differ_history = {differ_history[1:0], tick_differ};
+    if (tick_reset) begin
       model_open     = 0;
       model_failstop = 0;
     end else begin
-      model_open     = !(alarm_error || model_failstop || failstop_in) && (reopen_both || model_open);
-      model_failstop = model_failstop || sticky_in;
+      model_open     = !(tick_alarm_error || model_failstop || tick_failstop) &&
+                       (tick_reopen_both || model_open);
+      model_failstop = model_failstop || tick_sticky;
     end
 
     if (alarm_model_on && rst_n) begin
@@ -684,7 +704,7 @@ module tb_cmp;
     end
 
     name3_history = '{name3_history[1], name3_history[2], names3_in};
-    if (reset_in) begin
+    if (tick_reset) begin
       model3_minor  = '{default: '0};
       name3_history = '{default: '0};
     end else begin
@@ -692,10 +712,10 @@ module tb_cmp;
       logic [2:0] minority;
       int         row;
       for (int copy = 0; copy < 2; copy++) begin
-        own[copy] = (name3_history[0] & ~hidden_in[copy]) | shown_in[copy];
+        own[copy] = (name3_history[0] & ~tick_hidden[copy]) | tick_shown[copy];
       end
       for (int copy = 0; copy < 2; copy++) begin
-        row = verdict_row(own[copy], own[1-copy], mask3_in[copy] | model3_minor[copy], minority);
+        row = verdict_row(own[copy], own[1-copy], tick_mask3[copy] | model3_minor[copy], minority);
         if (tmr_model_on && rst_n) begin
           checks++;
           rows3_seen[row]++;
@@ -708,7 +728,7 @@ module tb_cmp;
                  ROW3_NAME[row],
                  own[copy],
                  own[1-copy],
-                 mask3_in[copy] | model3_minor[copy]
+                 tick_mask3[copy] | model3_minor[copy]
                  ));
           end
           if (minor3[copy] !== minority) begin
