@@ -110,7 +110,10 @@ COV_OPTIONS := --coverage-line --coverage-user --assert --x-assign unique --x-in
 COV_SKIP    ?= dv/coverage/skip.txt
 
 # Constructors and initial code run once, so they are compiled without
-# optimization, which takes most of the build time off the longest file.
+# optimization, which takes most of the build time off the longest file. The
+# evaluation code keeps -O1, and Verilator's data-flow pass stays on. At -O0
+# a harness builds in 30% less processor time, and without that pass in 6 to
+# 15% less, but the top tests then take seven and 1.7 times as long.
 COV_TB_BUILD = verilator --cc --exe --build -j $(JOBS) $(COV_OPTIONS) --output-groups 0 \
 	--top-module $(TB_TOP) --Mdir $(COV_TB_DIR) -o $(notdir $(COV_TB_BIN)) \
 	-CFLAGS "$(addprefix -I,$(abspath $(TB_INCLUDES)))" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
@@ -186,6 +189,9 @@ mutants:
 # and {args}.
 # Some unit tests force an input port of the unit under test, which Verilator
 # reports as ASSIGNIN and refuses unless that warning is off.
+# Verilator's data-flow pass stays on here too. Without it the voting unit
+# built in a third of the processor time and the comparator unit in 70%, but
+# their tests ran 1.4 to 5.5 times as long, which cost more than that saved.
 COV_UNIT_BUILD = verilator --binary --timing -j 2 $(COV_OPTIONS) -Wno-ASSIGNIN {sources} \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	--top-module {top} --Mdir {mdir} -o {binary}
