@@ -71,13 +71,30 @@ SLANG_LINT_3     = $(SLANG_LINT) -G CORES=3
 RTL_FILES := $(wildcard rtl/*.sv rtl/macros/*.sv)
 
 # Both linters run on the 2-core and the 3-core build, the format check on
-# every file, and any one fails the target.
+# every file, and any one fails the target. The four linter runs are
+# independent, so they run as parallel jobs, each into a log of its own.
+LINT_DIR  := $(BUILD)/lint
+LINT_RUNS := verilator slang verilator3 slang3
+
+LINT_verilator  = $(VERILATOR_LINT)
+LINT_slang      = $(SLANG_LINT)
+LINT_verilator3 = $(VERILATOR_LINT_3)
+LINT_slang3     = $(SLANG_LINT_3)
+
+.PHONY: lint-runs $(addprefix lint-,$(LINT_RUNS))
+
+lint-runs: $(addprefix lint-,$(LINT_RUNS))
+
+$(addprefix lint-,$(LINT_RUNS)): lint-%:
+	@{ echo "$(LINT_$*)"; $(LINT_$*); } > $(LINT_DIR)/$*.log 2>&1; echo $$? > $(LINT_DIR)/$*.rc
+
 lint:
-	@mkdir -p $(BUILD); status=0; \
-	echo "$(VERILATOR_LINT)"; $(VERILATOR_LINT) || status=1; \
-	echo "$(SLANG_LINT)"; $(SLANG_LINT) || status=1; \
-	echo "$(VERILATOR_LINT_3)"; $(VERILATOR_LINT_3) || status=1; \
-	echo "$(SLANG_LINT_3)"; $(SLANG_LINT_3) || status=1; \
+	@mkdir -p $(LINT_DIR); rm -f $(LINT_DIR)/*.rc; status=0; \
+	$(MAKE) --no-print-directory -j $(JOBS) lint-runs; \
+	for run in $(LINT_RUNS); do \
+	  cat $(LINT_DIR)/$$run.log 2> /dev/null; \
+	  test "$$(cat $(LINT_DIR)/$$run.rc 2> /dev/null)" = 0 || { echo "lint: $$run failed or did not run"; status=1; }; \
+	done; \
 	command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format not found"; status=1; }; \
 	for file in $(RTL_FILES); do \
 	  if ! verible-verilog-format $$file > $(BUILD)/lint.formatted 2> $(BUILD)/lint.syntax || [ -s $(BUILD)/lint.syntax ]; then \
