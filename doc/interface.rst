@@ -501,7 +501,8 @@ alarm word is non-code while the other is a code word, and a code alarm
 verdict. The comparators load the live vectors again from step 20, so that
 the alarm pipeline is full when the mask is lifted. A core output that
 reaches the comparators in steps 0 to 19 is therefore not compared, and one
-that reaches them in steps 20 to 23 is compared as usual.
+that reaches them in steps 20 to 23 is compared as usual. With three cores
+the test is longer (section 11.3).
 
 The fence is checked within the same window. The test drives the reopen,
 fail-stop and recover close terms of both fence copies for single cycles,
@@ -1541,8 +1542,17 @@ in t + 3 and closes both fence copies in t + 4, so the fence closes within
 3 cycles of the first mismatching output.
 
 The self-test of section 5.2 runs on all six comparator copies and both
-comparator majorities. With three cores it takes 27 cycles, and a core
-output that reaches the comparators in steps 0 to 22 is not compared.
+comparator majorities. With three cores it takes 38 cycles, and a core
+output that reaches the comparators in steps 0 to 33 is not compared. The
+test drives each verdict of the table above from its own test loads: a
+minority of each core in both copies, each core inverted at both values of
+every majority leaf, a core set aside by the minority of the previous
+verdict and by a test mask, and two cores named in one step. While the
+test loads are voted, the core mask of the sequencer is replaced by the
+test mask, and no test verdict reaches the sequencer's mask or counts. The
+test also sends each no-majority word with both rails inverted in some
+steps, and gives a non-code word in one copy while the other is a code
+word, so the fence decode of each word is checked on its own.
 
 Note that identical errors in two cores make the third, correct core the
 minority, and the wrong value is forwarded. Such errors are outside the
@@ -1583,36 +1593,36 @@ excludes the wait for transfers accepted before the halt, as in section 5.3.
    * - 4
      - Self-test of all six comparator copies, both comparator majorities
        and every fence close term
-     - 27
-     - 52
+     - 38
+     - 63
    * - 5
      - Reopen
      - 2
-     - 54
+     - 65
    * - 6
      - Capture of 256 save words, each compared between the two other cores
      - 262
-     - 316
+     - 327
    * - 7
      - Commit (release, undo log cleared, filter switched)
      - 1
-     - 317
+     - 328
    * - 8
      - All three cores held in reset with halt requested
      - 17
-     - 334
+     - 345
    * - 9
      - Cores released together, wait until all three report halted
      - 17
-     - 351
+     - 362
    * - 10
      - Restore of the new checkpoint into all three cores
      - 262
-     - 613
+     - 624
    * - 11
      - Quiesce, self-test, reopen, mask cleared, resume
-     - 33
-     - 646
+     - 44
+     - 668
 
 A forward recovery must end within 1,500 cycles of the first mismatching
 output, plus the wait for transfers accepted before the halt. The end is the
@@ -1821,7 +1831,7 @@ table below.
    * - minority during a periodic self-test
      - the test goes on, and the forward recovery starts after its reopen.
        A failed test raises source 2 as in section 5.2
-   * - minority in steps 0 to 22 of a self-test window
+   * - minority in steps 0 to 33 of a self-test window
      - cannot occur, because outputs are not compared there
    * - minority from a reset hold to the resume of a start, a recovery, a
        lock entry or a forward recovery
