@@ -1297,18 +1297,21 @@ below.
        self-tests SELFTEST_COUNT must rise once per window, and CORE_STATUS,
        RESYNC_COUNT, RECOVERY_COUNT, the fault status and the fault count
        must stay 0, so that no test verdict reaches the sequencer. Then each
-       core in turn has ``axi.ar[20]`` flipped in the last uncompared step
+       core in turn has one output bit flipped in the last uncompared step
        of a periodic self-test (step 33 of interface section 11.3), which
        must leave no mask and no status, and in the first compared step of
-       the next one (step 34). That flip must mask the core alone within 5
-       cycles, and the forward recovery must start after the window and end
-       with CORE_STATUS, RESYNC_COUNT and the fault status of the model. In
-       every cycle each window must last 38 cycles, the fence may close only
-       in the window and REOPEN, the pins must toggle and the interrupt and
-       NMI must stay low. Each core must leave reset once at start-up and
-       once per forward recovery, and the images must equal the reference
-       run. Step 0 is the first cycle of the comparator's test-busy probe,
-       and a flip in step k is driven in that cycle.
+       the next one (step 34). The second flip must mask that core alone
+       within 5 cycles, and the forward recovery must start after the
+       window and end with CORE_STATUS, RESYNC_COUNT and the fault status of
+       the model. In every cycle each window must last 38 cycles, the fence
+       may close only in the window and REOPEN, the pins must toggle and the
+       interrupt and NMI must stay low. Each core must leave reset once at
+       start-up and once per forward recovery, and the images must equal
+       the reference run. Step 0 is the first cycle of the comparator's
+       test-busy probe, and a flip in step k is driven in that cycle. The
+       bit is ``axi.ar[20]``, or ``axi.aw[30]`` or ``save.data[17]`` while
+       the valid of each channel before it is high, so that no presented
+       payload changes before its ready.
    * - ``tmr3_tcm_decoder``
      - Core ``--source`` (0, 1 or 2) takes a TCM read with two data bits
        inverted and the error flag set, as its own decoder gives an

@@ -69,6 +69,15 @@ int output_bit(const std::string &name) {
   return -1;
 }
 
+// A payload bit of a channel whose valid is low in this cycle, so that the
+// flip breaks no handshake rule of the core port
+int idle_payload_bit(const CoreOut &out) {
+  if (!out.ar_valid) return output_bit("axi.ar[20]");
+  if (!out.aw_valid) return output_bit("axi.aw[30]");
+  if (!out.save_valid) return output_bit("save.data[17]");
+  return -1;
+}
+
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
@@ -239,7 +248,7 @@ void clean_windows(Harness &h, WindowWatch &w, ModelTrack &track) {
 // Flips at the edge of the window
 // ----------------------------------------------------------------------------
 // The flip in the last uncompared step must leave no trace.
-void flip_uncompared(Harness &h, WindowWatch &w, ModelTrack &track, int core, int bit) {
+void flip_uncompared(Harness &h, WindowWatch &w, ModelTrack &track, int core) {
   if (!periodic_window(h)) return;
   uint64_t start = h.now();
   h.run(LAST_UNCOMPARED);
@@ -247,8 +256,15 @@ void flip_uncompared(Harness &h, WindowWatch &w, ModelTrack &track, int core, in
     h.fail("window from cycle " + std::to_string(start) + " ended before step " + std::to_string(LAST_UNCOMPARED));
     return;
   }
+  int bit = idle_payload_bit(h.core(core).out());
+  if (bit < 0) {
+    h.fail("core " + std::to_string(core) + " has AR, AW and save valids high in step " +
+           std::to_string(LAST_UNCOMPARED));
+    return;
+  }
   h.flip_output(core, bit, h.now());
-  std::printf("core %d: flip in step %d at cycle %llu\n", core, LAST_UNCOMPARED, (unsigned long long)h.now());
+  std::printf("core %d: flip of bit %d in step %d at cycle %llu\n", core, bit, LAST_UNCOMPARED,
+              (unsigned long long)h.now());
   h.run_until([&] { return !h.in_selftest(); }, 64, "the end of the window");
   h.run(16);
   if (w.stray_mask)
@@ -260,7 +276,7 @@ void flip_uncompared(Harness &h, WindowWatch &w, ModelTrack &track, int core, in
 // The flip in the first compared step is a minority: the core is masked, the
 // test goes on, the forward recovery starts after its reopen and the fence
 // stays open.
-void flip_compared(Harness &h, WindowWatch &w, ModelTrack &track, int core, int bit) {
+void flip_compared(Harness &h, WindowWatch &w, ModelTrack &track, int core) {
   if (!periodic_window(h)) return;
   uint64_t start = h.now();
   h.run(LAST_UNCOMPARED + 1);
@@ -269,7 +285,13 @@ void flip_compared(Harness &h, WindowWatch &w, ModelTrack &track, int core, int 
            std::to_string(LAST_UNCOMPARED + 1));
     return;
   }
-  uint64_t at = h.now();
+  uint64_t at  = h.now();
+  int      bit = idle_payload_bit(h.core(core).out());
+  if (bit < 0) {
+    h.fail("core " + std::to_string(core) + " has AR, AW and save valids high in step " +
+           std::to_string(LAST_UNCOMPARED + 1));
+    return;
+  }
   track.catch_up(h);
   h.flip_output(core, bit, at);
   w.minority_armed = true;
@@ -286,9 +308,9 @@ void flip_compared(Harness &h, WindowWatch &w, ModelTrack &track, int core, int 
   if (w.last_end > window_end) window_end = w.last_end;
   bool resumed = h.run_until([&] { return running(h) && !h.core_mask(); }, FORWARD_LIMIT + 200,
                              "the end of the forward recovery");
-  std::printf("core %d: flip in step %d at cycle %llu, mask 0x%x from cycle %llu, window ended %llu, "
+  std::printf("core %d: flip of bit %d in step %d at cycle %llu, mask 0x%x from cycle %llu, window ended %llu, "
               "halt %llu, resumed %llu\n",
-              core, LAST_UNCOMPARED + 1, (unsigned long long)at, w.mask, (unsigned long long)w.masked_at,
+              core, bit, LAST_UNCOMPARED + 1, (unsigned long long)at, w.mask, (unsigned long long)w.masked_at,
               (unsigned long long)window_end, (unsigned long long)w.halt_after, (unsigned long long)h.now());
 
   std::string what = " after a flip of core " + std::to_string(core) + " in the first compared step";
@@ -328,11 +350,9 @@ void test_tmr3_selftest_window(const Options &o, int argc, char **argv, Failures
     track.commits = h.commits();
     clean_windows(h, w, track);
 
-    int bit = output_bit("axi.ar[20]");
-    if (bit < 0) h.fail("no output field axi.ar[20]");
     for (int core = 0; core < 3 && !h.failed(); ++core) {
-      flip_uncompared(h, w, track, core, bit);
-      if (!h.failed()) flip_compared(h, w, track, core, bit);
+      flip_uncompared(h, w, track, core);
+      if (!h.failed()) flip_compared(h, w, track, core);
     }
     h.apb_write(reg::SELFTEST_PERIOD, DEFAULT_PERIOD);
 
