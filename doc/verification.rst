@@ -571,6 +571,8 @@ option ``--test`` selects the test.
      - Campaign: an external alarm pair stuck at 00 and at 11.
    * - ``fcu_inject``
      - Every source injected through FCU_INJECT with its default reaction.
+       A log, interrupt or NMI source is cleared by W1C before the next,
+       without a reset.
    * - ``ckpt_mismatch``
      - Mismatch in the save stream during a checkpoint capture.
    * - ``recovery_mismatch``
@@ -998,7 +1000,10 @@ option ``--test`` selects the test.
        entry, where recover must end in fail-stop. Each must give ``o_nmi``,
        stopped pins, cores held, the fence closed, STATUS.FAILSTOP, no
        recovery counted and no new AW or AR on either system port, also
-       after the injection is released and the status cleared.
+       after the injection is released and the status cleared. Under the
+       codes and at the limit, a quarter of the sources are injected in a
+       running program and the rest during the TCM initialization
+       (section 4.4).
    * - ``src_window``, ``src_stop_selftest``
      - A recover request and a fail-stop inside the comparator self-test
        window. Neither may set SELFTEST, CMP0 or CMP1.
@@ -1410,9 +1415,10 @@ those runs that keeps 2,048 words ended in the same cycle as before.
 
 A test whose purpose is met in a shorter program sets ``--cycles`` in its
 list row, and the table below gives what each such test needs and the
-length that its rows run. The stall, fence and recovery-time tests of
-section 6 keep the lengths that their targets define, and tests not in the
-table keep their defaults.
+length that its rows run. The fence and recovery-time tests of section 6
+keep the lengths that their targets define, ``stall`` and ``tmr3_stall`` run
+the 60,000 operations of section 6, and tests not in the table keep their
+defaults.
 
 .. list-table:: Shortened programs
    :header-rows: 1
@@ -1485,8 +1491,10 @@ table keep their defaults.
      - 3,500
    * - ``debug_mid``, ``debug_close``, ``debug_recovery``, ``debug_split``
      - A debug request 1,500 to 7,000 cycles into the run, in traffic, in
-       a close, in a recovery or in split mode.
-     - 3,500 (``debug_split`` 5,000)
+       a close, in a recovery or in split mode. The split program goes to
+       system memory alone at about 15 cycles an operation, and the test
+       fails when it has ended before either core's handler.
+     - 3,500 (``debug_split`` 2,000)
    * - ``tcm_data_stuck_*``, ``tcm_check_stuck_*``
      - A stuck bit from 800 to 1,200 cycles after start-up until its
        recovery, then the rest of the program.
@@ -1526,8 +1534,10 @@ table keep their defaults.
    * - ``vcb_rollback``
      - The phase of the row, looked for from 1,500 to 3,000 cycles after
        start-up, in ``replay`` and ``ni_live`` at the next non-idempotent
-       access. The test fails when the phase is not reached.
-     - 1,200
+       access. The test fails when the phase is not reached. The ``open``
+       and ``release`` phases were reached 4,200 to 6,800 cycles after
+       reset, while the non-idempotent phases need the longer program.
+     - 1,200 (``open``, ``release`` 600)
    * - ``vcb_mix``
      - The mix of bursts, IDs, backpressure and error responses of the row,
        with reads over held writes, B out of order across IDs and
@@ -1537,17 +1547,54 @@ table keep their defaults.
    * - ``vcb_split``
      - Two lock exits with bursts held in the open epoch, which end within
        7,000 cycles of start-up, and lock entries with split traffic in
-       flight.
-     - 2,000
+       flight. The second lock exit resumed near cycle 6,600.
+     - 1,000
    * - ``vmd_recover_point``
      - A recover request at its point of a recovery or a close, 1,000 to
        3,000 cycles into the run, then 2,000 cycles and the rest of the
        program.
      - 3,000
+   * - ``rollback_held_burst``
+     - A close that halts core 0 with a gathered burst held, which came
+       near cycle 11,000 in the runs of 10,000 operations, the flip after
+       the resume and the burst presented again, then the rest of the
+       program.
+     - 4,000
    * - ``tmr3_smoke``, ``tmr3_transient``, ``tmr3_double``
      - A fault-free run of three cores, or a flip 3,000 to 4,000 cycles
        after start-up and its forward recovery or rollback.
      - 5,000
+   * - ``tmr3_vote_force`` (instances 0, 1, 4 and 5)
+     - The force from 2,000 cycles after start-up for 400 cycles, 2,000
+       cycles more, and the rest of the program, in which every write made
+       under the force is released and checked.
+     - 2,500
+   * - ``tmr3_recovery_second``
+     - A recovery with its flip 2,000 to 3,000 cycles after start-up, then
+       the rest of the program.
+     - 3,000
+   * - ``src_levels``
+     - The walk of 192 injections, which took 12,961 cycles and ended near
+       cycle 16,500. The test fails when the program has ended before it.
+     - 6,000
+
+Two tests reset the block less often than once per source. Under a
+fail-stop code, ``src_failstop`` injects a source in a running program
+only where the code and the source number add up to a multiple of 4, so
+each source meets one such fail-stop over the four codes. At the count limit
+every fourth source is injected in a running program. The other sources are
+injected within eight cycles of the core-domain reset, while the TCM
+initializes and the cores are held, and the next reset comes before the
+initialization ends. Each source is still checked for its FCU_STATUS bit,
+FCU_FIRST, ``o_nmi``, the stopped pins, STATUS.FAILSTOP and an unchanged
+RECOVERY_COUNT, because the decode of the code and of the count is per
+source. The held cores, the closed fence and the quiet system ports after
+the stop are one path for every source, so they are checked in a running
+program on 4 of the 16 sources of each row. ``fcu_inject`` clears a source
+under the log, interrupt or NMI reaction by W1C, checks that FCU_STATUS,
+FCU_FIRST.VALID, ``o_irq`` and ``o_nmi`` have fallen, and injects the next
+source without a reset. It resets before the first source and after every
+fail-stop or recovery.
 
 The tests in the table below keep a footprint of 2,048 words. Their own
 code sets it, except for ``top3.stall``, whose list row gives
@@ -1775,12 +1822,18 @@ cycle that its vector is registered by the comparators (t + S + 1 for core
 0, t + 1 for core 1). Between injections the block is reset, so the
 measurement does not depend on recovery.
 
-The stall is measured on the stall workload at the default timer over
-100,000 operations. It is read from STALL_CYCLES and also counted at core 0,
+The stall is measured on the stall workload at the default timer, over
+60,000 operations (about 211,000 cycles in ``stall`` and 208,000 in
+``tmr3_stall``, each with nine closes by the epoch timer and one by the
+commit buffer). It is read from STALL_CYCLES and also counted at core 0,
 as every cycle with halt requested, halted, ports quiesced or the
 self-test busy. Both must be at most 3% of the cycles. The close count per
 cause and the average cycles of one close, which is the cost of one
-non-idempotent access, are printed beside it.
+non-idempotent access, are printed beside it. Almost every epoch of the
+workload ends at the timer with one close and holds about five self-test
+windows, so the share is about the same in each. Ten epochs gave 2.14%
+with two cores and 2.48% with three, where 100,000 operations gave 2.18%
+and 2.50%.
 
 The recovery time is measured by ``recovery_time`` at skews 1 and 3. The
 footprint writes at the start of the program go to distinct TCM words. The
@@ -1948,8 +2001,8 @@ The options are listed in the table below.
    * - ``--skew S``
      - skew written to SKEW, 0 to 3
    * - ``--cycles N``
-     - program length in operations (20,000 by default, 100,000 for
-       ``stall``), set in the rows of section 4.4
+     - program length in operations (20,000 by default, 60,000 for
+       ``stall`` and ``tmr3_stall``), set in the rows of section 4.4
    * - ``--footprint N``
      - TCM words of the program below the interrupt words (512 by
        default), for the tests that do not set their own (section 4.4)
@@ -2083,9 +2136,72 @@ processor time, or about 620 s on two cores, over its share of 540 s. The
 whole target has not been run with the new rows.
 
 Each mutant of a top test builds the simulator's harness of its test (2 or
-3 cores) in its own copy. The copies share a compiler cache, which one
-unchanged copy fills with each harness that the rows need before the
-mutants start, and the mutants of top tests start first.
+3 cores) in its own copy. The copies share a compiler cache. The first
+mutant of a top test builds its harness with every job while the mutants of
+unit tests run beside it, and fills the cache with the testbench objects
+that both harnesses compile. The other mutants of top tests start after
+that build. An unchanged copy was built for this before, which cost two
+harness builds that no mutant used.
+
+A row is run against the cheapest test found to kill it, because a
+mutant's cost is mostly its harness build and its test. A unit test needs
+no harness build. The rows below were moved to such tests after each was
+run against the new test in a mutant copy and killed. Their old tests are
+kept in this section's history and are not run by ``make mutants``.
+
+.. list-table:: Rows moved to cheaper tests
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - Row
+     - Old test
+     - New test
+     - Failure seen
+   * - M05
+     - ``top.camp.output_transient``
+     - ``unit.rsq.retire``
+     - sequencer not running
+   * - M12
+     - ``top.lock.smoke_s1``
+     - ``top.regs2.repair_skew_1_locked``
+     - assertion ``a_delay`` of ``hwd_chan_skew``
+   * - M19
+     - ``top.fcu.inject_other``
+     - ``unit.cbuf.read_partial_overlap``
+     - check error raised with no fault injected
+   * - M20
+     - ``top.camp.output_transient``
+     - ``unit.rsq.forward``
+     - 133 replays where none are expected
+   * - M28
+     - ``top.lock.smoke_s0``
+     - ``unit.cbuf.desc_single_flips``
+     - single descriptor flip failed at the port
+
+The other rows of top tests were run against the short top tests of their
+own harness (under 4 s each), and none of those killed them, so they keep
+their tests. M14 survived ``unit_rsq.list``,
+``top.selftest2.recover_in_selftest`` and ``top.src.stop_selftest``. M18
+survived ``top.vmd.split_exit_recover``, ``top.vmd.split_exit_release``,
+``top.vmd.split_entry_recover``, ``top.dr.dr19_split_recover`` and
+``top.collide.tcm_bank_split``. M45 survived the first six tests of
+``unit_rsq.list`` again. M07, M11 and M21 survived
+``top.camp.rsq_stuck_high``, ``top.camp.rsq_stuck_low``,
+``top.regs2.repair_gate_0_locked``, ``top.corner.ckpt_double_bit`` and
+``top.undo.compare_stuck_s2``. M07 was then killed by
+``top.vmd.split_exit_recover``, but only after 12.5 s of processor time,
+so it keeps ``top.lock.smoke_s1``. M11 and M21 also survived
+``top.vmd.split_exit_recover``, ``top.camp.fence_stuck_open``,
+``top.regs.map`` and ``top.camp.inject_stuck``. M34 survived
+``top3.regs``, ``top3.corner.ckpt_double_bit``, ``top3.reset_path``,
+``top3.lines``, ``top3.cmp_stuck_minority_c1`` and ``top3.vote_sys_first``.
+
+With these rows and the lead build, one run of ``make mutants JOBS=3``
+pinned to one core of the shared machine took 596 s of processor time and
+1,245 s of wall time. Its compiler cache had been filled by earlier runs,
+so the figure leaves out the first compile of the testbench sources. 42
+rows were killed and M23 and M31 survived as waived. The whole target was
+not run on one core before these changes.
 
 The shortened rows of section 4.4 were also run against planted faults,
 each in a copy of the RTL built into its own simulator harness. The table
@@ -2205,11 +2321,13 @@ program footprint of section 4.4 (11.9% fewer cycles over the tests
 measured before and after, section 8.3), the fault simulation of the
 stuck-at measurement in each fault's own cone (``doc/stuckat.rst``), the
 compiler cache and longest-first order of the coverage builds, and
-``abc pdr`` for the equivalence runs of the waived mutants. The largest
-parts left are the 448 block resets of the ``src_failstop`` rows, each
-followed by the TCM initialization of 2,048 cycles (about 740 s of
-processor time), the 65 tests of ``top3.list`` (about 1,180 s), the second
-run of every top test in ``make coverage``, and the comparator testbench's
+``abc pdr`` for the equivalence runs of the waived mutants, and the fewer
+resets and shorter programs of section 8.4. The largest parts left are the
+272 block resets of the ``src_failstop`` rows that still start a program
+(every source of the lock-exit, split and entry rows and a quarter of the
+code and count-limit rows), each followed by the TCM initialization of
+2,048 cycles, the 65 tests of ``top3.list`` (about 1,180 s), the second run
+of every top test in ``make coverage``, and the comparator testbench's
 coverage build (about 500 s).
 
 8.3 Run time of the top tests
@@ -2311,6 +2429,125 @@ end in the same cycles as before. The tests measured in both runs took 21%
 less processor time (5,102 s against 4,053 s), a figure that also contains
 the change of load.
 
+8.4 Fewer simulated cycles
+--------------------------
+
+The rows in the table below were changed as section 4.4 gives: fewer block
+resets in ``src_failstop`` and ``fcu_inject``, 60,000 operations in
+``stall``, and shorter programs in the other rows. Each changed row was run
+on the simulator's harness with its list seed under ``taskset -c 0,1`` and
+two jobs, once by the test runner on the harness and lists of the commit
+before the change and once by ``make run-tests`` after it, and every run
+passed. The processor time before the change is given from ``times.tsv``
+of the 2-core clean-clone run of section 8.2, and after it from the new
+run, whose figures were written to ``times.tsv``. The machine was loaded
+by other work during the new runs, which raises the processor time of a
+cycle, so the cycle counts are the firmer figure. A cycle count is the last
+cycle of the run (the measured span in ``stall``), summed over the rows
+that print it.
+
+.. list-table:: Changed rows, ``make run-tests``
+   :header-rows: 1
+   :widths: 34 8 14 14 15 15
+
+   * - Tests
+     - Rows
+     - Cycles before
+     - Cycles after
+     - Processor time before
+     - Processor time after
+   * - ``top.perf.stall``
+     - 1
+     - 350,413
+     - 211,137
+     - 198 s
+     - 112 s
+   * - ``top.src.failstop*``, ``top.src.count_limit_*``
+     - 20
+     - 838,408
+     - 262,308
+     - 401 s
+     - 145 s
+   * - ``top.src.levels``
+     - 1
+     - 47,167
+     - 25,492
+     - 42 s
+     - 17 s
+   * - ``top.fcu.inject_other``, ``top.fcu.inject_recover``
+     - 2
+     -
+     -
+     - 79 s
+     - 38 s
+   * - ``top.corner.rollback_held_burst``, ``top.debug.split_mode``
+     - 2
+     - 128,273
+     - 57,808
+     - 75 s
+     - 37 s
+   * - ``top.vcb.rollback_open*``, ``top.vcb.rollback_release*``
+     - 7
+     - 240,854
+     - 137,204
+     - 146 s
+     - 80 s
+   * - ``top.vcb.split_in_flight*``
+     - 2
+     - 70,822
+     - 36,256
+     - 41 s
+     - 24 s
+   * - ``top3.vote_tcm_*``, ``top3.vote_cmp_*``,
+       ``top3.corner.recovery_second``
+     - 5
+     - 144,431
+     - 76,726
+     - 81 s
+     - 64 s
+   * - All
+     - 40
+     - 1,820,368
+     - 806,931
+     - 1,063 s
+     - 516 s
+
+The cover points of ``hwd_cover.sv`` were compared on Verilator builds of
+the harness made with the command of ``make coverage`` (two jobs), each row
+run with its list seed and the arguments before and after the change, and
+with the test code of each commit where that changed. These rows hit the
+same cover points after the change as before: ``top.src.failstop4_0``,
+``top.src.failstop7_2``, ``top.src.count_limit_0``,
+``top.src.count_limit_3``, ``top.src.levels``,
+``top.corner.rollback_held_burst``, ``top.debug.split_mode``, the seven
+``vcb_rollback`` and two ``vcb_split`` rows of the table, the four
+``top3.vote_*`` rows and ``top3.corner.recovery_second``.
+``top.fcu.inject_other`` hit two more. The four failstop and limit rows,
+``split_mode`` and the ``vcb_split`` rows also hit the same line and branch
+points, while the other sampled rows left up to 14 line and branch points of
+their full runs unhit, such as traffic branches of the commit buffer and RAM
+rows. These were not looked for in the other tests. The other 16 failstop
+and limit rows were not run on that build. ``top.perf.stall`` was not run on
+it either, because a run of that length takes longer there, and its 60,000
+operations were chosen so that it closes by the timer and by the commit
+buffer as the run of 100,000 operations did. The stall measured 2.14%
+(STALL_CYCLES, 2.13% seen at core 0) in 211,137 cycles.
+
+Several shortenings were taken back, because the shortened run no longer hit
+a cover point that the full run hit: the 3-core transient, double,
+forward-step, decoder and ``capture_minority`` rows (the timer or the
+commit-buffer close, seen in ``forward_step1``, ``transient_axi_c0``,
+``tcm_decoder_c1`` and ``capture_minority``, the other rows of those tests
+with them), the source recovery rows (the timer close in ``recover_0``) and
+the capture-fault rows of ``top_ckpt.list`` (the commit-buffer close in
+``capture_data_s1``). ``top3.stall`` now prints its close causes as
+``top.perf.stall`` does, and runs 60,000 operations, which gave nine timer
+closes and one commit-buffer close and 2.48% (STALL_CYCLES, 2.47% seen at
+core 0) in 208,049 cycles, where 100,000 operations gave 2.50%. It was not
+run on the coverage build. With these taken back, the cut in
+``make test`` is about 550 s of processor time, well short of the 1,500 s
+that was aimed at.
+
 9. Results
 ==========
 
@@ -2349,11 +2586,11 @@ given in the table below.
      - 3 per skew, none with a reaction
    * - Stall, stall workload, default timer
      - at most 3%
-     - 2.18% (STALL_CYCLES, 2.17% seen at core 0), 17 closes in 350,413
-       cycles
+     - 2.14% (STALL_CYCLES, 2.13% seen at core 0), 10 closes in 211,137
+       cycles (``make run-tests``, section 8.4)
    * - Cost of one non-idempotent access
      -
-     - one close, about 445 cycles
+     - one close, about 450 cycles
 
 The clock monitor, watchdog, single-domain reset, held-burst rollback,
 release ordering and debug request tests were run by ``make run-tests`` with

@@ -627,43 +627,63 @@ module tb_cmp;
     return 4;
   endfunction
 
+  // A test calls tick with its stimulus in place, and the model terms are
+  // taken at the call from the driven values, since the joined terms settle
+  // later. The model itself steps in a process of its own at the next falling
+  // edge, so that its body is compiled once and not at every call site.
+  bit                   tick_armed = 1'b0;
+  event                 tick_done;
+  bit                   tick_alarm_error;
+  bit                   tick_reopen_both;
+  bit                   tick_failstop;
+  bit                   tick_sticky;
+  bit                   tick_reset;
+  bit                   tick_differ;
+  logic     [CMP_W-1:0] tick_vec3        [3];
+  logic     [      2:0] tick_mask3       [2];
+  logic     [      2:0] tick_shown       [2];
+  logic     [      2:0] tick_hidden      [2];
+
   task automatic tick();
-    bit alarm_error;
-    bit reopen_both;
-    bit failstop_in;
-    bit sticky_in;
-    bit reset_in;
-    bit differ_in;
-    logic [2:0] names3_in;
-    logic [2:0] mask3_in[2];
-    logic [2:0] shown_in[2];
-    logic [2:0] hidden_in[2];
+    tick_vec3        = vec3;
+    tick_mask3       = mask3;
+    tick_shown       = name3_shown;
+    tick_hidden      = name3_hidden;
+    tick_alarm_error = !is_code(alarm[0]) || !is_code(alarm[1]) || close || test_close;
+    tick_reopen_both = (reopen[0] || test_reopen[0]) && (reopen[1] || test_reopen[1]);
+    tick_failstop    = fence_failstop[0] || fence_failstop[1] || test_failstop[0] || test_failstop[1];
+    tick_sticky      = fence_failstop[0] || fence_failstop[1];
+    tick_reset       = !rst_n;
+    tick_differ      = (vec_a != vec_b) && !test_busy;
+    tick_armed       = 1;
+    @(tick_done);
+  endtask
 
-    names3_in = names_of(vec3[0], vec3[1], vec3[2]);
-    for (int copy = 0; copy < 2; copy++) begin
-      mask3_in[copy]  = mask3[copy];
-      shown_in[copy]  = name3_shown[copy];
-      hidden_in[copy] = name3_hidden[copy];
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (tick_armed) begin
+        model_step();
+        tick_armed = 0;
+        ->tick_done;
+      end
     end
+  end
 
-    // Taken from the driven values, since the joined terms settle later
-    alarm_error = !is_code(alarm[0]) || !is_code(alarm[1]) || close || test_close;
-    reopen_both = (reopen[0] || test_reopen[0]) && (reopen[1] || test_reopen[1]);
-    failstop_in = fence_failstop[0] || fence_failstop[1] || test_failstop[0] || test_failstop[1];
-    sticky_in   = fence_failstop[0] || fence_failstop[1];
-    reset_in    = !rst_n;
-    differ_in   = (vec_a != vec_b) && !test_busy;
+  task automatic model_step();
+    logic [2:0] names3_in;
 
-    @(negedge clk);
+    names3_in = names_of(tick_vec3[0], tick_vec3[1], tick_vec3[2]);
     cycle++;
 
-    differ_history = {differ_history[1:0], differ_in};
-    if (reset_in) begin
+    differ_history = {differ_history[1:0], tick_differ};
+    if (tick_reset) begin
       model_open     = 0;
       model_failstop = 0;
     end else begin
-      model_open     = !(alarm_error || model_failstop || failstop_in) && (reopen_both || model_open);
-      model_failstop = model_failstop || sticky_in;
+      model_open     = !(tick_alarm_error || model_failstop || tick_failstop) &&
+                       (tick_reopen_both || model_open);
+      model_failstop = model_failstop || tick_sticky;
     end
 
     if (alarm_model_on && rst_n) begin
@@ -684,7 +704,7 @@ module tb_cmp;
     end
 
     name3_history = '{name3_history[1], name3_history[2], names3_in};
-    if (reset_in) begin
+    if (tick_reset) begin
       model3_minor  = '{default: '0};
       name3_history = '{default: '0};
     end else begin
@@ -692,10 +712,10 @@ module tb_cmp;
       logic [2:0] minority;
       int         row;
       for (int copy = 0; copy < 2; copy++) begin
-        own[copy] = (name3_history[0] & ~hidden_in[copy]) | shown_in[copy];
+        own[copy] = (name3_history[0] & ~tick_hidden[copy]) | tick_shown[copy];
       end
       for (int copy = 0; copy < 2; copy++) begin
-        row = verdict_row(own[copy], own[1-copy], mask3_in[copy] | model3_minor[copy], minority);
+        row = verdict_row(own[copy], own[1-copy], tick_mask3[copy] | model3_minor[copy], minority);
         if (tmr_model_on && rst_n) begin
           checks++;
           rows3_seen[row]++;
@@ -708,7 +728,7 @@ module tb_cmp;
                  ROW3_NAME[row],
                  own[copy],
                  own[1-copy],
-                 mask3_in[copy] | model3_minor[copy]
+                 tick_mask3[copy] | model3_minor[copy]
                  ));
           end
           if (minor3[copy] !== minority) begin
@@ -1999,7 +2019,7 @@ module tb_cmp;
   // --------------------------------------------------------------------------
   // Comparator with three cores
   // --------------------------------------------------------------------------
-  localparam int TMR_TEST_LENGTH = 27;
+  localparam int TMR_TEST_LENGTH = 38;
 
   task automatic reopen_fence3();
     reopen3 = '{default: 1'b1};
@@ -2266,7 +2286,7 @@ module tb_cmp;
         fail("minority reported from a test load");
       end
       length++;
-      if (length > TEST_LENGTH_MAX) begin
+      if (length > TMR_TEST_LENGTH + CMP_LAT) begin
         fail("3-core self-test did not finish");
       end
       tick();
@@ -2400,6 +2420,61 @@ module tb_cmp;
     end
   endtask
 
+  // Verdict stage lines that only the minority, set-aside, split and
+  // one-copy steps of the test reach
+  localparam int VOTE_LINES = 3;
+  string VOTE_LINE_NAME[VOTE_LINES] = '{
+      "minority register held at 0",
+      "test mask held at 0",
+      "two-name decode held at 0"
+  };
+
+  task automatic hold_vote_line(int copy, int line);
+    case ({copy[0], line[1:0]})
+      3'b000: force u_cmp3.g_triple.g_verdict[0].minor_r = '0;
+      3'b001: force u_cmp3.g_triple.vote_mask[0] = '0;
+      3'b010: force u_cmp3.g_triple.g_verdict[0].several = 1'b0;
+      3'b100: force u_cmp3.g_triple.g_verdict[1].minor_r = '0;
+      3'b101: force u_cmp3.g_triple.vote_mask[1] = '0;
+      3'b110: force u_cmp3.g_triple.g_verdict[1].several = 1'b0;
+      default: fail("no such verdict line");
+    endcase
+  endtask
+
+  task automatic free_vote_line(int copy, int line);
+    case ({copy[0], line[1:0]})
+      3'b000: release u_cmp3.g_triple.g_verdict[0].minor_r;
+      3'b001: release u_cmp3.g_triple.vote_mask[0];
+      3'b010: release u_cmp3.g_triple.g_verdict[0].several;
+      3'b100: release u_cmp3.g_triple.g_verdict[1].minor_r;
+      3'b101: release u_cmp3.g_triple.vote_mask[1];
+      3'b110: release u_cmp3.g_triple.g_verdict[1].several;
+      default: fail("no such verdict line");
+    endcase
+  endtask
+
+  // Each held line fails the test, with the sequencer's mask at 0 and at
+  // core 0. The mask is applied after the forced line is released.
+  task automatic test_tmr_selftest_vote_stuck();
+    logic [2:0] masks[2] = '{3'b000, 3'b001};
+    foreach (masks[index]) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        for (int line = 0; line < VOTE_LINES; line++) begin
+          $assertoff(0, tb_cmp.u_cmp3.g_triple_check);
+          apply_reset();
+          mask3 = '{default: masks[index]};
+          hold_vote_line(copy, line);
+          expect_failed_test3($sformatf("%s in copy %0d, mask %b", VOTE_LINE_NAME[line], copy,
+                                        masks[index]));
+          free_vote_line(copy, line);
+          ticks(CMP_LAT);
+          $asserton(0, tb_cmp.u_cmp3.g_triple_check);
+          expect_passed_test3($sformatf("the %s was released", VOTE_LINE_NAME[line]));
+        end
+      end
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -2462,6 +2537,7 @@ module tb_cmp;
       "tmr_selftest_tree_stuck": test_tmr_selftest_tree_stuck();
       "tmr_selftest_major_stuck": test_tmr_selftest_major_stuck();
       "tmr_cell_cover":       test_tmr_cell_cover();
+      "tmr_selftest_vote_stuck": test_tmr_selftest_vote_stuck();
       default:                fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d cycles, %0d model checks", test_name, cycle, checks);
