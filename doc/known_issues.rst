@@ -8,23 +8,10 @@ found by a probe, a review or by reasoning.
 1.1 Failing tests
 -----------------
 
-A test that is known to fail is listed in the table below with its
-reason. The test runner reads that table, so a listed failure is reported
-but does not fail ``make test``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top3.selftest_window``
-     - The test checks the 38-cycle 3-core self-test of interface section
-       11.3, with outputs compared from step 34. The comparator on this
-       branch still runs the former 27-cycle test, so the first window
-       ends before step 33 and the test stops there. It passed with the
-       38-cycle comparator merged in (``make run-tests``), and its line
-       is removed once that comparator is on the same branch.
+No test is known to fail at present. A test that is known to fail is
+listed in this section, in a table of the test name and its reason. The
+test runner reads that table, so a listed failure is reported but does not
+fail ``make test``.
 
 1.2 Missed targets
 ------------------
