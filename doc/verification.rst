@@ -2643,14 +2643,17 @@ below, and each was fixed in the design or settled in the specification.
        counted twice. A recover request that arrives while a recovery holds
        the cores in reset now joins that recovery.
 
-Since the unit testbenches start their modules under test from a random
-state, three commit buffer unit tests fail for some seeds. They are listed
-in the table below. Each passes from the four-state start and from an
-all-zero start, and fails from an all-one start. With all submodules of
-``hwd_cbuf`` random and its top level in four states they pass. The cause
-has not been found.
+When the unit testbenches first started their modules under test from a
+random state, three commit buffer unit tests failed for some seeds. They
+are listed in the table below. Each then passed from the four-state start
+and from an all-zero start, and failed from an all-one start. With all
+submodules of
+``hwd_cbuf`` random and its top level in four states they passed. The
+cause was not identified. On the present RTL each of the three passes with its
+list seed in ``make test`` and with eight further seeds, run by
+``make run-tests`` from a list of its own (24 of 24 passed).
 
-.. list-table:: Unit tests that fail from a random start
+.. list-table:: Unit tests that failed from a random start
    :header-rows: 1
    :widths: 40 60
 
