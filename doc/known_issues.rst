@@ -489,14 +489,17 @@ Layout and equivalence
   gave +0.8 ps on the core clock (the sequencer's epoch timer) and -39.7 ps
   at the outputs before buffer repair, from ``block_rst_n_r`` through the
   port gates to ``o_c1_tcm_err``, with 190,658 cells and 88,958.5 um2. That
-  register drives every port gate, and the path has not been laid out.
+  register drives every port gate. In the layout of commit ``99e4942`` the
+  worst output path, from ``u_tcm.read_bank_r[0][2]`` to ``o_c1_tcm_err``,
+  met setup at WC with +229.6 ps (``make pnr-check``).
 * Synthesis leaves the resets untimed. A layout of the RTL before the last
   retiming missed output setup by 316.4 ps on ``i_rst_n`` to
   ``o_c1_tcm_err``, because synthesis had moved the port gate to the start
-  of the TCM read decoder. The last layout meets every output path
-  (+75.1 ps), but that depends on how synthesis places the gate. A run that
-  times the reset paths to the ports in synthesis met the clock there
-  (+93.5 ps at the outputs), but was not laid out.
+  of the TCM read decoder. The layouts of release 1.0 and of commit
+  ``99e4942`` meet every output path (+75.1 ps and +229.6 ps), but that
+  depends on how synthesis places the gate. A run that times the reset
+  paths to the ports in synthesis met the clock there (+93.5 ps at the
+  outputs), but was not laid out.
 * The synthesis slack of the core clock changes with the number of threads
   and with small RTL edits. The RTL of the last layout gives +8.2 ps with 4
   threads and -64.8 ps with 2, on the descriptor write of the commit buffer
@@ -510,8 +513,10 @@ Layout and equivalence
   latest path running from a TCM bank's read forward register to
   ``o_c0_tcm_err``. The block has 190,492 cells and 88,949 um2. An earlier
   run of the corrections alone gave -105.2 ps on the descriptor write of the
-  commit buffer. This RTL has not been laid out, so the layout, equivalence
-  and gate-level figures of the README are those of release 1.0.
+  commit buffer. The RTL of commit ``99e4942``, which holds these
+  corrections, was laid out with no negative slack and no router DRC
+  violation, and proved equal to its synthesized and routed netlists
+  (``make pnr``, ``make eq``, ``doc/physical.rst`` section 1.4.1).
 * The checkpoint store's folded buffer and index, its duplicated control,
   the capture-fault handling and the restore stop were synthesized once in
   the 2-core build with 3 threads (``make synth``). The core clock gives

@@ -114,12 +114,14 @@ made with 426 ps here (351 ps to 423 ps), and until the clock tree is built
 lengthens the tree partly towards this figure and the tree moves from run
 to run, so ``pnr-check`` fails when the figure lies outside the extracted
 tree at the slow corner. One figure serves both corners. At the fast corner
-the block's tree is 194 ps to 269 ps, so there the SoC clock of the model comes
-some 155 ps late. This makes output hold pessimistic and input hold
-optimistic by that amount, and the worst input hold slack at the fast
-corner (+272.3 ps in the last layout) covers it. The first layout, with
-port delays against an ideal clock, left every input path 537 ps short of
-hold at the fast corner behind a tree of 373 ps to 685 ps. ``core_clk`` and ``core_io`` are asynchronous to ``ref_clk``.
+the block's tree was 194 ps to 269 ps in the layout of release 1.0 and
+201 ps to 292 ps in the last layout, so there the SoC clock of the model
+comes some 140 ps to 155 ps late. This makes output hold pessimistic and
+input hold optimistic by that amount, and the worst input hold slack at
+the fast corner (+272.3 ps in the layout of release 1.0) covers it. The
+first layout, with port delays against an ideal clock, left every input
+path 537 ps short of hold at the fast corner behind a tree of 373 ps to
+685 ps. ``core_clk`` and ``core_io`` are asynchronous to ``ref_clk``.
 
 Every port has a minimum and a maximum delay, as given in the following
 table. Each is a share of the period of its clock.
@@ -417,7 +419,7 @@ following table, from left to right in each band.
 1.4 Results
 -----------
 
-The figures below are those of the release RTL. Slack is in picoseconds
+Each table below names the RTL that it was measured on. Slack is in picoseconds
 and is worst over the endpoints of each clock. Synthesis slack is taken with
 ideal clocks and wires by fan-out alone, before any buffer repair, and only
 the layout figures are signed off.
@@ -442,7 +444,9 @@ The layouts of the following table were made with the macros in the fixed
 spines of 1.3.1, each by ``make synth`` and ``make -o synth pnr`` on the
 main branch commit named in the row, and read by ``make pnr-check``. Each
 row keeps the settings of the row above and changes those named. Run time
-is the flow's own total on 4 threads of a shared machine.
+is the flow's own total on 4 threads of a shared machine, except in the
+last row, which had 2 threads at the lowest priority beside other work
+(load average 4 to 25).
 
 .. list-table:: Layouts
    :header-rows: 1
@@ -483,13 +487,36 @@ is the flow's own total on 4 threads of a shared machine.
      - 0
      - none
      - 920 s
+   * - ``99e4942``, 189,207 cells
+     - RTL after release 1.0 (corrections after the compare tap, register
+       copies with parity, registered region decode, shorter interrupt
+       hold, 3-core parameter, sweep-code offset, sequencer split)
+     - 0
+     - none
+     - 4,480 s
 
 The setup failures at WC in the first three rows lie on output paths that
 cross the block without a register, the worst from ``i_rst_n`` to
 ``o_c1_tcm_err``. The registered block reset of the newer RTL removes
 them. The layout on
 ``474043f`` was stopped in detailed routing to lay out the newer RTL.
-The last row is the last layout, and its results are in ``build/pnr``.
+The row of ``b32bb85`` is the layout of release 1.0, which met every check
+with a worst setup slack of +179.7 ps (WC ``core_clk``) and a worst hold
+slack of +30.2 ps (BC ``core_io``). The last row is the last layout, made on
+the RTL of commit ``99e4942`` by ``make synth``, ``make -o synth pnr`` and
+``make pnr-check`` with ``JOBS=2``, and its results are in ``build/pnr``.
+
+Synthesis gave -4.7 ps on the core clock before buffer repair, from the
+one-hot read pointer of the AW queue (``u_cbuf.u_aw_fifo.rd_hot_r[3]``) to
+bit 141 of the descriptor registers (``u_cbuf.u_write.desc_r``), +31.5 ps
+at the outputs and +18,071.6 ps on the reference clock, with 33,501
+register bits in 88,827.1 um2. At the clock tree step ``repair_timing``
+started from -333.7 ps at 81 endpoints, the worst at the address of a TCM
+bank 0 macro, and ended at +48.5 ps. ``CTS-0901`` gave 372.2 ps to
+510.1 ps for ``core_clk``. ``RSZ-0032`` counted 47,439 hold buffers at the
+clock tree step and 17,633 at global route, the detailed router ended with
+``[INFO DRT-0199] Number of violations = 0.``, and the power grid step
+printed ``PDN-0110`` 20 times, as in the earlier layouts.
 
 The figures of the last layout are given in the following table.
 
@@ -506,19 +533,19 @@ The figures of the last layout are given in the following table.
      - 0
      - ``pnr``
    * - Routed signal nets
-     - 254,428, none unrouted
+     - 277,669, none unrouted
      - every net
      - ``pnr``
    * - Cells and macros
-     - 249,040 cells, 56 macros
+     - 271,968 cells, 56 macros
      -
      - ``pnr``
    * - Tree of ``core_clk``, extracted, WC
-     - 317.8 ps to 461.6 ps
+     - 328.6 ps to 498.1 ps
      - contains the ``core_io`` latency
      - ``pnr-check``
    * - Tree of ``core_clk``, extracted, BC
-     - 194.0 ps to 269.3 ps
+     - 201.2 ps to 291.5 ps
      -
      - ``pnr-check``
    * - Layout check
@@ -540,20 +567,27 @@ outputs are counted under ``core_io``.
      - Setup, BC
      - Hold, BC
    * - ``core_clk``
-     - +179.7
-     - +116.4
-     - +788.3
-     - +42.5
+     - +228.1
+     - +129.5
+     - +804.0
+     - +58.7
    * - ``core_io``
-     - +75.1
-     - +250.6
-     - +518.9
-     - +30.2
+     - +229.6
+     - +295.7
+     - +586.0
+     - +55.6
    * - ``ref_clk``
-     - +13,731.0
-     - +167.8
-     - +13,874.4
-     - +79.1
+     - +13,728.8
+     - +164.0
+     - +13,873.6
+     - +77.4
+
+The worst setup path at WC runs from ``i_pwdata[10]`` to the parity copy
+``u_regs.g_field[21].u_copies.parity_r[0]``, and the worst output path from
+``u_tcm.read_bank_r[0][2]`` to ``o_c1_tcm_err``. At BC the worst hold paths
+run from ``u_tcm.u_undo.entry_index_r[8]`` to an undo log macro and from
+``u_split.g_port[1].u_aw.out_data_r[56]`` to ``o_s1_awaddr[31]``
+(``6_finish.rpt``).
 
 The equivalence and gate-level runs of the RTL that was laid out, before
 the block reset and the region decode were registered and the commit buffer
@@ -564,7 +598,7 @@ here byte for byte. Wall times are on 4 threads of the checker unless a row
 says otherwise. The earlier run that gave no answer within 2,400 s on 2
 threads, beside a layout, was not reproduced on this netlist.
 
-.. list-table:: Equivalence and gate-level runs, RTL of the layout
+.. list-table:: Equivalence and gate-level runs, RTL of ``968e49a``
    :header-rows: 1
    :widths: 40 24 16 20
 
@@ -638,13 +672,14 @@ the reference, stages and job of the first routed run were used again by
 hand, and ``top.lock.smoke_s1`` was not run on it, because the harness now
 follows the current RTL.
 
-The following table gives the same runs on the current RTL, whose netlist
-holds 170,939 cells and 32,964 register bits (``make synth``). It has not
-been laid out here. The RTL between the two, with the registered block
+The following table gives the same runs on the RTL of release 1.0, whose
+netlist holds 170,939 cells and 32,964 register bits (``make synth``). Its
+routed netlist is that of the layout of ``b32bb85``, the last layout before
+the release. The RTL between the two, with the registered block
 reset but before the retimed commit buffer, was also proved equal to its
 netlist (828 s on a loaded machine) and passed ``gls`` and ``gls-top``.
 
-.. list-table:: Equivalence and gate-level runs, current RTL
+.. list-table:: Equivalence and gate-level runs, release 1.0 RTL
    :header-rows: 1
    :widths: 40 24 16 20
 
@@ -685,6 +720,56 @@ netlist (828 s on a loaded machine) and passed ``gls`` and ``gls-top``.
      - passed, 36.9 s run
      - pass
      - ``gls-top GLS_NETLIST=...``
+
+The equivalence and gate-level runs of the RTL of commit ``99e4942`` are
+given in the following table. The routed netlist is that of the last layout.
+Since the ports of core 2 were added, the 2-core netlist compares 1,325
+outputs, as the 3-core one does. Both ``eq`` runs had ``EQ_THREADS=2`` and
+``EQ_BUDGET_S=4800``, and every run had two cores at the lowest priority
+beside other work, so the times are no measure of the tools.
+
+.. list-table:: Equivalence and gate-level runs, RTL of ``99e4942``
+   :header-rows: 1
+   :widths: 40 24 16 20
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - Synthesized netlist, register bits of the RTL found by name
+     - 33,501 of 33,602, the 101 absent ones listed as unread
+     - every read bit
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
+   * - Synthesized netlist, equivalence with free registers
+     - proved in 2,264 s beside the layout (385 s of processor time),
+       1,325 outputs and 4,812 macro pins
+     - proof
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
+   * - Synthesized netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls``
+   * - Synthesized netlist, ``top.lock.smoke_s1``
+     - passed, 28.7 s run, 16 min 44 s with the build beside the layout
+     - pass
+     - ``gls-top``
+   * - Routed netlist, register bits of the RTL found by name
+     - 33,456 of 33,602, the 146 absent ones listed as unread
+     - every read bit
+     - ``eq``
+   * - Routed netlist, equivalence with free registers
+     - proved in 227 s (368 s of processor time), 1,325 outputs and
+       4,812 macro pins
+     - proof
+     - ``eq``
+   * - Routed netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls GLS_NETLIST=build/pnr/results/asap7/hwd_dcls/base/6_final.v``
+   * - Routed netlist, ``top.lock.smoke_s1``
+     - passed, 11.9 s run, 66 s with the build
+     - pass
+     - ``gls-top GLS_NETLIST=build/pnr/results/asap7/hwd_dcls/base/6_final.v``
 
 1.4.2 Three-core layout
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -853,9 +938,10 @@ path to 80 ps on estimated wires. At the clock tree step this inserted
 output 7.3 ps short, and 4,257 with none. A hold repair on the extracted
 layout would need far fewer buffers, but the stock flow has no such step.
 
-The extracted tree of ``core_clk`` at the slow corner spreads over
-143.8 ps, where the tree step reported skews of 15 ps to 100 ps on estimated
-wires. Between layouts of one netlist its range moved by up to 43 ps, also
+The extracted tree of ``core_clk`` at the slow corner spread over
+143.8 ps in the layout of release 1.0, where the tree step reported skews of
+15 ps to 100 ps on estimated wires, and over 169.5 ps in the layout of
+``99e4942``, where it reported 137.8 ps. Between layouts of one netlist its range moved by up to 43 ps, also
 where the ``core_io`` latency was lowered, so the figure in the constraints
 must be checked after every layout, which ``pnr-check`` does.
 

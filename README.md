@@ -157,37 +157,35 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.05% of 41,056, met with 19 faults to spare, after the sweep's code part was offset by source number (98.99% of 40,936 before) | `make stuckat` |
 | Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | 94.98% of 43,144 in the comparator trees and majority, the verdict stage and the fence of copy 0, missed (2,167 undetected, 431 allowed) | `make stuckat CORES=3` |
 | Formal proofs | every proof decided | every task passes; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
-| Core clock, RTL of commit `cb77a17`, 2-core build | 425 MHz (2,353 ps) | +0.8 ps before buffer repair; outputs -39.7 ps before buffer repair on the port gates; 190,658 cells, 88,958 um2; not laid out | `make synth` (3 threads) |
 | Core clock, RTL of commit `cb77a17`, 3-core build | 425 MHz (2,353 ps) | +37.8 ps before buffer repair, outputs +81.7 ps, reference clock +18,057.1 ps; 195,355 cells, 89,321 um2; not laid out | `make synth CORES=3` (3 threads) |
 | Core clock, RTL of commit `64c2906`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +155.4 ps (WC), hold +65.0 ps (BC); outputs +171.7 ps setup, +42.5 ps hold (BC); -43.6 ps before buffer repair in synthesis, 195,815 cells | `make synth CORES=3`, `make pnr CORES=3`, `make pnr-check CORES=3` |
 | Reference clock, RTL of commit `64c2906`, 3-core build, after layout | 50 MHz | setup +13,752.9 ps, hold +77.8 ps | `make pnr CORES=3`, `make pnr-check CORES=3` |
 | Layout, RTL of commit `64c2906`, 3-core build | every net routed, no router DRC violation | 284,254 nets routed, none unrouted, 0 DRC violations, 278,504 cells and 56 macros | `make pnr CORES=3`, `make pnr-check CORES=3` |
 | Equivalence of the netlists with the RTL, RTL of commit `64c2906`, 3-core build | proved | synthesized netlist proved in 1,973 s under heavy load and routed netlist in 251 s, 1,325 outputs and 4,812 macro pins each; registers matched freely and every read register bit found by name | `make eq CORES=3` |
-| Gate level, RTL of commit `64c2906`, 2-core build, synthesized netlist | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes, and every control output, those of core 2 included, is known after reset from unknown values; not laid out | `make gls-top`, `make gls` |
 | Gate level, RTL of commit `64c2906`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized netlist and the routed netlist, and on both netlists every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
-| Core clock, release 1.0 RTL, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +179.7 ps (WC), hold +42.5 ps (BC); outputs +75.1 ps setup, +30.2 ps hold | `make pnr`, `make pnr-check` |
-| Reference clock, release 1.0 RTL, after layout | 50 MHz | setup +13,731.0 ps, hold +79.1 ps | `make pnr`, `make pnr-check` |
-| Layout, release 1.0 RTL | every net routed, no router DRC violation | 254,428 nets routed, none unrouted, 0 DRC violations | `make pnr`, `make pnr-check` |
-| Equivalence of the netlists with the RTL, release 1.0 RTL | proved | synthesized netlist proved in 116 s and routed netlist in 152 s, 1,040 outputs and 4,812 macro pins each, registers matched freely and every read register bit found by name | `make eq` |
-| Gate level, release 1.0 RTL | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top`, `make gls` |
+| Core clock, RTL of commit `99e4942`, 2-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +228.1 ps (WC), hold +58.7 ps (BC); outputs +229.6 ps setup, +55.6 ps hold (BC); -4.7 ps before buffer repair in synthesis, 189,207 cells | `make synth` (2 threads), `make pnr`, `make pnr-check` |
+| Reference clock, RTL of commit `99e4942`, 2-core build, after layout | 50 MHz | setup +13,728.8 ps, hold +77.4 ps | `make pnr`, `make pnr-check` |
+| Layout, RTL of commit `99e4942`, 2-core build | every net routed, no router DRC violation | 277,669 nets routed, none unrouted, 0 DRC violations, 271,968 cells and 56 macros | `make pnr`, `make pnr-check` |
+| Equivalence of the netlists with the RTL, RTL of commit `99e4942`, 2-core build | proved | synthesized netlist proved in 2,264 s beside the layout and routed netlist in 227 s, 1,325 outputs and 4,812 macro pins each, registers matched freely and every read register bit found by name | `make eq` |
+| Gate level, RTL of commit `99e4942`, 2-core build | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output, those of core 2 included, is known after reset from unknown values | `make gls-top`, `make gls` |
 | CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | not measured on this commit, the machine has six cores; an earlier commit took 43 min 0 s, missed; 4 cores of commit `f53bce4`: 58 min 36 s, every check passed | `bash .ci/run` |
 | CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 110 min 40 s on commit `4c5ffca`, within the limit, 90 minutes missed; every check passed on its own, and test and coverage ran past the shares set before the run, which were then set from it | `bash .ci/run` under `taskset -c 0,1` |
 
-Release 1.0 was laid out whole, and its routed netlist was proved equal to
-its RTL. The corrections of single faults after the compare tap, the
-register copies with parity, the registered region decode, the shorter
-interrupt hold and the 3-core build have been merged since. In the 2-core
-build that RTL has been synthesized, but not laid out, proved equal to a
-netlist or run at gate level, so the rows marked release 1.0 RTL are not
-figures of this RTL. The 3-core build of commit `64c2906` was laid out,
-proved equal to its netlists and run at gate level, in the rows that name
-it. The targets still missed, the unfinished 3-core build and every known
-weakness are listed in `doc/known_issues.rst`.
+The 2-core build of commit `99e4942` was laid out, proved equal to its
+synthesized and routed netlists and run at gate level on both, in the rows
+that name it. That RTL holds everything merged since release 1.0, among it
+the corrections of single faults after the compare tap, the register copies
+with parity, the registered region decode, the shorter interrupt hold, the
+3-core parameter, the offset of the sweep code and the sequencer split.
+The 3-core build of commit `64c2906` was laid out, proved equal to its
+netlists and run at gate level, in the rows that name it. The targets still
+missed, the unfinished 3-core build and every known weakness are listed in
+`doc/known_issues.rst`.
 
 The synthesis slack before buffer repair moves with the thread count and
 with small RTL edits (an earlier run of the corrections alone gave
 -105.2 ps), and only layout figures are signed off.
 
-`doc/physical.rst` gives the layout settings, the cause of the remaining DRC
-violations and of the reset paths to the outputs, and the synthesis steps
-of the commit buffer's merge.
+`doc/physical.rst` gives the layout settings, the causes of the DRC
+violations of earlier layouts and of the reset paths to the outputs, and
+the synthesis steps of the commit buffer's merge.
