@@ -303,7 +303,7 @@ findings are listed in the table below.
      - Every naming step of the 3-core self-test was a disagreement between the copies, and cores 0 and 2 were outvoted in one code phase each, so every majority leaf saw one value of each. A stuck minority register, set-aside term, two-name decode or majority gate input that only a minority or the other value excites stayed latent through every self-test, and the false rail of the no-majority words never left 0. ``make stuckat CORES=3`` gave 94.98% of 43,144 faults, with 276 unsafe.
      - medium
      - The 3-core self-test takes 38 cycles. Its loads give a minority of each core in both copies, a core set aside by the minority just named and by a test mask that replaces the sequencer's mask for test loads only, a no majority in one copy behind an open fence, two names for each pair of cores, and copies that disagree on one core. Cores 0 and 2 are inverted in three code phases, and four alarm words are sent with both rails inverted. No test minority reaches ``o_minor``, and the test alarms stay masked toward the fault unit as before.
-     - ``make stuckat CORES=3`` (99.37% of 43,144, 1 unsafe), ``unit.cmp.tmr_selftest_vote_stuck``, ``unit.cmp.tmr_selftest_pass`` (masks 000, 001, 010, 100), ``unit.cmp.tmr_*`` (9 tests), ``top3.smoke``, ``top3.vote_cmp_copy0``, ``_copy1``, ``top3.cmp_stuck_copy0_c0`` to ``top3.cmp_stuck_copy1_c2``, ``top3.cmp_stuck_minority_c1``, ``_c2``, ``top3.forward_step1`` to ``_step11``, ``top3.permanent_c0`` to ``_c2``, the twelve ``top3.transient_*`` tests, ``top3.corner.capture_minority``, ``top3.stall`` (2.50%), the proofs ``vote/one_free``, ``vote/two_free`` and ``rsq_fwd/bound``, ``unit.fv.vote_1``, ``_2``, ``unit.fv.rsq_fwd_1``, ``_2``; the 2-core build unchanged in ``make stuckat`` (99.05% of 41,056), every other test of ``unit_cmp.list``, ``top.camp.cmp_stuck_equal``, ``top.dr.dr14_pins_selftest`` and ``top.perf.stall``
+     - ``make stuckat CORES=3`` (99.37% of 43,144, 1 unsafe), ``unit.cmp.tmr_selftest_vote_stuck``, ``unit.cmp.tmr_selftest_pass`` (masks 000, 001, 010, 100), ``unit.cmp.tmr_*`` (9 tests), ``top3.smoke``, ``top3.vote_cmp_copy0``, ``_copy1``, ``top3.cmp_stuck_copy0_c0`` to ``top3.cmp_stuck_copy1_c2``, ``top3.cmp_stuck_minority_c1``, ``_c2``, ``top3.forward_step1`` to ``_step11``, ``top3.permanent_c0`` to ``_c2``, the twelve ``top3.transient_*`` tests, ``top3.corner.capture_minority``, ``top3.selftest_window``, ``top3.stall`` (2.50% over 100,000 operations, 2.48% over 60,000), the proofs ``vote/one_free``, ``vote/two_free`` and ``rsq_fwd/bound``, ``unit.fv.vote_1``, ``_2``, ``unit.fv.rsq_fwd_1``, ``_2``; the 2-core build unchanged in ``make stuckat`` (99.05% of 41,056), every other test of ``unit_cmp.list``, ``top.camp.cmp_stuck_equal``, ``top.dr.dr14_pins_selftest`` and ``top.perf.stall``
 
 1.5 Review of the checkpoint store
 ----------------------------------
