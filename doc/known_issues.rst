@@ -43,6 +43,18 @@ figure and the make target that measured it.
        483 s and the beat data task 1,608 s of its 1,800-s limit.
        ``doc/formal.rst`` gives the depth and run time of each task and what
        it covers.
+   * - Core clock of 425 MHz with no negative setup slack at WC, 3-core
+       build after layout
+     - -51.8 ps at WC on the RTL of ``9fea8ec`` (``make pnr CORES=3``,
+       ``make pnr-check CORES=3``)
+     - Three input paths fail, to ``u_chan.u_port.ar_hit_r`` (-51.8 ps),
+       ``aw_hit_r`` (-26.6 ps) and ``read_forward_r`` of TCM bank 5
+       (-2.3 ps). Each crosses a majority of the three cores ahead of a long
+       compare, and each carries 15 to 18 hold buffers on its input, which
+       the hold repair placed for the comparator's capture registers and
+       which hold some 350 ps more than the extracted layout needs. The
+       layout of ``64c2906`` met every check. The RTL change proposed in
+       ``doc/physical.rst`` section 1.4.3 has not been made.
 
 1.3 Features not yet complete
 -----------------------------
@@ -71,9 +83,9 @@ The following parts are built only in part.
   sequencer and the register block keep the masks, counts and retirement.
   The build lints and elaborates, and the top-level tests of
   ``dv/tests/cases/top3.list`` run on it. The 3-core build of commit
-  ``64c2906`` was laid out and proved equal to its synthesized and routed
+  ``9fea8ec`` was laid out and proved equal to its synthesized and routed
   netlists (``make pnr CORES=3``, ``make eq CORES=3``, ``doc/physical.rst``
-  section 1.4.2).
+  section 1.4.2), but its layout misses setup at WC (1.2).
 * A minority taken during a lock exit, before its commit, now joins the
   exit as a forward recovery (interface section 11.7). Only the unit test
   ``unit.rsq.exit_minor`` covers it, and no 3-core top-level test makes a
@@ -136,10 +148,18 @@ Triple-core build
   every check (``make pnr CORES=3``, worst setup +155.4 ps at WC), but the
   TCM address inputs through the majority to the banks and to
   ``o_c2_tcm_ready`` remain the paths that depend most on buffer repair.
-* In the 3-core layout the ``core_io`` latency of 387 ps lies 3.2 ps inside
-  the lower end of the extracted ``core_clk`` tree at WC (383.8 ps to
-  452.1 ps, ``make pnr-check CORES=3``). A later layout whose tree starts
-  later fails ``pnr-check`` until the figure is moved.
+* On the RTL of ``9fea8ec`` synthesis met the core clock with +66.1 ps
+  before buffer repair (``make synth CORES=3``, 196,460 cells), and the
+  layout missed the clock at WC on three input paths behind the majorities
+  (1.2). The clock tree step stopped its hold repair at its limit of
+  49,407 buffers, with hold still short on estimated wires, and only the
+  repair of the global route step closed hold.
+* In the 3-core layout of ``9fea8ec`` the extracted ``core_clk`` tree at
+  WC spans 370.1 ps to 657.0 ps, so the ``core_io`` latency of 387 ps lies
+  16.9 ps inside its lower end (``make pnr-check CORES=3``). The tree
+  spread over 286.9 ps, against 68.3 ps in the layout of ``64c2906``. A
+  later layout whose tree starts later fails ``pnr-check`` until the
+  figure is moved.
 * The 3-core TCM runs lock-mode writes at a lag of one cycle, so the write
   queue stages for skews 2 and 3 are never selected. Synthesis drops their
   data and the accept line (``syn/unread_registers3.txt``), but keeps their
@@ -273,12 +293,6 @@ Comparator with three cores
 * The false rail of each no-majority word is 0 outside the self-test.
   Only the flipped words of steps 4, 5, 22 and 26 of the test carry a 1
   on it, so a fault that needs the false rail high shows there alone.
-* The verdict stage of the 3-core comparator adds the name decode and the
-  verdict table behind four cell levels of the trees, ahead of the word
-  register. It met the clock in ``make synth CORES=3``, where no comparator
-  endpoint is among the failing ones. The test mask select ahead of the
-  set-aside term and the flip gate ahead of the alarm register were added
-  later, and ``make synth CORES=3`` has not been run with them.
 * The self-test votes its own loads with a test mask in place of the
   sequencer's mask, so the mask lines into the verdict stage are never
   read by the test and lie outside the ``make stuckat CORES=3`` netlist.

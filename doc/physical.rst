@@ -298,9 +298,13 @@ output of the one flip-flop of the netlist that holds that bit. A register
 that is missing, placed twice or placed in a cell that is not a known
 flip-flop stops the build. The layout flow names a tie cell that drives a constant
 register input after that register, and such tie cells are left out of the
-lookup. In the 3-core layout six registers have one, among them
-``u_cmp.alarm_r[0][0]`` and ``u_cmp.alarm_r[1][0]``, which the probes read,
-and the write queue's ``queue_valid_r[1]`` and ``queue_valid_r[2]``.
+lookup. In the 3-core layout of ``9fea8ec`` five registers have one: the
+first stage of the false-rail alarm synchronizer in the watchdog and in the
+clock monitor, bit 2 of ``u_cmp.g_triple.ctl_reg[1]`` (the self-test mask of
+copy 1 never names core 2), and the write queue's ``queue_valid_r[1]`` and
+``queue_valid_r[2]``. None of them is read by the probes. In the layout of
+``64c2906`` there were six, among them ``u_cmp.alarm_r[0][0]`` and
+``u_cmp.alarm_r[1][0]``, which the probes read.
 
 The probe ports, their use in the C++ harness and their source on the
 netlist are given in the following table.
@@ -690,12 +694,15 @@ netlist (828 s on a loaded machine) and passed ``gls`` and ``gls-top``.
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The 3-core build was laid out from the RTL of the main branch commit
-``64c2906`` by ``make synth CORES=3`` and ``make -o synth pnr CORES=3``, with
-the settings, constraints and macro positions of the 2-core build, and read
-by ``make pnr-check CORES=3``. Both runs had 3 threads on cores shared with
-other work at a load average of 4 to 40, at a lowered priority, so the run
-time, the flow's own total, is no measure of the flow. The layout is given
-in the following table.
+``9fea8ec`` by ``make synth CORES=3`` and ``make -o synth pnr CORES=3``,
+with the settings, constraints and macro positions of the 2-core build, and
+read by ``make pnr-check CORES=3``. That RTL adds the offset sweep codes of
+the fault unit, the split sequencer trigger (``hwd_rsq_seq_trig``) and the
+38-step 3-core self-test, with the test mask select and the alarm word flip
+gates in the verdict stage. Both runs had 2 threads on two cores shared
+with other work, at the lowest priority, and the layout of ``64c2906`` had 3
+threads, so the run time, the flow's own total, is no measure of the flow.
+The layouts are given in the following table.
 
 .. list-table:: Three-core layouts
    :header-rows: 1
@@ -712,17 +719,34 @@ in the following table.
      - setup +155.4 (WC ``core_clk``), hold +42.5 (BC ``core_io``), none
        below zero
      - 4,476 s
+   * - ``9fea8ec``, 196,460 cells
+     - 292,316, 56 macros
+     - 0
+     - setup -51.8 (WC ``core_clk``) at three endpoints, missed, hold +62.2
+       (BC ``core_clk``)
+     - 1,659 s
 
-Synthesis gave -43.6 ps on the core clock before buffer repair, from
-``i_c2_tcm_addr[1]`` through the first TCM majority and the port decode to
-the pending write register of TCM bank 0, +167.9 ps at the outputs and
-+18,039.6 ps on the reference clock, in 89,371.8 um2. Paths of the same
-kind led the estimate after placement, where the worst ran from
-``i_c0_tcm_addr[1]``
-to the address of a bank 0 macro at -909.2 ps, and the timing repair of the
-clock tree step brought the estimate to +62.6 ps. The layout therefore
-needed no change of the RTL. The clock tree step inserted 48,813 hold
-buffers and the global route step 15,798 more.
+Synthesis of ``9fea8ec`` (``make synth CORES=3``) gave +66.1 ps on the
+core clock before buffer repair, from ``i_c1_tcm_addr[0]`` through the
+first TCM majority to ``read_forward_r`` of TCM bank 5, +75.9 ps at the
+outputs and +18,075.2 ps on the reference clock, with 196,460 cells, 32,816
+register bits and 89,417.8 um2, in 2 min 19 s. A timing report of the
+comparator's endpoints on that netlist, run by hand, gave +908.7 ps at worst
+(``u_cmp.copy0_b_r[2]`` from ``i_c1_tcm_addr[13]``), +1,699.0 ps at the
+minority registers of the verdict stage and +1,697.2 ps at the alarm
+registers, so the test mask select and the flip gates are far from the
+limit.
+
+In the layout (``make -o synth pnr CORES=3``) the estimate after placement
+had 218 endpoints below zero, the worst of them -394.3 ps at
+``o_c1_tcm_ready``, and the timing repair of the clock tree step brought it
+to +73.0 ps. The tree step reported the ``core_clk`` tree
+at 456.9 ps to 718.7 ps on estimated wires, against 449.9 ps to 469.6 ps in
+the layout of ``64c2906``. Its hold repair stopped at the step's limit of
+49,407 buffers after inserting 49,398, with hold at the comparator's
+capture registers still at -163.0 ps on estimated wires, and the global
+route step inserted 25,541 more, after which no hold path was short on
+estimated wires.
 
 The worst slack of each corner, clock and check in the final report is
 given in the following table, with extracted wires. Paths to the outputs
@@ -738,27 +762,99 @@ are counted under ``core_io``.
      - Setup, BC
      - Hold, BC
    * - ``core_clk``
-     - +155.4
-     - +120.3
-     - +735.4
-     - +65.0
+     - -51.8
+     - +149.7
+     - +691.4
+     - +62.2
    * - ``core_io``
-     - +171.7
-     - +290.1
-     - +536.6
-     - +42.5
+     - +67.5
+     - +307.7
+     - +493.4
+     - +153.3
    * - ``ref_clk``
-     - +13,752.9
-     - +169.6
-     - +13,879.6
-     - +77.8
+     - +13,750.6
+     - +168.4
+     - +13,884.0
+     - +78.4
 
-The extracted tree of ``core_clk`` spans 383.8 ps to 452.1 ps at WC and
-219.4 ps to 276.9 ps at BC, so the ``core_io`` latency of 387 ps lies
-3.2 ps inside its lower end. All 284,254 signal nets are routed.
+``make pnr CORES=3`` and ``make pnr-check CORES=3`` therefore fail, on the
+setup of ``core_clk`` at WC alone. The extracted tree of ``core_clk`` spans
+370.1 ps to 657.0 ps at WC and 232.3 ps to 394.5 ps at BC, so the
+``core_io`` latency of 387 ps lies 16.9 ps inside its lower end. All
+298,067 signal nets are routed.
+
+1.4.3 Three-core setup failures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three endpoints miss setup at WC, as given in the following table. They
+were read from ``6_finish.rpt`` and from a timing report of the routed
+database with its extracted parasitics, run by hand. Logic levels count the
+gates of the path without the input buffer, the hold buffers and the
+repeaters.
+
+.. list-table:: Setup failures of the 3-core layout, WC
+   :header-rows: 1
+   :widths: 18 28 10 10 10 24
+
+   * - Startpoint
+     - Endpoint
+     - Slack (ps)
+     - Logic levels
+     - Hold buffers
+     - RTL path
+   * - ``i_c0_araddr[14]``
+     - ``u_chan.u_port.ar_hit_r``
+     - -51.8
+     - 24
+     - 15 (575 ps)
+     - system majority, then the read region decode (``hwd_region``)
+   * - ``i_c2_awaddr[12]``
+     - ``u_chan.u_port.aw_hit_r``
+     - -26.6
+     - 22
+     - 15 (501 ps)
+     - system majority, then the write region decode
+   * - ``i_c0_tcm_req``
+     - ``u_tcm.g_bank[5].u_bank.read_forward_r``
+     - -2.3
+     - 22
+     - 18 (525 ps)
+     - TCM majority, the port decode and the bank's read-forward compare
+
+Each path starts at an input with the ``core_io`` latency and the 30% input
+delay (1,092.9 ps), and each ends at a register whose clock arrives at
+595 ps to 610 ps. On the path to ``ar_hit_r`` the 15 hold buffers sit on
+the input net ahead of its input buffer, so every load of
+``i_c0_araddr[14]`` sees them. The hold paths through them with the least
+slack end at the capture registers of the comparator (``u_cmp.copy0_a_r``,
+``copy1_a_n_r``), whose clock arrives at up to 644 ps at WC, and these
+registers led the hold repair of both steps. On the extracted layout the
+hold slack of every path through that chain is +356.9 ps or more at WC and
++378.1 ps or more at BC, so the chain is some 350 ps longer than hold needs
+(some 280 ps beyond the 80 ps margin) and takes that much from the setup
+of the region decode. The majority and the repeaters of its 36 loads take
+347 ps more, and the region compare with its OR 946 ps. The layout of
+``64c2906`` met these paths, with a tree of 383.8 ps to 452.1 ps at WC.
+
+The proposed RTL change takes the majority off the decode paths. In the
+3-core build each core's own page would be decoded by its own
+``hwd_region``, and the three hit bits voted into ``ar_hit_r`` and
+``aw_hit_r``. With two cores alike in the page this gives the same hit as
+the decode of the voted page, and when all three differ the comparator
+gives no majority. That would take some 350 ps off both region paths.
+The same rearrangement of the bank's read-forward compare ahead of the TCM
+majority would cover ``read_forward_r``. A second choice is to register the
+voted page and decode it in the next cycle, which keeps the function but
+puts the decode on the paths to the address readies. Neither has been made
+or laid out.
+
+1.4.4 Three-core netlist checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The equivalence and gate-level runs of the 3-core build are given in the
-following table. Each make call also sets ``CORES=3``.
+following table. Each make call also set ``CORES=3``, ``JOBS=2``,
+``EQ_THREADS=2`` for ``eq`` and ``EQ_BUDGET_S=4800``. The routed netlist is
+that of the failing layout above.
 
 .. list-table:: Equivalence and gate-level runs, 3-core build
    :header-rows: 1
@@ -769,12 +865,12 @@ following table. Each make call also sets ``CORES=3``.
      - Target
      - Make target
    * - Synthesized netlist, register bits of the RTL found by name
-     - 32,795 of 33,042, the 247 absent ones listed as unread
+     - 32,816 of 33,063, the 247 absent ones listed as unread
      - every read bit
      - ``eq EQ_NETLIST=build/synth3/hwd_dcls.v``
    * - Synthesized netlist, equivalence with free registers
-     - proved in 1,973 s on 3 threads of a loaded machine, 1,325 outputs
-       and 4,812 macro pins
+     - proved in 449 s on 2 threads, 474 s of processor time, 5.5 GB,
+       1,325 outputs and 4,812 macro pins
      - proof
      - ``eq EQ_NETLIST=build/synth3/hwd_dcls.v``
    * - Synthesized netlist, reset from unknown values
@@ -782,16 +878,16 @@ following table. Each make call also sets ``CORES=3``.
      - pass
      - ``gls``
    * - Synthesized netlist, ``top3.smoke``
-     - passed, 40.6 s run
+     - passed, 18.0 s run, 5 min 57 s with the build
      - pass
      - ``gls-top``
    * - Routed netlist, register bits of the RTL found by name
-     - 32,750 of 33,042, the 292 absent ones listed as unread
+     - 32,771 of 33,063, the 292 absent ones listed as unread
      - every read bit
      - ``eq``
    * - Routed netlist, equivalence with free registers
-     - proved in 251 s on 3 threads, 1,325 outputs and 4,812 macro
-       pins
+     - proved in 359 s on 2 threads, 511 s of processor time, 5.6 GB,
+       1,325 outputs and 4,812 macro pins
      - proof
      - ``eq``
    * - Routed netlist, reset from unknown values
@@ -799,23 +895,21 @@ following table. Each make call also sets ``CORES=3``.
      - pass
      - ``gls GLS_NETLIST=build/pnr3/results/asap7/hwd_dcls/base/6_final.v``
    * - Routed netlist, ``top3.smoke``
-     - passed, 14.0 s run, 44 s with the build
+     - passed, 10.5 s run, 77 s with the build
      - pass
      - ``gls-top GLS_NETLIST=build/pnr3/results/asap7/hwd_dcls/base/6_final.v``
 
-``EQ_BUDGET_S=4800`` was given to both ``eq`` runs, because the checker
-got little processor time beside the other work.
-
-The reset testbench now drives every input of core 2 quiet and checks its
-control outputs, in both builds. Before, it declared no port of core 2, and
-since those ports were added it no longer compiled on either netlist. The
-netlist harness of ``gls-top`` no longer compiled either, because it gave
-the netlist the core count parameter and read the core count of the
-channel's votes from inside the design. Under ``GATE_LEVEL`` both now come
-from the harness's own parameter. On the 2-core synthesized netlist of the
-same commit (190,658 cells, ``make synth``), ``make gls`` passed with every
-control output known for 256 cycles, and ``make gls-top`` passed
-``top.lock.smoke_s1`` in a 9.6 s run, 88 s with the build.
+The reset testbench drives every input of core 2 quiet and checks its
+control outputs, in both builds. Before commit ``64c2906`` it declared no
+port of core 2, and since those ports were added it no longer compiled on
+either netlist. The netlist harness of ``gls-top`` no longer compiled
+either, because it gave the netlist the core count parameter and read the
+core count of the channel's votes from inside the design. Under
+``GATE_LEVEL`` both now come from the harness's own parameter. On the
+2-core synthesized netlist of commit ``64c2906`` (190,658 cells, ``make
+synth``), ``make gls`` passed with every control output known for 256
+cycles, and ``make gls-top`` passed ``top.lock.smoke_s1`` in a 9.6 s run,
+88 s with the build.
 
 1.5 Not run
 -----------
@@ -852,6 +946,15 @@ path to 80 ps on estimated wires. At the clock tree step this inserted
 43,452 hold buffers, against 14,358 with a margin of 50 ps, which left an
 output 7.3 ps short, and 4,257 with none. A hold repair on the extracted
 layout would need far fewer buffers, but the stock flow has no such step.
+
+In the 3-core layout of ``9fea8ec`` the padding reached the inputs. The
+capture registers of the comparator take the core outputs almost straight
+from the ports, and with their clock at up to 644 ps at WC the repair put
+up to 18 hold buffers on input nets ahead of the input buffer, where the
+region decodes and the TCM majority also read them. After extraction these
+chains hold some 350 ps more than hold needs, and three input paths miss
+setup by up to 51.8 ps (1.4.3). The clock tree step also reached its limit
+of hold buffers there (49,407).
 
 The extracted tree of ``core_clk`` at the slow corner spreads over
 143.8 ps, where the tree step reported skews of 15 ps to 100 ps on estimated

@@ -159,12 +159,12 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Formal proofs | every proof decided | every task passes; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
 | Core clock, RTL of commit `cb77a17`, 2-core build | 425 MHz (2,353 ps) | +0.8 ps before buffer repair; outputs -39.7 ps before buffer repair on the port gates; 190,658 cells, 88,958 um2; not laid out | `make synth` (3 threads) |
 | Core clock, RTL of commit `cb77a17`, 3-core build | 425 MHz (2,353 ps) | +37.8 ps before buffer repair, outputs +81.7 ps, reference clock +18,057.1 ps; 195,355 cells, 89,321 um2; not laid out | `make synth CORES=3` (3 threads) |
-| Core clock, RTL of commit `64c2906`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +155.4 ps (WC), hold +65.0 ps (BC); outputs +171.7 ps setup, +42.5 ps hold (BC); -43.6 ps before buffer repair in synthesis, 195,815 cells | `make synth CORES=3`, `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Reference clock, RTL of commit `64c2906`, 3-core build, after layout | 50 MHz | setup +13,752.9 ps, hold +77.8 ps | `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Layout, RTL of commit `64c2906`, 3-core build | every net routed, no router DRC violation | 284,254 nets routed, none unrouted, 0 DRC violations, 278,504 cells and 56 macros | `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Equivalence of the netlists with the RTL, RTL of commit `64c2906`, 3-core build | proved | synthesized netlist proved in 1,973 s under heavy load and routed netlist in 251 s, 1,325 outputs and 4,812 macro pins each; registers matched freely and every read register bit found by name | `make eq CORES=3` |
+| Core clock, RTL of commit `9fea8ec`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup -51.8 ps (WC) on three input paths (to `ar_hit_r`, `aw_hit_r` and `read_forward_r` of TCM bank 5), missed; hold +62.2 ps (BC); outputs +67.5 ps setup, +153.3 ps hold (BC); +66.1 ps before buffer repair in synthesis, 196,460 cells | `make synth CORES=3` (2 threads), `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Reference clock, RTL of commit `9fea8ec`, 3-core build, after layout | 50 MHz | setup +13,750.6 ps, hold +78.4 ps | `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Layout, RTL of commit `9fea8ec`, 3-core build | every net routed, no router DRC violation | 298,067 nets routed, none unrouted, 0 DRC violations, 292,316 cells and 56 macros | `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Equivalence of the netlists with the RTL, RTL of commit `9fea8ec`, 3-core build | proved | synthesized netlist proved in 449 s and routed netlist in 359 s on 2 threads, 1,325 outputs and 4,812 macro pins each; registers matched freely and every read register bit found by name | `make eq CORES=3` |
 | Gate level, RTL of commit `64c2906`, 2-core build, synthesized netlist | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes, and every control output, those of core 2 included, is known after reset from unknown values; not laid out | `make gls-top`, `make gls` |
-| Gate level, RTL of commit `64c2906`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized netlist and the routed netlist, and on both netlists every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
+| Gate level, RTL of commit `9fea8ec`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized netlist and on the routed netlist of the layout that misses setup, and on both netlists every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
 | Core clock, release 1.0 RTL, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +179.7 ps (WC), hold +42.5 ps (BC); outputs +75.1 ps setup, +30.2 ps hold | `make pnr`, `make pnr-check` |
 | Reference clock, release 1.0 RTL, after layout | 50 MHz | setup +13,731.0 ps, hold +79.1 ps | `make pnr`, `make pnr-check` |
 | Layout, release 1.0 RTL | every net routed, no router DRC violation | 254,428 nets routed, none unrouted, 0 DRC violations | `make pnr`, `make pnr-check` |
@@ -179,10 +179,12 @@ register copies with parity, the registered region decode, the shorter
 interrupt hold and the 3-core build have been merged since. In the 2-core
 build that RTL has been synthesized, but not laid out, proved equal to a
 netlist or run at gate level, so the rows marked release 1.0 RTL are not
-figures of this RTL. The 3-core build of commit `64c2906` was laid out,
+figures of this RTL. The 3-core build of commit `9fea8ec` was laid out,
 proved equal to its netlists and run at gate level, in the rows that name
-it. The targets still missed, the unfinished 3-core build and every known
-weakness are listed in `doc/known_issues.rst`.
+it. Its layout misses setup at WC on three input paths, which
+`doc/physical.rst` section 1.4.3 traces to the RTL. The targets still
+missed, the unfinished 3-core build and every known weakness are listed in
+`doc/known_issues.rst`.
 
 The synthesis slack before buffer repair moves with the thread count and
 with small RTL edits (an earlier run of the corrections alone gave
