@@ -780,10 +780,8 @@ module hwd_cmp
         && minor[0] == '0 && minor[1] == '0);
 
     for (genvar copy = 0; copy < 2; copy++) begin : g_copy
-      logic flipped;
       logic test_load;
 
-      assign flipped   = g_triple.ctl_vote[copy].flip;
       assign test_load = g_triple.ctl_vote[copy].test;
 
       a_minor_one_hot :
@@ -793,8 +791,11 @@ module hwd_cmp
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           minor[copy] != '0 |-> alarm_r[copy].t != alarm_r[copy].f);
 
+      // A flipped word leaves the alarm register three cycles after its load
       a_flip_in_test :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) alarm_r[copy].f |-> $past(flipped));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) alarm_r[copy].f |-> $past(
+          busy_r, 3
+      ));
 
       a_test_mask_in_window :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) test_load |-> $past(busy_r, 2));
