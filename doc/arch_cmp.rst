@@ -964,6 +964,11 @@ listed in the following table, and all of them pass in the simulator.
      - The minority register, the test mask and the two-name decode of
        each copy, each held at 0, fail the test with no mask and with core
        0 masked, and the released line passes
+   * - ``tmr_selftest_word_hidden``
+     - The alarm word of each copy held at code in the checked steps of
+       the two-name loads (31 to 33), where the other word keeps the fence
+       closed, fails the test with no admission in those steps and raises
+       ``o_src_test``, and the released word passes
 
 The watch module of section 3.7 counts the cells of the 3-core comparator
 apart from those of ``cell_cover``. The stuck-at coverage of the 3-core comparator

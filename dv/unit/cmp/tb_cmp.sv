@@ -2475,6 +2475,73 @@ module tb_cmp;
     end
   endtask
 
+  // Checked steps of the two-name loads 28 to 30. Both words are non-code
+  // there, so either one keeps the fence closed and only the word check sees
+  // the other.
+  localparam int TWO_NAME_FIRST = 31;
+  localparam int TWO_NAME_LAST = 33;
+
+  task automatic hold_word3_code(int copy);
+    case (copy)
+      0: force u_cmp3.o_alarm[0] = TR_OK;
+      1: force u_cmp3.o_alarm[1] = TR_OK;
+      default: fail("no such alarm word");
+    endcase
+  endtask
+
+  task automatic free_word3(int copy);
+    case (copy)
+      0: release u_cmp3.o_alarm[0];
+      1: release u_cmp3.o_alarm[1];
+      default: fail("no such alarm word");
+    endcase
+  endtask
+
+  // Each copy's word held at code in the two-name steps fails the test
+  task automatic test_tmr_selftest_word_hidden();
+    int step;
+    for (int copy = 0; copy < 2; copy++) begin
+      apply_reset();
+      reopen_fence3();
+      show_triple_equal();
+      ticks(4);
+
+      test3_start  = 1'b1;
+      test3_active = 1'b1;
+      tick();
+      test3_start = 1'b0;
+      step        = 0;
+      while (!test3_done) begin
+        if (step == TWO_NAME_FIRST) begin
+          hold_word3_code(copy);
+        end
+        if (step >= TWO_NAME_FIRST && step <= TWO_NAME_LAST && (admit3[0] || admit3[1])) begin
+          fail($sformatf("admission in two-name step %0d with word %0d held at code", step, copy));
+        end
+        if (step == TWO_NAME_LAST + 1) begin
+          free_word3(copy);
+        end
+        step++;
+        if (step > TMR_TEST_LENGTH + CMP_LAT) begin
+          fail("3-core self-test did not finish");
+        end
+        tick();
+      end
+      free_word3(copy);
+      if (test3_pass) begin
+        fail($sformatf("3-core self-test passed with word %0d held at code in the two-name steps",
+                       copy));
+      end
+      tick();
+      if (is_code(src3_test)) begin
+        fail($sformatf("self-test source not raised with word %0d held at code", copy));
+      end
+      test3_active = 1'b0;
+
+      expect_passed_test3($sformatf("word %0d was released", copy));
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -2538,6 +2605,7 @@ module tb_cmp;
       "tmr_selftest_major_stuck": test_tmr_selftest_major_stuck();
       "tmr_cell_cover":       test_tmr_cell_cover();
       "tmr_selftest_vote_stuck": test_tmr_selftest_vote_stuck();
+      "tmr_selftest_word_hidden": test_tmr_selftest_word_hidden();
       default:                fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d cycles, %0d model checks", test_name, cycle, checks);
