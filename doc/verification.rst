@@ -2060,7 +2060,7 @@ must catch each. They are deliberate test bugs, applied only to a copy of
 the RTL by ``make mutants``, which runs the rows of the units listed in
 ``dv/mutants/enabled_units.txt``. A build error or a wall-clock time-out
 never counts as a kill, and a run that stalls ends at the harness's cycle
-watchdog. The three draws made so far are given in the table below, and the
+watchdog. The four draws made so far are given in the table below, and the
 table's header names the file list and seed file of each.
 
 .. list-table:: Mutant draws
@@ -2085,6 +2085,13 @@ table's header names the file list and seed file of each.
        file ``dv/mutants/seed_tmr_seq``, 2 control and 2 data rows, drawn
        after the sequencer's trigger split was merged
      - 3 killed by ``unit.rsq.forward``, M45 by ``top3.smoke``
+   * - M46 to M49
+     - The 3-core self-test logic of the comparator,
+       ``dv/mutants/tmr_selftest.f``, seed file
+       ``dv/mutants/seed_tmr_selftest``, 2 control and 2 data rows, drawn
+       after the self-test was lengthened to 38 steps
+     - 3 killed by ``unit.cmp.tmr_selftest_pass``, M48 by
+       ``unit.cmp.tmr_selftest_word_hidden``
 
 The 3-core file list names each unit that the 3-core build added or
 changed, with the line ranges of the bodies of its ``CORES == 3`` branches
@@ -2096,9 +2103,15 @@ files ``rtl/hwd_rsq_seq*.sv`` were left out of that list while the sequencer
 was being split, and were drawn on their own once the split was merged.
 Their list holds the core unit ``hwd_rsq_seq_core``, which is built only
 with three cores, and the lines of ``hwd_rsq_seq_step`` that run the
-forward recovery. Before the second draw the script was changed to drop
-an XNOR term whole, because it left a stray ``~`` that does not build. The
-first draw is unchanged by this.
+forward recovery. The self-test list holds the lines of ``rtl/hwd_cmp.sv``
+that the 38-step 3-core self-test added or changed: the split thirds, the
+row and vote selects, the split reach of the test loads, the verdict
+controls with their test mask, the flip of the alarm word and the minority
+check. Its schedule rows, generate conditions, declarations, comments and
+assertions are left out, and so is the reach of the 2-core build. Before
+the second draw the script was changed to drop an XNOR term whole, because
+it left a stray ``~`` that does not build. The first draw is unchanged by
+this.
 
 For each 3-core row the cheapest test that drives its line was named
 first. M32 survived ``unit.rsq.retire``, M36 survived ``top3.regs``, and M40
@@ -2122,6 +2135,21 @@ count. ``top3.smoke`` now also checks that each core leaves reset exactly
 once in a fault-free run, as only a minority starts a forward recovery, and
 kills M45 with that check.
 
+M46, which loads the verdict controls of the self-test only in reset, and
+M47, which inverts the minority check, make the self-test of
+``unit.cmp.tmr_selftest_pass`` fail on a healthy design. M49 flips the
+alarm word of every test load, the live loads of steps 34 to 37 included,
+and is killed in the same test by the assertion ``a_triple_equal_passes``
+of ``hwd_cmp``. M48 counts a word miss only when both copies miss. It
+survived all 47 tests of ``unit_cmp.list`` as they then stood, because the
+fence check of the self-test also catches a wrong word wherever that word
+decides the fence. ``unit.cmp.tmr_selftest_word_hidden`` was written for it
+from sections 5.2 and 11.3 of the specification. It holds the word of each
+copy at code in the checked steps of the two-name loads (31 to 33), where
+the other copy's word keeps the fence closed, so only the word check of
+that copy can fail the test. M48 was not run against the tests of
+``top3.list``.
+
 The rows M32 to M41 took 396 s of processor time and 1,515 s of wall time
 in one run of ``python3 dv/mutants/run.py --jobs 2`` with their ids (the
 script that ``make mutants`` runs), pinned to five cores of the shared
@@ -2130,10 +2158,13 @@ machine at load averages of 23 to 46, with M40 still named against
 in an unchanged copy (about 200 s in a build of its own), which fills the
 compiler cache for the seven mutants of 3-core tests, each of which builds
 that harness again. M40 alone, then named against ``top3.decoder_flag_c1``, took 51 s in a
-later run on a warm compiler cache. M42 to M45 took 36 s in one such run. With the 807 s of
+later run on a warm compiler cache. M42 to M45 took 36 s in one such run.
+M46 to M49, which need no harness build, took 19 s of processor time and
+7 s of wall time in one run with ``--jobs 2`` on four cores at a load
+average of about 8. With the 807 s of
 the 30 earlier rows, ``make mutants`` is estimated at about 1,240 s of
-processor time, or about 620 s on two cores, over its share of 540 s. The
-whole target has not been run with the new rows.
+processor time, or about 620 s on two cores, over its share of 540 s,
+before M46 to M49. The whole target has not been run with the new rows.
 
 Each mutant of a top test builds the simulator's harness of its test (2 or
 3 cores) in its own copy. The copies share a compiler cache. The first

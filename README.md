@@ -145,7 +145,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | --- | --- | --- | --- |
 | Unit and top-level tests, 2-core build | all pass | 536 of 536 passed (148 unit, 388 top) | `make test` |
 | Top-level tests, 3-core build | all pass | 65 of 65 passed | `make test` (`dv/tests/cases/top3.list`) |
-| Planted test bugs (44 one-line mutants, 14 of them in the 3-core logic) | every one killed, at most two waived | first 30 rows: 28 killed, 2 waived as proved equivalent; 3-core rows: 14 killed | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
+| Planted test bugs (48 one-line mutants, 18 of them in the 3-core logic) | every one killed, at most two waived | first 30 rows: 28 killed, 2 waived as proved equivalent; 3-core rows: 18 killed | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
 | Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,365 of 1,366), branches 99.6% (1,034 of 1,038), 42 of 42 cover points hit, every test of both builds in the run and passing | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
