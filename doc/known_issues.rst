@@ -8,31 +8,10 @@ found by a probe, a review or by reasoning.
 1.1 Failing tests
 -----------------
 
-The tests in the table below are known to fail. The test runner reads
-this table, so a listed failure is reported but does not fail ``make
-test``.
-
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``unit.cmp.tmr_selftest_pass``
-     - Passes in ``make test``. In the Verilator build of ``make coverage``
-       the assertion ``a_flip_in_test`` of ``hwd_cmp`` fails for copy 1 in
-       the first 38-step self-test of the test, and the run stops there.
-       The cause has not been found.
-   * - ``unit.cmp.tmr_selftest_tree_stuck``
-     - As ``unit.cmp.tmr_selftest_pass``
-   * - ``unit.cmp.tmr_selftest_major_stuck``
-     - As ``unit.cmp.tmr_selftest_pass``
-   * - ``unit.cmp.tmr_cell_cover``
-     - As ``unit.cmp.tmr_selftest_pass``
-   * - ``unit.cmp.tmr_selftest_vote_stuck``
-     - As ``unit.cmp.tmr_selftest_pass``
-   * - ``unit.cmp.tmr_selftest_word_hidden``
-     - As ``unit.cmp.tmr_selftest_pass``
+No test is known to fail at present. A test that is known to fail is
+listed in this section, in a table of the test name and its reason. The
+test runner reads that table, so a listed failure is reported but does not
+fail ``make test``.
 
 1.2 Missed targets
 ------------------
