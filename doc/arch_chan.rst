@@ -182,6 +182,12 @@ every AW and AR takes at least two cycles. With no region enabled the
 readies do not wait. A change of the region inputs reaches the readies one
 cycle later.
 
+With three cores each core's own pages are decoded by a ``hwd_region`` of
+their own, and in lock mode the registered hit of each channel is the
+majority of the three hits. The page majority is thus kept off the decode,
+whose inputs also carry the hold buffers of the comparator's capture
+registers. In split mode the hit is that of core 0 alone.
+
 An access whose registered hit is set is held at its address handshake,
 and ``o_ni_pending`` is high while it is held in lock mode. A pulse on
 ``i_ni_allow`` grants exactly one held access, and ``o_ni_pending`` falls

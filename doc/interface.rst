@@ -1502,6 +1502,12 @@ The readies and responses given to the cores depend only on credit and on
 voted values. A core that differs therefore sees the same inputs as the
 other two.
 
+The region check of section 5.5 is made on each core's own AW and AR page,
+and an address is held as non-idempotent when two or three of the checks
+hit. While two cores present the same page this is the check of the voted
+page. Three different pages make every comparator copy name two or three
+cores, so the verdict is no majority and the transfer is not admitted.
+
 11.3 Verdicts
 -------------
 

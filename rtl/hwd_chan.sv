@@ -177,6 +177,20 @@ module hwd_chan
   // ==========================================================================
   // Core 0 port
   // ==========================================================================
+  // Pages for the region decode, each core's own with three cores
+  logic [AXI_ADDR_W-1:REGION_GRAIN] region_aw_page[COPIES];
+  logic [AXI_ADDR_W-1:REGION_GRAIN] region_ar_page[COPIES];
+
+  if (CORES == 3) begin : g_region_pages
+    for (genvar c = 0; c < CORES; c++) begin : g_page
+      assign region_aw_page[c] = i_core_out[c].axi.aw.addr[AXI_ADDR_W-1:REGION_GRAIN];
+      assign region_ar_page[c] = i_core_out[c].axi.ar.addr[AXI_ADDR_W-1:REGION_GRAIN];
+    end
+  end else begin : g_region_port
+    assign region_aw_page[0] = port_view.axi.aw.addr[AXI_ADDR_W-1:REGION_GRAIN];
+    assign region_ar_page[0] = port_view.axi.ar.addr[AXI_ADDR_W-1:REGION_GRAIN];
+  end
+
   axi_rsp_t   port_rsp;
   logic       port_aw_ni;
   logic       port_ar_ni;
@@ -200,12 +214,12 @@ module hwd_chan
       .i_lock        (lock),
       .i_skew        (skew),
       .i_aw_valid    (port_view.axi.aw_valid),
-      .i_aw_page     (port_view.axi.aw.addr[AXI_ADDR_W-1:REGION_GRAIN]),
+      .i_aw_page     (region_aw_page),
       .i_w_valid     (port_view.axi.w_valid),
       .i_w_last      (port_view.axi.w.last),
       .i_b_ready     (port_view.axi.b_ready),
       .i_ar_valid    (port_view.axi.ar_valid),
-      .i_ar_page     (port_view.axi.ar.addr[AXI_ADDR_W-1:REGION_GRAIN]),
+      .i_ar_page     (region_ar_page),
       .i_r_ready     (port_view.axi.r_ready),
       .i_tcm         (port_view.tcm),
       .i_save_valid  (port_view.save.valid),

@@ -13,14 +13,14 @@ module hwd_chan_port
     input logic i_lock,
     input logic [SKEW_W-1:0] i_skew,
 
-    // Core 0 requests
+    // Core 0 requests, and each core's own pages with three cores
     input logic                                 i_aw_valid,
-    input logic     [AXI_ADDR_W-1:REGION_GRAIN] i_aw_page,
+    input logic     [AXI_ADDR_W-1:REGION_GRAIN] i_aw_page   [COPIES],
     input logic                                 i_w_valid,
     input logic                                 i_w_last,
     input logic                                 i_b_ready,
     input logic                                 i_ar_valid,
-    input logic     [AXI_ADDR_W-1:REGION_GRAIN] i_ar_page,
+    input logic     [AXI_ADDR_W-1:REGION_GRAIN] i_ar_page   [COPIES],
     input logic                                 i_r_ready,
     input tcm_req_t                             i_tcm,
     input logic                                 i_save_valid,
@@ -97,6 +97,8 @@ module hwd_chan_port
   // ==========================================================================
   // Non-idempotent hold
   // ==========================================================================
+  logic aw_page_hit;
+  logic ar_page_hit;
   logic aw_ni_hit;
   logic ar_ni_hit;
   logic aw_ni_go;
@@ -105,20 +107,64 @@ module hwd_chan_port
   logic ni_grant_nxt;
 
   hwd_region u_aw_region (
-      .i_page (i_aw_page),
+      .i_page (i_aw_page[0]),
       .i_base (i_region_base),
       .i_limit(i_region_limit),
       .i_en   (i_region_en),
-      .o_hit  (aw_ni_hit)
+      .o_hit  (aw_page_hit)
   );
 
   hwd_region u_ar_region (
-      .i_page (i_ar_page),
+      .i_page (i_ar_page[0]),
       .i_base (i_region_base),
       .i_limit(i_region_limit),
       .i_en   (i_region_en),
-      .o_hit  (ar_ni_hit)
+      .o_hit  (ar_page_hit)
   );
+
+  // With three cores each core's own page is decoded, and in lock mode the
+  // hit is the majority of the three decodes. The address majority is kept
+  // off these paths because hold repair pads the address inputs for the
+  // comparator. Two cores with the same page give the hit of that page, and
+  // three different pages are a no-majority verdict, which admits nothing.
+  if (COPIES == 3) begin : g_region_vote
+    logic aw_copy_hit  [COPIES];
+    logic ar_copy_hit  [COPIES];
+    logic aw_voted_hit;
+    logic ar_voted_hit;
+
+    assign aw_copy_hit[0] = aw_page_hit;
+    assign ar_copy_hit[0] = ar_page_hit;
+
+    for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy
+      hwd_region u_aw_copy_region (
+          .i_page (i_aw_page[copy]),
+          .i_base (i_region_base),
+          .i_limit(i_region_limit),
+          .i_en   (i_region_en),
+          .o_hit  (aw_copy_hit[copy])
+      );
+
+      hwd_region u_ar_copy_region (
+          .i_page (i_ar_page[copy]),
+          .i_base (i_region_base),
+          .i_limit(i_region_limit),
+          .i_en   (i_region_en),
+          .o_hit  (ar_copy_hit[copy])
+      );
+    end
+
+    assign aw_voted_hit = (aw_copy_hit[0] & aw_copy_hit[1]) | (aw_copy_hit[0] & aw_copy_hit[2]) |
+        (aw_copy_hit[1] & aw_copy_hit[2]);
+    assign ar_voted_hit = (ar_copy_hit[0] & ar_copy_hit[1]) | (ar_copy_hit[0] & ar_copy_hit[2]) |
+        (ar_copy_hit[1] & ar_copy_hit[2]);
+
+    assign aw_ni_hit = i_lock ? aw_voted_hit : aw_page_hit;
+    assign ar_ni_hit = i_lock ? ar_voted_hit : ar_page_hit;
+  end else begin : g_region_single
+    assign aw_ni_hit = aw_page_hit;
+    assign ar_ni_hit = ar_page_hit;
+  end
 
   // The decode is registered so that no ready depends on the address of
   // the same cycle. AXI4 keeps a waiting address stable, so the hit of the
@@ -629,6 +675,48 @@ module hwd_chan_port
 
   a_quiet_nothing_shown :
   assert property (disable iff (!i_rst_n) o_quiet |-> !shown && !port_handshake);
+
+  // Region hit against the decode of the voted page
+  if (COPIES == 3) begin : g_region_checks
+    logic [AXI_ADDR_W-1:REGION_GRAIN] aw_page_vote;
+    logic [AXI_ADDR_W-1:REGION_GRAIN] ar_page_vote;
+    logic                             aw_pages_agree;
+    logic                             ar_pages_agree;
+    logic                             aw_vote_hit;
+    logic                             ar_vote_hit;
+
+    assign aw_page_vote = (i_aw_page[0] & i_aw_page[1]) | (i_aw_page[0] & i_aw_page[2]) |
+        (i_aw_page[1] & i_aw_page[2]);
+    assign ar_page_vote = (i_ar_page[0] & i_ar_page[1]) | (i_ar_page[0] & i_ar_page[2]) |
+        (i_ar_page[1] & i_ar_page[2]);
+    assign aw_pages_agree = i_aw_page[0] == i_aw_page[1] || i_aw_page[0] == i_aw_page[2] ||
+        i_aw_page[1] == i_aw_page[2];
+    assign ar_pages_agree = i_ar_page[0] == i_ar_page[1] || i_ar_page[0] == i_ar_page[2] ||
+        i_ar_page[1] == i_ar_page[2];
+
+    always_comb begin
+      aw_vote_hit = 1'b0;
+      ar_vote_hit = 1'b0;
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        aw_vote_hit |= i_region_en[r] && aw_page_vote >= i_region_base[r] &&
+            aw_page_vote <= i_region_limit[r];
+        ar_vote_hit |= i_region_en[r] && ar_page_vote >= i_region_base[r] &&
+            ar_page_vote <= i_region_limit[r];
+      end
+    end
+
+    a_aw_hit_of_voted_page :
+    assert property (disable iff (!i_rst_n) i_lock && aw_pages_agree |-> aw_ni_hit == aw_vote_hit);
+
+    a_ar_hit_of_voted_page :
+    assert property (disable iff (!i_rst_n) i_lock && ar_pages_agree |-> ar_ni_hit == ar_vote_hit);
+
+    a_aw_hit_split :
+    assert property (disable iff (!i_rst_n) !i_lock |-> aw_ni_hit == aw_page_hit);
+
+    a_ar_hit_split :
+    assert property (disable iff (!i_rst_n) !i_lock |-> ar_ni_hit == ar_page_hit);
+  end
 `endif
 
 endmodule
