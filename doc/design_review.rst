@@ -11,7 +11,8 @@ the changes listed in section 1.3, and a fourth time after release 1.0
 (section 1.4). Each finding below was shown with a
 concrete failing case. The table gives the case, its severity, the fix now
 in the design or the specification, and the test or run that covers it.
-Section 1.6 lists the restructurings that change no behaviour.
+Section 1.6 lists the restructurings that change no behaviour, and section
+1.7 the findings of the layouts.
 
 1.1 First review
 ----------------
@@ -380,3 +381,23 @@ runs that show the behaviour unchanged.
 
 The full test list, ``make coverage``, ``make mutants``, synthesis and the
 layout were not run for these changes.
+
+1.7 Layout findings
+-------------------
+
+The findings of the layouts are listed in the table below.
+
+.. list-table:: Layout findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LY-01
+     - In the 3-core layout of ``9fea8ec`` the hold repair put 15 to 18 hold buffers on core inputs ahead of their input buffers, for the comparator's capture registers, some 350 ps more than hold needs after extraction. The input paths through the core majority into the region decode then missed setup at WC, to ``ar_hit_r`` by 51.8 ps and to ``aw_hit_r`` by 26.6 ps, and the path through the TCM majority to ``read_forward_r`` of TCM bank 5 by 2.3 ps.
+     - medium
+     - With three cores each core's AW and AR page is decoded by its own ``hwd_region``, and in lock mode the registered hits are the majority of the three decodes, so no majority lies between the inputs and the decode. Two cores with the same page give the hit of that page, and three different pages are a no-majority verdict (``doc/interface.rst`` section 11.2). The 2-core build keeps its single decoder. The TCM path was left as it is, because its compare lies behind the port decode that both builds share.
+     - ``make lint``, ``make elab``, the 66 tests of ``top3.list`` with the assertions ``a_aw_hit_of_voted_page`` and ``a_ar_hit_of_voted_page``, ``top.vcb.ni_mix``, ``top.lock.smoke_s1``, ``top.corner.ni_buffer_full``, ``top.dr.dr03_same_id_order``, the mutants M11, M34, M35 and M40 (killed) and the equivalence run of M31, an equivalence run of ``hwd_chan`` with two cores against the former RTL (eqy, by hand), ``make synth CORES=3``, ``make pnr CORES=3`` and ``make pnr-check CORES=3`` (the three paths at +152.8 ps or more and every slack above zero, but both fail on the ``core_io`` latency, ``doc/known_issues.rst``), ``make eq CORES=3``, ``make gls CORES=3`` and ``make gls-top CORES=3`` on both netlists, all passed (``doc/physical.rst`` sections 1.4.5 and 1.4.6)

@@ -45,16 +45,23 @@ figure and the make target that measured it.
        it covers.
    * - Core clock of 425 MHz with no negative setup slack at WC, 3-core
        build after layout
-     - -51.8 ps at WC on the RTL of ``9fea8ec`` (``make pnr CORES=3``,
-       ``make pnr-check CORES=3``)
-     - Three input paths fail, to ``u_chan.u_port.ar_hit_r`` (-51.8 ps),
-       ``aw_hit_r`` (-26.6 ps) and ``read_forward_r`` of TCM bank 5
-       (-2.3 ps). Each crosses a majority of the three cores ahead of a long
-       compare, and each carries 15 to 18 hold buffers on its input, which
-       the hold repair placed for the comparator's capture registers and
-       which hold some 350 ps more than the extracted layout needs. The
-       layout of ``64c2906`` met every check. The RTL change proposed in
-       ``doc/physical.rst`` section 1.4.3 has not been made.
+     - +48.4 ps at WC on the RTL of ``97a5056``, the second attempt, with
+       ``make pnr-check CORES=3`` failed on the ``core_io`` latency
+       (``make pnr CORES=3``, ``make pnr-check CORES=3``). First attempt
+       -51.8 ps on ``9fea8ec``.
+     - In the layout of ``9fea8ec`` three input paths failed, to
+       ``u_chan.u_port.ar_hit_r``, ``aw_hit_r`` and ``read_forward_r`` of
+       TCM bank 5, because the hold repair had placed 15 to 18 buffers on
+       their inputs for the comparator's capture registers. Commit
+       ``97a5056`` decodes each core's page in its own region check and
+       votes the hits, and in its layout those paths meet with 152.8 ps or
+       more and every slack is above zero. Its extracted ``core_clk`` tree
+       at WC (428.7 ps to 502.3 ps) starts 41.7 ps above the ``core_io``
+       latency of the constraints, so the layout check fails and the input
+       paths are read with that much in hand. With the latency at the
+       middle of the tree, a timing report run by hand gives -30.1 ps on
+       the path from ``i_c0_tcm_req`` to TCM bank 4 and -18.9 ps output hold
+       at BC (``doc/physical.rst`` section 1.4.5).
 
 1.3 Features not yet complete
 -----------------------------

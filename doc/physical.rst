@@ -787,7 +787,8 @@ the fault unit, the split sequencer trigger (``hwd_rsq_seq_trig``) and the
 gates in the verdict stage. Both runs had 2 threads on two cores shared
 with other work, at the lowest priority, and the layout of ``64c2906`` had 3
 threads, so the run time, the flow's own total, is no measure of the flow.
-The layouts are given in the following table.
+The layout of ``97a5056`` (section 1.4.5) had 4 threads at nice 5 on four
+shared cores. The layouts are given in the following table.
 
 .. list-table:: Three-core layouts
    :header-rows: 1
@@ -810,6 +811,12 @@ The layouts are given in the following table.
      - setup -51.8 (WC ``core_clk``) at three endpoints, missed, hold +62.2
        (BC ``core_clk``)
      - 1,659 s
+   * - ``97a5056``, 199,046 cells
+     - 284,827, 56 macros
+     - 0
+     - setup +48.4 (WC ``core_clk``), hold +53.7 (BC ``core_clk``), none
+       below zero, ``core_io`` latency 41.7 ps below the tree, check failed
+     - 1,032 s
 
 Synthesis of ``9fea8ec`` (``make synth CORES=3``) gave +66.1 ps on the
 core clock before buffer repair, from ``i_c1_tcm_addr[0]`` through the
@@ -921,17 +928,17 @@ of the region decode. The majority and the repeaters of its 36 loads take
 347 ps more, and the region compare with its OR 946 ps. The layout of
 ``64c2906`` met these paths, with a tree of 383.8 ps to 452.1 ps at WC.
 
-The proposed RTL change takes the majority off the decode paths. In the
-3-core build each core's own page would be decoded by its own
-``hwd_region``, and the three hit bits voted into ``ar_hit_r`` and
-``aw_hit_r``. With two cores alike in the page this gives the same hit as
-the decode of the voted page, and when all three differ the comparator
-gives no majority. That would take some 350 ps off both region paths.
-The same rearrangement of the bank's read-forward compare ahead of the TCM
-majority would cover ``read_forward_r``. A second choice is to register the
-voted page and decode it in the next cycle, which keeps the function but
-puts the decode on the paths to the address readies. Neither has been made
-or laid out.
+Commit ``97a5056`` takes the majority off the decode paths. In the 3-core
+build each core's own page is decoded by its own ``hwd_region``, and the
+three hit bits are voted into ``ar_hit_r`` and ``aw_hit_r`` in lock mode.
+With two cores alike in the page this gives the same hit as the decode of
+the voted page, and when all three differ the comparator gives no majority
+(``doc/interface.rst`` section 11.2). The path to ``read_forward_r`` was
+left as it is. Behind the TCM majority it runs through the port decode of
+``hwd_tcm`` and the scrub select of each bank, which both builds share, so
+a per-core compare would need a port decode per core in every bank and a
+change outside the 3-core branches. Section 1.4.5 gives the layout of that
+commit, in which all three paths meet setup.
 
 1.4.4 Three-core netlist checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -996,6 +1003,220 @@ synth``), ``make gls`` passed with every control output known for 256
 cycles, and ``make gls-top`` passed ``top.lock.smoke_s1`` in a 9.6 s run,
 88 s with the build.
 
+1.4.5 Three-core layout with voted region hits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL of commit ``97a5056`` was laid out by ``make synth CORES=3``,
+``make -o synth pnr CORES=3`` and ``make pnr-check CORES=3``, with the
+settings, constraints and macro positions of section 1.4.2. Synthesis ran on
+2 threads beside the harness builds and tests and took 213 s. The layout ran on 4
+threads and took 1,032 s by the flow's own total and 1,130 s of wall time.
+Its largest step in memory was detailed routing, at 4,436 MB.
+
+Synthesis gave +174.9 ps on the core clock before buffer repair, from
+``i_psel`` to a parity copy of the register block
+(``u_regs.g_field[9].u_copies.parity_r[1]``), +150.4 ps at the outputs and
++18,056.1 ps on the reference clock, with 199,046 cells, 32,816 register
+bits and 89,750.8 um2. That is 2,586 cells and 333 um2 more than the
+netlist of ``9fea8ec``, with the same number of register bits.
+
+At the clock tree step the timing repair went from -333.3 ps at 305
+endpoints to +57.1 ps. The hold repair of that step inserted 49,532 buffers
+and left some hold paths short of the 80 ps margin on estimated wires, and
+the global route step inserted 17,726 more. The tree step reported
+498.4 ps to 520.6 ps for ``core_clk`` on estimated wires. The detailed
+router ended with no violation.
+
+The figures of the layout are given in the following table.
+
+.. list-table:: Layout of ``97a5056``, 3-core build
+   :header-rows: 1
+   :widths: 40 24 16 20
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - Router DRC violations
+     - 0
+     - 0
+     - ``pnr CORES=3``
+   * - Routed signal nets
+     - 290,578, none unrouted
+     - every net
+     - ``pnr CORES=3``
+   * - Cells and macros
+     - 284,827 cells, 56 macros
+     -
+     - ``pnr CORES=3``
+   * - Tree of ``core_clk``, extracted, WC
+     - 428.7 ps to 502.3 ps
+     - contains the ``core_io`` latency (387 ps)
+     - ``pnr-check CORES=3``
+   * - Tree of ``core_clk``, extracted, BC
+     - 256.9 ps to 303.4 ps
+     -
+     - ``pnr-check CORES=3``
+   * - Layout check
+     - failed, on the ``core_io`` latency alone
+     - pass
+     - ``pnr-check CORES=3``
+
+The worst slack of each corner, clock and check in the final report is
+given in the following table, with extracted wires. Paths to the outputs
+are counted under ``core_io``.
+
+.. list-table:: Slack of the 3-core layout of ``97a5056`` (ps)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Clock
+     - Setup, WC
+     - Hold, WC
+     - Setup, BC
+     - Hold, BC
+   * - ``core_clk``
+     - +48.4
+     - +114.0
+     - +715.3
+     - +53.7
+   * - ``core_io``
+     - +131.6
+     - +305.9
+     - +506.9
+     - +59.6
+   * - ``ref_clk``
+     - +13,749.6
+     - +168.2
+     - +13,876.9
+     - +76.9
+
+Every slack is above zero, and the worst setup path at WC now runs from
+``i_c0_tcm_req`` to ``u_tcm.g_bank[4].u_bank.rmw_wdata_r[22]``
+(``6_finish.rpt``). The three endpoints of section 1.4.3 were read from
+the routed database with its extracted parasitics by a timing report run
+by hand, as given in the following table.
+
+.. list-table:: Former failing endpoints in the layout of ``97a5056``, WC
+   :header-rows: 1
+   :widths: 34 14 14 22 16
+
+   * - Endpoint
+     - Slack (ps)
+     - Slack in ``9fea8ec`` (ps)
+     - Worst startpoint
+     - Hold buffers
+   * - ``u_chan.u_port.ar_hit_r``
+     - +152.8
+     - -51.8
+     - ``i_c0_araddr[13]``
+     - 8 (220 ps)
+   * - ``u_chan.u_port.aw_hit_r``
+     - +201.1
+     - -26.6
+     - ``i_c0_awaddr[13]``
+     - 5 (134 ps)
+   * - ``u_tcm.g_bank[5].u_bank.read_forward_r``
+     - +288.9
+     - -2.3
+     - ``i_c0_tcm_req``
+     - 8 (217 ps)
+
+On the paths to ``ar_hit_r`` and ``aw_hit_r`` the hold buffers sit on the
+input net ahead of its input buffer, and the region decode of core 0 reads
+the buffered input with no majority between. The clock reaches these two
+registers at 443.3 ps and 447.4 ps. The path to ``read_forward_r`` is
+unchanged in the RTL and meets because fewer hold buffers landed on it.
+
+``make pnr-check CORES=3`` fails, because the extracted tree of
+``core_clk`` at WC (428.7 ps to 502.3 ps) lies above the ``core_io``
+latency of 387 ps in ``syn/hwd_dcls.sdc``, by 41.7 ps at its lower end.
+Inputs are then launched earlier than a SoC clock as late as this block's
+tree would launch them, so the input paths are read with that much in hand.
+The constraints are shared with the 2-core build and were not changed. The
+same timing report, run by hand with the latency moved, gave the figures
+of the following table.
+
+.. list-table:: Worst slack with the ``core_io`` latency moved (ps)
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - ``core_io`` latency
+     - Setup, WC ``core_clk``
+     - Hold, BC ``core_io``
+     - Worst setup endpoint
+   * - 428.7 ps (lower end of the tree)
+     - +6.7
+     - +17.9
+     - ``u_tcm.g_bank[4].u_bank.rmw_wdata_r[22]``
+   * - 465.5 ps (middle)
+     - -30.1
+     - -18.9
+     - the same
+   * - 502.3 ps (upper end)
+     - -66.9
+     - -55.7
+     - the same
+
+The other slacks of ``core_clk`` and ``core_io`` stay above zero in these
+readings. The worst setup
+path starts at ``i_c0_tcm_req`` and the worst output hold path ends at
+``o_c0_rest_data[14]``.
+
+1.4.6 Netlist checks of the voted region hits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The equivalence and gate-level runs of the 3-core build of ``97a5056`` are
+given in the following table. Each make call also set ``CORES=3`` and
+``JOBS=2``, and ``eq`` set ``EQ_THREADS=2`` and ``EQ_BUDGET_S=4800``. The
+routed netlist is that of section 1.4.5.
+
+.. list-table:: Equivalence and gate-level runs, 3-core build of ``97a5056``
+   :header-rows: 1
+   :widths: 40 24 16 20
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - Synthesized netlist, register bits of the RTL found by name
+     - 32,816 of 33,063, the 247 absent ones listed as unread
+     - every read bit
+     - ``eq EQ_NETLIST=build/synth3/hwd_dcls.v``
+   * - Synthesized netlist, equivalence with free registers
+     - proved in 231 s on 2 threads, 438 s of processor time, 5.4 GB,
+       1,325 outputs and 4,812 macro pins
+     - proof
+     - ``eq EQ_NETLIST=build/synth3/hwd_dcls.v``
+   * - Synthesized netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls``
+   * - Synthesized netlist, ``top3.smoke``
+     - passed, 8.8 s run, 93 s with the build
+     - pass
+     - ``gls-top``
+   * - Routed netlist, register bits of the RTL found by name
+     - 32,771 of 33,063, the 292 absent ones listed as unread
+     - every read bit
+     - ``eq``
+   * - Routed netlist, equivalence with free registers
+     - proved in 229 s on 2 threads, 439 s of processor time, 5.6 GB,
+       1,325 outputs and 4,812 macro pins
+     - proof
+     - ``eq``
+   * - Routed netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls GLS_NETLIST=build/pnr3/results/asap7/hwd_dcls/base/6_final.v``
+   * - Routed netlist, ``top3.smoke``
+     - passed, 9.2 s run, 43 s with the build
+     - pass
+     - ``gls-top GLS_NETLIST=build/pnr3/results/asap7/hwd_dcls/base/6_final.v``
+
+The routed netlist fails the layout check on the ``core_io`` latency alone
+(section 1.4.5), which none of these runs depends on.
+
 1.5 Not run
 -----------
 
@@ -1040,6 +1261,15 @@ region decodes and the TCM majority also read them. After extraction these
 chains hold some 350 ps more than hold needs, and three input paths miss
 setup by up to 51.8 ps (1.4.3). The clock tree step also reached its limit
 of hold buffers there (49,407).
+
+With the region hits voted after the decode (``97a5056``, 1.4.5) all three
+paths meet with 152.8 ps or more, and every slack of that layout is above
+zero. Its extracted tree of ``core_clk`` at WC starts 41.7 ps above the
+``core_io`` latency, so ``pnr-check`` fails. With the latency at the middle
+of that tree the input path from ``i_c0_tcm_req`` to the write data
+registers of TCM bank 4 would miss setup by 30.1 ps, and the output hold of
+``o_c0_rest_data`` at BC by 18.9 ps. The latency is shared by both builds,
+and a figure that suits both trees has not been chosen.
 
 The extracted tree of ``core_clk`` at the slow corner spread over
 143.8 ps in the layout of release 1.0, where the tree step reported skews of

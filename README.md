@@ -144,7 +144,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Item | Specification's target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Unit and top-level tests, 2-core build | all pass | 536 of 536 passed (148 unit, 388 top) | `make test` |
-| Top-level tests, 3-core build | all pass | 65 of 65 passed | `make test` (`dv/tests/cases/top3.list`) |
+| Top-level tests, 3-core build | all pass | 66 of 66 passed | `make test` (`dv/tests/cases/top3.list`) |
 | Planted test bugs (44 one-line mutants, 14 of them in the 3-core logic) | every one killed, at most two waived | first 30 rows: 28 killed, 2 waived as proved equivalent; 3-core rows: 14 killed | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
 | Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,365 of 1,366), branches 99.6% (1,034 of 1,038), 42 of 42 cover points hit, every test of both builds in the run and passing | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
@@ -157,11 +157,11 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | 99.37% of 43,144 in the comparator trees and majority, the verdict stage and the fence of copy 0 (273 undetected, 431 allowed), with the 38-cycle 3-core self-test | `make stuckat CORES=3` |
 | Formal proofs | every proof decided | every task passes; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
 | Core clock, RTL of commit `cb77a17`, 3-core build | 425 MHz (2,353 ps) | +37.8 ps before buffer repair, outputs +81.7 ps, reference clock +18,057.1 ps; 195,355 cells, 89,321 um2; not laid out | `make synth CORES=3` (3 threads) |
-| Core clock, RTL of commit `9fea8ec`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup -51.8 ps (WC) on three input paths (to `ar_hit_r`, `aw_hit_r` and `read_forward_r` of TCM bank 5), missed; hold +62.2 ps (BC); outputs +67.5 ps setup, +153.3 ps hold (BC); +66.1 ps before buffer repair in synthesis, 196,460 cells | `make synth CORES=3` (2 threads), `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Reference clock, RTL of commit `9fea8ec`, 3-core build, after layout | 50 MHz | setup +13,750.6 ps, hold +78.4 ps | `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Layout, RTL of commit `9fea8ec`, 3-core build | every net routed, no router DRC violation | 298,067 nets routed, none unrouted, 0 DRC violations, 292,316 cells and 56 macros | `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Equivalence of the netlists with the RTL, RTL of commit `9fea8ec`, 3-core build | proved | synthesized netlist proved in 449 s and routed netlist in 359 s on 2 threads, 1,325 outputs and 4,812 macro pins each; registers matched freely and every read register bit found by name | `make eq CORES=3` |
-| Gate level, RTL of commit `9fea8ec`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized netlist and on the routed netlist of the layout that misses setup, and on both netlists every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
+| Core clock, RTL of commit `97a5056`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +48.4 ps (WC), hold +53.7 ps (BC); outputs +131.6 ps setup, +59.6 ps hold (BC); the three input paths that missed in the layout of `9fea8ec` at +152.8 ps or more; layout check failed, the `core_io` latency (387 ps) lies 41.7 ps below the extracted tree (428.7 ps to 502.3 ps at WC), missed; +174.9 ps before buffer repair in synthesis, 199,046 cells | `make synth CORES=3` (2 threads), `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Reference clock, RTL of commit `97a5056`, 3-core build, after layout | 50 MHz | setup +13,749.6 ps, hold +76.9 ps | `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Layout, RTL of commit `97a5056`, 3-core build | every net routed, no router DRC violation | 290,578 nets routed, none unrouted, 0 DRC violations, 284,827 cells and 56 macros | `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Equivalence of the netlists with the RTL, RTL of commit `97a5056`, 3-core build | proved | synthesized netlist proved in 231 s and routed netlist in 229 s on 2 threads, 1,325 outputs and 4,812 macro pins each; registers matched freely and every read register bit found by name | `make eq CORES=3` |
+| Gate level, RTL of commit `97a5056`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized netlist and on the routed netlist, and on both netlists every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
 | Core clock, RTL of commit `99e4942`, 2-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +228.1 ps (WC), hold +58.7 ps (BC); outputs +229.6 ps setup, +55.6 ps hold (BC); -4.7 ps before buffer repair in synthesis, 189,207 cells | `make synth` (2 threads), `make pnr`, `make pnr-check` |
 | Reference clock, RTL of commit `99e4942`, 2-core build, after layout | 50 MHz | setup +13,728.8 ps, hold +77.4 ps | `make pnr`, `make pnr-check` |
 | Layout, RTL of commit `99e4942`, 2-core build | every net routed, no router DRC violation | 277,669 nets routed, none unrouted, 0 DRC violations, 271,968 cells and 56 macros | `make pnr`, `make pnr-check` |
@@ -176,11 +176,13 @@ that name it. That RTL holds everything merged since release 1.0, among it
 the corrections of single faults after the compare tap, the register copies
 with parity, the registered region decode, the shorter interrupt hold, the
 3-core parameter, the offset of the sweep code and the sequencer split.
-The 3-core build of commit `9fea8ec` was laid out, proved equal to its
-netlists and run at gate level, in the rows that name it. Its layout misses
-setup at WC on three input paths, which `doc/physical.rst` section 1.4.3
-traces to the RTL. The targets still
-missed, the unfinished 3-core build and every known weakness are listed in
+The 3-core build of commit `97a5056` was laid out, proved equal to its
+netlists and run at gate level, in the rows that name it. That commit
+decodes each core's page in its own region check and votes the hits, which
+cleared the three input paths that missed setup in the layout of `9fea8ec`
+(`doc/physical.rst` sections 1.4.3 and 1.4.5). Its layout check still fails
+on the `core_io` latency of the constraints. The targets still missed, the
+unfinished 3-core build and every known weakness are listed in
 `doc/known_issues.rst`.
 
 The synthesis slack before buffer repair moves with the thread count and
