@@ -59,9 +59,13 @@ figure and the make target that measured it.
        at WC (428.7 ps to 502.3 ps) starts 41.7 ps above the ``core_io``
        latency of the constraints, so the layout check fails and the input
        paths are read with that much in hand. With the latency at the
-       middle of the tree, a timing report run by hand gives -30.1 ps on
-       the path from ``i_c0_tcm_req`` to TCM bank 4 and -18.9 ps output hold
-       at BC (``doc/physical.rst`` section 1.4.5).
+       start of that tree (428.7 ps), which the 2-core tree at WC (328.6 ps
+       to 498.1 ps) also contains, a timing report run by hand gives
+       +6.7 ps worst setup at WC and +17.9 ps output hold at BC. At the
+       middle of the tree it gives -30.1 ps on the path from
+       ``i_c0_tcm_req`` to TCM bank 4 and -18.9 ps output hold at BC
+       (``doc/physical.rst`` section 1.4.5). The constraints were not
+       changed, because the 2-core layout was made with 387 ps.
 
 1.3 Features not yet complete
 -----------------------------
