@@ -143,14 +143,14 @@ the specification's target are also listed in `doc/known_issues.rst`.
 
 | Item | Specification's target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests, 2-core build | all pass | 536 of 536 passed (148 unit, 388 top) | `make test` |
+| Unit and top-level tests, 2-core build | all pass | 537 of 537 passed (149 unit, 388 top) in the clean-clone run of commit `6476dce`; `unit.cmp.tmr_selftest_word_hidden`, added after it, passes | `make test` |
 | Top-level tests, 3-core build | all pass | 66 of 66 passed | `make test` (`dv/tests/cases/top3.list`) |
 | Planted test bugs (48 one-line mutants, 18 of them in the 3-core logic) | every one killed, at most two waived | first 30 rows: 28 killed, 2 waived as proved equivalent; 3-core rows: 18 killed | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
 | Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,365 of 1,366), branches 99.6% (1,034 of 1,038), 42 of 42 cover points hit, every test of both builds in the run and passing | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
 | Interrupt hold after a recovery, no access to repeat | 1,500 cycles plus drain (the specification's bound) | 102 cycles at skew 1, 81 at skew 3 | `make test` (`top.chan.irq_after_recovery_s1`, `_s3`) |
-| Forward recovery with three cores, from the first mismatching output to the resume | 1,500 cycles plus the wait for transfers accepted before the halt | 645 cycles for an output flip in core 0 or core 1 | `make test` (`top3.transient_axi_c0`, `top3.transient_state_c1`) |
+| Forward recovery with three cores, from the first mismatching output to the resume | 1,500 cycles plus the wait for transfers accepted before the halt | 678 cycles for an output flip in core 0 and 667 in core 1, with the 38-cycle self-test in the recovery | `make test` (`top3.transient_axi_c0`, `top3.transient_state_c1`) |
 | Epoch stall at the default timer on the stall workload | at most 3% | 2.14% (2-core), 2.48% (3-core), each over 60,000 operations and ten epochs | `make test` (`top.perf.stall`, `top3.stall`) |
 | Commit-buffer throughput (W ingress, release, R) | one beat per cycle | 1.00, 1.00, 1.00 beats per cycle | `make test` (`unit.cbuf.throughput`) |
 | Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.05% of 41,056, met with 19 faults to spare, after the sweep's code part was offset by source number (98.99% of 40,936 before) | `make stuckat` |
