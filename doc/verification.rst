@@ -1390,8 +1390,10 @@ branch (the per-core input lines, the registered TCM second majority and
 the control compare of the system majorities were not yet in it). There the
 forward recoveries of the transient tests ended 344 to 682 cycles after the
 first mismatching output, against the bound of 1,500 cycles plus the wait.
-The 645 cycles of an output flip outside a close match the budget of
-section 9.6 of the triple-core architecture, and the longer runs include a
+The 645 cycles of an output flip outside a close matched the budget of
+section 9.6 of the triple-core architecture. With the 38-cycle self-test
+of the present RTL, ``transient_axi_c0`` and ``transient_state_c1`` took
+678 and 667 cycles in the clean-clone run of section 8.2. The longer runs include a
 halt that waited up to 50 cycles for accepted transfers. In every run the
 fence was closed only in the self-test windows and in REOPEN (one cycle
 after each window in the run that printed them), and the fail-safe pins
