@@ -559,12 +559,11 @@ Layout and equivalence
 
 Verification
 
-* CI on two cores misses the 90 minutes aimed at. A clean-clone run of
-  commit ``4c5ffca`` pinned to two cores took 110 min 40 s, within
-  the 7,200-s limit of one run, with 3,505 s for ``make test``
-  (``doc/verification.rst``, section 8.2). The later commits add the rows
-  of M45 and a few short tests, which were not timed on two cores. The top
-  tests on the simulator take half of the run, and ``make coverage`` runs
+* CI on two cores misses the 90 minutes aimed at. The clean-clone run of
+  commit ``6476dce`` pinned to two cores took 95 min 59 s, within the 7,200-s
+  limit of one run, the second measured miss after 110 min 40 s on
+  ``4c5ffca`` (``doc/verification.rst``, section 8.2). The top tests on
+  the simulator take more than half of the run, and ``make coverage`` runs
   them again on Verilator. The 30 minutes aimed at on eight cores were not
   measured, because this machine has six. A 4-core run of commit
   ``f53bce4`` took 58 min 36 s, with every check passed.
