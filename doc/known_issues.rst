@@ -315,6 +315,16 @@ Comparator with three cores
   no majority, as it does with the mask.
 * The 3-core self-test takes 38 cycles, 11 more than before the verdict
   steps were added, at every epoch close and every self-test period.
+* No step of the 3-core self-test names core 2 in the test mask of copy 1,
+  so that mask bit is a constant register in the layout of ``97a5056``
+  (``doc/physical.rst``), and the set-aside term of copy 1 is tested with
+  cores 0 and 1 masked only.
+* ``hwd_cmp.sv`` holds about 620 lines that are neither blank nor comment,
+  near the split mark of about 600 lines of logic. About 90 of them are the
+  two self-test schedule tables.
+* The table of paths without a register in interface specification
+  section 11.1 still lists the 3-core address inputs to the AW and AR
+  readies, although the region decode before them is registered.
 
 Register block
 
