@@ -317,8 +317,8 @@ Comparator with three cores
   steps were added, at every epoch close and every self-test period.
 * No step of the 3-core self-test names core 2 in the test mask of copy 1,
   so that mask bit is a constant register in the layout of ``97a5056``
-  (``doc/physical.rst``), and the set-aside term of copy 1 is tested with
-  cores 0 and 1 masked only.
+  (``doc/physical.rst``), and the set-aside term of copy 1 never sees
+  core 2 through the test mask.
 * ``hwd_cmp.sv`` holds about 620 lines that are neither blank nor comment,
   near the split mark of about 600 lines of logic. About 90 of them are the
   two self-test schedule tables.

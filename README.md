@@ -145,7 +145,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 
 | Item | Specification's target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests, 2-core build | all pass | 537 of 537 passed (149 unit, 388 top) in the clean-clone run of commit `6476dce`; `unit.cmp.tmr_selftest_word_hidden`, added after it, passes | `make test` |
+| Unit and top-level tests, 2-core build | all pass | 538 of 538 passed (150 unit, 388 top) on commit `50cbf9d`, with the 66 3-core tests beside them (604 of 604) | `make test` |
 | Top-level tests, 3-core build | all pass | 66 of 66 passed | `make test` (`dv/tests/cases/top3.list`) |
 | Planted test bugs (48 one-line mutants, 18 of them in the 3-core logic) | every one killed, at most two waived | first 30 rows: 28 killed, 2 waived as proved equivalent; 3-core rows: 18 killed | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
 | Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,366 of 1,367), branches 99.6% (1,040 of 1,044), 42 of 42 cover points hit, every test of both builds in the run of commit `6476dce`, where the 71 tests that run the 3-core self-test stopped on an assertion rewritten since; with it those tests pass in the coverage build | `make coverage` |
