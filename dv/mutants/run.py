@@ -134,17 +134,25 @@ def run_mutant(row, options, lead=None, built=None):
     log.close()
     if not results.exists():
         return row, "build-error", f"no result, see {work}/mutant.log"
-    status = results.read_text().split("\t")[1]
-    return row, RESULTS[status], f"see {work}/mutant.log"
+    fields = results.read_text().split("\t")
+    if len(fields) < 2 or fields[1] not in RESULTS:
+        return row, "error", f"unreadable result {results}, see {work}/mutant.log"
+    return row, RESULTS[fields[1]], f"see {work}/mutant.log"
 
 
 def run_row(row, options, lead, built):
-    # A lead row that stops before its build must not hold the others back
+    # A lead row that stops before its build must not hold the others back.
+    # An error of the script itself is reported as the row's result, which
+    # fails the run, instead of ending it before the other rows are printed.
     try:
         return run_mutant(row, options, lead, built)
+    except Exception as error:
+        return row, "error", f"{type(error).__name__}: {error}"
     finally:
         if row["id"] == lead:
             built.set()
+        # Only the log is kept, because every copy holds a harness build
+        shutil.rmtree(Path(options.out).resolve() / row["id"] / "build", ignore_errors=True)
 
 
 # ----------------------------------------------------------------------------
