@@ -109,6 +109,13 @@ The following parts are built only in part.
   fault count, the fail-stop and the recovery bound of ``fv_rsq`` are
   proved on the 2-core build only.
 
+* Four features of the requirements' later work are not built: lockstep
+  of a floating-point or vector coprocessor port, checkpoint spill to
+  external memory over AXI, a snoop port for cache-coherent lockstep, and
+  an instruction-stream control-flow signature monitor. The block has no
+  ports or registers for them. The snoop port needs the model check of its
+  protocol before its RTL is written.
+
 1.4 Weaknesses
 --------------
 
