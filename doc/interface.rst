@@ -1418,9 +1418,15 @@ mode and in the clear window W, and the lines of a retired core (section
 11.6) are low. The lock-mode source L is core 0 or core 1 only.
 
 The paths without a register of section 3.4 change as given in the table
-below. Each output named there is the same for all three cores and is
-computed from the bitwise majority of the three cores' inputs, which adds
-one majority gate to the path.
+below. Only the TCM path passes through a vote. The TCM readies of all three
+cores are computed from the bitwise majority of the three cores' write
+enables and addresses, which adds one majority gate to that path. The
+interrupt and debug request lines are taken from L without a vote, and the
+inputs ``i_c2_irq_in`` and ``i_c2_dbg_req_in`` reach no output. As with two
+cores, the AW and AR readies depend on no input of the same cycle other
+than ``i_rst_n``. Each core's AW and AR page is decoded by its own region
+check, and the hits are voted and registered before they reach the readies
+(section 11.2).
 
 .. list-table:: Input-to-output paths with three cores
    :header-rows: 1
@@ -1430,12 +1436,13 @@ one majority gate to the path.
      - Outputs
    * - ``i_rst_n``
      - as in section 3.4, and the same outputs of core 2
-   * - ``i_cL_irq_in``, ``i_cL_dbg_req_in``
-     - ``o_cN_irq`` and ``o_cN_dbg_req`` of all three cores in lock mode
-   * - ``i_cN_awaddr``, ``i_cN_araddr``, ``i_cN_arvalid`` of the three cores
-     - ``o_cN_awready`` and ``o_cN_arready`` of all three cores
-   * - ``i_cN_tcm_req``, ``i_cN_tcm_we``, ``i_cN_tcm_addr`` of the three cores
-     - ``o_cN_tcm_ready`` of all three cores
+   * - ``i_cN_irq_in``, ``i_cN_dbg_req_in`` of cores 0 and 1
+     - ``o_cN_irq`` and ``o_cN_dbg_req`` of all three cores in lock mode,
+       and of the same core in split mode
+   * - ``i_cN_tcm_we``, ``i_cN_tcm_addr`` of the three cores
+     - ``o_cN_tcm_ready`` of all three cores in lock mode (majority, bank
+       and half select, write fence), and of cores 0 and 1 from their own
+       requests in split mode
 
 11.2 Voting
 -----------

@@ -322,9 +322,6 @@ Comparator with three cores
 * ``hwd_cmp.sv`` holds about 620 lines that are neither blank nor comment,
   near the split mark of about 600 lines of logic. About 90 of them are the
   two self-test schedule tables.
-* The table of paths without a register in interface specification
-  section 11.1 still lists the 3-core address inputs to the AW and AR
-  readies, although the region decode before them is registered.
 
 Register block
 
