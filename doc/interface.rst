@@ -449,6 +449,11 @@ follow it is not supported.
     3.1). A lock entry restores the flags of core L into both cores, which
     then see core L's lines.
 
+11. A core halts only when every coprocessor request that it made has had
+    its result handshake. A request still waiting for its handshake does
+    not block the halt, and it proceeds after resume, as item 1 gives for
+    a load.
+
 5. Lock-Mode Operation
 ======================
 
@@ -1876,3 +1881,174 @@ with those in the table below.
    * - Single stuck-at faults in comparators, majority instances, fence
        gates and alarm trees
      - at least 99% detected within one self-test period
+
+12. Coprocessor Port
+====================
+
+Each core has a coprocessor port, through which it hands an operation with
+two 64-bit operands to a floating-point or vector unit outside the block and
+gets one 64-bit result back. The block treats the port as another compared
+output of the core. In lock mode only core 0's requests reach a coprocessor,
+each after its compare verdict and only through the open fence, and every
+result is presented to core 0 and replayed to the other cores through the
+skew line. In split mode each core is connected to its own coprocessor
+without compare. The port is present in both builds and in every
+configuration, and a core that has no coprocessor ties ``i_cN_cop_valid``
+low.
+
+12.1 Ports
+----------
+
+Each core N (0, 1 or 2) connects to the ports in the table below. A request
+is a valid-ready handshake. A result is a valid-ready handshake in the other
+direction, and its tag is that of the request that it answers.
+
+.. list-table:: Coprocessor ports of core N
+   :header-rows: 1
+   :widths: 30 8 10 52
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_cN_cop_valid``, ``o_cN_cop_ready``
+     - in, out
+     - 1, 1
+     - request handshake
+   * - ``i_cN_cop_op``
+     - in
+     - 8
+     - operation code, passed through unchanged
+   * - ``i_cN_cop_tag``
+     - in
+     - 3
+     - request tag
+   * - ``i_cN_cop_src_a``, ``i_cN_cop_src_b``
+     - in
+     - 64, 64
+     - operands
+   * - ``o_cN_cop_rvalid``, ``i_cN_cop_rready``
+     - out, in
+     - 1, 1
+     - result handshake
+   * - ``o_cN_cop_rtag``
+     - out
+     - 3
+     - tag of the answered request
+   * - ``o_cN_cop_rdata``, ``o_cN_cop_rerr``
+     - out
+     - 64, 1
+     - result and error flag
+
+System coprocessor ports 0 and 1 carry the same signals in the other
+direction (``o_sN_cop_valid``, ``i_sN_cop_ready``, ``o_sN_cop_op``,
+``o_sN_cop_tag``, ``o_sN_cop_src_a``, ``o_sN_cop_src_b``,
+``i_sN_cop_rvalid``, ``o_sN_cop_rready``, ``i_sN_cop_rtag``,
+``i_sN_cop_rdata``, ``i_sN_cop_rerr``). In lock mode only port 0 is used
+and port 1 drives no valid. In split mode port N carries core N. A valid
+that the block presents is never withdrawn before its handshake, including
+when the fence closes or fail-stop begins.
+
+In the 2-core build the coprocessor outputs of core 2 are 0. In the 3-core
+build the ports of core 2 follow sections 12.2 to 12.5 as those of core 1
+do, with a skew of 0.
+
+12.2 Requests in lock mode
+--------------------------
+
+A request is taken from core 0 as an AR is (section 5.1). The ready is
+issued on credit, and the credit count is that of the outstanding limit
+below. ``o_c0_cop_ready`` depends on the credit and on registered state
+only, never on the payload of the same cycle, and is low while
+``o_c0_halt_req`` is high, while the core-domain logic or core 0 is in
+reset, and while the sequencer quiesces the cores. Core 1 sees the ready S
+cycles later.
+
+The request (valid, operation, tag and both operands) and
+``i_cN_cop_rready`` are part of the compared vector, and the ready and
+result valid that the block gave core 0 are part of the given vector. A
+request that core 0 makes on cycle t is forwarded on cycle t + S + 3 with an
+even parity bit over core 1's copy of the request, and is admitted only
+under the rule of section 5.1. A request that is not admitted is dropped
+and its credit returned. An admitted request waits in a queue of eight
+entries for system port 0, in the order of the handshakes with core 0. The
+parity is checked as the request leaves the queue, and a failure raises
+source 12 (PORT_CHK) and sends nothing.
+
+With three cores the request that is forwarded is the bitwise majority of
+the three cores' requests, and its parity comes from the second majority
+(section 11.2).
+
+12.3 Results in lock mode
+-------------------------
+
+The block takes a result from system port 0 into a one-entry presentation
+register for core 0, and ``o_s0_cop_rready`` is high while that register is
+empty or is emptied in the same cycle. The presented result (valid, tag,
+data and error flag) is part of the vector that core 1 sees S cycles later.
+A result is presented to core 0 in the cycle after it was taken from the
+port at the earliest, and results reach core 0 in the order in which the
+port returned them.
+
+The block keeps at most eight requests outstanding per core, counted from
+the handshake with core 0 to the handshake of their result with core 0. A
+core must not reuse a tag that is still outstanding. A coprocessor may
+return results in any order. A result whose tag is not outstanding is
+still presented, and the core's behaviour for it is not defined by the
+block.
+
+12.4 Epochs, recovery and fail-stop
+-----------------------------------
+
+The coprocessor holds no state between operations, so an operation that is
+repeated after a rollback gives the same result. Requests are never held
+for an epoch close, and a core halts only with no request outstanding
+(section 4, item 11).
+
+On a recovery, requests in the queue that have not left are discarded, and
+their credits are returned. Results owed for requests that left are taken
+from the port and dropped, and they count in the drain of section 5.7, which
+waits for them as for system reads. The drain timeout and source 13 cover
+them too. A result that arrives after the drain ended, or for which no
+request is owed, is taken and dropped.
+
+In fail-stop no coprocessor valid rises on either port. A request already
+presented stays until its handshake, and results are taken and dropped.
+
+In split mode core N's requests go to port N through a register, at the
+earliest in the cycle after their handshake, with no compare and no parity, and its results are presented in
+the same way as in lock mode. A mode change waits until neither core has a
+request outstanding, as it waits for the AXI4 ports (section 6).
+
+12.5 Reset
+----------
+
+In core-domain reset the block drives no coprocessor valid or ready on any
+core or system port, empties the queue and the presentation registers and
+forgets every outstanding request. A coprocessor must be reset with the
+core domain. A result that is presented in the first cycle after reset ends
+is accepted only if ``o_sN_cop_rready`` is high, as for any other cycle.
+
+12.6 Ordering and collisions
+----------------------------
+
+The outcomes where coprocessor requests meet other requests are listed in
+the table below.
+
+.. list-table:: Coprocessor collisions
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests
+     - Outcome
+   * - coprocessor request and AXI4 or TCM access of the same core
+     - no order between them; each follows its own port
+   * - results of two requests
+     - in the order the coprocessor returns them, whatever the tags
+   * - recovery start and a result in the presentation register
+     - the result is dropped with the cores in reset
+   * - fence close and a request in the queue
+     - requests admitted before the close still leave; the request whose
+       verdict closed the fence was not admitted
+   * - halt request and a request waiting for its handshake
+     - the request stays presented and is taken after resume
