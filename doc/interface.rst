@@ -219,8 +219,8 @@ outside the active lanes are undefined, and a core must not use them.
      - restore stream of up to 256 words
 
 In lock mode core 0's ports are served directly. Every value presented to
-core 0 on cycle t is presented to core 1 on cycle t + S, including the
-readies, the reset, halt, resume, save ready, the restore stream and the
+core 0 on cycle t is presented to core 1 on cycle t + S, except the
+coprocessor ready and result (section 12), including the readies, the reset, halt, resume, save ready, the restore stream and the
 request lines described below. TCM read data reaches each core from its own
 SECDED decoder. Core 1 never reaches the system, and of its TCM request only
 the address, write data and strobes reach the TCM, where they give the check
@@ -386,7 +386,8 @@ inside the block.
    * - ``i_rst_n``
      - the readies, valids, request lines, halt, resume, save request and
        ``o_cN_rst_n`` of both cores, the valids and readies of both system
-       ports, ``o_cN_tcm_err``, ``o_pready``, ``o_pslverr``
+       ports, the coprocessor readies and valids of every core and
+       coprocessor, ``o_cpN_rst_n``, ``o_cN_tcm_err``, ``o_pready``, ``o_pslverr``
    * - ``i_cN_irq_in``, ``i_cN_dbg_req_in``
      - ``o_cN_irq`` and ``o_cN_dbg_req`` of core 0, and of core 1 at skew 0
        or in split mode (section 3.1)
@@ -412,7 +413,8 @@ follow it is not supported.
 4. A core that leaves reset with halt requested stays halted before its
    first instruction.
 5. Given the same inputs on the same cycles, a core produces the same
-   outputs, including AXI payloads while their valid is low.
+   outputs, including AXI4 and coprocessor payloads while their valid is
+   low.
 6. A core may present W beats before their AW. The block accepts a W beat
    only after the AW of its burst, which AXI4 allows because the block's
    AWREADY never waits for WVALID.
@@ -1886,22 +1888,23 @@ with those in the table below.
 ====================
 
 Each core has a coprocessor port, through which it hands an operation with
-two 64-bit operands to a floating-point or vector unit outside the block and
-gets one 64-bit result back. The block treats the port as another compared
-output of the core. In lock mode only core 0's requests reach a coprocessor,
-each after its compare verdict and only through the open fence, and every
-result is presented to core 0 and replayed to the other cores through the
-skew line. In split mode each core is connected to its own coprocessor
-without compare. The port is present in both builds and in every
-configuration, and a core that has no coprocessor ties ``i_cN_cop_valid``
-low.
+two 64-bit operands to a floating-point or vector unit and gets one 64-bit
+result back. Every core has a coprocessor of its own, and the block sits
+between the two. A coprocessor belongs to its core's side of the compare,
+as the core's own pipeline does, so in lock mode the coprocessors run in
+lockstep with their cores, and both directions of every coprocessor port
+are compared. A fault in one coprocessor therefore shows as a mismatch, as
+a fault in one core does, and no coprocessor is shared between cores.
+Nothing that a core sends to its coprocessor leaves the block's compared
+outputs, so the fence does not gate the coprocessor ports.
 
 12.1 Ports
 ----------
 
-Each core N (0, 1 or 2) connects to the ports in the table below. A request
-is a valid-ready handshake. A result is a valid-ready handshake in the other
-direction, and its tag is that of the request that it answers.
+Each core N (0, 1 or 2) connects to the ports in the first table below, and
+coprocessor N to those in the second. A request and a result are each a
+valid-ready handshake. While a valid that the block drives is low, the
+payload that goes with it is 0.
 
 .. list-table:: Coprocessor ports of core N
    :header-rows: 1
@@ -1918,7 +1921,7 @@ direction, and its tag is that of the request that it answers.
    * - ``i_cN_cop_op``
      - in
      - 8
-     - operation code, passed through unchanged
+     - operation code
    * - ``i_cN_cop_tag``
      - in
      - 3
@@ -1940,115 +1943,137 @@ direction, and its tag is that of the request that it answers.
      - 64, 1
      - result and error flag
 
-System coprocessor ports 0 and 1 carry the same signals in the other
-direction (``o_sN_cop_valid``, ``i_sN_cop_ready``, ``o_sN_cop_op``,
-``o_sN_cop_tag``, ``o_sN_cop_src_a``, ``o_sN_cop_src_b``,
-``i_sN_cop_rvalid``, ``o_sN_cop_rready``, ``i_sN_cop_rtag``,
-``i_sN_cop_rdata``, ``i_sN_cop_rerr``). In lock mode only port 0 is used
-and port 1 drives no valid. In split mode port N carries core N. A valid
-that the block presents is never withdrawn before its handshake, including
-when the fence closes or fail-stop begins.
+.. list-table:: Ports of coprocessor N
+   :header-rows: 1
+   :widths: 30 8 10 52
 
-In the 2-core build the coprocessor outputs of core 2 are 0. In the 3-core
-build the ports of core 2 follow sections 12.2 to 12.5 as those of core 1
-do, with a skew of 0.
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``o_cpN_rst_n``
+     - out
+     - 1
+     - coprocessor reset, active low, equal to ``o_cN_rst_n``
+   * - ``o_cpN_valid``, ``i_cpN_ready``
+     - out, in
+     - 1, 1
+     - request handshake
+   * - ``o_cpN_op``, ``o_cpN_tag``, ``o_cpN_src_a``, ``o_cpN_src_b``
+     - out
+     - 8, 3, 64, 64
+     - request, as the core gave it
+   * - ``i_cpN_rvalid``, ``o_cpN_rready``
+     - in, out
+     - 1, 1
+     - result handshake
+   * - ``i_cpN_rtag``, ``i_cpN_rdata``, ``i_cpN_rerr``
+     - in
+     - 3, 64, 1
+     - result
 
-12.2 Requests in lock mode
---------------------------
+The operation code, tags, operands, result and error flag pass through the
+block unchanged. The block gives them no meaning, and the error flag is not
+a fault source. In the 2-core build the outputs of core 2's and coprocessor
+2's ports are 0 and their inputs are unused.
 
-A request is taken from core 0 as an AR is (section 5.1). The ready is
-issued on credit, and the credit count is that of the outstanding limit
-below. ``o_c0_cop_ready`` depends on the credit and on registered state
-only, never on the payload of the same cycle, and is low while
-``o_c0_halt_req`` is high, while the core-domain logic or core 0 is in
-reset, and while the sequencer quiesces the cores. Core 1 sees the ready S
-cycles later.
+12.2 Transfer
+-------------
 
-The request (valid, operation, tag and both operands) and
-``i_cN_cop_rready`` are part of the compared vector, and the ready and
-result valid that the block gave core 0 are part of the given vector. A
-request that core 0 makes on cycle t is forwarded on cycle t + S + 3 with an
-even parity bit over core 1's copy of the request, and is admitted only
-under the rule of section 5.1. A request that is not admitted is dropped
-and its credit returned. An admitted request waits in a queue of eight
-entries for system port 0, in the order of the handshakes with core 0. The
-parity is checked as the request leaves the queue, and a failure raises
-source 12 (PORT_CHK) and sends nothing.
+Core N's requests go to coprocessor N and the results of coprocessor N go to
+core N, in every mode. Each direction passes through a two-entry buffer
+whose valid and ready are registered at both sides, so a request handshaken
+with the core on cycle t is presented to the coprocessor on cycle t + 1 at
+the earliest, and likewise for a result. Each buffer takes one transfer per
+cycle when neither side stalls, and keeps its order. No input reaches a
+coprocessor port output or a core's coprocessor output in the same cycle.
 
-With three cores the request that is forwarded is the bitwise majority of
-the three cores' requests, and its parity comes from the second majority
-(section 11.2).
+The buffers of core N take no request and present no result while any of
+the following holds, as seen by core N:
 
-12.3 Results in lock mode
--------------------------
+* the core-domain logic is in reset, or ``o_cN_rst_n`` is low,
+* ``o_cN_halt_req`` is high, for requests only,
+* the sequencer holds core N's ports quiet for the comparator self-test
+  (section 5.2), from the cycle in which the R beats to core N stop until
+  the cycle in which they may start again.
 
-The block takes a result from system port 0 into a one-entry presentation
-register for core 0, and ``o_s0_cop_rready`` is high while that register is
-empty or is emptied in the same cycle. The presented result (valid, tag,
-data and error flag) is part of the vector that core 1 sees S cycles later.
-A result is presented to core 0 in the cycle after it was taken from the
-port at the earliest, and results reach core 0 in the order in which the
-port returned them.
+"As seen by core N" means that in lock mode core 1 sees each of these
+conditions S cycles after core 0, through the skew line, so the two cores
+and their coprocessors go through the same cycles S cycles apart. In the
+3-core build all three see them in the same cycle. A buffer that holds a
+result when presentation stops keeps it until presentation resumes. The
+buffers toward a coprocessor keep presenting a request already presented,
+and may go on taking results from it while they have room.
 
-The block keeps at most eight requests outstanding per core, counted from
-the handshake with core 0 to the handshake of their result with core 0. A
-core must not reuse a tag that is still outstanding. A coprocessor may
-return results in any order. A result whose tag is not outstanding is
-still presented, and the core's behaviour for it is not defined by the
-block.
+While ``o_cN_rst_n`` is low both buffers of core N are empty. A
+coprocessor is reset through ``o_cpN_rst_n`` and holds no state of its own
+across that reset, so every recovery, lock entry, forward recovery and
+fail-stop resets the coprocessors together with their cores.
 
-12.4 Epochs, recovery and fail-stop
------------------------------------
+12.3 Compare
+------------
 
-The coprocessor holds no state between operations, so an operation that is
-repeated after a rollback gives the same result. Requests are never held
-for an epoch close, and a core halts only with no request outstanding
-(section 4, item 11).
+In lock mode the request that core N presents (valid, operation, tag and
+both operands) and its result ready are part of the compared vector, and
+the request ready and the result (valid, tag, data and error flag) that
+the block presents to core N are part of the given vector. Core 0's
+vectors are delayed by S cycles and compared with core 1's as in section
+5.1. Unlike every other input of core 1, which is core 0's input delayed
+by S cycles, core 1's coprocessor ready and result come from coprocessor 1,
+so the compare of the given vectors compares the two coprocessors. A
+difference in either direction raises the comparator alarm, closes the
+fence within 3 cycles of the compare, and starts a recovery as any other
+mismatch does. In the 3-core build each core's vectors take part in the
+vote of section 11.3, so a difference in one core's coprocessor traffic is
+that core's minority.
 
-On a recovery, requests in the queue that have not left are discarded, and
-their credits are returned. Results owed for requests that left are taken
-from the port and dropped, and they count in the drain of section 5.7, which
-waits for them as for system reads. The drain timeout and source 13 cover
-them too. A result that arrives after the drain ended, or for which no
-request is owed, is taken and dropped.
+In split mode nothing is compared, as for the other ports.
 
-In fail-stop no coprocessor valid rises on either port. A request already
-presented stays until its handshake, and results are taken and dropped.
+12.4 Contract
+-------------
 
-In split mode core N's requests go to port N through a register, at the
-earliest in the cycle after their handshake, with no compare and no parity, and its results are presented in
-the same way as in lock mode. A mode change waits until neither core has a
-request outstanding, as it waits for the AXI4 ports (section 6).
+Section 4 lists the rules that the block relies on. For the coprocessor
+ports they are items 5 and 11, and for the coprocessor itself the
+following:
 
-12.5 Reset
-----------
+* Given the same inputs on the same cycles since its reset, a coprocessor
+  gives the same outputs, including its ready and the timing of its
+  results.
+* A coprocessor holds no state between operations. A rounding mode, flag
+  or other setting that an operation needs travels with the request, and
+  a sticky status travels back with the result for the core to keep.
+* A coprocessor may return results in any order and with any latency. The
+  block imposes no order between a core's coprocessor requests and its
+  AXI4 and TCM accesses.
 
-In core-domain reset the block drives no coprocessor valid or ready on any
-core or system port, empties the queue and the presentation registers and
-forgets every outstanding request. A coprocessor must be reset with the
-core domain. A result that is presented in the first cycle after reset ends
-is accepted only if ``o_sN_cop_rready`` is high, as for any other cycle.
+A core must not reuse a tag that is still outstanding, and it does not
+block its halt on a request that has not had its handshake (section 4,
+item 11). A checkpoint is therefore taken with no coprocessor operation in
+flight, and a restored core starts with none.
 
-12.6 Ordering and collisions
-----------------------------
+12.5 Collisions
+---------------
 
-The outcomes where coprocessor requests meet other requests are listed in
+The outcomes where coprocessor transfers meet other events are listed in
 the table below.
 
 .. list-table:: Coprocessor collisions
    :header-rows: 1
    :widths: 45 55
 
-   * - Requests
+   * - Event
      - Outcome
-   * - coprocessor request and AXI4 or TCM access of the same core
-     - no order between them; each follows its own port
-   * - results of two requests
-     - in the order the coprocessor returns them, whatever the tags
-   * - recovery start and a result in the presentation register
-     - the result is dropped with the cores in reset
-   * - fence close and a request in the queue
-     - requests admitted before the close still leave; the request whose
-       verdict closed the fence was not admitted
-   * - halt request and a request waiting for its handshake
+   * - a recovery, forward recovery, lock entry or fail-stop while
+       operations are in flight
+     - the core and its coprocessor are reset, both buffers are emptied,
+       and the operations are lost without a result; the restored core
+       starts with none outstanding
+   * - halt request and a request not yet handshaken
      - the request stays presented and is taken after resume
+   * - self-test quiesce and a result in a buffer
+     - the result waits in the buffer until presentation resumes
+   * - one coprocessor's result or ready differs from the other's in lock
+       mode
+     - mismatch, fence and recovery as in section 5.7
+   * - results of two requests of one core
+     - presented in the order in which the coprocessor returned them
