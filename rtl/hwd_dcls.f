@@ -53,4 +53,5 @@ rtl/hwd_regs.sv
 rtl/hwd_wdt.sv
 rtl/hwd_clkmon.sv
 rtl/hwd_ports.sv
+rtl/hwd_cop_ports.sv
 rtl/hwd_dcls.sv

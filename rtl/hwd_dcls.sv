@@ -220,6 +220,81 @@ module hwd_dcls
     input  logic                     i_c2_rest_ready,
     output logic [             63:0] o_c2_rest_data,
     output logic                     o_c2_rest_last,
+    // Core 0 coprocessor port
+    input  logic                     i_c0_cop_valid,
+    output logic                     o_c0_cop_ready,
+    input  logic [     COP_OP_W-1:0] i_c0_cop_op,
+    input  logic [    COP_TAG_W-1:0] i_c0_cop_tag,
+    input  logic [   COP_DATA_W-1:0] i_c0_cop_src_a,
+    input  logic [   COP_DATA_W-1:0] i_c0_cop_src_b,
+    output logic                     o_c0_cop_rvalid,
+    input  logic                     i_c0_cop_rready,
+    output logic [    COP_TAG_W-1:0] o_c0_cop_rtag,
+    output logic [   COP_DATA_W-1:0] o_c0_cop_rdata,
+    output logic                     o_c0_cop_rerr,
+    // Core 1 coprocessor port
+    input  logic                     i_c1_cop_valid,
+    output logic                     o_c1_cop_ready,
+    input  logic [     COP_OP_W-1:0] i_c1_cop_op,
+    input  logic [    COP_TAG_W-1:0] i_c1_cop_tag,
+    input  logic [   COP_DATA_W-1:0] i_c1_cop_src_a,
+    input  logic [   COP_DATA_W-1:0] i_c1_cop_src_b,
+    output logic                     o_c1_cop_rvalid,
+    input  logic                     i_c1_cop_rready,
+    output logic [    COP_TAG_W-1:0] o_c1_cop_rtag,
+    output logic [   COP_DATA_W-1:0] o_c1_cop_rdata,
+    output logic                     o_c1_cop_rerr,
+    // Core 2 coprocessor port
+    input  logic                     i_c2_cop_valid,
+    output logic                     o_c2_cop_ready,
+    input  logic [     COP_OP_W-1:0] i_c2_cop_op,
+    input  logic [    COP_TAG_W-1:0] i_c2_cop_tag,
+    input  logic [   COP_DATA_W-1:0] i_c2_cop_src_a,
+    input  logic [   COP_DATA_W-1:0] i_c2_cop_src_b,
+    output logic                     o_c2_cop_rvalid,
+    input  logic                     i_c2_cop_rready,
+    output logic [    COP_TAG_W-1:0] o_c2_cop_rtag,
+    output logic [   COP_DATA_W-1:0] o_c2_cop_rdata,
+    output logic                     o_c2_cop_rerr,
+    // Coprocessor 0
+    output logic                     o_cp0_rst_n,
+    output logic                     o_cp0_valid,
+    input  logic                     i_cp0_ready,
+    output logic [     COP_OP_W-1:0] o_cp0_op,
+    output logic [    COP_TAG_W-1:0] o_cp0_tag,
+    output logic [   COP_DATA_W-1:0] o_cp0_src_a,
+    output logic [   COP_DATA_W-1:0] o_cp0_src_b,
+    input  logic                     i_cp0_rvalid,
+    output logic                     o_cp0_rready,
+    input  logic [    COP_TAG_W-1:0] i_cp0_rtag,
+    input  logic [   COP_DATA_W-1:0] i_cp0_rdata,
+    input  logic                     i_cp0_rerr,
+    // Coprocessor 1
+    output logic                     o_cp1_rst_n,
+    output logic                     o_cp1_valid,
+    input  logic                     i_cp1_ready,
+    output logic [     COP_OP_W-1:0] o_cp1_op,
+    output logic [    COP_TAG_W-1:0] o_cp1_tag,
+    output logic [   COP_DATA_W-1:0] o_cp1_src_a,
+    output logic [   COP_DATA_W-1:0] o_cp1_src_b,
+    input  logic                     i_cp1_rvalid,
+    output logic                     o_cp1_rready,
+    input  logic [    COP_TAG_W-1:0] i_cp1_rtag,
+    input  logic [   COP_DATA_W-1:0] i_cp1_rdata,
+    input  logic                     i_cp1_rerr,
+    // Coprocessor 2
+    output logic                     o_cp2_rst_n,
+    output logic                     o_cp2_valid,
+    input  logic                     i_cp2_ready,
+    output logic [     COP_OP_W-1:0] o_cp2_op,
+    output logic [    COP_TAG_W-1:0] o_cp2_tag,
+    output logic [   COP_DATA_W-1:0] o_cp2_src_a,
+    output logic [   COP_DATA_W-1:0] o_cp2_src_b,
+    input  logic                     i_cp2_rvalid,
+    output logic                     o_cp2_rready,
+    input  logic [    COP_TAG_W-1:0] i_cp2_rtag,
+    input  logic [   COP_DATA_W-1:0] i_cp2_rdata,
+    input  logic                     i_cp2_rerr,
     // System AXI4 manager 0
     output logic                     o_s0_awvalid,
     input  logic                     i_s0_awready,
@@ -337,6 +412,16 @@ module hwd_dcls
   logic                                   core_save_req           [          CORES];
   logic                                   core_save_ready         [          CORES];
   stream_t                                core_rest               [          CORES];
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* maybe_unused *)
+  cop_down_t                              core_cop                [          CORES];
+  /* verilator lint_on UNUSEDSIGNAL */
+  cop_up_t                                core_cop_given          [          CORES];
+  cop_down_t                              cop_down                [          CORES];
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* maybe_unused *)
+  cop_up_t                                cop_up                  [          CORES];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   axi_req_t                               sys_req                 [      NUM_CORES];
   axi_rsp_t                               sys_rsp                 [      NUM_CORES];
@@ -882,6 +967,92 @@ module hwd_dcls
       .i_sys_req        (sys_req),
       .o_sys_rsp        (sys_rsp)
   );
+
+  hwd_cop_ports #(
+      .CORES(CORES)
+  ) u_cop_ports (
+      .i_port_rst_n   (port_rst_n),
+      .i_c0_cop_valid (i_c0_cop_valid),
+      .o_c0_cop_ready (o_c0_cop_ready),
+      .i_c0_cop_op    (i_c0_cop_op),
+      .i_c0_cop_tag   (i_c0_cop_tag),
+      .i_c0_cop_src_a (i_c0_cop_src_a),
+      .i_c0_cop_src_b (i_c0_cop_src_b),
+      .o_c0_cop_rvalid(o_c0_cop_rvalid),
+      .i_c0_cop_rready(i_c0_cop_rready),
+      .o_c0_cop_rtag  (o_c0_cop_rtag),
+      .o_c0_cop_rdata (o_c0_cop_rdata),
+      .o_c0_cop_rerr  (o_c0_cop_rerr),
+      .i_c1_cop_valid (i_c1_cop_valid),
+      .o_c1_cop_ready (o_c1_cop_ready),
+      .i_c1_cop_op    (i_c1_cop_op),
+      .i_c1_cop_tag   (i_c1_cop_tag),
+      .i_c1_cop_src_a (i_c1_cop_src_a),
+      .i_c1_cop_src_b (i_c1_cop_src_b),
+      .o_c1_cop_rvalid(o_c1_cop_rvalid),
+      .i_c1_cop_rready(i_c1_cop_rready),
+      .o_c1_cop_rtag  (o_c1_cop_rtag),
+      .o_c1_cop_rdata (o_c1_cop_rdata),
+      .o_c1_cop_rerr  (o_c1_cop_rerr),
+      .i_c2_cop_valid (i_c2_cop_valid),
+      .o_c2_cop_ready (o_c2_cop_ready),
+      .i_c2_cop_op    (i_c2_cop_op),
+      .i_c2_cop_tag   (i_c2_cop_tag),
+      .i_c2_cop_src_a (i_c2_cop_src_a),
+      .i_c2_cop_src_b (i_c2_cop_src_b),
+      .o_c2_cop_rvalid(o_c2_cop_rvalid),
+      .i_c2_cop_rready(i_c2_cop_rready),
+      .o_c2_cop_rtag  (o_c2_cop_rtag),
+      .o_c2_cop_rdata (o_c2_cop_rdata),
+      .o_c2_cop_rerr  (o_c2_cop_rerr),
+      .o_cp0_rst_n    (o_cp0_rst_n),
+      .o_cp0_valid    (o_cp0_valid),
+      .i_cp0_ready    (i_cp0_ready),
+      .o_cp0_op       (o_cp0_op),
+      .o_cp0_tag      (o_cp0_tag),
+      .o_cp0_src_a    (o_cp0_src_a),
+      .o_cp0_src_b    (o_cp0_src_b),
+      .i_cp0_rvalid   (i_cp0_rvalid),
+      .o_cp0_rready   (o_cp0_rready),
+      .i_cp0_rtag     (i_cp0_rtag),
+      .i_cp0_rdata    (i_cp0_rdata),
+      .i_cp0_rerr     (i_cp0_rerr),
+      .o_cp1_rst_n    (o_cp1_rst_n),
+      .o_cp1_valid    (o_cp1_valid),
+      .i_cp1_ready    (i_cp1_ready),
+      .o_cp1_op       (o_cp1_op),
+      .o_cp1_tag      (o_cp1_tag),
+      .o_cp1_src_a    (o_cp1_src_a),
+      .o_cp1_src_b    (o_cp1_src_b),
+      .i_cp1_rvalid   (i_cp1_rvalid),
+      .o_cp1_rready   (o_cp1_rready),
+      .i_cp1_rtag     (i_cp1_rtag),
+      .i_cp1_rdata    (i_cp1_rdata),
+      .i_cp1_rerr     (i_cp1_rerr),
+      .o_cp2_rst_n    (o_cp2_rst_n),
+      .o_cp2_valid    (o_cp2_valid),
+      .i_cp2_ready    (i_cp2_ready),
+      .o_cp2_op       (o_cp2_op),
+      .o_cp2_tag      (o_cp2_tag),
+      .o_cp2_src_a    (o_cp2_src_a),
+      .o_cp2_src_b    (o_cp2_src_b),
+      .i_cp2_rvalid   (i_cp2_rvalid),
+      .o_cp2_rready   (o_cp2_rready),
+      .i_cp2_rtag     (i_cp2_rtag),
+      .i_cp2_rdata    (i_cp2_rdata),
+      .i_cp2_rerr     (i_cp2_rerr),
+      .o_core_cop     (core_cop),
+      .i_core_cop     (core_cop_given),
+      .i_core_rst_n   (core_rst_n),
+      .i_cop          (cop_down),
+      .o_cop          (cop_up)
+  );
+
+  // Coprocessor ports idle until their buffers are in place
+  for (genvar c = 0; c < CORES; c++) begin : g_cop_idle
+    assign core_cop_given[c] = '0;
+    assign cop_down[c]       = '0;
+  end
 
   // ==========================================================================
   // Channel port unit

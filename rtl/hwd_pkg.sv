@@ -144,6 +144,43 @@ package hwd_pkg;
   } rest_code_t;
 
   // --------------------------------------------------------------------------
+  // Coprocessor port
+  // --------------------------------------------------------------------------
+  localparam int COP_OP_W = 8;
+  localparam int COP_TAG_W = 3;
+  localparam int COP_DATA_W = 64;
+
+  typedef struct packed {
+    logic [COP_OP_W-1:0]   op;
+    logic [COP_TAG_W-1:0]  tag;
+    logic [COP_DATA_W-1:0] src_a;
+    logic [COP_DATA_W-1:0] src_b;
+  } cop_req_t;
+
+  typedef struct packed {
+    logic [COP_TAG_W-1:0]  tag;
+    logic [COP_DATA_W-1:0] data;
+    logic                  err;
+  } cop_rsp_t;
+
+  // Signals that flow toward a coprocessor, from a core or from the block
+  typedef struct packed {
+    logic     valid;
+    cop_req_t req;
+    logic     rready;
+  } cop_down_t;
+
+  // Signals that flow back toward a core
+  typedef struct packed {
+    logic     ready;
+    logic     rvalid;
+    cop_rsp_t rsp;
+  } cop_up_t;
+
+  localparam int COP_REQ_W = $bits(cop_req_t);
+  localparam int COP_RSP_W = $bits(cop_rsp_t);
+
+  // --------------------------------------------------------------------------
   // Core interface
   // --------------------------------------------------------------------------
   localparam int NUM_CORES = 2;

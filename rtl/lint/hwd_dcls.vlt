@@ -24,6 +24,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/hwd_pkg.sv"
 // port unit, because a core held in reset gets no valid or ready, and its
 // inputs are unused there.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_ports.sv" -match "*'i_c2_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_cop_ports.sv" -match "*'i_c2_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hwd_cop_ports.sv" -match "*'i_cp2_*"
 
 // Core 2's interrupt and debug request inputs stay unused with three cores as
 // well, because the lock-mode request source is core 0 or core 1.
