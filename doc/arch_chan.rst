@@ -43,6 +43,9 @@ The unit contains the modules listed in the following table.
      - Outstanding AXI read and write count of one core
    * - ``hwd_region``
      - Non-idempotent region decode of one address
+   * - ``hwd_chan_cop``
+     - Request and result buffers of one core's coprocessor port
+       (section 2.12)
 
 2.1 Lock-mode timing
 --------------------
@@ -152,7 +155,7 @@ sees a beat of the discarded epoch.
 
 ``o_quiet`` is high while ``i_quiesce`` is high, no B, R or restore beat is
 presented, and at least S + 4 cycles have passed since the last core 0
-handshake of any kind. The verdict of that handshake is then out of the
+handshake of any kind, coprocessor handshakes included. The verdict of that handshake is then out of the
 alarm register before the self-test takes over the comparator inputs.
 
 2.4 TCM
@@ -405,3 +408,124 @@ request given to the port unit in lock mode is the majority of the three
 requests, that the check copy is the registered majority, that a held
 core's reset is low, that core 2 is held in reset with halt requested in
 split mode, and that core 2's responses equal core 0's in lock mode.
+
+
+2.12 Coprocessor ports
+----------------------
+
+Every core has a coprocessor port of its own, served by one ``hwd_chan_cop``
+instance per core (``g_cop``). The instance holds a request buffer from
+core N to coprocessor N and a result buffer from coprocessor N to core N,
+each a ``hwd_cop_buf`` of two entries. The request that core N presents and
+its result ready travel in ``core_out_t`` (field ``cop``, 141 bits), and the
+request ready and result that the unit presents to core N travel in
+``core_given_t`` (field ``cop``, 70 bits), so the compared vector
+(``CMP_W``) grows from 380 to 591 bits. The top-level ports are packed into
+these bundles by ``hwd_cop_ports``. The modules are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Function
+   * - ``hwd_chan_cop``
+     - Gating of one core's two buffers from the reset, halt request and
+       quiesce that the core sees
+   * - ``hwd_cop_buf``
+     - Two-entry buffer with registered valid and ready on both sides, a
+       payload of 0 while its valid is low, and a synchronous flush
+   * - ``hwd_cop_ports``
+     - Packing of the coprocessor ports of cores 0 to 2 and coprocessors 0
+       to 2, gated by the port enable of the reset stage
+
+A buffer keeps a count, a head and a tail pointer, and separate valid and
+ready flops that are loaded from the next count. The ready is high while
+fewer than two entries are held and the valid while at least one is, so a
+buffer passes one transfer per cycle when neither side stalls, and a
+transfer taken on cycle t is presented on cycle t + 1 at the earliest. No
+input of either side reaches an output of the other side in the same cycle.
+
+The buffers of core N are gated by the conditions that core N sees, which
+are the reset ``o_core_rst_n[N]``, the halt request ``core_in[N].halt_req``
+and the quiesce ``core_in[N].quiesce``. The quiesce is a field of
+``core_in_t``, so in lock mode core 1 sees it S cycles after core 0 through
+the skew line, as it sees the reset and the halt request. The gates of each
+side are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Signal
+     - High only while
+   * - request ready to core N
+     - core N out of reset, halt request low, quiesce low, fewer than two
+       requests held
+   * - request valid to coprocessor N
+     - core N out of reset, a request held
+   * - result ready to coprocessor N
+     - core N out of reset, fewer than two results held
+   * - result valid to core N
+     - core N out of reset, quiesce low, a result held
+
+While core N is in reset both buffers are flushed and their ready flops
+are set, so the first request after the reset is taken at once. A request
+already presented to the coprocessor stays presented through a halt or a
+quiesce, and a result held when the quiesce starts is presented again when
+it ends. The quiet detect of section 2.3 restarts on every request or
+result handshake of core 0, and with three cores on that of any core.
+
+In lock mode core 1's buffers receive core 1's own requests, coprocessor
+1's ready and results and the gates of S cycles earlier, so they repeat
+the cycles of core 0's buffers S cycles later. The events of one request
+that core 0 makes on cycle t, with a coprocessor that takes it at once and
+returns its result on cycle r, are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Event
+   * - t
+     - Core 0 request handshake (``i_c0_cop_valid`` and ``o_c0_cop_ready``)
+   * - t + 1
+     - ``o_cp0_valid`` rises with the request, and coprocessor 0 takes it
+   * - t + S
+     - Core 1 makes the same handshake. ``o_cmp_a`` and ``o_cmp_b`` carry
+       the request and the two request readies.
+   * - t + S + 1
+     - ``o_cp1_valid`` rises, and coprocessor 1 takes the request
+   * - t + S + 3
+     - The alarm register holds the verdict of the request compare
+   * - r
+     - Coprocessor 0 returns the result (``i_cp0_rvalid`` and
+       ``o_cp0_rready``)
+   * - r + 1
+     - ``o_c0_cop_rvalid`` rises with the result, and core 0 takes it
+   * - r + S
+     - Coprocessor 1 returns its result
+   * - r + S + 1
+     - Core 1 is given its result. ``o_cmp_a`` carries core 0's result of
+       cycle r + 1 and ``o_cmp_b`` core 1's.
+   * - r + S + 4
+     - The alarm register holds the verdict of the result compare
+
+A difference between the two coprocessors' readies or results therefore
+reaches the comparators as a difference of the given vectors, and it is
+handled as any other mismatch. Nothing of a coprocessor transfer is
+forwarded to the commit buffer, and the fence does not gate the
+coprocessor ports.
+
+The assertions of ``hwd_cop_buf`` check that the flags follow the count,
+that a buffer never overflows or underflows, that the payload follows a
+reference queue (order kept), that a presented valid stays with a stable
+payload until its handshake unless its side is closed, that a flush
+empties the buffer, that nothing is taken or presented while a side is
+closed, and that the payload is 0 while the valid is low. Those of
+``hwd_chan_cop`` check that no valid or ready leaves while the core is in
+reset, that no request is taken during a halt request, that no request is
+taken and no result presented during a quiesce, and that both payloads are
+0 while their valids are low.

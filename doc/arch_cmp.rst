@@ -54,9 +54,9 @@ table.
      - Levels
      - Pipeline register
    * - Comparator copy 0 and 1
-     - 380
-     - 9
-     - after level 5 (12 nodes)
+     - 591
+     - 10
+     - after level 5 (19 nodes)
    * - Fault unit, one per reaction
      - 64
      - 6
@@ -616,7 +616,7 @@ are listed in the following table.
      - 2,000 random, all-zero and all-one equal vectors give no alarm, and
        the fence stays open
    * - ``single_flip``
-     - A flip of each of the 380 bits gives non-code alarms on both copies
+     - A flip of each of the 591 bits gives non-code alarms on both copies
        exactly three cycles later, admission low in that cycle and the
        fence closed one cycle later
    * - ``selftest_pass``

@@ -101,7 +101,8 @@ assumes.
   t + S, because every input of core 1 is core 0's input delayed by S.
 * The channel presents core 0's output vector, delayed by S, beside core
   1's live vector at cycle t + S. The vector is every core output plus the
-  readies and valids that the block gave core 0 (380 bits).
+  readies, valids and coprocessor results that the block gave core 0
+  (591 bits).
 * Each comparator copy registers both vectors (t + S + 1), reduces the
   pairs (a, not b) through a two-rail tree with one pipeline register
   (t + S + 2) and registers the alarm (t + S + 3).

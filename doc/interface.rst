@@ -387,7 +387,8 @@ inside the block.
      - the readies, valids, request lines, halt, resume, save request and
        ``o_cN_rst_n`` of both cores, the valids and readies of both system
        ports, the coprocessor readies and valids of every core and
-       coprocessor, ``o_cpN_rst_n``, ``o_cN_tcm_err``, ``o_pready``, ``o_pslverr``
+       coprocessor and the payloads that go with those valids,
+       ``o_cpN_rst_n``, ``o_cN_tcm_err``, ``o_pready``, ``o_pslverr``
    * - ``i_cN_irq_in``, ``i_cN_dbg_req_in``
      - ``o_cN_irq`` and ``o_cN_dbg_req`` of core 0, and of core 1 at skew 0
        or in split mode (section 3.1)
@@ -2003,7 +2004,9 @@ and their coprocessors go through the same cycles S cycles apart. In the
 3-core build all three see them in the same cycle. A buffer that holds a
 result when presentation stops keeps it until presentation resumes. The
 buffers toward a coprocessor keep presenting a request already presented,
-and may go on taking results from it while they have room.
+and may go on taking results from it while they have room. Before the
+self-test the sequencer waits for the verdict of core 0's last request and
+result handshake as for any other handshake (section 5.2).
 
 While ``o_cN_rst_n`` is low both buffers of core N are empty. A
 coprocessor is reset through ``o_cpN_rst_n`` and holds no state of its own

@@ -25,6 +25,11 @@ module hwd_chan
     output logic                    o_core_save_req  [    CORES],
     output logic                    o_core_save_ready[    CORES],
     output stream_t                 o_core_rest      [    CORES],
+    output cop_up_t                 o_core_cop       [    CORES],
+
+    // Coprocessors
+    output cop_down_t o_cop[CORES],
+    input  cop_up_t   i_cop[CORES],
 
     // Mode and sequencer controls
     input  logic              i_split,
@@ -204,59 +209,61 @@ module hwd_chan
   logic       aw_drop;
   logic       w_drop;
   logic       ar_drop;
+  logic       cop_handshake;
 
   hwd_chan_port #(
       .COPIES(COPIES)
   ) u_port (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_core_rst_n  (core0_rst_n),
-      .i_lock        (lock),
-      .i_skew        (skew),
-      .i_aw_valid    (port_view.axi.aw_valid),
-      .i_aw_page     (region_aw_page),
-      .i_w_valid     (port_view.axi.w_valid),
-      .i_w_last      (port_view.axi.w.last),
-      .i_b_ready     (port_view.axi.b_ready),
-      .i_ar_valid    (port_view.axi.ar_valid),
-      .i_ar_page     (region_ar_page),
-      .i_r_ready     (port_view.axi.r_ready),
-      .i_tcm         (port_view.tcm),
-      .i_save_valid  (port_view.save.valid),
-      .i_rest_ready  (port_view.rest_ready),
-      .o_rsp         (copy_rsp),
-      .o_aw_ni       (port_aw_ni),
-      .o_ar_ni       (port_ar_ni),
-      .i_quiesce     (i_quiesce),
-      .i_halt_req    (i_halt_req),
-      .o_quiet       (o_quiet),
-      .i_aw_credit   (i_aw_credit),
-      .i_w_credit    (i_w_credit),
-      .i_ar_credit   (i_ar_credit),
-      .i_aw_drop     (aw_drop),
-      .i_w_drop      (w_drop),
-      .i_ar_drop     (ar_drop),
-      .i_aw_hold     (i_aw_hold),
-      .i_b_valid     (i_b_valid),
-      .i_b           (i_b),
-      .o_b_ready     (o_b_ready),
-      .i_r_valid     (i_r_valid),
-      .i_r           (i_r),
-      .o_r_ready     (o_r_ready),
-      .i_region_base (i_region_base),
-      .i_region_limit(i_region_limit),
-      .i_region_en   (i_region_en),
-      .o_ni_pending  (o_ni_pending),
-      .i_ni_allow    (i_ni_allow),
-      .i_fence_open  (i_fence_open),
-      .o_tcm_req     (o_tcm_req[0]),
-      .i_tcm_ready   (i_tcm_ready[0]),
-      .o_tcm_ready   (copy_tcm_ready),
-      .i_save_enable (i_save_enable),
-      .o_save_ready  (copy_save_ready),
-      .i_rest        (i_rest),
-      .o_rest_ready  (o_rest_ready),
-      .o_rest        (copy_rest)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_core_rst_n   (core0_rst_n),
+      .i_lock         (lock),
+      .i_skew         (skew),
+      .i_aw_valid     (port_view.axi.aw_valid),
+      .i_aw_page      (region_aw_page),
+      .i_w_valid      (port_view.axi.w_valid),
+      .i_w_last       (port_view.axi.w.last),
+      .i_b_ready      (port_view.axi.b_ready),
+      .i_ar_valid     (port_view.axi.ar_valid),
+      .i_ar_page      (region_ar_page),
+      .i_r_ready      (port_view.axi.r_ready),
+      .i_tcm          (port_view.tcm),
+      .i_save_valid   (port_view.save.valid),
+      .i_rest_ready   (port_view.rest_ready),
+      .o_rsp          (copy_rsp),
+      .o_aw_ni        (port_aw_ni),
+      .o_ar_ni        (port_ar_ni),
+      .i_quiesce      (i_quiesce),
+      .i_halt_req     (i_halt_req),
+      .o_quiet        (o_quiet),
+      .i_cop_handshake(cop_handshake),
+      .i_aw_credit    (i_aw_credit),
+      .i_w_credit     (i_w_credit),
+      .i_ar_credit    (i_ar_credit),
+      .i_aw_drop      (aw_drop),
+      .i_w_drop       (w_drop),
+      .i_ar_drop      (ar_drop),
+      .i_aw_hold      (i_aw_hold),
+      .i_b_valid      (i_b_valid),
+      .i_b            (i_b),
+      .o_b_ready      (o_b_ready),
+      .i_r_valid      (i_r_valid),
+      .i_r            (i_r),
+      .o_r_ready      (o_r_ready),
+      .i_region_base  (i_region_base),
+      .i_region_limit (i_region_limit),
+      .i_region_en    (i_region_en),
+      .o_ni_pending   (o_ni_pending),
+      .i_ni_allow     (i_ni_allow),
+      .i_fence_open   (i_fence_open),
+      .o_tcm_req      (o_tcm_req[0]),
+      .i_tcm_ready    (i_tcm_ready[0]),
+      .o_tcm_ready    (copy_tcm_ready),
+      .i_save_enable  (i_save_enable),
+      .o_save_ready   (copy_save_ready),
+      .i_rest         (i_rest),
+      .o_rest_ready   (o_rest_ready),
+      .o_rest         (copy_rest)
   );
 
   assign port_rsp        = copy_rsp[0];
@@ -292,6 +299,7 @@ module hwd_chan
     core0_line.save_req   = i_save_req & !save_core1;
     core0_line.save_ready = port_save_ready & !save_core1;
     core0_line.rest       = port_rest;
+    core0_line.quiesce    = i_quiesce;
     if (!i_rst_n) begin
       core0_line = '0;
     end
@@ -343,6 +351,7 @@ module hwd_chan
       core1_in.rst_n      = core0_rst_n;
       core1_in.save_req   = i_save_req & save_core1;
       core1_in.save_ready = port_save_ready & save_core1;
+      core1_in.quiesce    = i_quiesce;
     end
     if (flag_clear[1]) begin
       core1_in.irq      = '0;
@@ -405,6 +414,7 @@ module hwd_chan
         lock_line[c].save_req   = i_save_req;
         lock_line[c].save_ready = copy_save_ready[c];
         lock_line[c].rest       = rest;
+        lock_line[c].quiesce    = i_quiesce;
         if (c == 2 && i_split) begin
           lock_line[c]          = '0;
           lock_line[c].halt_req = 1'b1;
@@ -586,6 +596,39 @@ module hwd_chan
   end
 
   // ==========================================================================
+  // Coprocessor ports
+  // ==========================================================================
+  // Every core has buffers of its own, driven from the conditions that the
+  // core sees. In lock mode core 1's buffers therefore repeat core 0's cycles
+  // S cycles later, and its ready and results come from its own coprocessor.
+  logic cop_core_handshake[CORES];
+
+  for (genvar c = 0; c < CORES; c++) begin : g_cop
+    hwd_chan_cop u_cop (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_core_rst_n(o_core_rst_n[c]),
+        .i_halt_req  (core_in[c].halt_req),
+        .i_quiesce   (core_in[c].quiesce),
+        .i_core      (i_core_out[c].cop),
+        .o_core      (o_core_cop[c]),
+        .o_cop       (o_cop[c]),
+        .i_cop       (i_cop[c])
+    );
+
+    assign cop_core_handshake[c] = (i_core_out[c].cop.valid & o_core_cop[c].ready) |
+        (o_core_cop[c].rvalid & i_core_out[c].cop.rready);
+  end
+
+  // Core 1 repeats core 0's handshakes S cycles later, which the quiet count
+  // already allows for. With three cores any core restarts the count.
+  if (CORES == 3) begin : g_cop_quiet_any
+    assign cop_handshake = cop_core_handshake[0] | cop_core_handshake[1] | cop_core_handshake[2];
+  end else begin : g_cop_quiet_core0
+    assign cop_handshake = cop_core_handshake[0];
+  end
+
+  // ==========================================================================
   // Output staging
   // ==========================================================================
   core_given_t given             [CORES];
@@ -594,6 +637,7 @@ module hwd_chan
 
   for (genvar c = 0; c < CORES; c++) begin : g_given
     assign given[c] = '{
+            cop: o_core_cop[c],
             aw_ready: core_in[c].axi.aw_ready,
             w_ready: core_in[c].axi.w_ready,
             b_valid: core_in[c].axi.b_valid,

@@ -35,6 +35,7 @@ module hwd_chan_port
     input  logic i_quiesce,
     input  logic i_halt_req,
     output logic o_quiet,
+    input  logic i_cop_handshake,
 
     // Credits
     input logic i_aw_credit,
@@ -563,16 +564,16 @@ module hwd_chan_port
   // ==========================================================================
   // Quiet detect
   // ==========================================================================
-  // The count restarts on every core 0 handshake. Quiet needs S + CMP_LAT
-  // full cycles after the last one, so its verdict is out before the
-  // self-test takes over the comparator inputs.
+  // The count restarts on every core 0 handshake, coprocessor handshakes
+  // included. Quiet needs S + CMP_LAT full cycles after the last one, so its
+  // verdict is out before the self-test takes over the comparator inputs.
   logic               any_handshake;
   logic [QUIET_W-1:0] since_r;
   logic [QUIET_W-1:0] since_nxt;
   logic [QUIET_W-1:0] quiet_after;
 
   assign any_handshake = aw_handshake | w_handshake | ar_handshake | taken_b | taken_r |
-      tcm_handshake | save_handshake | taken_rest;
+      tcm_handshake | save_handshake | taken_rest | i_cop_handshake;
 
   always_comb begin
     since_nxt = since_r;

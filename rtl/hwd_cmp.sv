@@ -41,8 +41,8 @@ module hwd_cmp
   // --------------------------------------------------------------------------
   // Tree and self-test schedule
   // --------------------------------------------------------------------------
-  // 380 leaves make nine levels of cells. The register after level five
-  // leaves five cell levels behind the input register and four ahead of the
+  // 591 leaves make ten levels of cells. The register after level five
+  // leaves five cell levels behind the input register and five ahead of the
   // alarm register.
   localparam int TREE_PIPE_LEVEL = 5;
 

@@ -22,6 +22,8 @@ rtl/hwd_chan_vote.sv
 rtl/hwd_chan_outstanding.sv
 rtl/hwd_chan_port.sv
 rtl/hwd_chan_stage.sv
+rtl/hwd_cop_buf.sv
+rtl/hwd_chan_cop.sv
 rtl/hwd_chan.sv
 rtl/hwd_cmp.sv
 rtl/hwd_fence.sv

@@ -412,16 +412,10 @@ module hwd_dcls
   logic                                   core_save_req           [          CORES];
   logic                                   core_save_ready         [          CORES];
   stream_t                                core_rest               [          CORES];
-  /* verilator lint_off UNUSEDSIGNAL */
-  (* maybe_unused *)
   cop_down_t                              core_cop                [          CORES];
-  /* verilator lint_on UNUSEDSIGNAL */
   cop_up_t                                core_cop_given          [          CORES];
   cop_down_t                              cop_down                [          CORES];
-  /* verilator lint_off UNUSEDSIGNAL */
-  (* maybe_unused *)
   cop_up_t                                cop_up                  [          CORES];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   axi_req_t                               sys_req                 [      NUM_CORES];
   axi_rsp_t                               sys_rsp                 [      NUM_CORES];
@@ -951,6 +945,7 @@ module hwd_dcls
       .o_pready         (o_pready),
       .o_pslverr        (o_pslverr),
       .o_core_out       (core_out),
+      .i_core_cop       (core_cop),
       .o_soc_irq        (soc_irq),
       .o_soc_dbg_req    (soc_dbg_req),
       .i_core_rsp       (core_rsp),
@@ -1048,12 +1043,6 @@ module hwd_dcls
       .o_cop          (cop_up)
   );
 
-  // Coprocessor ports idle until their buffers are in place
-  for (genvar c = 0; c < CORES; c++) begin : g_cop_idle
-    assign core_cop_given[c] = '0;
-    assign cop_down[c]       = '0;
-  end
-
   // ==========================================================================
   // Channel port unit
   // ==========================================================================
@@ -1077,6 +1066,9 @@ module hwd_dcls
       .o_core_save_req  (core_save_req),
       .o_core_save_ready(core_save_ready),
       .o_core_rest      (core_rest),
+      .o_core_cop       (core_cop_given),
+      .o_cop            (cop_down),
+      .i_cop            (cop_up),
       .i_split          (split),
       .i_skew           (skew),
       .i_halt_req       (seq_halt_req),

@@ -191,16 +191,18 @@ package hwd_pkg;
 
   // Every output of one core, as compared
   typedef struct packed {
-    axi_req_t axi;
-    tcm_req_t tcm;
-    logic     halted;
-    stream_t  save;
-    logic     rest_ready;
+    cop_down_t cop;
+    axi_req_t  axi;
+    tcm_req_t  tcm;
+    logic      halted;
+    stream_t   save;
+    logic      rest_ready;
   } core_out_t;
 
   // Block-driven handshake bits that travel with the output vector
   typedef struct packed {
-    logic aw_ready;
+    cop_up_t cop;
+    logic    aw_ready;
     logic w_ready;
     logic b_valid;
     logic ar_ready;
@@ -224,6 +226,7 @@ package hwd_pkg;
     logic               save_req;
     logic               save_ready;
     rest_code_t         rest;
+    logic               quiesce;
   } core_in_t;
 
   localparam int CORE_OUT_W = $bits(core_out_t);

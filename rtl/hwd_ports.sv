@@ -291,6 +291,7 @@ module hwd_ports
     output logic                       o_pslverr,
     // Core-side bundles
     output core_out_t                  o_core_out       [    CORES],
+    input  cop_down_t                  i_core_cop       [    CORES],
     output logic      [   NUM_IRQ-1:0] o_soc_irq        [NUM_CORES],
     output logic                       o_soc_dbg_req    [NUM_CORES],
     input  axi_rsp_t                   i_core_rsp       [    CORES],
@@ -357,6 +358,7 @@ module hwd_ports
   assign o_core_out[0].save.data = i_c0_save_data;
   assign o_core_out[0].save.last = i_c0_save_last;
   assign o_core_out[0].rest_ready = i_c0_rest_ready;
+  assign o_core_out[0].cop = i_core_cop[0];
   assign o_soc_irq[0] = i_c0_irq_in;
   assign o_soc_dbg_req[0] = i_c0_dbg_req_in;
 
@@ -424,6 +426,7 @@ module hwd_ports
   assign o_core_out[1].save.data = i_c1_save_data;
   assign o_core_out[1].save.last = i_c1_save_last;
   assign o_core_out[1].rest_ready = i_c1_rest_ready;
+  assign o_core_out[1].cop = i_core_cop[1];
   assign o_soc_irq[1] = i_c1_irq_in;
   assign o_soc_dbg_req[1] = i_c1_dbg_req_in;
 
@@ -495,6 +498,7 @@ module hwd_ports
     assign o_core_out[2].save.data = i_c2_save_data;
     assign o_core_out[2].save.last = i_c2_save_last;
     assign o_core_out[2].rest_ready = i_c2_rest_ready;
+    assign o_core_out[2].cop = i_core_cop[2];
 
     // Core 2 inputs
     assign o_c2_awready = i_core_rsp[2].aw_ready & i_port_rst_n;

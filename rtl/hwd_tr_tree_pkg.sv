@@ -19,7 +19,7 @@ package hwd_tr_tree_pkg;
   // --------------------------------------------------------------------------
   // Node n of level l has children 2n and 2n+1 of level l-1. A node whose
   // second child does not exist passes its first child through.
-  localparam int MAX_LEAVES = 512;
+  localparam int MAX_LEAVES = 1024;
 
   function automatic int unsigned level_size(int unsigned leaves, int unsigned level);
     int unsigned size = leaves;
