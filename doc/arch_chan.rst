@@ -346,6 +346,9 @@ With two cores none of them is built, and the unit is as in sections 2.1 to
      - Halted status of the cores that are not masked
    * - ``g_retire``
      - Per-core hold of the core reset
+   * - ``g_cop_quiet_any``
+     - Coprocessor handshakes of every core for the quiet detect
+       (section 2.12)
 
 Every majority instance is a ``hwd_chan_vote`` module, the bitwise function
 (a AND b) OR (a AND c) OR (b AND c), so the two instances of a pair share
@@ -518,6 +521,17 @@ reaches the comparators as a difference of the given vectors, and it is
 handled as any other mismatch. Nothing of a coprocessor transfer is
 forwarded to the commit buffer, and the fence does not gate the
 coprocessor ports.
+
+In split mode core N's buffers still connect core N to coprocessor N, and
+core 1's buffers are gated by the conditions of the same cycle as core 0's.
+``o_cmp_b`` equals ``o_cmp_a``, so nothing is compared. With three cores
+each core's buffers are gated by its own line, which every core reads in
+the same cycle, and ``o_cmp_c`` carries core 2's request and result beside
+the other two vectors. A difference in one core's coprocessor traffic is
+then that core's minority in the vote of the comparator. A retired core,
+and core 2 in split mode, is held in reset, so its buffers are empty and
+its coprocessor is held in reset too. With two cores the outputs of core
+2's and coprocessor 2's ports are tied to 0.
 
 The assertions of ``hwd_cop_buf`` check that the flags follow the count,
 that a buffer never overflows or underflows, that the payload follows a

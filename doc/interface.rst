@@ -2000,13 +2000,16 @@ the following holds, as seen by core N:
 
 "As seen by core N" means that in lock mode core 1 sees each of these
 conditions S cycles after core 0, through the skew line, so the two cores
-and their coprocessors go through the same cycles S cycles apart. In the
-3-core build all three see them in the same cycle. A buffer that holds a
+and their coprocessors go through the same cycles S cycles apart. In split
+mode and in the 3-core build every core sees them in the same cycle. A
+retired core is held in reset, so its buffers are empty and its
+coprocessor is held in reset as well. A buffer that holds a
 result when presentation stops keeps it until presentation resumes. The
 buffers toward a coprocessor keep presenting a request already presented,
 and may go on taking results from it while they have room. Before the
 self-test the sequencer waits for the verdict of core 0's last request and
-result handshake as for any other handshake (section 5.2).
+result handshake as for any other handshake (section 5.2), and with three
+cores for that of every core.
 
 While ``o_cN_rst_n`` is low both buffers of core N are empty. A
 coprocessor is reset through ``o_cpN_rst_n`` and holds no state of its own

@@ -108,6 +108,14 @@ The following parts are built only in part.
   low, so the forward recovery merged with a lock exit is not proved. The
   fault count, the fail-stop and the recovery bound of ``fv_rsq`` are
   proved on the 2-core build only.
+* The coprocessor ports (interface specification section 12) are built,
+  but no test drives them yet. The testbench top ties them inactive, and
+  the core model's output vector holds the 372 bits of the outputs before
+  the coprocessor fields, so the fault campaigns of the top tests flip no
+  coprocessor bit. The formal jobs that drive ``CMP_W``-wide vectors
+  (``fence.sby``, ``vote.sby``) were not run again at the new width of 591
+  bits, and the block was not synthesized or laid out again, so the timing
+  of the tenth level of the comparator trees is not known.
 
 1.4 Weaknesses
 --------------

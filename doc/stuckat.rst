@@ -442,6 +442,14 @@ The target of 99% is met with 19 faults to spare (410 undetected are
 allowed, 391 remain). Only the select paths changed. Every other structure
 gives the same figures as before.
 
+The coprocessor fields widen the compared vector from 380 to 591 bits. The
+comparator tree then has 19,190 faults, of which 19,075 are detected
+(99.40%, 115 safe, none unsafe), and every other structure gives the
+figures of the table above. Of all 47,920 faults 47,487 are detected
+(99.10%), so the target of 99% is met with 46 faults to spare (479
+undetected are allowed, 433 remain), as measured by ``make stuckat``
+(``JOBS=2``).
+
 1.5 Run Time
 ------------
 
