@@ -219,8 +219,8 @@ outside the active lanes are undefined, and a core must not use them.
      - restore stream of up to 256 words
 
 In lock mode core 0's ports are served directly. Every value presented to
-core 0 on cycle t is presented to core 1 on cycle t + S, including the
-readies, the reset, halt, resume, save ready, the restore stream and the
+core 0 on cycle t is presented to core 1 on cycle t + S, except the
+coprocessor ready and result (section 12), including the readies, the reset, halt, resume, save ready, the restore stream and the
 request lines described below. TCM read data reaches each core from its own
 SECDED decoder. Core 1 never reaches the system, and of its TCM request only
 the address, write data and strobes reach the TCM, where they give the check
@@ -386,7 +386,9 @@ inside the block.
    * - ``i_rst_n``
      - the readies, valids, request lines, halt, resume, save request and
        ``o_cN_rst_n`` of both cores, the valids and readies of both system
-       ports, ``o_cN_tcm_err``, ``o_pready``, ``o_pslverr``
+       ports, the coprocessor readies and valids of every core and
+       coprocessor and the payloads that go with those valids,
+       ``o_cpN_rst_n``, ``o_cN_tcm_err``, ``o_pready``, ``o_pslverr``
    * - ``i_cN_irq_in``, ``i_cN_dbg_req_in``
      - ``o_cN_irq`` and ``o_cN_dbg_req`` of core 0, and of core 1 at skew 0
        or in split mode (section 3.1)
@@ -412,7 +414,8 @@ follow it is not supported.
 4. A core that leaves reset with halt requested stays halted before its
    first instruction.
 5. Given the same inputs on the same cycles, a core produces the same
-   outputs, including AXI payloads while their valid is low.
+   outputs, including AXI4 and coprocessor payloads while their valid is
+   low.
 6. A core may present W beats before their AW. The block accepts a W beat
    only after the AW of its burst, which AXI4 allows because the block's
    AWREADY never waits for WVALID.
@@ -448,6 +451,11 @@ follow it is not supported.
     leaves core X with every flag clear and core L with its own (section
     3.1). A lock entry restores the flags of core L into both cores, which
     then see core L's lines.
+
+11. A core halts only when every coprocessor request that it made has had
+    its result handshake. A request still waiting for its handshake does
+    not block the halt, and it proceeds after resume, as item 1 gives for
+    a load.
 
 5. Lock-Mode Operation
 ======================
@@ -1883,3 +1891,202 @@ with those in the table below.
    * - Single stuck-at faults in comparators, majority instances, fence
        gates and alarm trees
      - at least 99% detected within one self-test period
+
+12. Coprocessor Port
+====================
+
+Each core has a coprocessor port, through which it hands an operation with
+two 64-bit operands to a floating-point or vector unit and gets one 64-bit
+result back. Every core has a coprocessor of its own, and the block sits
+between the two. A coprocessor belongs to its core's side of the compare,
+as the core's own pipeline does, so in lock mode the coprocessors run in
+lockstep with their cores, and both directions of every coprocessor port
+are compared. A fault in one coprocessor therefore shows as a mismatch, as
+a fault in one core does, and no coprocessor is shared between cores.
+Nothing that a core sends to its coprocessor leaves the block's compared
+outputs, so the fence does not gate the coprocessor ports.
+
+12.1 Ports
+----------
+
+Each core N (0, 1 or 2) connects to the ports in the first table below, and
+coprocessor N to those in the second. A request and a result are each a
+valid-ready handshake. While a valid that the block drives is low, the
+payload that goes with it is 0.
+
+.. list-table:: Coprocessor ports of core N
+   :header-rows: 1
+   :widths: 30 8 10 52
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_cN_cop_valid``, ``o_cN_cop_ready``
+     - in, out
+     - 1, 1
+     - request handshake
+   * - ``i_cN_cop_op``
+     - in
+     - 8
+     - operation code
+   * - ``i_cN_cop_tag``
+     - in
+     - 3
+     - request tag
+   * - ``i_cN_cop_src_a``, ``i_cN_cop_src_b``
+     - in
+     - 64, 64
+     - operands
+   * - ``o_cN_cop_rvalid``, ``i_cN_cop_rready``
+     - out, in
+     - 1, 1
+     - result handshake
+   * - ``o_cN_cop_rtag``
+     - out
+     - 3
+     - tag of the answered request
+   * - ``o_cN_cop_rdata``, ``o_cN_cop_rerr``
+     - out
+     - 64, 1
+     - result and error flag
+
+.. list-table:: Ports of coprocessor N
+   :header-rows: 1
+   :widths: 30 8 10 52
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``o_cpN_rst_n``
+     - out
+     - 1
+     - coprocessor reset, active low, equal to ``o_cN_rst_n``
+   * - ``o_cpN_valid``, ``i_cpN_ready``
+     - out, in
+     - 1, 1
+     - request handshake
+   * - ``o_cpN_op``, ``o_cpN_tag``, ``o_cpN_src_a``, ``o_cpN_src_b``
+     - out
+     - 8, 3, 64, 64
+     - request, as the core gave it
+   * - ``i_cpN_rvalid``, ``o_cpN_rready``
+     - in, out
+     - 1, 1
+     - result handshake
+   * - ``i_cpN_rtag``, ``i_cpN_rdata``, ``i_cpN_rerr``
+     - in
+     - 3, 64, 1
+     - result
+
+The operation code, tags, operands, result and error flag pass through the
+block unchanged. The block gives them no meaning, and the error flag is not
+a fault source. In the 2-core build the outputs of core 2's and coprocessor
+2's ports are 0 and their inputs are unused.
+
+12.2 Transfer
+-------------
+
+Core N's requests go to coprocessor N and the results of coprocessor N go to
+core N, in every mode. Each direction passes through a two-entry buffer
+whose valid and ready are registered at both sides, so a request handshaken
+with the core on cycle t is presented to the coprocessor on cycle t + 1 at
+the earliest, and likewise for a result. Each buffer takes one transfer per
+cycle when neither side stalls, and keeps its order. No input reaches a
+coprocessor port output or a core's coprocessor output in the same cycle.
+
+The buffers of core N take no request and present no result while any of
+the following holds, as seen by core N:
+
+* the core-domain logic is in reset, or ``o_cN_rst_n`` is low,
+* ``o_cN_halt_req`` is high, for requests only,
+* the sequencer holds core N's ports quiet for the comparator self-test
+  (section 5.2), from the cycle in which the R beats to core N stop until
+  the cycle in which they may start again.
+
+"As seen by core N" means that in lock mode core 1 sees each of these
+conditions S cycles after core 0, through the skew line, so the two cores
+and their coprocessors go through the same cycles S cycles apart. In split
+mode and in the 3-core build every core sees them in the same cycle. A
+retired core is held in reset, so its buffers are empty and its
+coprocessor is held in reset as well. A buffer that holds a
+result when presentation stops keeps it until presentation resumes. The
+buffers toward a coprocessor keep presenting a request already presented,
+and may go on taking results from it while they have room. Before the
+self-test the sequencer waits for the verdict of core 0's last request and
+result handshake as for any other handshake (section 5.2), and with three
+cores for that of every core.
+
+While ``o_cN_rst_n`` is low both buffers of core N are empty. A
+coprocessor is reset through ``o_cpN_rst_n`` and holds no state of its own
+across that reset, so every recovery, lock entry, forward recovery and
+fail-stop resets the coprocessors together with their cores.
+
+12.3 Compare
+------------
+
+In lock mode the request that core N presents (valid, operation, tag and
+both operands) and its result ready are part of the compared vector, and
+the request ready and the result (valid, tag, data and error flag) that
+the block presents to core N are part of the given vector. Core 0's
+vectors are delayed by S cycles and compared with core 1's as in section
+5.1. Unlike every other input of core 1, which is core 0's input delayed
+by S cycles, core 1's coprocessor ready and result come from coprocessor 1,
+so the compare of the given vectors compares the two coprocessors. A
+difference in either direction raises the comparator alarm, closes the
+fence within 3 cycles of the compare, and starts a recovery as any other
+mismatch does. In the 3-core build each core's vectors take part in the
+vote of section 11.3, so a difference in one core's coprocessor traffic is
+that core's minority.
+
+In split mode nothing is compared, as for the other ports.
+
+12.4 Contract
+-------------
+
+Section 4 lists the rules that the block relies on. For the coprocessor
+ports they are items 5 and 11, and for the coprocessor itself the
+following:
+
+* Given the same inputs on the same cycles since its reset, a coprocessor
+  gives the same outputs, including its ready and the timing of its
+  results.
+* A coprocessor holds no state between operations. A rounding mode, flag
+  or other setting that an operation needs travels with the request, and
+  a sticky status travels back with the result for the core to keep.
+* A coprocessor may return results in any order and with any latency. The
+  block imposes no order between a core's coprocessor requests and its
+  AXI4 and TCM accesses.
+
+A core must not reuse a tag that is still outstanding, and it does not
+block its halt on a request that has not had its handshake (section 4,
+item 11). A checkpoint is therefore taken with no coprocessor operation in
+flight, and a restored core starts with none.
+
+12.5 Collisions
+---------------
+
+The outcomes where coprocessor transfers meet other events are listed in
+the table below.
+
+.. list-table:: Coprocessor collisions
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - Outcome
+   * - a recovery, forward recovery, lock entry or fail-stop while
+       operations are in flight
+     - the core and its coprocessor are reset, both buffers are emptied,
+       and the operations are lost without a result; the restored core
+       starts with none outstanding
+   * - halt request and a request not yet handshaken
+     - the request stays presented and is taken after resume
+   * - self-test quiesce and a result in a buffer
+     - the result waits in the buffer until presentation resumes
+   * - one coprocessor's result or ready differs from the other's in lock
+       mode
+     - mismatch, fence and recovery as in section 5.7
+   * - results of two requests of one core
+     - presented in the order in which the coprocessor returned them

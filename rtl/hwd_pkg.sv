@@ -144,6 +144,43 @@ package hwd_pkg;
   } rest_code_t;
 
   // --------------------------------------------------------------------------
+  // Coprocessor port
+  // --------------------------------------------------------------------------
+  localparam int COP_OP_W = 8;
+  localparam int COP_TAG_W = 3;
+  localparam int COP_DATA_W = 64;
+
+  typedef struct packed {
+    logic [COP_OP_W-1:0]   op;
+    logic [COP_TAG_W-1:0]  tag;
+    logic [COP_DATA_W-1:0] src_a;
+    logic [COP_DATA_W-1:0] src_b;
+  } cop_req_t;
+
+  typedef struct packed {
+    logic [COP_TAG_W-1:0]  tag;
+    logic [COP_DATA_W-1:0] data;
+    logic                  err;
+  } cop_rsp_t;
+
+  // Signals that flow toward a coprocessor, from a core or from the block
+  typedef struct packed {
+    logic     valid;
+    cop_req_t req;
+    logic     rready;
+  } cop_down_t;
+
+  // Signals that flow back toward a core
+  typedef struct packed {
+    logic     ready;
+    logic     rvalid;
+    cop_rsp_t rsp;
+  } cop_up_t;
+
+  localparam int COP_REQ_W = $bits(cop_req_t);
+  localparam int COP_RSP_W = $bits(cop_rsp_t);
+
+  // --------------------------------------------------------------------------
   // Core interface
   // --------------------------------------------------------------------------
   localparam int NUM_CORES = 2;
@@ -154,16 +191,18 @@ package hwd_pkg;
 
   // Every output of one core, as compared
   typedef struct packed {
-    axi_req_t axi;
-    tcm_req_t tcm;
-    logic     halted;
-    stream_t  save;
-    logic     rest_ready;
+    cop_down_t cop;
+    axi_req_t  axi;
+    tcm_req_t  tcm;
+    logic      halted;
+    stream_t   save;
+    logic      rest_ready;
   } core_out_t;
 
   // Block-driven handshake bits that travel with the output vector
   typedef struct packed {
-    logic aw_ready;
+    cop_up_t cop;
+    logic    aw_ready;
     logic w_ready;
     logic b_valid;
     logic ar_ready;
@@ -187,6 +226,7 @@ package hwd_pkg;
     logic               save_req;
     logic               save_ready;
     rest_code_t         rest;
+    logic               quiesce;
   } core_in_t;
 
   localparam int CORE_OUT_W = $bits(core_out_t);
