@@ -36,15 +36,18 @@ changes are not covered, because the split request is held low.
 The proofs use the ``smtbmc`` engine with Yices, except the bounded commit
 buffer tasks, which run faster on the ``abc bmc3`` engine, and the commit
 buffer order and data tasks, the fence induction and the 3-core vote
-inductions, which use Bitwuzla.
+inductions, which use Bitwuzla, and the coprocessor buffer proof, which
+uses ``abc pdr`` (section 5.3).
 The beat data task reached its 1,800 s timeout on ``abc bmc3`` at a load
 average of 25 to 31, after about 240 s of processor time, and Bitwuzla
 checked its 13 steps in 32.8 s. The address data task took 148 s of
 processor time on ``abc bmc3`` and 71.8 s on Bitwuzla. Bitwuzla
 closed the fence induction in 10.8 s of processor time against 48.0 s for
 Yices, while Yices found the fence covers in 7.5 s against 15.7 s. A full proof is a k-induction at the
-stated depth, and a bounded proof checks every trace up to the stated depth
-from reset. Every sequencer, fence and vote property has a full proof. Of the
+stated depth, or for ``abc pdr`` an inductive invariant that the engine
+builds itself, and a bounded proof checks every trace up to the stated depth
+from reset. Every sequencer, fence, vote and coprocessor buffer property has
+a full proof. Of the
 commit buffer properties, the two order properties have a full proof on a
 smaller buffer and the others have bounded proofs (section 4). Cover tasks
 show that the properties are not vacuous.
@@ -320,7 +323,7 @@ the one that the invariant needs.
 The job has no cover task. A completed forward recovery lies more than
 100 steps from reset, and Yices had not decided the cover at step 140
 after 58 s of processor time, more than the other 3-core tasks take
-together. The simulation testbench of section 8
+together. The simulation testbench of section 9
 fails unless forward recoveries run to their resume, and the bound itself
 is not shown tight by any trace.
 
@@ -559,7 +562,7 @@ The job has no cover task. A trial cover of an admission with a core set
 aside and two cores that differ was reached at step 6, in 44.6 s of
 processor time with Bitwuzla (Yices had not found it after 54 s), which
 was more than the job could add to ``make formal``. The simulation
-testbench of section 8 fails unless that case and the admission of a
+testbench of section 9 fails unless that case and the admission of a
 minority are reached.
 
 4. Commit Buffer
@@ -750,7 +753,7 @@ through the same logic. With 2 descriptors the buffer never holds more than
 2 bursts, so states in which 3 or more bursts are issued and unanswered, or
 wait on each other for overlap, are not reached. Those states change when a
 burst leaves, not which transfer leaves or whether it was committed, and the
-simulation testbench checks the invariants with 4 descriptors (section 8).
+simulation testbench checks the invariants with 4 descriptors (section 9).
 The same induction at 4 descriptors and a 16-beat ring had not finished its
 induction step after 15 minutes on a loaded machine and was stopped.
 
@@ -833,7 +836,178 @@ doubles their run time. The single data task at depth 17 timed out at 600
 seconds after step 14, and at depth 18 the beat task had not passed step
 15 and the address task step 14 after about four minutes.
 
-5. Requirements
+5. Coprocessor Buffer
+=====================
+
+5.1 Model
+---------
+
+The ``cop.sby`` job builds one ``hwd_cop_buf`` with a 2-bit payload in the
+wrapper ``fv_cop``. Each direction of each core's coprocessor port passes
+through such a buffer (interface specification section 12.2). The wrapper
+binds to the ports alone and names no register of the buffer, so it needs no
+change when the inside of the block changes. The ports are listed in the
+following table.
+
+.. list-table:: Ports of the coprocessor buffer
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Port
+     - Dir
+     - Function
+   * - ``i_rst_n``, ``i_flush``
+     - in
+     - synchronous reset and flush, each of which empties the buffer
+   * - ``i_take_allow``
+     - in
+     - the input side is open
+   * - ``i_valid``, ``i_data``, ``o_ready``
+     - in, in, out
+     - input handshake and payload
+   * - ``i_give_allow``
+     - in
+     - the output side is open
+   * - ``o_valid``, ``o_data``, ``i_ready``
+     - out, out, in
+     - output handshake and payload
+
+Every input is free in every cycle, reset included after the first cycle.
+The wrapper assumes no handshake protocol at either side, so a valid may
+fall without a handshake and the payload may change under it. An entry is
+taken in a cycle with ``i_valid`` and ``o_ready`` high and given in a cycle
+with ``o_valid`` and ``i_ready`` high. The wrapper counts the entries held
+from these handshakes, and a reset or flush clears the count in the next
+cycle. An entry taken in the cycle of a flush is dropped with the others.
+
+Order and data are followed through one symbol. ``i_symbol`` is a free
+payload value that stays constant over the trace, and the wrapper assumes
+that it is taken at most once after each reset. When it is taken, the
+wrapper records the number of entries ahead of it, which falls with every
+entry given. The buffer never reads its payload, so with the symbol and the
+cycle in which it is taken both free, the properties on the symbol hold for
+every entry of every trace.
+
+5.2 Results
+-----------
+
+The properties and their results are listed in the following table. All run
+in the ``prove`` task of ``cop.sby``.
+
+.. list-table:: Coprocessor buffer properties
+   :header-rows: 1
+   :widths: 22 58 10 10
+
+   * - Property
+     - Statement
+     - Proof
+     - Result
+   * - ``p_order``
+     - an entry given carries the symbol exactly when the symbol is held and
+       no entry is ahead of it
+     - full
+     - pass
+   * - ``p_take_closed``
+     - ``o_ready`` is low while ``i_take_allow`` is low
+     - full
+     - pass
+   * - ``p_take_full``
+     - ``o_ready`` is low while two entries are held
+     - full
+     - pass
+   * - ``p_give_closed``
+     - ``o_valid`` is low while ``i_give_allow`` is low
+     - full
+     - pass
+   * - ``p_give_held``
+     - ``o_valid`` is low while no entry is held
+     - full
+     - pass
+   * - ``p_hold``
+     - a valid presented without a handshake, reset or flush is high again
+       in the next cycle with the same payload, unless ``i_give_allow`` is
+       low then
+     - full
+     - pass
+   * - ``p_zero``
+     - ``o_data`` is 0 while ``o_valid`` is low
+     - full
+     - pass
+   * - ``p_empty``
+     - in the cycle after a reset or flush ``o_valid`` is low and
+       ``o_ready`` equals ``i_take_allow``
+     - full
+     - pass
+   * - ``p_ready_room``
+     - ``o_ready`` is high while ``i_take_allow`` is high and fewer than two
+       entries are held
+     - full
+     - pass
+   * - ``p_valid_held``
+     - ``o_valid`` is high while ``i_give_allow`` is high and an entry is
+       held
+     - full
+     - pass
+   * - ``p_pass``
+     - after a cycle with a handshake at both sides and no reset or flush,
+       ``o_ready`` and ``o_valid`` are both high while both sides are open
+     - full
+     - pass
+
+With ``p_order``, an entry is given once, in the order taken, with its own
+payload, and none is given after a flush dropped it. ``p_give_held`` adds
+that nothing is given that was not taken. Together the gating and room
+properties fix ``o_ready`` to ``i_take_allow`` with fewer than two entries
+held and ``o_valid`` to ``i_give_allow`` with an entry held. Neither names
+an input of the other side, so an entry taken in cycle t is presented in
+cycle t + 1 at the earliest, and in exactly that cycle when the output side
+is open. An entry held while the output side is closed is presented as
+soon as the side opens.
+
+5.3 Proof and Covers
+--------------------
+
+The ``prove`` task runs on the ``abc pdr`` engine, which builds an
+inductive invariant itself and proves the properties for traces of any
+length. It converged at frame 7 and proved each property by frame 5. A
+k-induction on the ports alone does not close at any depth, because with
+both allows low the ports show nothing of the buffer's state for as many
+cycles as the depth. The ``smtbmc`` engine failed the induction step at
+depth 4 and 8 with Yices and Bitwuzla and at depth 20 with Yices. Helper
+invariants on the buffer's count and pointers would close it, but they
+would tie the wrapper to the inside of the block.
+
+The ``cover`` task runs ``smtbmc`` with Yices to depth 8. Yices,
+Bitwuzla and Boolector each took under 1 s of processor time. The covers
+are listed in the following table.
+
+.. list-table:: Coprocessor buffer covers
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Cover
+     - Trace
+     - Result
+   * - ``c_full``
+     - two entries held with the input side open
+     - reached at step 4
+   * - ``c_back_to_back``
+     - a handshake at both sides in two cycles in a row
+     - reached at step 4
+   * - ``c_full_pass``
+     - a full buffer gives an entry, and in the next cycle takes one and
+       gives one
+     - reached at step 5
+   * - ``c_symbol_behind``
+     - the symbol is given after an older entry that was held with it
+     - reached at step 5
+
+A take and a give in the same cycle while two entries are held cannot
+happen, because the ready of a full buffer is low (``p_take_full``), so no
+cover asks for it. The nearest case is ``c_full_pass``, in which a full
+buffer gives an entry and then takes and gives one in the next cycle.
+
+6. Requirements
 ===============
 
 The requirements that the formal proofs answer, the properties that prove
@@ -901,6 +1075,12 @@ concurrent assertions are listed in the following table.
      - ``p_fwd_bound`` (715 cycles, induction depth 4)
      - ``rsq_fwd`` bound
      - ``unit.fv.rsq_fwd_1``, ``unit.fv.rsq_fwd_2``
+   * - A coprocessor buffer keeps its order, loses and repeats nothing,
+       takes and gives nothing while its side is closed and passes one
+       transfer per cycle when neither side stalls
+     - every property of section 5.2
+     - ``cop`` prove
+     - ``unit.fv.cop_1``, ``unit.fv.cop_2``
 
 The concurrent form of each property has the same name with ``a_`` in
 place of ``p_`` (``a_release_bound`` is split into ``a_w_release_bound`` and
@@ -911,7 +1091,7 @@ are checked by the proofs only. Where a property is stated for both copies
 or all cores at once, its concurrent form is split per copy or per core. The concurrent forms use no ``or``, ``within`` or
 goto repetition, which the simulator does not check.
 
-6. Mutant Equivalence
+7. Mutant Equivalence
 =====================
 
 Two rows of the mutant table are waived as equivalent, because the
@@ -997,7 +1177,7 @@ on the shared 8-core machine.
      - 94
      - 63.4 s
 
-7. Running
+8. Running
 ==========
 
 ``make formal`` runs every task of every ``.sby`` file in ``dv/formal`` and
@@ -1026,7 +1206,7 @@ check has run. On the changed write side every commit buffer task and
 pass (data_w in 759 seconds at a load average of about 20). The
 ``fence_prove``, ``cbuf_data_w`` and ``cbuf_data_aw`` times are from later
 runs with Bitwuzla, at a load average of 25 to 31. The two equivalence rows
-give the processor time of the runs with Yices in section 6.
+give the processor time of the runs with Yices in section 7.
 
 The 3-core tasks ``rsq_tmr_prove``, ``rsq_fwd_bound``, ``vote_one_free``
 and ``vote_two_free`` were timed on their own by the ``formal-task`` rule
@@ -1041,6 +1221,12 @@ With the 38-cycle self-test and the helper ``h_vote_live``, the tasks
 by the ``formal-task`` rule with ``JOBS=1`` on two shared cores, and all
 three pass, in 2.2 s, 64.8 s and 50.8 s of processor time. ``rsq_tmr_prove``
 and the other jobs were not run again.
+
+The coprocessor buffer tasks were timed on their own by
+``make formal-task/cop/prove formal-task/cop/cover JOBS=2`` on the shared
+6-core machine at a load average of about 8. Both pass, with 0.9 s and
+0.8 s of processor time, most of it in the frontend. ``make formal`` was
+not run with them.
 
 .. list-table:: Tasks
    :header-rows: 1
@@ -1081,6 +1267,16 @@ and the other jobs were not run again.
      - smtbmc Yices
      - 13
      - 178 s
+   * - ``cop_prove``
+     - prove
+     - abc pdr
+     - full
+     - 0.9 s
+   * - ``cop_cover``
+     - cover
+     - smtbmc Yices
+     - 8
+     - 0.8 s
    * - ``fence_prove``
      - prove
      - smtbmc Bitwuzla
@@ -1172,10 +1368,10 @@ and the other jobs were not run again.
      - full
      - 63.4 s
 
-8. Simulation
+9. Simulation
 =============
 
-The concurrent forms run in the simulator from six testbenches, which
+The concurrent forms run in the simulator from seven testbenches, which
 drive the wrappers within their assumptions and print ``PASS`` at the end.
 Each testbench is a unit test of ``make test``, listed in
 ``dv/tests/cases/unit_fv.list`` with two seeds. The testbenches are listed
@@ -1227,13 +1423,22 @@ in the following table.
        failures, rare recovery requests and fail-stops, a block reset every
        20,000 cycles
      - 200,000
+   * - ``dv/formal/sim/fv_cop``
+     - a 4-bit payload, valid and ready each high with odds drawn again at
+       every block reset, both allows switched at random with odds of up
+       to one in five, a flush in about one cycle in 500, the symbol taken
+       once in each period, a block reset every 500 cycles
+     - 200,000
 
 The vote testbench fails unless some admissions happen with a core set
 aside and some with one core differing (1,239 and 4,017 of them in
 ``unit.fv.vote_1``), and the forward recovery testbench fails unless a
 forward recovery runs to its resume (125 in ``unit.fv.rsq_fwd_2``). Capture and restore
 answers come early in these runs, so the windows stay far below the
-bound.
+bound. The coprocessor buffer testbench fails unless handshakes at both
+sides come in consecutive cycles, the buffer is full with its input side
+open and the symbol is given. ``unit.fv.cop_1`` reached these 4,924,
+48,657 and 394 times and passed 30,784 entries.
 
 The commit buffer testbench also checks the helper invariants of section
 4.3 at 4 descriptors and a 16-beat ring, where the order task proves them
