@@ -731,6 +731,14 @@ following table.
        non-code ones with the other word at a code value behind an open
        fence.
 
+With the coprocessor fields (591 leaves) ``make stuckat CORES=3``
+(``JOBS=2``) detects 66,505 of 66,904 faults (99.40%, 398 safe, 1
+unsafe), so the target is met with 270 faults to spare (669 undetected are
+allowed, 399 remain). The trees give 49,543 of 49,886 (99.31%), the
+majority and input registers 16,548 of 16,548, the verdict stage 205 of
+220 and the fence gate 209 of 250. The groups in the table above were not
+recounted at this width.
+
 The test reaches every row of the verdict table. Cores 0 and 2 are
 inverted in three code phases of each copy, so every majority leaf sees
 each core outvoted at both values, and the test gives a minority of each
