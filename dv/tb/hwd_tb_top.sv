@@ -289,6 +289,66 @@ module hwd_tb_top
     input  logic [   AXI_DATA_W-1:0] i_s1_rdata,
     input  logic [              1:0] i_s1_rresp,
     input  logic                     i_s1_rlast,
+    // Core 0 coprocessor port
+    input  logic                     i_c0_cop_valid,
+    output logic                     o_c0_cop_ready,
+    input  logic [              7:0] i_c0_cop_op,
+    input  logic [              2:0] i_c0_cop_tag,
+    input  logic [             63:0] i_c0_cop_src_a,
+    input  logic [             63:0] i_c0_cop_src_b,
+    output logic                     o_c0_cop_rvalid,
+    input  logic                     i_c0_cop_rready,
+    output logic [              2:0] o_c0_cop_rtag,
+    output logic [             63:0] o_c0_cop_rdata,
+    output logic                     o_c0_cop_rerr,
+    // Core 1 coprocessor port
+    input  logic                     i_c1_cop_valid,
+    output logic                     o_c1_cop_ready,
+    input  logic [              7:0] i_c1_cop_op,
+    input  logic [              2:0] i_c1_cop_tag,
+    input  logic [             63:0] i_c1_cop_src_a,
+    input  logic [             63:0] i_c1_cop_src_b,
+    output logic                     o_c1_cop_rvalid,
+    input  logic                     i_c1_cop_rready,
+    output logic [              2:0] o_c1_cop_rtag,
+    output logic [             63:0] o_c1_cop_rdata,
+    output logic                     o_c1_cop_rerr,
+    // Core 2 coprocessor port
+    input  logic                     i_c2_cop_valid,
+    output logic                     o_c2_cop_ready,
+    input  logic [              7:0] i_c2_cop_op,
+    input  logic [              2:0] i_c2_cop_tag,
+    input  logic [             63:0] i_c2_cop_src_a,
+    input  logic [             63:0] i_c2_cop_src_b,
+    output logic                     o_c2_cop_rvalid,
+    input  logic                     i_c2_cop_rready,
+    output logic [              2:0] o_c2_cop_rtag,
+    output logic [             63:0] o_c2_cop_rdata,
+    output logic                     o_c2_cop_rerr,
+    // System coprocessor port 0
+    output logic                     o_s0_cop_valid,
+    input  logic                     i_s0_cop_ready,
+    output logic [              7:0] o_s0_cop_op,
+    output logic [              2:0] o_s0_cop_tag,
+    output logic [             63:0] o_s0_cop_src_a,
+    output logic [             63:0] o_s0_cop_src_b,
+    input  logic                     i_s0_cop_rvalid,
+    output logic                     o_s0_cop_rready,
+    input  logic [              2:0] i_s0_cop_rtag,
+    input  logic [             63:0] i_s0_cop_rdata,
+    input  logic                     i_s0_cop_rerr,
+    // System coprocessor port 1
+    output logic                     o_s1_cop_valid,
+    input  logic                     i_s1_cop_ready,
+    output logic [              7:0] o_s1_cop_op,
+    output logic [              2:0] o_s1_cop_tag,
+    output logic [             63:0] o_s1_cop_src_a,
+    output logic [             63:0] o_s1_cop_src_b,
+    input  logic                     i_s1_cop_rvalid,
+    output logic                     o_s1_cop_rready,
+    input  logic [              2:0] i_s1_cop_rtag,
+    input  logic [             63:0] i_s1_cop_rdata,
+    input  logic                     i_s1_cop_rerr,
     // APB4 configuration port
     input  logic                     i_psel,
     input  logic                     i_penable,
@@ -329,7 +389,8 @@ module hwd_tb_top
     output logic                     o_tb_replay,
     output logic                     o_tb_drain,
     output logic                     o_tb_resume,
-    output logic [   UNDO_PTR_W-1:0] o_tb_undo_count
+    output logic [   UNDO_PTR_W-1:0] o_tb_undo_count,
+    output logic                     o_tb_cop_present
 );
 
   // The netlist is built for one core count and takes no parameter.
@@ -607,6 +668,63 @@ module hwd_tb_top
       .i_s1_rdata(i_s1_rdata),
       .i_s1_rresp(i_s1_rresp),
       .i_s1_rlast(i_s1_rlast),
+`ifdef HWD_TB_COP
+      .i_c0_cop_valid(i_c0_cop_valid),
+      .o_c0_cop_ready(o_c0_cop_ready),
+      .i_c0_cop_op(i_c0_cop_op),
+      .i_c0_cop_tag(i_c0_cop_tag),
+      .i_c0_cop_src_a(i_c0_cop_src_a),
+      .i_c0_cop_src_b(i_c0_cop_src_b),
+      .o_c0_cop_rvalid(o_c0_cop_rvalid),
+      .i_c0_cop_rready(i_c0_cop_rready),
+      .o_c0_cop_rtag(o_c0_cop_rtag),
+      .o_c0_cop_rdata(o_c0_cop_rdata),
+      .o_c0_cop_rerr(o_c0_cop_rerr),
+      .i_c1_cop_valid(i_c1_cop_valid),
+      .o_c1_cop_ready(o_c1_cop_ready),
+      .i_c1_cop_op(i_c1_cop_op),
+      .i_c1_cop_tag(i_c1_cop_tag),
+      .i_c1_cop_src_a(i_c1_cop_src_a),
+      .i_c1_cop_src_b(i_c1_cop_src_b),
+      .o_c1_cop_rvalid(o_c1_cop_rvalid),
+      .i_c1_cop_rready(i_c1_cop_rready),
+      .o_c1_cop_rtag(o_c1_cop_rtag),
+      .o_c1_cop_rdata(o_c1_cop_rdata),
+      .o_c1_cop_rerr(o_c1_cop_rerr),
+      .i_c2_cop_valid(i_c2_cop_valid),
+      .o_c2_cop_ready(o_c2_cop_ready),
+      .i_c2_cop_op(i_c2_cop_op),
+      .i_c2_cop_tag(i_c2_cop_tag),
+      .i_c2_cop_src_a(i_c2_cop_src_a),
+      .i_c2_cop_src_b(i_c2_cop_src_b),
+      .o_c2_cop_rvalid(o_c2_cop_rvalid),
+      .i_c2_cop_rready(i_c2_cop_rready),
+      .o_c2_cop_rtag(o_c2_cop_rtag),
+      .o_c2_cop_rdata(o_c2_cop_rdata),
+      .o_c2_cop_rerr(o_c2_cop_rerr),
+      .o_s0_cop_valid(o_s0_cop_valid),
+      .i_s0_cop_ready(i_s0_cop_ready),
+      .o_s0_cop_op(o_s0_cop_op),
+      .o_s0_cop_tag(o_s0_cop_tag),
+      .o_s0_cop_src_a(o_s0_cop_src_a),
+      .o_s0_cop_src_b(o_s0_cop_src_b),
+      .i_s0_cop_rvalid(i_s0_cop_rvalid),
+      .o_s0_cop_rready(o_s0_cop_rready),
+      .i_s0_cop_rtag(i_s0_cop_rtag),
+      .i_s0_cop_rdata(i_s0_cop_rdata),
+      .i_s0_cop_rerr(i_s0_cop_rerr),
+      .o_s1_cop_valid(o_s1_cop_valid),
+      .i_s1_cop_ready(i_s1_cop_ready),
+      .o_s1_cop_op(o_s1_cop_op),
+      .o_s1_cop_tag(o_s1_cop_tag),
+      .o_s1_cop_src_a(o_s1_cop_src_a),
+      .o_s1_cop_src_b(o_s1_cop_src_b),
+      .i_s1_cop_rvalid(i_s1_cop_rvalid),
+      .o_s1_cop_rready(o_s1_cop_rready),
+      .i_s1_cop_rtag(i_s1_cop_rtag),
+      .i_s1_cop_rdata(i_s1_cop_rdata),
+      .i_s1_cop_rerr(i_s1_cop_rerr),
+`endif
       .i_psel(i_psel),
       .i_penable(i_penable),
       .i_pwrite(i_pwrite),
@@ -623,6 +741,77 @@ module hwd_tb_top
       .o_nmi(o_nmi),
       .o_failsafe(o_failsafe)
   );
+
+  // --------------------------------------------------------------------------
+  // Coprocessor ports
+  // --------------------------------------------------------------------------
+  // The Makefile sets HWD_TB_COP when the design has the ports. Without them
+  // every output of the block side is tied low and the harness reads the
+  // presence flag, so that a coprocessor test fails instead of passing idle.
+`ifdef HWD_TB_COP
+  assign o_tb_cop_present = 1'b1;
+
+  // Request and result valids held with a stable payload until ready
+  property p_cop_hold(logic valid, logic ready, logic [139:0] payload);
+    @(posedge i_clk) disable iff (!i_rst_n) (valid && !ready) |=> (valid && $stable(
+        payload
+    ));
+  endproperty
+
+  a_s0_cop :
+  assert property (p_cop_hold(
+      o_s0_cop_valid,
+      i_s0_cop_ready,
+      140'({o_s0_cop_op, o_s0_cop_tag, o_s0_cop_src_a, o_s0_cop_src_b})
+  ));
+  a_s1_cop :
+  assert property (p_cop_hold(
+      o_s1_cop_valid,
+      i_s1_cop_ready,
+      140'({o_s1_cop_op, o_s1_cop_tag, o_s1_cop_src_a, o_s1_cop_src_b})
+  ));
+
+  // No coprocessor valid rises in fail-stop
+  property p_cop_fenced(logic valid);
+    @(posedge i_clk) disable iff (!i_rst_n) ($rose(
+        valid
+    ) && o_tb_failstop != 2'b00) |-> 1'b0;
+  endproperty
+
+  a_s0_cop_fenced :
+  assert property (p_cop_fenced(o_s0_cop_valid));
+  a_s1_cop_fenced :
+  assert property (p_cop_fenced(o_s1_cop_valid));
+`else
+  assign o_tb_cop_present = 1'b0;
+  assign o_c0_cop_ready   = 1'b0;
+  assign o_c0_cop_rvalid  = 1'b0;
+  assign o_c0_cop_rtag    = '0;
+  assign o_c0_cop_rdata   = '0;
+  assign o_c0_cop_rerr    = 1'b0;
+  assign o_c1_cop_ready   = 1'b0;
+  assign o_c1_cop_rvalid  = 1'b0;
+  assign o_c1_cop_rtag    = '0;
+  assign o_c1_cop_rdata   = '0;
+  assign o_c1_cop_rerr    = 1'b0;
+  assign o_c2_cop_ready   = 1'b0;
+  assign o_c2_cop_rvalid  = 1'b0;
+  assign o_c2_cop_rtag    = '0;
+  assign o_c2_cop_rdata   = '0;
+  assign o_c2_cop_rerr    = 1'b0;
+  assign o_s0_cop_valid   = 1'b0;
+  assign o_s0_cop_op      = '0;
+  assign o_s0_cop_tag     = '0;
+  assign o_s0_cop_src_a   = '0;
+  assign o_s0_cop_src_b   = '0;
+  assign o_s0_cop_rready  = 1'b0;
+  assign o_s1_cop_valid   = 1'b0;
+  assign o_s1_cop_op      = '0;
+  assign o_s1_cop_tag     = '0;
+  assign o_s1_cop_src_a   = '0;
+  assign o_s1_cop_src_b   = '0;
+  assign o_s1_cop_rready  = 1'b0;
+`endif
 
   // The probes and force points below name nets inside the units, which a flat
   // netlist does not have. Under GATE_LEVEL the probes read the netlist's
