@@ -13,6 +13,9 @@ uint32_t default_footprint = 512;
 namespace {
 
 constexpr int SCRATCH_WORDS = STATE_WORDS - CoreModel::SCRATCH;
+constexpr int COP_WORDS     = STATE_WORDS - CoreModel::COP_CTRL;
+
+constexpr uint8_t COP_CODES[3] = {COP_ADD, COP_MUL, COP_XROT};
 
 uint64_t pack_ax(const AxiAx &ax) {
   return (ax.addr & 0xffffffffffull) | uint64_t(ax.len & 15) << 40 | uint64_t(ax.size & 7) << 44 |
@@ -53,8 +56,10 @@ CoreModel::CoreModel(const ProgramConfig &config) : config_(config) {
 void CoreModel::reset_state() {
   for (int i = 0; i < STATE_WORDS; ++i) state_[i] = 0;
   for (int r = 1; r < 32; ++r) state_[REGS + r] = mix64(config_.seed * 131 + r);
-  for (int s = 0; s < SCRATCH_WORDS; ++s) state_[SCRATCH + s] = mix64(config_.seed * 977 + s + 1000);
+  for (int s = 0; s < scratch_words(); ++s) state_[SCRATCH + s] = mix64(config_.seed * 977 + s + 1000);
 }
+
+int CoreModel::scratch_words() const { return config_.cop_pm ? SCRATCH_WORDS - COP_WORDS : SCRATCH_WORDS; }
 
 void CoreModel::flip_state(int word, int bit) { state_[word & 255] ^= 1ull << (bit & 63); }
 
@@ -200,6 +205,13 @@ CoreModel::Op CoreModel::decode(uint64_t pc) const {
     op.kind = Kind::FLUSH;
     return op;
   }
+  bound += config_.cop_pm;
+  if (r < bound) {
+    op.kind  = Kind::COP;
+    uint32_t pick = (sel >> 3) % 8;
+    op.imm   = pick < config_.cop_fail_8ths ? COP_FAIL : COP_CODES[(sel >> 6) % 3];
+    return op;
+  }
   op.kind = Kind::REG;
   return op;
 }
@@ -305,7 +317,7 @@ bool CoreModel::write_pending_overlap(uint64_t first, uint64_t last) const {
 // ----------------------------------------------------------------------------
 bool CoreModel::idle_bus() const {
   return !tcm_read_pending_ && reads_.empty() && !w_active_ && writes_.empty() && !load_waiting_ &&
-         (!engine_ || engine_->idle());
+         cop_outstanding() == 0 && (!engine_ || engine_->idle());
 }
 
 bool CoreModel::finished() const {
@@ -505,6 +517,40 @@ void CoreModel::handle_responses(const CoreIn &in) {
     }
   }
 
+  // Coprocessor request and result
+  if (out_.cop_valid && in.cop_ready) {
+    transfer       = true;
+    presented_     = false;
+    Op       op    = decode(state_[PC]);
+    uint64_t ctrl  = state_[COP_CTRL];
+    int      tag   = out_.cop.tag;
+    if (op.kind != Kind::COP || (ctrl >> (32 + tag) & 1)) error("coprocessor handshake with no request to make");
+    // The result that the tag held last is folded in now, at a fixed point
+    // of the program, so the run does not depend on when it arrived.
+    if (ctrl >> (40 + tag) & 1) {
+      uint64_t err = ctrl >> (48 + tag) & 1;
+      if (op.rd) state_[REGS + op.rd] = rotl(state_[REGS + op.rd], 1) ^ state_[COP_RESULT + tag] ^ err;
+      ctrl &= ~(1ull << (40 + tag) | 1ull << (48 + tag));
+    }
+    ctrl |= 1ull << (32 + tag);
+    ctrl = (ctrl & ~0xffffffffull) | ((ctrl + 1) & 0xffffffffull);
+    state_[COP_CTRL] = ctrl;
+    state_[PC]++;
+    cop_issued_++;
+  }
+  if (out_.cop_rready && in.cop_rvalid) {
+    int      tag  = in.cop_result.tag & (COP_TAGS - 1);
+    uint64_t ctrl = state_[COP_CTRL];
+    if (!(ctrl >> (32 + tag) & 1)) {
+      error("coprocessor result with tag " + std::to_string(tag) + " and no request outstanding");
+    } else {
+      state_[COP_RESULT + tag] = in.cop_result.data;
+      ctrl &= ~(1ull << (32 + tag) | 1ull << (48 + tag));
+      ctrl |= 1ull << (40 + tag) | uint64_t(in.cop_result.err) << (48 + tag);
+      state_[COP_CTRL] = ctrl;
+    }
+  }
+
   if (transfer && saving_) error("transfer accepted while the save stream runs");
 
   // Save and restore streams
@@ -572,7 +618,7 @@ void CoreModel::execute(const CoreIn &in) {
 
   switch (op.kind) {
     case Kind::REG: {
-      uint64_t &slot = state_[SCRATCH + op.imm % SCRATCH_WORDS];
+      uint64_t &slot = state_[SCRATCH + op.imm % uint64_t(scratch_words())];
       switch ((op.imm >> 8) % 6) {
         case 0: reg[op.rd] += a + b + (op.imm >> 20); break;
         case 1: reg[op.rd] ^= a ^ rotl(b, int(op.imm >> 14) & 63); break;
@@ -668,9 +714,23 @@ void CoreModel::execute(const CoreIn &in) {
       presented_ = true;
       break;
     }
+    case Kind::COP:
+      // A tag is used again only after its result has come back.
+      if (state_[COP_CTRL] >> (32 + (state_[COP_CTRL] & (COP_TAGS - 1))) & 1) break;
+      presented_ = true;
+      break;
     case Kind::DONE:
     case Kind::IRQ: break;
   }
+}
+
+CopRequest CoreModel::cop_request(const Op &op) const {
+  CopRequest r;
+  r.op    = uint8_t(op.imm);
+  r.tag   = uint8_t(state_[COP_CTRL] & (COP_TAGS - 1));
+  r.src_a = op.rs1 ? state_[REGS + op.rs1] : 0;
+  r.src_b = op.rs2 ? state_[REGS + op.rs2] : 0;
+  return r;
 }
 
 void CoreModel::compute_out(const CoreIn &in) {
@@ -710,6 +770,10 @@ void CoreModel::compute_out(const CoreIn &in) {
           o.ar_valid = true;
           o.ar       = bload_burst(op, int(state_[BL_ISSUED]));
           break;
+        case Kind::COP:
+          o.cop_valid = true;
+          o.cop       = cop_request(op);
+          break;
         default:
           o.ar_valid = true;
           o.ar       = op.ax;
@@ -734,6 +798,7 @@ void CoreModel::compute_out(const CoreIn &in) {
   bool ready = (!config_.backpressure || (mix64(since_reset_ ^ config_.seed) & 3) != 0) && !drop;
   o.b_ready  = ready;
   o.r_ready  = ready;
+  o.cop_rready = config_.cop_pm && ready;
 
   if (saving_) {
     o.save_valid = true;

@@ -64,6 +64,10 @@ struct ProgramConfig {
   bool     sparse_strobes = false;
   // Narrow INCR bursts of several beats among burst loads and stores
   bool     narrow_bursts = false;
+  // Coprocessor operations per thousand, none unless a test asks
+  uint32_t cop_pm = 0;
+  // Of those, eighths that use the operation code with the error flag
+  uint32_t cop_fail_8ths = 1;
   // AXI traffic from a script in place of the program's own, which then runs
   // register operations only
   std::shared_ptr<const BusScript> script;
@@ -110,6 +114,10 @@ class CoreModel {
   uint64_t run_cycles() const { return run_cycles_; }
   uint64_t stall_cycles() const { return stall_cycles_; }
   uint32_t readback_words() const;
+  // Tags whose coprocessor result is owed, and requests made since reset
+  // The words are scratch words in a program without coprocessor operations.
+  uint8_t cop_outstanding() const { return config_.cop_pm ? uint8_t(state_[COP_CTRL] >> 32) : 0; }
+  uint64_t cop_issued() const { return cop_issued_; }
 
   const std::vector<LoadRecord> &loads() const { return loads_; }
   // First address and response of every completed write
@@ -136,6 +144,11 @@ class CoreModel {
     QUEUE_DEPTH = 4,
     ENTRY_WORDS = 20,
     SCRATCH     = QUEUE + QUEUE_DEPTH * ENTRY_WORDS,
+    // Taken from the top of the scratch words when coprocessor operations
+    // are enabled: issue count, tag masks and error flags, then one result
+    // word per tag
+    COP_CTRL    = STATE_WORDS - 1 - COP_TAGS,
+    COP_RESULT  = STATE_WORDS - COP_TAGS,
   };
   // Value of IRQ_ACTIVE while the debug handler runs
   static constexpr uint64_t DEBUG_ACTIVE = NUM_IRQ + 1;
@@ -145,7 +158,7 @@ class CoreModel {
 
   enum class Kind {
     REG, TLOAD, TSTORE, SLOAD, SSTORE, DLOAD, DSTORE, NLOAD, NSTORE,
-    BLOAD, BSTORE, FLUSH, IRQ, DONE
+    BLOAD, BSTORE, FLUSH, IRQ, DONE, COP
   };
 
   struct Op {
@@ -169,6 +182,8 @@ class CoreModel {
   Op decode(uint64_t pc) const;
   AxiAx bload_burst(const Op &op, int index) const;
   void reset_state();
+  int scratch_words() const;
+  CopRequest cop_request(const Op &op) const;
 
   // Store queue held in the architectural state
   bool gather_valid() const;
@@ -220,6 +235,7 @@ class CoreModel {
   uint64_t cycles_ = 0, run_cycles_ = 0, stall_cycles_ = 0;
   uint64_t since_reset_ = 0;
   uint64_t ready_state_ = 0;
+  uint64_t cop_issued_ = 0;
 
   std::vector<LoadRecord> loads_;
   std::vector<std::pair<uint64_t, uint8_t>> write_responses_;

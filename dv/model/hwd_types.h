@@ -163,6 +163,60 @@ struct AxiRsp {
 };
 
 // ----------------------------------------------------------------------------
+// Coprocessor request and its function
+// ----------------------------------------------------------------------------
+struct CopRequest {
+  uint8_t  op  = 0;
+  uint8_t  tag = 0;
+  uint64_t src_a = 0;
+  uint64_t src_b = 0;
+
+  bool operator==(const CopRequest &o) const {
+    return op == o.op && tag == o.tag && src_a == o.src_a && src_b == o.src_b;
+  }
+  bool operator!=(const CopRequest &o) const { return !(*this == o); }
+};
+
+struct CopResult {
+  uint8_t  tag  = 0;
+  uint64_t data = 0;
+  bool     err  = false;
+
+  bool operator==(const CopResult &o) const { return tag == o.tag && data == o.data && err == o.err; }
+  bool operator!=(const CopResult &o) const { return !(*this == o); }
+};
+
+// Operation codes of the testbench coprocessor, every other code gives the
+// error flag
+constexpr uint8_t COP_ADD  = 0x11;
+constexpr uint8_t COP_MUL  = 0x2a;
+constexpr uint8_t COP_XROT = 0xc4;
+constexpr uint8_t COP_FAIL = 0x97;
+constexpr int     COP_TAGS = 8;
+
+inline CopResult cop_function(const CopRequest &r) {
+  CopResult out;
+  out.tag = r.tag;
+  switch (r.op) {
+    case COP_ADD: out.data = r.src_a + r.src_b; break;
+    case COP_MUL: out.data = r.src_a * r.src_b; break;
+    case COP_XROT: {
+      int n    = int(r.src_a & 63);
+      out.data = r.src_a ^ (n ? (r.src_b << n) | (r.src_b >> (64 - n)) : r.src_b);
+      break;
+    }
+    default:
+      out.data = ~r.src_a;
+      out.err  = true;
+      break;
+  }
+  return out;
+}
+
+std::string to_string(const CopRequest &r);
+std::string to_string(const CopResult &r);
+
+// ----------------------------------------------------------------------------
 // Core port bundles (field order of core_out_t, most significant first)
 // ----------------------------------------------------------------------------
 struct CoreOut {
@@ -184,6 +238,10 @@ struct CoreOut {
   uint64_t save_data  = 0;
   bool     save_last  = false;
   bool     rest_ready = false;
+  // Coprocessor port, outside the bit order above
+  bool       cop_valid  = false;
+  CopRequest cop;
+  bool       cop_rready = false;
 };
 
 struct CoreIn {
@@ -212,6 +270,9 @@ struct CoreIn {
   bool     rest_valid = false;
   uint64_t rest_data  = 0;
   bool     rest_last  = false;
+  bool      cop_ready  = false;
+  bool      cop_rvalid = false;
+  CopResult cop_result;
 };
 
 inline AxiReq axi_req(const CoreOut &o) {

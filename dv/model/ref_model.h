@@ -366,4 +366,67 @@ class FaultPolicyModel {
   bool     failstop_     = false;
 };
 
+// ----------------------------------------------------------------------------
+// Coprocessor checker: what may leave on the coprocessor ports, and what the
+// cores get back
+// ----------------------------------------------------------------------------
+class CopChecker {
+ public:
+  void configure(int cores, int skew) {
+    cores_ = cores;
+    skew_  = skew;
+  }
+  // Block reset: every request and result forgotten
+  void reset();
+
+  // Handshake of a request with core N, the value it drove
+  void core_request(int core, const CopRequest &request, uint64_t cycle, bool split);
+  // Both fence copies admitted in this cycle
+  void admission(uint64_t cycle, bool admitted);
+  void system_request(int port, const CopRequest &request, uint64_t cycle, bool split);
+  // Recovery start and fail-stop: requests not yet sent may be dropped
+  void discard();
+  void failstop();
+
+  // Result side: the request the core model made, a result given to it, and
+  // its reset
+  void core_issue(int core, const CopRequest &request, uint64_t cycle);
+  void core_result(int core, const CopResult &result, uint64_t cycle, bool split);
+  void core_reset(int core) { owed_[size_t(core)].clear(); }
+  // A result taken from a system port, and the reset of core 0 that drops
+  // results in lock mode
+  void port_result(int port, const CopResult &result, bool split);
+  void drop_results(int port) { port_order_[size_t(port)].clear(); }
+
+  // Every request that both cores made and that was admitted left once, and
+  // every split request left on its own port
+  void final_check(uint64_t cycle);
+  uint64_t sent() const { return sent_; }
+  uint64_t results() const { return results_; }
+  uint64_t dropped() const { return dropped_count_; }
+  const std::vector<std::string> &errors() const { return errors_; }
+
+ private:
+  struct Entry {
+    uint64_t   cycle = 0;
+    std::array<CopRequest, 3> value;
+    uint8_t    seen = 0;
+    bool       sent = false;
+    bool       dropped = false;
+  };
+  bool agreed(const Entry &entry, CopRequest &forwarded) const;
+  bool admitted(uint64_t cycle) const { return cycle < admit_.size() && admit_[cycle]; }
+  void error(uint64_t cycle, const std::string &text);
+
+  int cores_ = 2;
+  int skew_  = 0;
+  std::deque<Entry> entries_;
+  std::vector<bool> admit_;
+  std::array<std::deque<CopRequest>, 2> split_;
+  std::array<std::map<uint8_t, CopRequest>, 3> owed_;
+  std::array<std::deque<CopResult>, 2> port_order_;
+  uint64_t sent_ = 0, results_ = 0, dropped_count_ = 0;
+  std::vector<std::string> errors_;
+};
+
 }  // namespace hwd

@@ -12,6 +12,7 @@ DirectRig::DirectRig(const RigConfig &config)
       space_(config.program.seed),
       system_("direct", space_, config.system),
       monitor_("direct"),
+      cop_("direct coprocessor", config.cop),
       tcm_(TCM_WORDS, 0),
       random_(config.program.seed ^ 0x7e57) {}
 
@@ -28,6 +29,9 @@ std::string DirectRig::run() {
     CoreIn in;
     in.rst_n = cycle >= 4;
     apply_rsp(in, system_.out());
+    in.cop_ready  = cop_.out().ready;
+    in.cop_rvalid = cop_.out().rvalid;
+    in.cop_result = cop_.out().result;
     in.tcm_ready = random_.chance(config_.tcm_ready_chance);
     if (tcm_read) in.tcm_rdata = tcm_[tcm_read_addr];
     for (const auto &p : config_.irqs)
@@ -95,6 +99,7 @@ std::string DirectRig::run() {
     if (!in.rst_n) {
       system_.reset();
       monitor_.reset();
+      cop_.reset();
     }
 
     // TCM port
@@ -113,12 +118,18 @@ std::string DirectRig::run() {
     AxiReq req = axi_req(out);
     monitor_.observe(req, system_.out(), cycle);
     system_.step(req);
+    CopPortReq cop_req;
+    cop_req.valid  = out.cop_valid && in.rst_n;
+    cop_req.req    = out.cop;
+    cop_req.rready = out.cop_rready && in.rst_n;
+    cop_.step(cop_req);
     core_.step(in);
 
     if (!core_.errors().empty()) return core_.errors().front();
     if (!system_.errors().empty()) return system_.errors().front();
     if (!monitor_.errors().empty()) return monitor_.errors().front();
-    if (phase == Phase::RUN && core_.finished() && system_.idle()) return "";
+    if (!cop_.errors().empty()) return cop_.errors().front();
+    if (phase == Phase::RUN && core_.finished() && system_.idle() && cop_.idle()) return "";
   }
   return "program did not finish within " + std::to_string(config_.max_cycles) + " cycles";
 }

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "axi_models.h"
+#include "cop_model.h"
 #include "core_model.h"
 
 namespace hwd {
@@ -24,6 +25,7 @@ struct IrqPulse {
 struct RigConfig {
   ProgramConfig     program;
   SubordinateConfig system;
+  CopConfig         cop;
   double   tcm_ready_chance = 1.0;
   // Halt, save, reset and restore the core every this many cycles, 0 never
   uint64_t halt_period = 0;
@@ -63,6 +65,7 @@ class DirectRig {
   SystemSpace space_;
   AxiSubordinate system_;
   AxiMonitor monitor_;
+  CopModel cop_;
   std::vector<uint64_t> tcm_;
   Random random_;
   uint64_t halts_ = 0;

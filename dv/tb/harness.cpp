@@ -61,6 +61,10 @@ Harness::Harness(const Options &opts, const ProgramConfig &prog, const Subordina
     stream_monitor_[c + 2] = std::make_unique<StreamMonitor>("core " + std::to_string(c) + " restore stream");
   }
   if (core_count_ == 3) cores_[2] = std::make_unique<CoreModel>(prog);
+  CopConfig cop;
+  cop.seed = system.seed;
+  configure_cop(cop);
+  cop_check_.configure(core_count_, opts.skew);
   rst_asserted_     = true;
   ref_rst_asserted_ = true;
   set_ref_period(opts.ref_period);
@@ -189,6 +193,36 @@ bool Harness::run_until(const std::function<bool()> &done, uint64_t limit, const
   top_->i_##port##_rresp   = (r).r_resp;   \
   top_->i_##port##_rlast   = (r).r_last;
 
+#define DRIVE_COP(port, o)                        \
+  top_->i_##port##_cop_valid  = (o).cop_valid;     \
+  top_->i_##port##_cop_op     = (o).cop.op;        \
+  top_->i_##port##_cop_tag    = (o).cop.tag;       \
+  top_->i_##port##_cop_src_a  = (o).cop.src_a;     \
+  top_->i_##port##_cop_src_b  = (o).cop.src_b;     \
+  top_->i_##port##_cop_rready = (o).cop_rready;
+
+#define DRIVE_SYSTEM_COP(port, r)                  \
+  top_->i_##port##_cop_ready  = (r).ready;         \
+  top_->i_##port##_cop_rvalid = (r).rvalid;        \
+  top_->i_##port##_cop_rtag   = (r).result.tag;    \
+  top_->i_##port##_cop_rdata  = (r).result.data;   \
+  top_->i_##port##_cop_rerr   = (r).result.err;
+
+#define SAMPLE_COP(port, in)                       \
+  (in).cop_ready       = top_->o_##port##_cop_ready;  \
+  (in).cop_rvalid      = top_->o_##port##_cop_rvalid; \
+  (in).cop_result.tag  = top_->o_##port##_cop_rtag;   \
+  (in).cop_result.data = top_->o_##port##_cop_rdata;  \
+  (in).cop_result.err  = top_->o_##port##_cop_rerr;
+
+#define SAMPLE_SYSTEM_COP(port, r)                 \
+  (r).valid     = top_->o_##port##_cop_valid;      \
+  (r).req.op    = top_->o_##port##_cop_op;         \
+  (r).req.tag   = top_->o_##port##_cop_tag;        \
+  (r).req.src_a = top_->o_##port##_cop_src_a;      \
+  (r).req.src_b = top_->o_##port##_cop_src_b;      \
+  (r).rready    = top_->o_##port##_cop_rready;
+
 #define SAMPLE_CORE(port, in)                      \
   (in).aw_ready   = top_->o_##port##_awready;      \
   (in).w_ready    = top_->o_##port##_wready;       \
@@ -267,6 +301,7 @@ void Harness::drive() {
     }
     if (tcm_driver_) tcm_driver_(c, o);
     if (idle_noise_) add_idle_noise(c, o);
+    if (output_hook_) output_hook_(c, o);
     core_driven_[c] = o;
   }
 
@@ -284,11 +319,16 @@ void Harness::drive() {
 
   DRIVE_CORE(c0, core_driven_[0], irq_driven_[0], debug_driven_[0])
   DRIVE_CORE(c1, core_driven_[1], irq_driven_[1], debug_driven_[1])
+  DRIVE_COP(c0, core_driven_[0])
+  DRIVE_COP(c1, core_driven_[1])
   if (core_count_ == 3) {
     DRIVE_CORE(c2, core_driven_[2], irq_driven_[2], debug_driven_[2])
+    DRIVE_COP(c2, core_driven_[2])
   }
   DRIVE_SYSTEM(s0, system_[0]->out())
   DRIVE_SYSTEM(s1, system_[1]->out())
+  DRIVE_SYSTEM_COP(s0, cop_[0]->out())
+  DRIVE_SYSTEM_COP(s1, cop_[1]->out())
 
   // APB
   top_->i_psel    = apb_phase_ != ApbPhase::IDLE;
@@ -449,12 +489,17 @@ void Harness::sample_and_step() {
   CoreIn &in1 = core_in_[1];
   SAMPLE_CORE(c0, in0)
   SAMPLE_CORE(c1, in1)
+  SAMPLE_COP(c0, in0)
+  SAMPLE_COP(c1, in1)
   if (core_count_ == 3) {
     SAMPLE_CORE(c2, core_in_[2])
+    SAMPLE_COP(c2, core_in_[2])
   }
   std::array<AxiReq, 2> sys;
   SAMPLE_SYSTEM(s0, sys[0])
   SAMPLE_SYSTEM(s1, sys[1])
+  SAMPLE_SYSTEM_COP(s0, sys_cop_[0])
+  SAMPLE_SYSTEM_COP(s1, sys_cop_[1])
   bool in_reset = rst_asserted_;
   if (core_count_ == 3 && tb_core_mask && tb_core_hold) {
     svScope scope = svGetScopeFromName("TOP.hwd_tb_top");
@@ -496,9 +541,12 @@ void Harness::sample_and_step() {
   // polled. The first request on port 1 marks split mode.
   if (split_entry_ && !split_) {
     bool halted = cores_[0]->halted() && cores_[1]->halted();
-    if (entry_halted_ && !halted) split_space_ = space_;
+    if (entry_halted_ && !halted) {
+      split_space_  = space_;
+      split_resumed_ = true;
+    }
     entry_halted_ = halted;
-    if (sys[1].aw_valid || sys[1].w_valid || sys[1].ar_valid) {
+    if (sys[1].aw_valid || sys[1].w_valid || sys[1].ar_valid || sys_cop_[1].valid) {
       split_       = true;
       split_entry_ = false;
     }
@@ -523,7 +571,7 @@ void Harness::sample_and_step() {
       stream_monitor_[c + 2]->reset();
     }
     bool driven = in.aw_ready || in.w_ready || in.ar_ready || in.tcm_ready || in.b_valid || in.r_valid ||
-                  in.save_ready || in.rest_valid || in.rst_n;
+                  in.save_ready || in.rest_valid || in.rst_n || in.cop_ready || in.cop_rvalid;
     if (in_reset && reset_cycles_ >= 2 && !reset_reported_ && driven) {
       fail("core " + std::to_string(c) + " port drives a ready, valid or reset release during the block reset");
       reset_reported_ = true;
@@ -535,7 +583,8 @@ void Harness::sample_and_step() {
     if (in_reset) {
       std::string driven = std::string(sys[s].aw_valid ? " AWVALID" : "") + (sys[s].w_valid ? " WVALID" : "") +
                            (sys[s].ar_valid ? " ARVALID" : "") + (sys[s].b_ready ? " BREADY" : "") +
-                           (sys[s].r_ready ? " RREADY" : "");
+                           (sys[s].r_ready ? " RREADY" : "") + (sys_cop_[s].valid ? " coprocessor valid" : "") +
+                           (sys_cop_[s].rready ? " coprocessor result ready" : "");
       if (reset_cycles_ >= 2 && !reset_reported_ && !driven.empty()) {
         fail("system port " + std::to_string(s) + " drives" + driven + " during the block reset");
         reset_reported_ = true;
@@ -720,11 +769,77 @@ void Harness::sample_and_step() {
 
   if (top_->o_tb_discard) discards_++;
 
+  cop_step(in_reset);
+
   // Models
   if (input_hook_)
     for (int c = 0; c < core_count_; ++c) input_hook_(c, core_in_[c]);
   for (int c = 0; c < core_count_; ++c) cores_[c]->step(core_in_[c]);
   for (int s = 0; s < 2; ++s) system_[s]->step(sys[s]);
+  for (int s = 0; s < 2; ++s) cop_[s]->step(in_reset ? CopPortReq() : sys_cop_[s]);
+}
+
+// ----------------------------------------------------------------------------
+// Coprocessor ports
+// ----------------------------------------------------------------------------
+void Harness::configure_cop(const CopConfig &config) {
+  for (int s = 0; s < 2; ++s) {
+    CopConfig port = config;
+    port.seed      = config.seed * 2 + uint64_t(s) + 0x100;
+    cop_[s]        = std::make_unique<CopModel>("coprocessor " + std::to_string(s), port);
+    record_base_[s] = 0;
+  }
+}
+
+bool Harness::cop_present() const { return top_->o_tb_cop_present; }
+
+// Requests and results of the cycle, as the ports show them before the
+// clock edge
+void Harness::cop_step(bool in_reset) {
+  if (in_reset) {
+    for (int s = 0; s < 2; ++s) {
+      cop_[s]->reset();
+      record_base_[s]   = cop_[s]->record().size();
+      cop_prev_valid_[s] = false;
+    }
+    for (auto &list : cop_issued_) list.clear();
+    cop_check_.reset();
+    return;
+  }
+  bool split = split_ || (split_entry_ && split_resumed_);
+  cop_check_.admission(cycle_, top_->o_tb_admit == 3);
+  if (top_->o_tb_discard) cop_check_.discard();
+  if (failstop()) cop_check_.failstop();
+
+  for (int c = 0; c < core_count_; ++c) {
+    const CoreIn  &in     = core_in_[c];
+    const CoreOut &driven = core_driven_[c];
+    const CoreOut &own    = cores_[c]->out();
+    if (!in.rst_n) {
+      cop_check_.core_reset(c);
+      if (c < 2 && (c == 0 || split)) cop_check_.drop_results(c);
+      continue;
+    }
+    if (driven.cop_valid && in.cop_ready) cop_check_.core_request(c, driven.cop, cycle_, split);
+    if (own.cop_rready && in.cop_rvalid) cop_check_.core_result(c, in.cop_result, cycle_, split);
+    if (own.cop_valid && in.cop_ready) {
+      cop_check_.core_issue(c, own.cop, cycle_);
+      cop_issued_[size_t(c)].push_back(own.cop);
+    }
+  }
+
+  for (int s = 0; s < 2; ++s) {
+    const CopPortReq &req = sys_cop_[s];
+    const CopPortRsp &rsp = cop_[s]->out();
+    if (req.valid && !cop_prev_valid_[s] && failstop()) {
+      cop_failstop_rises_++;
+      fail("system coprocessor port " + std::to_string(s) + " raised a valid in fail-stop");
+    }
+    cop_prev_valid_[s] = req.valid && !rsp.ready;
+    if (req.valid && rsp.ready) cop_check_.system_request(s, req.req, cycle_, split);
+    // In lock mode a result taken while core 0 is in reset is dropped.
+    if (rsp.rvalid && req.rready && (split || core_in_[0].rst_n)) cop_check_.port_result(s, rsp.result, split);
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -939,6 +1054,9 @@ void Harness::collect_errors() {
     for (const auto &e : stream_monitor_[c + 2]->errors()) fail(e);
   }
   for (const auto &e : release_.errors()) fail("release: " + e);
+  for (int s = 0; s < 2; ++s)
+    for (const auto &e : cop_[s]->errors()) fail(e);
+  for (const auto &e : cop_check_.errors()) fail("coprocessor: " + e);
   for (const auto &e : lines_.errors()) fail("lines: " + e);
 }
 
@@ -997,8 +1115,25 @@ void Harness::finish(const Expected &expected, bool expect_clean) {
   run_until([&] { return release_.unreleased() == 0 && system_[0]->idle() && !top_->o_s0_awvalid &&
                           !top_->o_s0_wvalid; },
             20000, "the release drain");
+  run_until([&] { return cop_[0]->idle() && cop_[1]->idle() && !sys_cop_[0].valid && !sys_cop_[1].valid; },
+            20000, "the coprocessor drain");
   run(200);
   release_.final_check();
+  cop_check_.final_check(cycle_);
+  if (expect_clean && !split_) {
+    const auto &record = cop_[0]->record();
+    const auto &issued = cop_issued_[0];
+    size_t      made   = record.size() - std::min(record.size(), record_base_[0]);
+    if (made != issued.size())
+      fail("coprocessor 0 received " + std::to_string(made) + " requests, core 0 made " +
+           std::to_string(issued.size()));
+    for (size_t k = 0; k < std::min(made, issued.size()); ++k)
+      if (record[record_base_[0] + k].request != issued[k]) {
+        fail("coprocessor request " + std::to_string(k) + " was " + to_string(record[record_base_[0] + k].request) +
+             ", core 0 made " + to_string(issued[k]));
+        break;
+      }
+  }
 
   // Data returned to every core load, the TCM read-back included
   size_t missing = 0, wrong = 0;

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "axi_models.h"
+#include "cop_model.h"
 #include "core_model.h"
 #include "direct_rig.h"
 #include "ref_model.h"
@@ -129,6 +130,18 @@ class Harness {
   // runs after present_tcm and sees the sample of the previous cycle in probe().
   using TcmDriver = std::function<void(int core, CoreOut &out)>;
   void set_tcm_driver(const TcmDriver &driver) { tcm_driver_ = driver; }
+  // Changes what one core drives, after every other stimulus of the cycle
+  void set_output_hook(const TcmDriver &hook) { output_hook_ = hook; }
+  // Fence latency of a flip that a hook made, measured as for flip_output
+  void measure_flip(int core, uint64_t cycle, const std::string &field) {
+    Injection inj;
+    inj.core  = core;
+    inj.cycle = cycle;
+    inj.field = field;
+    release_.mismatch(cycle);
+    fence_.injections.push_back(inj);
+    open_measurements_.push_back(fence_.injections.size() - 1);
+  }
 
   // Observation
   bool failstop() const;
@@ -164,8 +177,9 @@ class Harness {
   bool split() const { return split_; }
   // Arms the split entry: port 1 gets a copy of the memory when the cores resume.
   void expect_split_entry() {
-    split_entry_  = !split_;
-    entry_halted_ = false;
+    split_entry_   = !split_;
+    entry_halted_  = false;
+    split_resumed_ = false;
   }
   // Split mode from a cycle the test knows, with port 1's copy of the memory
   void start_split() {
@@ -223,6 +237,22 @@ class Harness {
   using InputHook = std::function<void(int core, CoreIn &in)>;
   void set_input_hook(const InputHook &hook) { input_hook_ = hook; }
 
+  // Coprocessors behind the system ports, rebuilt with a configuration
+  // before the block reset
+  void configure_cop(const CopConfig &config);
+  CopModel &cop(int port) { return *cop_[port]; }
+  CopChecker &cop_checker() { return cop_check_; }
+  // The design has the coprocessor ports
+  bool cop_present() const;
+  // Requests that core N made since the block reset, as the core model saw
+  // their handshakes
+  const std::vector<CopRequest> &cop_issued(int core) const { return cop_issued_[size_t(core)]; }
+  size_t cop_record_base(int port) const { return record_base_[size_t(port)]; }
+  // Coprocessor port signals of the last cycle
+  const CopPortReq &system_cop(int port) const { return sys_cop_[port]; }
+  // A coprocessor valid rose on a system port while in fail-stop
+  uint64_t cop_failstop_rises() const { return cop_failstop_rises_; }
+
   // End of test: close the last epoch, drain, compare with the expected run
   void finish(const Expected &expected, bool expect_clean);
   // Core whose program, loads and write responses finish() checks, core 0
@@ -269,6 +299,16 @@ class Harness {
   LineChecker lines_;
   std::function<void()> observer_;
   TcmDriver tcm_driver_;
+  TcmDriver output_hook_;
+  std::array<std::unique_ptr<CopModel>, 2> cop_;
+  std::array<CopPortReq, 2> sys_cop_;
+  std::array<bool, 2> cop_prev_valid_{false, false};
+  std::array<size_t, 2> record_base_{0, 0};
+  std::array<std::vector<CopRequest>, 3> cop_issued_;
+  bool split_resumed_ = false;
+  CopChecker cop_check_;
+  uint64_t cop_failstop_rises_ = 0;
+  void cop_step(bool in_reset);
   bool payload_probe_ = false;
   bool idle_noise_ = false;
   struct IdleNoise {
