@@ -1637,6 +1637,181 @@ run the default, except ``dr05``, which sets 4,000 words of its own.
        chosen against a program that has written words 0 to 2,047, which
        fill rows 0 to 511 of banks 0 to 3.
 
+4.5 Coprocessor port
+--------------------
+
+The coprocessor port of section 12 of the interface specification is
+driven by the program model and answered by a coprocessor model behind each
+system port. The tests are listed in ``dv/tests/cases/top_cop.list``, with
+the 3-core rows of kind ``top3`` in the same file.
+
+The program model issues coprocessor operations only when a test sets
+their share of the operation mix (``ProgramConfig::cop_pm``), so every
+other test keeps its stimulus. An operation takes its operands from two
+registers and uses tag n mod 8 for its n-th request. It waits while that
+tag is still outstanding, so a tag is never reused and at most eight
+requests are outstanding. A result is written into the state word of its
+tag on its handshake, and that word is folded into a register when the tag
+is used again. The fold falls at a fixed point of the program, so the
+images do not depend on the latency or order of the results, while every
+result still reaches them. A core halts only after every result it is owed
+has had its handshake, and a request still waiting for its handshake stays
+presented through the halt (section 4, item 11). Nine state words at the
+top of the scratch area hold the issue count, the tag masks and the eight
+result words, so they are saved and restored with the rest of the state.
+
+The coprocessor model computes a fixed function of the operation code and
+both operands, given in the table below. Every other code returns the
+inverted first operand with the error flag set.
+
+.. list-table:: Operations of the testbench coprocessor
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Code
+     - Result
+   * - 0x11
+     - src_a + src_b
+   * - 0x2a
+     - low 64 bits of src_a × src_b
+   * - 0xc4
+     - src_a xor (src_b rotated left by src_a mod 64)
+   * - 0x97
+     - not src_a, error flag set (the code the program uses for errors)
+
+The model accepts a request with a seeded chance of its ready, answers it
+after a seeded latency of 1 to N cycles, returns due results out of order
+when a test enables it, and holds a presented result until the block takes
+it. It records every request it took and every result it returned, and it
+fails the test when a presented request is withdrawn or changed before its
+handshake. A test can make it silent, so that it takes requests and never
+answers. The reference run of section 1.5 gives the core a coprocessor
+with a latency of one cycle.
+
+The harness checks the port in every cycle as listed below.
+
+.. list-table:: Coprocessor checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Compared requests
+     - A request on system port 0 in lock mode must have been made with the
+       same operation, tag and operands by core 0 on cycle t and by core 1
+       on cycle t + S, or with three cores be the bitwise majority of a
+       request from which at most one core differs. It must leave no
+       earlier than t + S + 3 (t + 3 with three cores), and both fence
+       copies must have admitted in that cycle.
+   * - Order, loss and duplication
+     - Requests leave in the order of their handshakes with core 0, each
+       once. One that was admitted may be skipped only after a discard or
+       fail-stop. At the end of a fault-free run the coprocessor's record
+       equals the list of requests that core 0 made.
+   * - Results
+     - Every result that a core takes equals the function of the request
+       that core made with that tag, and the tag must be outstanding.
+       Core 0, and each core in split mode, gets its results in the order
+       in which its port returned them. A result that the port gave while
+       core 0 was in reset in lock mode is not delivered.
+   * - Readies and valids
+     - No core gets a request ready while its halt request is high or
+       while it is in reset (lock mode). No coprocessor valid rises on a
+       system port in fail-stop, and no coprocessor ready or valid is
+       driven during the block reset. Port 1 presents nothing in lock
+       mode. Assertions in the testbench top hold every coprocessor valid
+       of the block with a stable payload until its handshake.
+   * - Split mode
+     - A request on port N must be the next request of core N.
+
+The ports are connected to the design only when the top module has them.
+The Makefile then sets ``HWD_TB_COP``, and the testbench top reports the
+connection to the harness, which fails every test in the table below with
+a design that lacks the ports. ``cop_model`` runs on the models alone.
+
+.. list-table:: Coprocessor tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``top.cop.model``
+     - The images of the program do not depend on the coprocessor latency,
+       order and backpressure or on halts with save and restore. A flipped
+       result word changes the images. A program without coprocessor
+       operations makes no request. The checker finds an early, a differing,
+       a lost, a wrong and a no-majority case on made-up traffic.
+   * - ``top.cop.lock_s0``, ``top.cop.lock_s3``
+     - Fault-free lock mode at skew 0 and 3 with port backpressure, result
+       backpressure and results out of order. Images, loads, record and
+       checks of the table above, and at least one reordered result.
+   * - ``top.cop.split``
+     - Split mode after 800 cycles in lock mode. Each port's record equals
+       the requests of its core, loads and memory match the reference, no
+       fail-stop.
+   * - ``top.cop.req_flip_c0``, ``top.cop.req_flip_c1``
+     - One bit of a request of core 0 or core 1 flipped (operands, tag,
+       operation or valid). Admission must stop within S + 3 cycles of the
+       flip, one recovery must follow, and the final images must equal
+       those of the reference run.
+   * - ``top.cop.result_flip_c0``, ``top.cop.result_flip_c1``
+     - One bit of a result given to one core flipped. The epoch timer is
+       set to 2,000 cycles so that the save compare of the next close
+       shows the difference at the latest. One recovery, images as in the
+       reference run.
+   * - ``top.cop.drain``
+     - A recovery started while the coprocessor owes results with a
+       latency of up to 300 cycles. The drain must wait for them, no core
+       may leave reset while one is owed, none reaches a core, DRAIN is not
+       raised, and the images are those of the reference run.
+   * - ``top.cop.silent``
+     - The same with a coprocessor that stops answering. Fail-stop with
+       DRAIN no earlier than 1,024 cycles after the recovery start, NMI
+       high, pins stopped and no coprocessor valid afterwards.
+   * - ``top.cop.halt``
+     - Epoch closes requested while core 0 presents a request, until core 0
+       has halted three times with a request waiting. That request must
+       stay presented unchanged and be taken after the resume.
+   * - ``top.cop.failstop``
+     - Fail-stop (PORT_CHK injected) while a request waits on system port
+       0. That request stays until its handshake, no other is taken, and
+       every owed result is taken and dropped.
+   * - ``top.cop.mode_change``
+     - Split entry requested with results owed on port 0, and lock entry
+       with results owed on both ports. No core is reset for the lock
+       entry while a result is owed, and the final images equal the
+       reference run.
+   * - ``top.cop.reset``
+     - Core-domain reset with results owed and a request on port 0. Both
+       cores present a request in the first four cycles after the reset,
+       which must get no ready and reach no port in the first 24 cycles.
+       The program then runs again from its start to the reference images.
+   * - ``top3.cop.lock``
+     - Fault-free lock mode with three cores and backpressure.
+   * - ``top3.cop.minority``
+     - One bit of one core's request flipped. A forward recovery alone
+       (RESYNC_COUNT 1, RECOVERY_COUNT 0), pins toggling throughout, images
+       as in the reference run.
+   * - ``top3.cop.no_majority``
+     - Two cores' copies of one request flipped in different bits. Admission
+       stops within 3 cycles, one rollback (RECOVERY_COUNT 1, RESYNC_COUNT
+       0), images as in the reference run.
+
+Cover points of the port are formed from the ports alone in
+``hwd_cover_cop`` and bound only when the design has the ports: eight
+requests owed, a request waiting at a halt request, port and result
+backpressure, a result waiting at core 0, a result taken while core 0 is
+in reset, a split-mode request on port 1 and a request presented with NMI
+high.
+
+Two points are left open by the specification and the tests do not decide
+them. Section 12.3 presents a result whose tag is not outstanding, while
+section 12.4 drops a result for which no request is owed, so a stray
+result after a core-domain reset (section 12.5) can go either way, and no
+test presents one. Section 12.4 does not say whether the request ready of
+a core in split mode is low while its halt request is high, so the ready
+check applies in lock mode only.
+
 5. Coverage
 ===========
 

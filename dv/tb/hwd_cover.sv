@@ -209,6 +209,64 @@ module hwd_cover_windows #(
 endmodule
 
 // ----------------------------------------------------------------------------
+// Coprocessor port events, from the ports alone
+// ----------------------------------------------------------------------------
+module hwd_cover_cop (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_c0_rst_n,
+    input logic i_c0_halt_req,
+    input logic i_c0_valid,
+    input logic i_c0_ready,
+    input logic i_c0_rvalid,
+    input logic i_c0_rready,
+    input logic i_s0_valid,
+    input logic i_s0_ready,
+    input logic i_s0_rvalid,
+    input logic i_s0_rready,
+    input logic i_s1_valid,
+    input logic i_s1_ready,
+    input logic i_nmi
+);
+
+  // Requests of core 0 from handshake to result handshake
+  logic [3:0] owed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_c0_rst_n) begin
+      owed <= '0;
+    end else begin
+      owed <= owed + 4'(i_c0_valid && i_c0_ready) - 4'(i_c0_rvalid && i_c0_rready);
+    end
+  end
+
+  c_cop_owed_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) owed == 4'd8);
+
+  c_cop_request_at_halt :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_c0_valid && !i_c0_ready && i_c0_halt_req);
+
+  c_cop_port_backpressure :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_s0_valid && !i_s0_ready);
+
+  c_cop_result_backpressure :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_s0_rvalid && !i_s0_rready);
+
+  c_cop_core_result_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_c0_rvalid && !i_c0_rready);
+
+  c_cop_result_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_s0_rvalid && i_s0_rready && !i_c0_rst_n);
+
+  c_cop_split_port1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_s1_valid && i_s1_ready);
+
+  c_cop_presented_at_nmi :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_s0_valid && i_nmi);
+
+endmodule
+
+// ----------------------------------------------------------------------------
 // Binds
 // ----------------------------------------------------------------------------
 bind hwd_dcls hwd_cover u_cover (
@@ -241,3 +299,23 @@ bind hwd_cbuf_read hwd_cover_windows #(
     .i_head (win_head_r),
     .i_tail (win_tail_r)
 );
+
+`ifdef HWD_TB_COP
+bind hwd_dcls hwd_cover_cop u_cover_cop (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_c0_rst_n   (o_c0_rst_n),
+    .i_c0_halt_req(o_c0_halt_req),
+    .i_c0_valid   (i_c0_cop_valid),
+    .i_c0_ready   (o_c0_cop_ready),
+    .i_c0_rvalid  (o_c0_cop_rvalid),
+    .i_c0_rready  (i_c0_cop_rready),
+    .i_s0_valid   (o_s0_cop_valid),
+    .i_s0_ready   (i_s0_cop_ready),
+    .i_s0_rvalid  (i_s0_cop_rvalid),
+    .i_s0_rready  (o_s0_cop_rready),
+    .i_s1_valid   (o_s1_cop_valid),
+    .i_s1_ready   (i_s1_cop_ready),
+    .i_nmi        (o_nmi)
+);
+`endif
