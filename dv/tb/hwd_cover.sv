@@ -220,12 +220,12 @@ module hwd_cover_cop (
     input logic i_c0_ready,
     input logic i_c0_rvalid,
     input logic i_c0_rready,
-    input logic i_s0_valid,
-    input logic i_s0_ready,
-    input logic i_s0_rvalid,
-    input logic i_s0_rready,
-    input logic i_s1_valid,
-    input logic i_s1_ready,
+    input logic i_cp0_valid,
+    input logic i_cp0_ready,
+    input logic i_cp0_rvalid,
+    input logic i_cp0_rready,
+    input logic i_cp1_valid,
+    input logic i_cp1_ready,
     input logic i_nmi
 );
 
@@ -243,26 +243,26 @@ module hwd_cover_cop (
   c_cop_owed_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) owed == 4'd8);
 
+  c_cop_lost_at_reset :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) owed != 4'd0 && !i_c0_rst_n);
+
   c_cop_request_at_halt :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_c0_valid && !i_c0_ready && i_c0_halt_req);
 
-  c_cop_port_backpressure :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_s0_valid && !i_s0_ready);
+  c_cop_request_backpressure :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cp0_valid && !i_cp0_ready);
 
   c_cop_result_backpressure :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_s0_rvalid && !i_s0_rready);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cp0_rvalid && !i_cp0_rready);
 
   c_cop_core_result_wait :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_c0_rvalid && !i_c0_rready);
 
-  c_cop_result_dropped :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_s0_rvalid && i_s0_rready && !i_c0_rst_n);
-
-  c_cop_split_port1 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_s1_valid && i_s1_ready);
+  c_cop_core1_request :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cp1_valid && i_cp1_ready);
 
   c_cop_presented_at_nmi :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_s0_valid && i_nmi);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cp0_valid && i_nmi);
 
 endmodule
 
@@ -310,12 +310,12 @@ bind hwd_dcls hwd_cover_cop u_cover_cop (
     .i_c0_ready   (o_c0_cop_ready),
     .i_c0_rvalid  (o_c0_cop_rvalid),
     .i_c0_rready  (i_c0_cop_rready),
-    .i_s0_valid   (o_s0_cop_valid),
-    .i_s0_ready   (i_s0_cop_ready),
-    .i_s0_rvalid  (i_s0_cop_rvalid),
-    .i_s0_rready  (o_s0_cop_rready),
-    .i_s1_valid   (o_s1_cop_valid),
-    .i_s1_ready   (i_s1_cop_ready),
+    .i_cp0_valid  (o_cp0_valid),
+    .i_cp0_ready  (i_cp0_ready),
+    .i_cp0_rvalid (i_cp0_rvalid),
+    .i_cp0_rready (o_cp0_rready),
+    .i_cp1_valid  (o_cp1_valid),
+    .i_cp1_ready  (i_cp1_ready),
     .i_nmi        (o_nmi)
 );
 `endif

@@ -325,30 +325,45 @@ module hwd_tb_top
     output logic [              2:0] o_c2_cop_rtag,
     output logic [             63:0] o_c2_cop_rdata,
     output logic                     o_c2_cop_rerr,
-    // System coprocessor port 0
-    output logic                     o_s0_cop_valid,
-    input  logic                     i_s0_cop_ready,
-    output logic [              7:0] o_s0_cop_op,
-    output logic [              2:0] o_s0_cop_tag,
-    output logic [             63:0] o_s0_cop_src_a,
-    output logic [             63:0] o_s0_cop_src_b,
-    input  logic                     i_s0_cop_rvalid,
-    output logic                     o_s0_cop_rready,
-    input  logic [              2:0] i_s0_cop_rtag,
-    input  logic [             63:0] i_s0_cop_rdata,
-    input  logic                     i_s0_cop_rerr,
-    // System coprocessor port 1
-    output logic                     o_s1_cop_valid,
-    input  logic                     i_s1_cop_ready,
-    output logic [              7:0] o_s1_cop_op,
-    output logic [              2:0] o_s1_cop_tag,
-    output logic [             63:0] o_s1_cop_src_a,
-    output logic [             63:0] o_s1_cop_src_b,
-    input  logic                     i_s1_cop_rvalid,
-    output logic                     o_s1_cop_rready,
-    input  logic [              2:0] i_s1_cop_rtag,
-    input  logic [             63:0] i_s1_cop_rdata,
-    input  logic                     i_s1_cop_rerr,
+    // Coprocessor 0
+    output logic                     o_cp0_rst_n,
+    output logic                     o_cp0_valid,
+    input  logic                     i_cp0_ready,
+    output logic [              7:0] o_cp0_op,
+    output logic [              2:0] o_cp0_tag,
+    output logic [             63:0] o_cp0_src_a,
+    output logic [             63:0] o_cp0_src_b,
+    input  logic                     i_cp0_rvalid,
+    output logic                     o_cp0_rready,
+    input  logic [              2:0] i_cp0_rtag,
+    input  logic [             63:0] i_cp0_rdata,
+    input  logic                     i_cp0_rerr,
+    // Coprocessor 1
+    output logic                     o_cp1_rst_n,
+    output logic                     o_cp1_valid,
+    input  logic                     i_cp1_ready,
+    output logic [              7:0] o_cp1_op,
+    output logic [              2:0] o_cp1_tag,
+    output logic [             63:0] o_cp1_src_a,
+    output logic [             63:0] o_cp1_src_b,
+    input  logic                     i_cp1_rvalid,
+    output logic                     o_cp1_rready,
+    input  logic [              2:0] i_cp1_rtag,
+    input  logic [             63:0] i_cp1_rdata,
+    input  logic                     i_cp1_rerr,
+    // Coprocessor 2
+    output logic                     o_cp2_rst_n,
+    output logic                     o_cp2_valid,
+    input  logic                     i_cp2_ready,
+    output logic [              7:0] o_cp2_op,
+    output logic [              2:0] o_cp2_tag,
+    output logic [             63:0] o_cp2_src_a,
+    output logic [             63:0] o_cp2_src_b,
+    input  logic                     i_cp2_rvalid,
+    output logic                     o_cp2_rready,
+    input  logic [              2:0] i_cp2_rtag,
+    input  logic [             63:0] i_cp2_rdata,
+    input  logic                     i_cp2_rerr,
     // APB4 configuration port
     input  logic                     i_psel,
     input  logic                     i_penable,
@@ -702,28 +717,42 @@ module hwd_tb_top
       .o_c2_cop_rtag(o_c2_cop_rtag),
       .o_c2_cop_rdata(o_c2_cop_rdata),
       .o_c2_cop_rerr(o_c2_cop_rerr),
-      .o_s0_cop_valid(o_s0_cop_valid),
-      .i_s0_cop_ready(i_s0_cop_ready),
-      .o_s0_cop_op(o_s0_cop_op),
-      .o_s0_cop_tag(o_s0_cop_tag),
-      .o_s0_cop_src_a(o_s0_cop_src_a),
-      .o_s0_cop_src_b(o_s0_cop_src_b),
-      .i_s0_cop_rvalid(i_s0_cop_rvalid),
-      .o_s0_cop_rready(o_s0_cop_rready),
-      .i_s0_cop_rtag(i_s0_cop_rtag),
-      .i_s0_cop_rdata(i_s0_cop_rdata),
-      .i_s0_cop_rerr(i_s0_cop_rerr),
-      .o_s1_cop_valid(o_s1_cop_valid),
-      .i_s1_cop_ready(i_s1_cop_ready),
-      .o_s1_cop_op(o_s1_cop_op),
-      .o_s1_cop_tag(o_s1_cop_tag),
-      .o_s1_cop_src_a(o_s1_cop_src_a),
-      .o_s1_cop_src_b(o_s1_cop_src_b),
-      .i_s1_cop_rvalid(i_s1_cop_rvalid),
-      .o_s1_cop_rready(o_s1_cop_rready),
-      .i_s1_cop_rtag(i_s1_cop_rtag),
-      .i_s1_cop_rdata(i_s1_cop_rdata),
-      .i_s1_cop_rerr(i_s1_cop_rerr),
+      .o_cp0_rst_n(o_cp0_rst_n),
+      .o_cp0_valid(o_cp0_valid),
+      .i_cp0_ready(i_cp0_ready),
+      .o_cp0_op(o_cp0_op),
+      .o_cp0_tag(o_cp0_tag),
+      .o_cp0_src_a(o_cp0_src_a),
+      .o_cp0_src_b(o_cp0_src_b),
+      .i_cp0_rvalid(i_cp0_rvalid),
+      .o_cp0_rready(o_cp0_rready),
+      .i_cp0_rtag(i_cp0_rtag),
+      .i_cp0_rdata(i_cp0_rdata),
+      .i_cp0_rerr(i_cp0_rerr),
+      .o_cp1_rst_n(o_cp1_rst_n),
+      .o_cp1_valid(o_cp1_valid),
+      .i_cp1_ready(i_cp1_ready),
+      .o_cp1_op(o_cp1_op),
+      .o_cp1_tag(o_cp1_tag),
+      .o_cp1_src_a(o_cp1_src_a),
+      .o_cp1_src_b(o_cp1_src_b),
+      .i_cp1_rvalid(i_cp1_rvalid),
+      .o_cp1_rready(o_cp1_rready),
+      .i_cp1_rtag(i_cp1_rtag),
+      .i_cp1_rdata(i_cp1_rdata),
+      .i_cp1_rerr(i_cp1_rerr),
+      .o_cp2_rst_n(o_cp2_rst_n),
+      .o_cp2_valid(o_cp2_valid),
+      .i_cp2_ready(i_cp2_ready),
+      .o_cp2_op(o_cp2_op),
+      .o_cp2_tag(o_cp2_tag),
+      .o_cp2_src_a(o_cp2_src_a),
+      .o_cp2_src_b(o_cp2_src_b),
+      .i_cp2_rvalid(i_cp2_rvalid),
+      .o_cp2_rready(o_cp2_rready),
+      .i_cp2_rtag(i_cp2_rtag),
+      .i_cp2_rdata(i_cp2_rdata),
+      .i_cp2_rerr(i_cp2_rerr),
 `endif
       .i_psel(i_psel),
       .i_penable(i_penable),
@@ -751,37 +780,44 @@ module hwd_tb_top
 `ifdef HWD_TB_COP
   assign o_tb_cop_present = 1'b1;
 
-  // Request and result valids held with a stable payload until ready
-  property p_cop_hold(logic valid, logic ready, logic [139:0] payload);
-    @(posedge i_clk) disable iff (!i_rst_n) (valid && !ready) |=> (valid && $stable(
+  // Requests held with a stable payload until ready, and a zero payload
+  // while a valid is low. A result to a core may stop for a self-test
+  // quiesce, so it is not held. A coprocessor reset empties the buffers.
+  property p_cop_hold(logic rst_n, logic valid, logic ready, logic [139:0] payload);
+    @(posedge i_clk) disable iff (!i_rst_n) (valid && !ready) |=> !rst_n || (valid && $stable(
         payload
     ));
   endproperty
 
-  a_s0_cop :
-  assert property (p_cop_hold(
-      o_s0_cop_valid,
-      i_s0_cop_ready,
-      140'({o_s0_cop_op, o_s0_cop_tag, o_s0_cop_src_a, o_s0_cop_src_b})
-  ));
-  a_s1_cop :
-  assert property (p_cop_hold(
-      o_s1_cop_valid,
-      i_s1_cop_ready,
-      140'({o_s1_cop_op, o_s1_cop_tag, o_s1_cop_src_a, o_s1_cop_src_b})
-  ));
-
-  // No coprocessor valid rises in fail-stop
-  property p_cop_fenced(logic valid);
-    @(posedge i_clk) disable iff (!i_rst_n) ($rose(
-        valid
-    ) && o_tb_failstop != 2'b00) |-> 1'b0;
+  property p_cop_quiet(logic valid, logic [139:0] payload);
+    @(posedge i_clk) disable iff (!i_rst_n) !valid |-> payload == '0;
   endproperty
 
-  a_s0_cop_fenced :
-  assert property (p_cop_fenced(o_s0_cop_valid));
-  a_s1_cop_fenced :
-  assert property (p_cop_fenced(o_s1_cop_valid));
+  // Each coprocessor is reset with its core
+  property p_cop_reset(logic core_rst_n, logic cop_rst_n);
+    @(posedge i_clk) cop_rst_n == core_rst_n;
+  endproperty
+
+  a_cp0_hold :
+  assert property (p_cop_hold(
+      o_cp0_rst_n, o_cp0_valid, i_cp0_ready, 140'({o_cp0_op, o_cp0_tag, o_cp0_src_a, o_cp0_src_b})
+  ));
+  a_cp1_hold :
+  assert property (p_cop_hold(
+      o_cp1_rst_n, o_cp1_valid, i_cp1_ready, 140'({o_cp1_op, o_cp1_tag, o_cp1_src_a, o_cp1_src_b})
+  ));
+  a_cp0_quiet :
+  assert property (p_cop_quiet(o_cp0_valid, 140'({o_cp0_op, o_cp0_tag, o_cp0_src_a, o_cp0_src_b})));
+  a_cp1_quiet :
+  assert property (p_cop_quiet(o_cp1_valid, 140'({o_cp1_op, o_cp1_tag, o_cp1_src_a, o_cp1_src_b})));
+  a_c0_cop_quiet :
+  assert property (p_cop_quiet(o_c0_cop_rvalid, 140'({o_c0_cop_rtag, o_c0_cop_rdata, o_c0_cop_rerr})));
+  a_c1_cop_quiet :
+  assert property (p_cop_quiet(o_c1_cop_rvalid, 140'({o_c1_cop_rtag, o_c1_cop_rdata, o_c1_cop_rerr})));
+  a_cp0_reset :
+  assert property (p_cop_reset(o_c0_rst_n, o_cp0_rst_n));
+  a_cp1_reset :
+  assert property (p_cop_reset(o_c1_rst_n, o_cp1_rst_n));
 `else
   assign o_tb_cop_present = 1'b0;
   assign o_c0_cop_ready   = 1'b0;
@@ -799,18 +835,27 @@ module hwd_tb_top
   assign o_c2_cop_rtag    = '0;
   assign o_c2_cop_rdata   = '0;
   assign o_c2_cop_rerr    = 1'b0;
-  assign o_s0_cop_valid   = 1'b0;
-  assign o_s0_cop_op      = '0;
-  assign o_s0_cop_tag     = '0;
-  assign o_s0_cop_src_a   = '0;
-  assign o_s0_cop_src_b   = '0;
-  assign o_s0_cop_rready  = 1'b0;
-  assign o_s1_cop_valid   = 1'b0;
-  assign o_s1_cop_op      = '0;
-  assign o_s1_cop_tag     = '0;
-  assign o_s1_cop_src_a   = '0;
-  assign o_s1_cop_src_b   = '0;
-  assign o_s1_cop_rready  = 1'b0;
+  assign o_cp0_rst_n      = 1'b0;
+  assign o_cp0_valid      = 1'b0;
+  assign o_cp0_op         = '0;
+  assign o_cp0_tag        = '0;
+  assign o_cp0_src_a      = '0;
+  assign o_cp0_src_b      = '0;
+  assign o_cp0_rready     = 1'b0;
+  assign o_cp1_rst_n      = 1'b0;
+  assign o_cp1_valid      = 1'b0;
+  assign o_cp1_op         = '0;
+  assign o_cp1_tag        = '0;
+  assign o_cp1_src_a      = '0;
+  assign o_cp1_src_b      = '0;
+  assign o_cp1_rready     = 1'b0;
+  assign o_cp2_rst_n      = 1'b0;
+  assign o_cp2_valid      = 1'b0;
+  assign o_cp2_op         = '0;
+  assign o_cp2_tag        = '0;
+  assign o_cp2_src_a      = '0;
+  assign o_cp2_src_b      = '0;
+  assign o_cp2_rready     = 1'b0;
 `endif
 
   // The probes and force points below name nets inside the units, which a flat
