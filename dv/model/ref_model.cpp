@@ -781,125 +781,73 @@ void CopChecker::error(uint64_t cycle, const std::string &text) {
 }
 
 void CopChecker::reset() {
-  entries_.clear();
-  for (auto &q : split_) q.clear();
-  for (auto &o : owed_) o.clear();
-  for (auto &q : port_order_) q.clear();
+  for (int core = 0; core < 3; ++core) core_reset(core);
 }
 
-// Two cores agree when their values are equal. With three cores the value
-// forwarded is the bitwise majority, and it may leave while at most one core
-// differs from it.
-bool CopChecker::agreed(const Entry &entry, CopRequest &forwarded) const {
-  if (cores_ == 2) {
-    forwarded = entry.value[0];
-    return entry.seen == 3 && entry.value[0] == entry.value[1];
-  }
-  std::vector<int> present;
-  for (int c = 0; c < 3; ++c)
-    if (entry.seen >> c & 1) present.push_back(c);
-  if (present.size() < 2) return false;
-  if (present.size() == 2) {
-    forwarded = entry.value[size_t(present[0])];
-    return entry.value[size_t(present[0])] == entry.value[size_t(present[1])];
-  }
-  const CopRequest &a = entry.value[0], &b = entry.value[1], &c = entry.value[2];
-  auto m = [](uint64_t p, uint64_t q, uint64_t r) { return (p & q) | (p & r) | (q & r); };
-  forwarded.op    = uint8_t(m(a.op, b.op, c.op));
-  forwarded.tag   = uint8_t(m(a.tag, b.tag, c.tag));
-  forwarded.src_a = m(a.src_a, b.src_a, c.src_a);
-  forwarded.src_b = m(a.src_b, b.src_b, c.src_b);
-  int differ = (a != forwarded) + (b != forwarded) + (c != forwarded);
-  return differ <= 1;
+void CopChecker::core_reset(int core) {
+  lost_ += to_cop_[size_t(core)].size() + to_core_[size_t(core)].size();
+  to_cop_[size_t(core)].clear();
+  to_core_[size_t(core)].clear();
+  owed_[size_t(core)].clear();
 }
 
-void CopChecker::core_request(int core, const CopRequest &request, uint64_t cycle, bool split) {
-  if (split) {
-    if (core < 2) split_[size_t(core)].push_back(request);
+void CopChecker::core_request(int core, const CopRequest &request, uint64_t cycle) {
+  to_cop_[size_t(core)].push_back({request, cycle});
+}
+
+void CopChecker::cop_request(int core, const CopRequest &request, uint64_t cycle) {
+  auto &queue = to_cop_[size_t(core)];
+  std::string who = "coprocessor " + std::to_string(core);
+  if (queue.empty()) {
+    error(cycle, who + " took " + to_string(request) + ", which core " + std::to_string(core) + " never made");
     return;
   }
-  // Core 1 makes core 0's request S cycles later, three cores in the same cycle.
-  uint64_t origin = core == 1 && cores_ == 2 ? cycle - uint64_t(skew_) : cycle;
-  for (auto it = entries_.rbegin(); it != entries_.rend() && it->cycle >= origin; ++it)
-    if (it->cycle == origin) {
-      it->value[size_t(core)] = request;
-      it->seen |= uint8_t(1u << core);
-      return;
-    }
-  Entry e;
-  e.cycle              = origin;
-  e.value[size_t(core)] = request;
-  e.seen               = uint8_t(1u << core);
-  entries_.push_back(e);
+  const auto &next = queue.front();
+  if (next.value != request)
+    error(cycle, who + " took " + to_string(request) + ", core " + std::to_string(core) + " made " +
+                     to_string(next.value) + " next");
+  else if (cycle <= next.cycle)
+    error(cycle, who + " took " + to_string(request) + " in the cycle of its handshake with the core");
+  queue.pop_front();
+  requests_++;
 }
 
-void CopChecker::admission(uint64_t cycle, bool admitted) {
-  if (admit_.size() <= cycle) admit_.resize(cycle + 1, false);
-  admit_[cycle] = admitted;
+void CopChecker::cop_result(int core, const CopResult &result, uint64_t cycle) {
+  to_core_[size_t(core)].push_back({result, cycle});
 }
 
-void CopChecker::system_request(int port, const CopRequest &request, uint64_t cycle, bool split) {
-  if (split) {
-    auto &q = split_[size_t(port)];
-    if (q.empty()) {
-      error(cycle, "system coprocessor port " + std::to_string(port) + " sent " + to_string(request) +
-                       ", which core " + std::to_string(port) + " never made");
-    } else if (q.front() != request) {
-      error(cycle, "system coprocessor port " + std::to_string(port) + " sent " + to_string(request) +
-                       ", core " + std::to_string(port) + " made " + to_string(q.front()) + " next");
-      q.pop_front();
-    } else {
-      q.pop_front();
-      sent_++;
-    }
+void CopChecker::core_result(int core, const CopResult &result, uint64_t cycle) {
+  std::string who   = "core " + std::to_string(core);
+  auto       &queue = to_core_[size_t(core)];
+  if (queue.empty()) {
+    error(cycle, who + " got " + to_string(result) + ", which its coprocessor never returned");
+  } else {
+    const auto &next = queue.front();
+    if (next.value != result)
+      error(cycle, who + " got " + to_string(result) + ", its coprocessor returned " + to_string(next.value) +
+                       " next");
+    else if (cycle <= next.cycle)
+      error(cycle, who + " got " + to_string(result) + " in the cycle in which its coprocessor returned it");
+    queue.pop_front();
+  }
+
+  auto &owed = owed_[size_t(core)];
+  auto  it   = owed.find(result.tag);
+  if (it == owed.end()) {
+    error(cycle, who + " got a coprocessor result for tag " + std::to_string(result.tag) +
+                     ", which it has not outstanding");
     return;
   }
-  if (port != 0) {
-    error(cycle, "system coprocessor port 1 sent " + to_string(request) + " in lock mode");
-    return;
+  CopResult want = cop_function(it->second);
+  if (result != want) {
+    wrong_++;
+    if (!expect_wrong_)
+      error(cycle, who + " got " + to_string(result) + " for " + to_string(it->second) + ", expected " +
+                       to_string(want));
   }
-
-  // The first request not yet sent whose forwarded value matches. Every one
-  // skipped on the way must have been refused or dropped.
-  uint64_t lag = uint64_t(cores_ == 2 ? skew_ : 0) + 3;
-  for (size_t k = 0; k < entries_.size(); ++k) {
-    Entry &e = entries_[k];
-    if (e.sent) continue;
-    CopRequest forwarded;
-    bool       same = agreed(e, forwarded);
-    if (same && forwarded == request && e.cycle + lag <= cycle) {
-      if (!admitted(e.cycle + lag))
-        error(cycle, "coprocessor request " + to_string(request) + " of cycle " + std::to_string(e.cycle) +
-                         " left, but the fence did not admit it in cycle " + std::to_string(e.cycle + lag));
-      for (size_t j = 0; j < k; ++j) {
-        Entry &skipped = entries_[j];
-        if (skipped.sent) continue;
-        CopRequest other;
-        if (agreed(skipped, other) && admitted(skipped.cycle + lag) && !skipped.dropped)
-          error(cycle, "coprocessor request " + to_string(other) + " of cycle " + std::to_string(skipped.cycle) +
-                           " was admitted and never left, a later one did");
-        skipped.sent = true;
-      }
-      e.sent = true;
-      sent_++;
-      while (!entries_.empty() && entries_.front().sent) entries_.pop_front();
-      return;
-    }
-  }
-  error(cycle, "system coprocessor port 0 sent " + to_string(request) +
-                   ", which the cores did not make identically at least " + std::to_string(lag) +
-                   " cycles before, or which already left");
+  owed.erase(it);
+  results_++;
 }
-
-void CopChecker::discard() {
-  for (auto &e : entries_)
-    if (!e.sent && !e.dropped) {
-      e.dropped = true;
-      dropped_count_++;
-    }
-}
-
-void CopChecker::failstop() { discard(); }
 
 void CopChecker::core_issue(int core, const CopRequest &request, uint64_t cycle) {
   auto &owed = owed_[size_t(core)];
@@ -909,57 +857,19 @@ void CopChecker::core_issue(int core, const CopRequest &request, uint64_t cycle)
   owed[request.tag] = request;
 }
 
-void CopChecker::core_result(int core, const CopResult &result, uint64_t cycle, bool split) {
-  auto &owed = owed_[size_t(core)];
-  auto  it   = owed.find(result.tag);
-  if (it == owed.end()) {
-    error(cycle, "core " + std::to_string(core) + " got a coprocessor result for tag " + std::to_string(result.tag) +
-                     ", which it has not outstanding");
-    return;
-  }
-  CopResult want = cop_function(it->second);
-  if (result != want)
-    error(cycle, "core " + std::to_string(core) + " got " + to_string(result) + " for " + to_string(it->second) +
-                     ", expected " + to_string(want));
-  owed.erase(it);
-  results_++;
-
-  // Core 0, and core 1 in split mode, get results in the order in which
-  // their port returned them.
-  if (core != 0 && !(split && core == 1)) return;
-  auto &order = port_order_[size_t(core)];
-  if (order.empty()) {
-    error(cycle, "core " + std::to_string(core) + " got " + to_string(result) +
-                     ", which its system coprocessor port never returned");
-    return;
-  }
-  if (order.front() != result)
-    error(cycle, "core " + std::to_string(core) + " got " + to_string(result) + ", its port returned " +
-                     to_string(order.front()) + " first");
-  order.pop_front();
-}
-
-void CopChecker::port_result(int port, const CopResult &result, bool split) {
-  if (!split && port != 0) return;
-  port_order_[size_t(port)].push_back(result);
-}
-
 void CopChecker::final_check(uint64_t cycle) {
-  uint64_t lag = uint64_t(cores_ == 2 ? skew_ : 0) + 3;
-  for (auto &e : entries_) {
-    CopRequest forwarded;
-    if (!e.sent && !e.dropped && agreed(e, forwarded) && admitted(e.cycle + lag))
-      error(cycle, "coprocessor request " + to_string(forwarded) + " of cycle " + std::to_string(e.cycle) +
-                       " was admitted and never left");
-  }
-  for (int port = 0; port < 2; ++port)
-    if (!split_[size_t(port)].empty())
-      error(cycle, std::to_string(split_[size_t(port)].size()) + " split-mode coprocessor requests of core " +
-                       std::to_string(port) + " never left");
-  for (int core = 0; core < cores_; ++core)
+  for (int core = 0; core < 3; ++core) {
+    std::string who = std::to_string(core);
+    if (!to_cop_[size_t(core)].empty())
+      error(cycle, std::to_string(to_cop_[size_t(core)].size()) + " requests of core " + who +
+                       " never reached coprocessor " + who);
+    if (!to_core_[size_t(core)].empty())
+      error(cycle, std::to_string(to_core_[size_t(core)].size()) + " results of coprocessor " + who +
+                       " never reached core " + who);
     if (!owed_[size_t(core)].empty())
-      error(cycle, "core " + std::to_string(core) + " still owed " + std::to_string(owed_[size_t(core)].size()) +
+      error(cycle, "core " + who + " still owed " + std::to_string(owed_[size_t(core)].size()) +
                        " coprocessor results at the end");
+  }
 }
 
 }  // namespace hwd

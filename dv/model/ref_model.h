@@ -367,65 +367,49 @@ class FaultPolicyModel {
 };
 
 // ----------------------------------------------------------------------------
-// Coprocessor checker: what may leave on the coprocessor ports, and what the
-// cores get back
+// Coprocessor checker: each core's requests reach its own coprocessor and
+// the coprocessor's results reach the core, unchanged and in order
 // ----------------------------------------------------------------------------
 class CopChecker {
  public:
-  void configure(int cores, int skew) {
-    cores_ = cores;
-    skew_  = skew;
-  }
-  // Block reset: every request and result forgotten
+  // Block reset, and the reset of core N with its coprocessor: everything
+  // in flight is lost
   void reset();
+  void core_reset(int core);
 
-  // Handshake of a request with core N, the value it drove
-  void core_request(int core, const CopRequest &request, uint64_t cycle, bool split);
-  // Both fence copies admitted in this cycle
-  void admission(uint64_t cycle, bool admitted);
-  void system_request(int port, const CopRequest &request, uint64_t cycle, bool split);
-  // Recovery start and fail-stop: requests not yet sent may be dropped
-  void discard();
-  void failstop();
-
-  // Result side: the request the core model made, a result given to it, and
-  // its reset
+  // Handshakes on both sides of the block, with the values on the ports
+  void core_request(int core, const CopRequest &request, uint64_t cycle);
+  void cop_request(int core, const CopRequest &request, uint64_t cycle);
+  void cop_result(int core, const CopResult &result, uint64_t cycle);
+  void core_result(int core, const CopResult &result, uint64_t cycle);
+  // The request that the core model made, which its result must answer
   void core_issue(int core, const CopRequest &request, uint64_t cycle);
-  void core_result(int core, const CopResult &result, uint64_t cycle, bool split);
-  void core_reset(int core) { owed_[size_t(core)].clear(); }
-  // A result taken from a system port, and the reset of core 0 that drops
-  // results in lock mode
-  void port_result(int port, const CopResult &result, bool split);
-  void drop_results(int port) { port_order_[size_t(port)].clear(); }
+  // A test that corrupts a coprocessor's result counts wrong results
+  // instead of failing on them
+  void expect_wrong_results(bool expect) { expect_wrong_ = expect; }
 
-  // Every request that both cores made and that was admitted left once, and
-  // every split request left on its own port
+  // Every request that a core made reached its coprocessor and every
+  // result came back to it
   void final_check(uint64_t cycle);
-  uint64_t sent() const { return sent_; }
+  uint64_t requests() const { return requests_; }
   uint64_t results() const { return results_; }
-  uint64_t dropped() const { return dropped_count_; }
+  uint64_t lost() const { return lost_; }
+  uint64_t wrong() const { return wrong_; }
   const std::vector<std::string> &errors() const { return errors_; }
 
  private:
-  struct Entry {
-    uint64_t   cycle = 0;
-    std::array<CopRequest, 3> value;
-    uint8_t    seen = 0;
-    bool       sent = false;
-    bool       dropped = false;
+  template <typename T>
+  struct Timed {
+    T        value;
+    uint64_t cycle;
   };
-  bool agreed(const Entry &entry, CopRequest &forwarded) const;
-  bool admitted(uint64_t cycle) const { return cycle < admit_.size() && admit_[cycle]; }
   void error(uint64_t cycle, const std::string &text);
 
-  int cores_ = 2;
-  int skew_  = 0;
-  std::deque<Entry> entries_;
-  std::vector<bool> admit_;
-  std::array<std::deque<CopRequest>, 2> split_;
+  std::array<std::deque<Timed<CopRequest>>, 3> to_cop_;
+  std::array<std::deque<Timed<CopResult>>, 3> to_core_;
   std::array<std::map<uint8_t, CopRequest>, 3> owed_;
-  std::array<std::deque<CopResult>, 2> port_order_;
-  uint64_t sent_ = 0, results_ = 0, dropped_count_ = 0;
+  bool     expect_wrong_ = false;
+  uint64_t requests_ = 0, results_ = 0, lost_ = 0, wrong_ = 0;
   std::vector<std::string> errors_;
 };
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// cop_model.cpp  Coprocessor behind a system port
+// cop_model.cpp  Coprocessor of one core
 // ============================================================================
 
 #include "cop_model.h"
@@ -33,9 +33,12 @@ void CopModel::error(const std::string &text) {
 void CopModel::reset() {
   pending_.clear();
   stray_.clear();
-  out_   = CopPortRsp();
-  held_  = false;
-  last_  = CopPortReq();
+  out_    = CopPortRsp();
+  held_   = false;
+  last_   = CopPortReq();
+  silent_ = false;
+  cycle_  = 0;
+  random_ = Random(config_.seed * 0x636f70 + 1);
 }
 
 void CopModel::step(const CopPortReq &req) {
@@ -78,6 +81,9 @@ void CopModel::step(const CopPortReq &req) {
   out_.rvalid = true;
   out_.result = pending_[pick].result;
   pending_.erase(pending_.begin() + long(pick));
+  if (corrupt_ >= 64) out_.result.err = !out_.result.err;
+  else if (corrupt_ >= 0) out_.result.data ^= 1ull << corrupt_;
+  corrupt_ = -1;
 }
 
 }  // namespace hwd

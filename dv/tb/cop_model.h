@@ -1,5 +1,5 @@
 // ============================================================================
-// cop_model.h  Coprocessor behind a system port
+// cop_model.h  Coprocessor of one core
 // ============================================================================
 
 #pragma once
@@ -52,13 +52,20 @@ class CopModel {
 
   const CopPortRsp &out() const { return out_; }
   void step(const CopPortReq &req);
-  // Core-domain reset, every owed result forgotten
+  // Reset with its core: every owed result is forgotten, and the seeded
+  // choices start again, so two coprocessors reset S cycles apart behave
+  // S cycles apart
   void reset();
   bool idle() const { return pending_.empty() && !out_.rvalid; }
-  // A silent coprocessor takes requests and never answers
+  // A silent coprocessor takes requests and answers none until its next
+  // reset
   void set_silent(bool silent) { silent_ = silent; }
   // Results presented beyond those owed, from the next cycle on
   void inject_result(const CopResult &result) { stray_.push_back(result); }
+  // The next result presented has this bit of its data inverted, 64 for
+  // the error flag
+  void corrupt_next_result(int bit) { corrupt_ = bit; }
+  bool corrupt_pending() const { return corrupt_ >= 0; }
 
   const std::vector<CopRecord> &record() const { return record_; }
   const std::vector<CopResult> &returned() const { return returned_; }
@@ -78,6 +85,7 @@ class CopModel {
   CopPortRsp  out_;
   uint64_t    cycle_ = 0;
   bool        silent_ = false;
+  int         corrupt_ = -1;
   bool        held_ = false;
   CopPortReq  last_;
   std::deque<Pending>   pending_;

@@ -64,7 +64,6 @@ Harness::Harness(const Options &opts, const ProgramConfig &prog, const Subordina
   CopConfig cop;
   cop.seed = system.seed;
   configure_cop(cop);
-  cop_check_.configure(core_count_, opts.skew);
   rst_asserted_     = true;
   ref_rst_asserted_ = true;
   set_ref_period(opts.ref_period);
@@ -201,12 +200,12 @@ bool Harness::run_until(const std::function<bool()> &done, uint64_t limit, const
   top_->i_##port##_cop_src_b  = (o).cop.src_b;     \
   top_->i_##port##_cop_rready = (o).cop_rready;
 
-#define DRIVE_SYSTEM_COP(port, r)                  \
-  top_->i_##port##_cop_ready  = (r).ready;         \
-  top_->i_##port##_cop_rvalid = (r).rvalid;        \
-  top_->i_##port##_cop_rtag   = (r).result.tag;    \
-  top_->i_##port##_cop_rdata  = (r).result.data;   \
-  top_->i_##port##_cop_rerr   = (r).result.err;
+#define DRIVE_COPROCESSOR(port, r)                 \
+  top_->i_##port##_ready  = (r).ready;             \
+  top_->i_##port##_rvalid = (r).rvalid;            \
+  top_->i_##port##_rtag   = (r).result.tag;        \
+  top_->i_##port##_rdata  = (r).result.data;       \
+  top_->i_##port##_rerr   = (r).result.err;
 
 #define SAMPLE_COP(port, in)                       \
   (in).cop_ready       = top_->o_##port##_cop_ready;  \
@@ -215,13 +214,14 @@ bool Harness::run_until(const std::function<bool()> &done, uint64_t limit, const
   (in).cop_result.data = top_->o_##port##_cop_rdata;  \
   (in).cop_result.err  = top_->o_##port##_cop_rerr;
 
-#define SAMPLE_SYSTEM_COP(port, r)                 \
-  (r).valid     = top_->o_##port##_cop_valid;      \
-  (r).req.op    = top_->o_##port##_cop_op;         \
-  (r).req.tag   = top_->o_##port##_cop_tag;        \
-  (r).req.src_a = top_->o_##port##_cop_src_a;      \
-  (r).req.src_b = top_->o_##port##_cop_src_b;      \
-  (r).rready    = top_->o_##port##_cop_rready;
+#define SAMPLE_COPROCESSOR(port, r, rst_n)         \
+  (r).valid     = top_->o_##port##_valid;          \
+  (r).req.op    = top_->o_##port##_op;             \
+  (r).req.tag   = top_->o_##port##_tag;            \
+  (r).req.src_a = top_->o_##port##_src_a;          \
+  (r).req.src_b = top_->o_##port##_src_b;          \
+  (r).rready    = top_->o_##port##_rready;         \
+  (rst_n)       = top_->o_##port##_rst_n;
 
 #define SAMPLE_CORE(port, in)                      \
   (in).aw_ready   = top_->o_##port##_awready;      \
@@ -327,8 +327,15 @@ void Harness::drive() {
   }
   DRIVE_SYSTEM(s0, system_[0]->out())
   DRIVE_SYSTEM(s1, system_[1]->out())
-  DRIVE_SYSTEM_COP(s0, cop_[0]->out())
-  DRIVE_SYSTEM_COP(s1, cop_[1]->out())
+  for (int c = 0; c < 3; ++c) {
+    cop_driven_[size_t(c)] = cop_[size_t(c)]->out();
+    if (cop_hook_ && c < core_count_) cop_hook_(c, cop_driven_[size_t(c)]);
+  }
+  DRIVE_COPROCESSOR(cp0, cop_driven_[0])
+  DRIVE_COPROCESSOR(cp1, cop_driven_[1])
+  if (core_count_ == 3) {
+    DRIVE_COPROCESSOR(cp2, cop_driven_[2])
+  }
 
   // APB
   top_->i_psel    = apb_phase_ != ApbPhase::IDLE;
@@ -498,8 +505,9 @@ void Harness::sample_and_step() {
   std::array<AxiReq, 2> sys;
   SAMPLE_SYSTEM(s0, sys[0])
   SAMPLE_SYSTEM(s1, sys[1])
-  SAMPLE_SYSTEM_COP(s0, sys_cop_[0])
-  SAMPLE_SYSTEM_COP(s1, sys_cop_[1])
+  SAMPLE_COPROCESSOR(cp0, cop_port_[0], cop_rst_n_[0])
+  SAMPLE_COPROCESSOR(cp1, cop_port_[1], cop_rst_n_[1])
+  SAMPLE_COPROCESSOR(cp2, cop_port_[2], cop_rst_n_[2])
   bool in_reset = rst_asserted_;
   if (core_count_ == 3 && tb_core_mask && tb_core_hold) {
     svScope scope = svGetScopeFromName("TOP.hwd_tb_top");
@@ -541,12 +549,9 @@ void Harness::sample_and_step() {
   // polled. The first request on port 1 marks split mode.
   if (split_entry_ && !split_) {
     bool halted = cores_[0]->halted() && cores_[1]->halted();
-    if (entry_halted_ && !halted) {
-      split_space_  = space_;
-      split_resumed_ = true;
-    }
+    if (entry_halted_ && !halted) split_space_ = space_;
     entry_halted_ = halted;
-    if (sys[1].aw_valid || sys[1].w_valid || sys[1].ar_valid || sys_cop_[1].valid) {
+    if (sys[1].aw_valid || sys[1].w_valid || sys[1].ar_valid) {
       split_       = true;
       split_entry_ = false;
     }
@@ -583,8 +588,7 @@ void Harness::sample_and_step() {
     if (in_reset) {
       std::string driven = std::string(sys[s].aw_valid ? " AWVALID" : "") + (sys[s].w_valid ? " WVALID" : "") +
                            (sys[s].ar_valid ? " ARVALID" : "") + (sys[s].b_ready ? " BREADY" : "") +
-                           (sys[s].r_ready ? " RREADY" : "") + (sys_cop_[s].valid ? " coprocessor valid" : "") +
-                           (sys_cop_[s].rready ? " coprocessor result ready" : "");
+                           (sys[s].r_ready ? " RREADY" : "");
       if (reset_cycles_ >= 2 && !reset_reported_ && !driven.empty()) {
         fail("system port " + std::to_string(s) + " drives" + driven + " during the block reset");
         reset_reported_ = true;
@@ -776,69 +780,83 @@ void Harness::sample_and_step() {
     for (int c = 0; c < core_count_; ++c) input_hook_(c, core_in_[c]);
   for (int c = 0; c < core_count_; ++c) cores_[c]->step(core_in_[c]);
   for (int s = 0; s < 2; ++s) system_[s]->step(sys[s]);
-  for (int s = 0; s < 2; ++s) cop_[s]->step(in_reset ? CopPortReq() : sys_cop_[s]);
+  for (int c = 0; c < core_count_; ++c) cop_[size_t(c)]->step(cop_rst_n_[size_t(c)] ? cop_port_[size_t(c)] : CopPortReq());
 }
 
 // ----------------------------------------------------------------------------
 // Coprocessor ports
 // ----------------------------------------------------------------------------
 void Harness::configure_cop(const CopConfig &config) {
-  for (int s = 0; s < 2; ++s) {
-    CopConfig port = config;
-    port.seed      = config.seed * 2 + uint64_t(s) + 0x100;
-    cop_[s]        = std::make_unique<CopModel>("coprocessor " + std::to_string(s), port);
-    record_base_[s] = 0;
+  for (int c = 0; c < 3; ++c) {
+    cop_[size_t(c)]       = std::make_unique<CopModel>("coprocessor " + std::to_string(c), config);
+    record_base_[size_t(c)] = 0;
   }
 }
 
 bool Harness::cop_present() const { return top_->o_tb_cop_present; }
 
+void Harness::cop_fail(const std::string &text) {
+  if (cop_reported_) return;
+  fail(text);
+  cop_reported_ = true;
+}
+
 // Requests and results of the cycle, as the ports show them before the
 // clock edge
 void Harness::cop_step(bool in_reset) {
   if (in_reset) {
-    for (int s = 0; s < 2; ++s) {
-      cop_[s]->reset();
-      record_base_[s]   = cop_[s]->record().size();
-      cop_prev_valid_[s] = false;
+    for (int c = 0; c < 3; ++c) {
+      cop_[size_t(c)]->reset();
+      record_base_[size_t(c)] = cop_[size_t(c)]->record().size();
     }
     for (auto &list : cop_issued_) list.clear();
     cop_check_.reset();
     return;
   }
-  bool split = split_ || (split_entry_ && split_resumed_);
-  cop_check_.admission(cycle_, top_->o_tb_admit == 3);
-  if (top_->o_tb_discard) cop_check_.discard();
-  if (failstop()) cop_check_.failstop();
+  // Ports that the design does not have are tied low in the testbench top.
+  if (!cop_present()) return;
+
+  // Core 2 and coprocessor 2 ports of the 2-core build stay at 0.
+  if (core_count_ == 2) {
+    const CopPortReq &p = cop_port_[2];
+    bool driven = top_->o_c2_cop_ready || top_->o_c2_cop_rvalid || top_->o_c2_cop_rtag || top_->o_c2_cop_rdata ||
+                  top_->o_c2_cop_rerr || p.valid || p.rready || p.req != CopRequest() || cop_rst_n_[2];
+    if (driven) cop_fail("a coprocessor output of core 2 is driven in the 2-core build");
+  }
 
   for (int c = 0; c < core_count_; ++c) {
-    const CoreIn  &in     = core_in_[c];
-    const CoreOut &driven = core_driven_[c];
-    const CoreOut &own    = cores_[c]->out();
-    if (!in.rst_n) {
+    const CoreIn     &in     = core_in_[c];
+    const CoreOut    &driven = core_driven_[c];
+    const CoreOut    &own    = cores_[c]->out();
+    const CopPortReq &port   = cop_port_[size_t(c)];
+    const CopPortRsp &rsp    = cop_driven_[size_t(c)];
+    std::string       who    = std::to_string(c);
+
+    // Port rules of every cycle
+    if (cop_rst_n_[size_t(c)] != in.rst_n)
+      cop_fail("o_cp" + who + "_rst_n differs from o_c" + who + "_rst_n");
+    if (in.cop_ready && (!in.rst_n || in.halt_req))
+      cop_fail("core " + who + " got a coprocessor request ready with " +
+               (in.rst_n ? "its halt request high" : "its reset asserted"));
+    if (in.cop_rvalid && !in.rst_n) cop_fail("core " + who + " was presented a coprocessor result in reset");
+    if (!in.cop_rvalid && in.cop_result != CopResult())
+      cop_fail("core " + who + " sees a coprocessor result payload with the valid low");
+    if (!port.valid && port.req != CopRequest())
+      cop_fail("coprocessor " + who + " sees a request payload with the valid low");
+    if (!cop_rst_n_[size_t(c)] && port.valid) cop_fail("coprocessor " + who + " is presented a request in reset");
+
+    if (!in.rst_n || !cop_rst_n_[size_t(c)]) {
       cop_check_.core_reset(c);
-      if (c < 2 && (c == 0 || split)) cop_check_.drop_results(c);
       continue;
     }
-    if (driven.cop_valid && in.cop_ready) cop_check_.core_request(c, driven.cop, cycle_, split);
-    if (own.cop_rready && in.cop_rvalid) cop_check_.core_result(c, in.cop_result, cycle_, split);
+    if (driven.cop_valid && in.cop_ready) cop_check_.core_request(c, driven.cop, cycle_);
+    if (port.valid && rsp.ready) cop_check_.cop_request(c, port.req, cycle_);
+    if (rsp.rvalid && port.rready) cop_check_.cop_result(c, rsp.result, cycle_);
+    if (own.cop_rready && in.cop_rvalid) cop_check_.core_result(c, in.cop_result, cycle_);
     if (own.cop_valid && in.cop_ready) {
       cop_check_.core_issue(c, own.cop, cycle_);
       cop_issued_[size_t(c)].push_back(own.cop);
     }
-  }
-
-  for (int s = 0; s < 2; ++s) {
-    const CopPortReq &req = sys_cop_[s];
-    const CopPortRsp &rsp = cop_[s]->out();
-    if (req.valid && !cop_prev_valid_[s] && failstop()) {
-      cop_failstop_rises_++;
-      fail("system coprocessor port " + std::to_string(s) + " raised a valid in fail-stop");
-    }
-    cop_prev_valid_[s] = req.valid && !rsp.ready;
-    if (req.valid && rsp.ready) cop_check_.system_request(s, req.req, cycle_, split);
-    // In lock mode a result taken while core 0 is in reset is dropped.
-    if (rsp.rvalid && req.rready && (split || core_in_[0].rst_n)) cop_check_.port_result(s, rsp.result, split);
   }
 }
 
@@ -1054,8 +1072,8 @@ void Harness::collect_errors() {
     for (const auto &e : stream_monitor_[c + 2]->errors()) fail(e);
   }
   for (const auto &e : release_.errors()) fail("release: " + e);
-  for (int s = 0; s < 2; ++s)
-    for (const auto &e : cop_[s]->errors()) fail(e);
+  for (int c = 0; c < 3; ++c)
+    for (const auto &e : cop_[size_t(c)]->errors()) fail(e);
   for (const auto &e : cop_check_.errors()) fail("coprocessor: " + e);
   for (const auto &e : lines_.errors()) fail("lines: " + e);
 }
@@ -1115,25 +1133,27 @@ void Harness::finish(const Expected &expected, bool expect_clean) {
   run_until([&] { return release_.unreleased() == 0 && system_[0]->idle() && !top_->o_s0_awvalid &&
                           !top_->o_s0_wvalid; },
             20000, "the release drain");
-  run_until([&] { return cop_[0]->idle() && cop_[1]->idle() && !sys_cop_[0].valid && !sys_cop_[1].valid; },
-            20000, "the coprocessor drain");
+  run_until([&] { return cop_[0]->idle() && cop_[1]->idle() && cop_[2]->idle(); }, 20000, "the coprocessor drain");
   run(200);
   release_.final_check();
   cop_check_.final_check(cycle_);
-  if (expect_clean && !split_) {
-    const auto &record = cop_[0]->record();
-    const auto &issued = cop_issued_[0];
-    size_t      made   = record.size() - std::min(record.size(), record_base_[0]);
-    if (made != issued.size())
-      fail("coprocessor 0 received " + std::to_string(made) + " requests, core 0 made " +
-           std::to_string(issued.size()));
-    for (size_t k = 0; k < std::min(made, issued.size()); ++k)
-      if (record[record_base_[0] + k].request != issued[k]) {
-        fail("coprocessor request " + std::to_string(k) + " was " + to_string(record[record_base_[0] + k].request) +
-             ", core 0 made " + to_string(issued[k]));
-        break;
-      }
-  }
+  // Each coprocessor took exactly the requests of its core.
+  if (expect_clean)
+    for (int c = 0; c < core_count_; ++c) {
+      const auto &record = cop_[size_t(c)]->record();
+      const auto &issued = cop_issued_[size_t(c)];
+      size_t      base   = std::min(record.size(), record_base_[size_t(c)]);
+      size_t      made   = record.size() - base;
+      if (made != issued.size())
+        fail("coprocessor " + std::to_string(c) + " took " + std::to_string(made) + " requests, core " +
+             std::to_string(c) + " made " + std::to_string(issued.size()));
+      for (size_t k = 0; k < std::min(made, issued.size()); ++k)
+        if (record[base + k].request != issued[k]) {
+          fail("coprocessor " + std::to_string(c) + " request " + std::to_string(k) + " was " +
+               to_string(record[base + k].request) + ", core " + std::to_string(c) + " made " + to_string(issued[k]));
+          break;
+        }
+    }
 
   // Data returned to every core load, the TCM read-back included
   size_t missing = 0, wrong = 0;

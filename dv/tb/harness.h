@@ -177,9 +177,8 @@ class Harness {
   bool split() const { return split_; }
   // Arms the split entry: port 1 gets a copy of the memory when the cores resume.
   void expect_split_entry() {
-    split_entry_   = !split_;
-    entry_halted_  = false;
-    split_resumed_ = false;
+    split_entry_  = !split_;
+    entry_halted_ = false;
   }
   // Split mode from a cycle the test knows, with port 1's copy of the memory
   void start_split() {
@@ -237,21 +236,24 @@ class Harness {
   using InputHook = std::function<void(int core, CoreIn &in)>;
   void set_input_hook(const InputHook &hook) { input_hook_ = hook; }
 
-  // Coprocessors behind the system ports, rebuilt with a configuration
-  // before the block reset
+  // Coprocessor of each core, rebuilt with a configuration before the
+  // block reset. Every coprocessor takes the same seed, so that in lock mode
+  // they run in lockstep with their cores.
   void configure_cop(const CopConfig &config);
-  CopModel &cop(int port) { return *cop_[port]; }
+  CopModel &cop(int core) { return *cop_[size_t(core)]; }
   CopChecker &cop_checker() { return cop_check_; }
   // The design has the coprocessor ports
   bool cop_present() const;
   // Requests that core N made since the block reset, as the core model saw
   // their handshakes
   const std::vector<CopRequest> &cop_issued(int core) const { return cop_issued_[size_t(core)]; }
-  size_t cop_record_base(int port) const { return record_base_[size_t(port)]; }
-  // Coprocessor port signals of the last cycle
-  const CopPortReq &system_cop(int port) const { return sys_cop_[port]; }
-  // A coprocessor valid rose on a system port while in fail-stop
-  uint64_t cop_failstop_rises() const { return cop_failstop_rises_; }
+  size_t cop_record_base(int core) const { return record_base_[size_t(core)]; }
+  // Coprocessor port signals of the last cycle, as the block drove them
+  const CopPortReq &cop_port(int core) const { return cop_port_[size_t(core)]; }
+  bool cop_reset(int core) const { return !cop_rst_n_[size_t(core)]; }
+  // Changes what coprocessor N presents to the block, after the model
+  using CopHook = std::function<void(int core, CopPortRsp &rsp)>;
+  void set_cop_hook(const CopHook &hook) { cop_hook_ = hook; }
 
   // End of test: close the last epoch, drain, compare with the expected run
   void finish(const Expected &expected, bool expect_clean);
@@ -300,14 +302,16 @@ class Harness {
   std::function<void()> observer_;
   TcmDriver tcm_driver_;
   TcmDriver output_hook_;
-  std::array<std::unique_ptr<CopModel>, 2> cop_;
-  std::array<CopPortReq, 2> sys_cop_;
-  std::array<bool, 2> cop_prev_valid_{false, false};
-  std::array<size_t, 2> record_base_{0, 0};
+  std::array<std::unique_ptr<CopModel>, 3> cop_;
+  std::array<CopPortReq, 3> cop_port_;
+  std::array<CopPortRsp, 3> cop_driven_;
+  std::array<bool, 3> cop_rst_n_{false, false, false};
+  std::array<size_t, 3> record_base_{0, 0, 0};
   std::array<std::vector<CopRequest>, 3> cop_issued_;
-  bool split_resumed_ = false;
+  CopHook cop_hook_;
   CopChecker cop_check_;
-  uint64_t cop_failstop_rises_ = 0;
+  bool cop_reported_ = false;
+  void cop_fail(const std::string &text);
   void cop_step(bool in_reset);
   bool payload_probe_ = false;
   bool idle_noise_ = false;
