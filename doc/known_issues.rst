@@ -30,11 +30,13 @@ the interface specification is in the design.
      - The design has no coprocessor ports yet, so the test fails at its start.
    * - ``top.cop.req_flip_c1``
      - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.result_flip_c0``
+   * - ``top.cop.result_flip_cp0``
      - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.result_flip_c1``
+   * - ``top.cop.result_flip_cp1``
      - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.drain``
+   * - ``top.cop.result_flip_wire``
+     - The design has no coprocessor ports yet, so the test fails at its start.
+   * - ``top.cop.owed_recovery``
      - The design has no coprocessor ports yet, so the test fails at its start.
    * - ``top.cop.silent``
      - The design has no coprocessor ports yet, so the test fails at its start.

@@ -1640,10 +1640,11 @@ run the default, except ``dr05``, which sets 4,000 words of its own.
 4.5 Coprocessor port
 --------------------
 
-The coprocessor port of section 12 of the interface specification is
-driven by the program model and answered by a coprocessor model behind each
-system port. The tests are listed in ``dv/tests/cases/top_cop.list``, with
-the 3-core rows of kind ``top3`` in the same file.
+Each core is connected through the block to a coprocessor of its own, as
+section 12 of the interface specification gives. The program model drives
+the core side of each port, and a coprocessor model per core answers on
+the other side. The tests are listed in ``dv/tests/cases/top_cop.list``,
+with the 3-core rows of kind ``top3`` in the same file.
 
 The program model issues coprocessor operations only when a test sets
 their share of the operation mix (``ProgramConfig::cop_pm``), so every
@@ -1679,16 +1680,19 @@ inverted first operand with the error flag set.
    * - 0x97
      - not src_a, error flag set (the code the program uses for errors)
 
-The model accepts a request with a seeded chance of its ready, answers it
+The model takes a request with a seeded chance of its ready, answers it
 after a seeded latency of 1 to N cycles, returns due results out of order
 when a test enables it, and holds a presented result until the block takes
-it. It records every request it took and every result it returned, and it
-fails the test when a presented request is withdrawn or changed before its
-handshake. A test can make it silent, so that it takes requests and never
-answers. The reference run of section 1.5 gives the core a coprocessor
-with a latency of one cycle.
+it. Its reset follows ``o_cpN_rst_n`` and restarts its seeded choices, and
+every coprocessor takes the same seed, so the coprocessors of a lock-mode
+pair behave alike S cycles apart, as the contract of section 12.4 requires.
+It records every request and every result, and it fails the test when a
+presented request is withdrawn or changed before its handshake outside a
+reset. A test can make it silent until its next reset, or invert one bit
+of the next result that it presents. The reference run of section 1.5
+gives the core a coprocessor with a latency of one cycle.
 
-The harness checks the port in every cycle as listed below.
+The harness checks the ports in every cycle as listed below.
 
 .. list-table:: Coprocessor checks
    :header-rows: 1
@@ -1696,33 +1700,29 @@ The harness checks the port in every cycle as listed below.
 
    * - Check
      - Rule
-   * - Compared requests
-     - A request on system port 0 in lock mode must have been made with the
-       same operation, tag and operands by core 0 on cycle t and by core 1
-       on cycle t + S, or with three cores be the bitwise majority of a
-       request from which at most one core differs. It must leave no
-       earlier than t + S + 3 (t + 3 with three cores), and both fence
-       copies must have admitted in that cycle.
-   * - Order, loss and duplication
-     - Requests leave in the order of their handshakes with core 0, each
-       once. One that was admitted may be skipped only after a discard or
-       fail-stop. At the end of a fault-free run the coprocessor's record
-       equals the list of requests that core 0 made.
+   * - Requests
+     - Each request that coprocessor N takes is the next one that core N
+       made, unchanged and in a later cycle than its handshake with the
+       core.
    * - Results
-     - Every result that a core takes equals the function of the request
-       that core made with that tag, and the tag must be outstanding.
-       Core 0, and each core in split mode, gets its results in the order
-       in which its port returned them. A result that the port gave while
-       core 0 was in reset in lock mode is not delivered.
-   * - Readies and valids
+     - Each result that core N takes is the next one that coprocessor N
+       returned, unchanged and in a later cycle. It must equal the function
+       of the request that the core made with that tag, and the tag must be
+       outstanding.
+   * - Loss
+     - Requests and results in flight are dropped only when core N and its
+       coprocessor are reset. At the end of a fault-free run each
+       coprocessor's record equals the list of requests of its core, and
+       nothing is left in flight.
+   * - Resets
+     - ``o_cpN_rst_n`` equals ``o_cN_rst_n``. No request is presented to a
+       coprocessor in reset, and no result to a core in reset.
+   * - Readies and payloads
      - No core gets a request ready while its halt request is high or
-       while it is in reset (lock mode). No coprocessor valid rises on a
-       system port in fail-stop, and no coprocessor ready or valid is
-       driven during the block reset. Port 1 presents nothing in lock
-       mode. Assertions in the testbench top hold every coprocessor valid
-       of the block with a stable payload until its handshake.
-   * - Split mode
-     - A request on port N must be the next request of core N.
+       while it is in reset. A payload whose valid is low is 0 on both
+       sides. In the 2-core build every output of core 2's and coprocessor
+       2's ports stays 0. Assertions in the testbench top hold each
+       request to a coprocessor with a stable payload until its handshake.
 
 The ports are connected to the design only when the top module has them.
 The Makefile then sets ``HWD_TB_COP``, and the testbench top reports the
@@ -1739,53 +1739,61 @@ a design that lacks the ports. ``cop_model`` runs on the models alone.
      - The images of the program do not depend on the coprocessor latency,
        order and backpressure or on halts with save and restore. A flipped
        result word changes the images. A program without coprocessor
-       operations makes no request. The checker finds an early, a differing,
-       a lost, a wrong and a no-majority case on made-up traffic.
+       operations makes no request. The checker finds a request passed in
+       the cycle of its handshake, a changed and a lost request, a wrong and
+       a stray result, and drops what a reset empties.
    * - ``top.cop.lock_s0``, ``top.cop.lock_s3``
-     - Fault-free lock mode at skew 0 and 3 with port backpressure, result
-       backpressure and results out of order. Images, loads, record and
-       checks of the table above, and at least one reordered result.
+     - Fault-free lock mode at skew 0 and 3 with request backpressure,
+       result backpressure and results out of order. Images, loads, records
+       and the checks of the table above, and at least one reordered
+       result.
    * - ``top.cop.split``
-     - Split mode after 800 cycles in lock mode. Each port's record equals
-       the requests of its core, loads and memory match the reference, no
-       fail-stop.
+     - Split mode after 800 cycles in lock mode, each core with its own
+       coprocessor. Loads and both memories match the reference, no fault
+       status, nothing left in flight.
    * - ``top.cop.req_flip_c0``, ``top.cop.req_flip_c1``
      - One bit of a request of core 0 or core 1 flipped (operands, tag,
        operation or valid). Admission must stop within S + 3 cycles of the
        flip, one recovery must follow, and the final images must equal
        those of the reference run.
-   * - ``top.cop.result_flip_c0``, ``top.cop.result_flip_c1``
-     - One bit of a result given to one core flipped. The epoch timer is
-       set to 2,000 cycles so that the save compare of the next close
-       shows the difference at the latest. One recovery, images as in the
-       reference run.
-   * - ``top.cop.drain``
-     - A recovery started while the coprocessor owes results with a
-       latency of up to 300 cycles. The drain must wait for them, no core
-       may leave reset while one is owed, none reaches a core, DRAIN is not
-       raised, and the images are those of the reference run.
+   * - ``top.cop.result_flip_cp0``, ``top.cop.result_flip_cp1``
+     - One bit of the next result of coprocessor 0 or 1 flipped. The given
+       vectors differ, so admission must stop within S + 3 cycles, and one
+       recovery and the reference images must follow.
+   * - ``top.cop.result_flip_wire``
+     - One bit flipped after the block in a result on its way to core 1.
+       The epoch timer is set to 2,000 cycles so that the save compare of
+       the next close shows the difference at the latest. One recovery,
+       reference images.
+   * - ``top.cop.owed_recovery``
+     - A recovery started while both coprocessors owe results with a
+       latency of up to 200 cycles. Both coprocessors must be reset with
+       their cores, the operations in flight are lost and none reaches a
+       restored core, DRAIN is not raised, one recovery, reference images.
    * - ``top.cop.silent``
-     - The same with a coprocessor that stops answering. Fail-stop with
-       DRAIN no earlier than 1,024 cycles after the recovery start, NMI
-       high, pins stopped and no coprocessor valid afterwards.
+     - One coprocessor stops answering while results are owed. The other
+       coprocessor's results differ from it, which must give one recovery
+       and no DRAIN. The silent one answers again after its reset, and the
+       run ends in the reference images.
    * - ``top.cop.halt``
      - Epoch closes requested while core 0 presents a request, until core 0
        has halted three times with a request waiting. That request must
        stay presented unchanged and be taken after the resume.
    * - ``top.cop.failstop``
-     - Fail-stop (PORT_CHK injected) while a request waits on system port
-       0. That request stays until its handshake, no other is taken, and
-       every owed result is taken and dropped.
+     - Fail-stop (PORT_CHK injected) while a request waits at coprocessor
+       0. Both coprocessors must be reset within 40 cycles and stay so for
+       1,500 cycles, with nothing presented on either side.
    * - ``top.cop.mode_change``
-     - Split entry requested with results owed on port 0, and lock entry
-       with results owed on both ports. No core is reset for the lock
-       entry while a result is owed, and the final images equal the
+     - Split entry requested with results owed, and lock entry with
+       results owed by both coprocessors. No core may be reset for the lock
+       entry while it is owed a result, and the final images equal the
        reference run.
    * - ``top.cop.reset``
-     - Core-domain reset with results owed and a request on port 0. Both
-       cores present a request in the first four cycles after the reset,
-       which must get no ready and reach no port in the first 24 cycles.
-       The program then runs again from its start to the reference images.
+     - Core-domain reset with results owed and a request at coprocessor 0.
+       Both cores present a request in the first four cycles after the
+       reset, which must get no ready and reach no coprocessor in the first
+       24 cycles. The program then runs again from its start to the
+       reference images.
    * - ``top3.cop.lock``
      - Fault-free lock mode with three cores and backpressure.
    * - ``top3.cop.minority``
@@ -1799,18 +1807,19 @@ a design that lacks the ports. ``cop_model`` runs on the models alone.
 
 Cover points of the port are formed from the ports alone in
 ``hwd_cover_cop`` and bound only when the design has the ports: eight
-requests owed, a request waiting at a halt request, port and result
-backpressure, a result waiting at core 0, a result taken while core 0 is
-in reset, a split-mode request on port 1 and a request presented with NMI
-high.
+requests owed, requests lost in a core reset, a request waiting at a halt
+request, request and result backpressure at coprocessor 0, a result
+waiting at core 0, a request taken by coprocessor 1 and a request
+presented with NMI high.
 
-Two points are left open by the specification and the tests do not decide
-them. Section 12.3 presents a result whose tag is not outstanding, while
-section 12.4 drops a result for which no request is owed, so a stray
-result after a core-domain reset (section 12.5) can go either way, and no
-test presents one. Section 12.4 does not say whether the request ready of
-a core in split mode is low while its halt request is high, so the ready
-check applies in lock mode only.
+One point is left open by the specification, and no test decides it. A
+core whose coprocessor never answers cannot halt (section 4, item 11), and
+when both coprocessors of a lock-mode pair stop alike no compare shows it,
+so an epoch close then waits without a bound that the specification gives.
+``top.cop.silent`` therefore silences one coprocessor only. Section 12.2
+stops the presentation of results during a self-test quiesce, which lets a
+result valid to a core fall before its handshake, so the testbench does not
+hold results to a core stable.
 
 5. Coverage
 ===========

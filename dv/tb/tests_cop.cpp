@@ -6,7 +6,6 @@
 #include <array>
 #include <cstdio>
 #include <functional>
-#include <memory>
 #include <string>
 #include <vector>
 
@@ -148,73 +147,59 @@ void test_cop_model(const Options &o, int, char **, Failures &failures) {
   req.tag   = 3;
   req.src_a = 5;
   req.src_b = 7;
+  CopResult answer = cop_function(req);
   {
     CopChecker good;
-    good.configure(2, 2);
-    good.core_request(0, req, 10, false);
-    good.core_request(1, req, 12, false);
-    for (uint64_t c = 0; c < 20; ++c) good.admission(c, true);
-    good.system_request(0, req, 15, false);
-    good.core_issue(0, req, 10);
-    good.port_result(0, cop_function(req), false);
-    good.core_result(0, cop_function(req), 18, false);
+    good.core_request(1, req, 10);
+    good.core_issue(1, req, 10);
+    good.cop_request(1, req, 11);
+    good.cop_result(1, answer, 15);
+    good.core_result(1, answer, 16);
     good.final_check(30);
     if (!good.errors().empty()) failures.push_back("checker: " + good.errors().front());
   }
   {
     CopChecker early;
-    early.configure(2, 2);
-    early.core_request(0, req, 10, false);
-    early.core_request(1, req, 12, false);
-    early.system_request(0, req, 14, false);
-    if (early.errors().empty()) failures.push_back("checker let a request leave before its verdict");
+    early.core_request(0, req, 10);
+    early.cop_request(0, req, 10);
+    if (early.errors().empty()) failures.push_back("checker let a request through in the cycle of its handshake");
   }
   {
     CopChecker differ;
-    differ.configure(2, 1);
     CopRequest other = req;
     other.src_b ^= 4;
-    differ.core_request(0, req, 10, false);
-    differ.core_request(1, other, 11, false);
-    for (uint64_t c = 0; c < 20; ++c) differ.admission(c, true);
-    differ.system_request(0, req, 16, false);
-    if (differ.errors().empty()) failures.push_back("checker let a differing request leave");
+    differ.core_request(0, req, 10);
+    differ.cop_request(0, other, 12);
+    if (differ.errors().empty()) failures.push_back("checker let a changed request through");
   }
   {
     CopChecker lost;
-    lost.configure(2, 0);
-    CopRequest second = req;
-    second.tag        = 4;
-    lost.core_request(0, req, 10, false);
-    lost.core_request(1, req, 10, false);
-    lost.core_request(0, second, 11, false);
-    lost.core_request(1, second, 11, false);
-    for (uint64_t c = 0; c < 20; ++c) lost.admission(c, true);
-    lost.system_request(0, second, 16, false);
+    lost.core_request(2, req, 10);
     lost.final_check(30);
-    if (lost.errors().empty()) failures.push_back("checker missed an admitted request that never left");
+    if (lost.errors().empty()) failures.push_back("checker missed a request that never reached its coprocessor");
   }
   {
     CopChecker wrong;
-    wrong.configure(2, 0);
-    wrong.core_issue(1, req, 10);
-    CopResult bad = cop_function(req);
+    CopResult  bad = answer;
     bad.data ^= 1;
-    wrong.core_result(1, bad, 20, false);
+    wrong.core_issue(1, req, 10);
+    wrong.cop_result(1, bad, 14);
+    wrong.core_result(1, bad, 15);
     if (wrong.errors().empty()) failures.push_back("checker took a wrong result");
   }
   {
-    CopChecker three;
-    three.configure(3, 0);
-    CopRequest one = req, two = req;
-    one.src_a ^= 1;
-    two.src_a ^= 2;
-    three.core_request(0, one, 10, false);
-    three.core_request(1, two, 10, false);
-    three.core_request(2, req, 10, false);
-    for (uint64_t c = 0; c < 20; ++c) three.admission(c, true);
-    three.system_request(0, req, 14, false);
-    if (three.errors().empty()) failures.push_back("checker let a request with no majority leave");
+    CopChecker stray;
+    stray.core_issue(0, req, 10);
+    stray.core_result(0, answer, 15);
+    if (stray.errors().empty()) failures.push_back("checker took a result that the coprocessor never returned");
+  }
+  {
+    CopChecker reset;
+    reset.core_request(0, req, 10);
+    reset.core_issue(0, req, 10);
+    reset.core_reset(0);
+    reset.final_check(30);
+    if (!reset.errors().empty() || reset.lost() != 1) failures.push_back("checker kept a request across a reset");
   }
 }
 
@@ -241,28 +226,11 @@ bool wait_running(Harness &h) {
   }, 4000, "start-up with the fence open");
 }
 
-// No core gets a request ready while its halt request is high or while it
-// is in reset, in lock mode. More checks of the caller run after it.
-void watch_readies(Harness &h, const std::function<void()> &more = {}) {
-  auto reported = std::make_shared<bool>(false);
-  h.set_observer([&h, reported, more] {
-    for (int c = 0; c < h.core_count() && !*reported && !h.split(); ++c) {
-      const CoreIn &in = h.core_in(c);
-      if (in.cop_ready && (in.halt_req || !in.rst_n)) {
-        h.fail("core " + std::to_string(c) + " got a coprocessor ready with " +
-               (in.rst_n ? "its halt request high" : "its reset asserted"));
-        *reported = true;
-      }
-    }
-    if (more) more();
-  });
-}
-
 void print_traffic(Harness &h) {
-  std::printf("coprocessor: %llu requests left, %llu results checked, %llu dropped by a discard, "
-              "%zu reordered on port 0\n",
-              (unsigned long long)h.cop_checker().sent(), (unsigned long long)h.cop_checker().results(),
-              (unsigned long long)h.cop_checker().dropped(), reordered(h.cop(0)));
+  std::printf("coprocessor: %llu requests and %llu results passed, %llu lost in resets, %zu results reordered by "
+              "coprocessor 0\n",
+              (unsigned long long)h.cop_checker().requests(), (unsigned long long)h.cop_checker().results(),
+              (unsigned long long)h.cop_checker().lost(), reordered(h.cop(0)));
 }
 
 // Request bit: src_a, src_b, tag, operation code, then the valid
@@ -296,6 +264,18 @@ int output_bit(const std::string &name) {
   return 0;
 }
 
+// Admission of the fence stops within the bound after a flip measured by
+// the harness.
+void check_fence(Harness &h, int bound) {
+  if (h.fence().injections.empty()) return;
+  const Injection &inj = h.fence().injections.back();
+  std::printf("fence: admission stopped %lld cycles after the flip of %s, target %d\n", (long long)inj.admit_latency,
+              inj.field.c_str(), bound);
+  if (inj.admit_latency < 0 || inj.admit_latency > bound)
+    h.fail("flip of " + inj.field + " fenced after " + std::to_string(inj.admit_latency) + " cycles, target " +
+           std::to_string(bound));
+}
+
 // ----------------------------------------------------------------------------
 // Fault-free runs
 // ----------------------------------------------------------------------------
@@ -307,12 +287,11 @@ void test_cop_lock(const Options &o, int argc, char **argv, Failures &failures) 
   Harness h(o, p, system_config(o), argc, argv);
   h.configure_cop(cop_config(o, true, 16));
   if (ports_present(h)) {
-    watch_readies(h);
     power_up(h);
     if (wait_running(h)) {
       h.finish(expected, true);
       print_traffic(h);
-      if (h.cop_checker().sent() < p.ops / 20) h.fail("fewer coprocessor requests left than the program makes");
+      if (h.cop_checker().requests() < p.ops / 20) h.fail("fewer coprocessor requests passed than the program makes");
       if (reordered(h.cop(0)) == 0) h.fail("no result came back out of order");
       if (!h.pins_toggling(64)) h.fail("fail-safe pins not toggling at the end of a clean run");
     }
@@ -320,7 +299,7 @@ void test_cop_lock(const Options &o, int argc, char **argv, Failures &failures) 
   adopt(h, failures);
 }
 
-// Split mode: each core on its own port, then back to lock mode
+// Split mode: each core with its own coprocessor, then back to lock mode
 void test_cop_split(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = cop_program(o, 150);
   p.ops           = o.cycles ? uint32_t(o.cycles) : 4000;
@@ -332,39 +311,22 @@ void test_cop_split(const Options &o, int argc, char **argv, Failures &failures)
   Harness h(o, p, system_config(o), argc, argv);
   h.configure_cop(cop_config(o, true, 16));
   if (ports_present(h)) {
-    watch_readies(h);
     power_up(h);
     if (wait_running(h)) {
       h.run(800);
-      std::array<size_t, 2> made{0, 0}, taken{0, 0};
+      std::array<size_t, 2> made{0, 0};
       h.expect_split_entry();
       h.apb_write(reg::CTRL, h.regs().value(reg::CTRL) | reg::CTRL_SPLIT_REQ);
       if (h.run_until([&] { return read_reg(h, reg::STATUS) & reg::STATUS_MODE; }, 20000, "split mode")) {
         h.set_split(true);
-        for (int c = 0; c < 2; ++c) {
-          made[size_t(c)]  = h.cop_issued(c).size();
-          taken[size_t(c)] = h.cop(c).record().size();
-        }
+        for (int c = 0; c < 2; ++c) made[size_t(c)] = h.cop_issued(c).size();
         h.run_until([&] { return (h.core(0).finished() && h.core(1).finished()) || h.failstop(); },
                     40 * expected.cycles + 100000, "the end of the program on both cores");
         h.run(300);
         for (int c = 0; c < 2; ++c) {
-          const auto &issued = h.cop_issued(c);
-          const auto &record = h.cop(c).record();
-          size_t      count  = issued.size() - made[size_t(c)];
-          std::printf("split mode: core %d made %zu coprocessor requests, port %d took %zu\n", c, count, c,
-                      record.size() - taken[size_t(c)]);
+          size_t count = h.cop_issued(c).size() - made[size_t(c)];
+          std::printf("split mode: core %d made %zu coprocessor requests\n", c, count);
           if (count < 20) h.fail("core " + std::to_string(c) + " made fewer than 20 requests in split mode");
-          if (record.size() - taken[size_t(c)] != count)
-            h.fail("port " + std::to_string(c) + " took " + std::to_string(record.size() - taken[size_t(c)]) +
-                   " requests, core " + std::to_string(c) + " made " + std::to_string(count));
-          for (size_t k = 0; k < count && k + taken[size_t(c)] < record.size(); ++k)
-            if (record[taken[size_t(c)] + k].request != issued[made[size_t(c)] + k]) {
-              h.fail("port " + std::to_string(c) + " took " + to_string(record[taken[size_t(c)] + k].request) +
-                     " as request " + std::to_string(k) + ", core " + std::to_string(c) + " made " +
-                     to_string(issued[made[size_t(c)] + k]));
-              break;
-            }
           for (const auto &l : h.core(c).loads()) {
             auto it = expected.loads.find(l.pc);
             if (it == expected.loads.end() || it->second != l.value) {
@@ -377,6 +339,8 @@ void test_cop_split(const Options &o, int argc, char **argv, Failures &failures)
         if (!h.split_space().memory.differences(expected.memory).empty())
           h.fail("port 1 memory differs after split mode");
         if (h.failstop()) h.fail("fail-stop in split mode");
+        if (uint64_t status = h.fault_status()) h.fail("fault status " + std::to_string(status) + " in split mode");
+        h.cop_checker().final_check(h.now());
       }
     }
   }
@@ -387,9 +351,10 @@ void test_cop_split(const Options &o, int argc, char **argv, Failures &failures)
 // ----------------------------------------------------------------------------
 // Transients
 // ----------------------------------------------------------------------------
-// One bit of one core's request flipped, or of a result given to one core.
-// The fence must close within S + 3 cycles of a flipped request, the
-// recovery must repeat the work, and the images must be those of a run
+// One bit flipped in a request of one core, in a result of one core's
+// coprocessor, or with --filter wire in a result after the block on its way
+// to one core. The first two are compared and must close the fence within
+// S + 3 cycles. Every case must end in one recovery and the images of a run
 // without the fault.
 void cop_transient(const Options &o, int argc, char **argv, Failures &failures, bool result) {
   ProgramConfig p = cop_program(o, 150);
@@ -398,11 +363,12 @@ void cop_transient(const Options &o, int argc, char **argv, Failures &failures, 
   Harness h(o, p, system_config(o), argc, argv);
   h.configure_cop(cop_config(o, true, 16));
   Random random(o.seed * 31 + 5);
+  bool wire  = result && o.filter == "wire";
   int  core  = o.source >= 0 ? o.source % 2 : int(random.below(2));
   int  bit   = int(random.below(result ? 65 : REQUEST_BITS));
   bool armed = false, done = false;
   uint64_t flipped = 0;
-  if (result) {
+  if (wire) {
     h.set_input_hook([&](int c, CoreIn &in) {
       if (!armed || c != core || !in.cop_rvalid || !h.core(c).out().cop_rready) return;
       if (bit < 64)
@@ -410,13 +376,13 @@ void cop_transient(const Options &o, int argc, char **argv, Failures &failures, 
       else
         in.cop_result.err = !in.cop_result.err;
       h.release().mismatch(h.now());
-      std::printf("result %s flipped in bit %d for core %d at cycle %llu\n", to_string(in.cop_result).c_str(), bit,
-                  core, (unsigned long long)h.now());
+      std::printf("result flipped in bit %d on its way to core %d at cycle %llu\n", bit, core,
+                  (unsigned long long)h.now());
       armed   = false;
       done    = true;
       flipped = h.now();
     });
-  } else {
+  } else if (!result) {
     h.set_output_hook([&](int c, CoreOut &out) {
       if (!armed || c != core || !out.cop_valid || h.in_selftest()) return;
       std::string field = flip_request(out, bit);
@@ -428,25 +394,31 @@ void cop_transient(const Options &o, int argc, char **argv, Failures &failures, 
     });
   }
   if (ports_present(h)) {
-    watch_readies(h);
     power_up(h, [&] {
-      if (result) h.apb_write(reg::EPOCH_TIMER, 2000);
+      if (wire) h.apb_write(reg::EPOCH_TIMER, 2000);
     });
     if (wait_running(h)) {
       h.run(1000 + random.below(1500));
-      armed = true;
-      h.run_until([&] { return done; }, 4000, "a coprocessor handshake to flip");
-      h.run_until([&] { return read_reg(h, reg::RECOVERY_COUNT) != 0 || h.failstop(); }, result ? 12000 : 200,
-                  "a recovery from the flip");
-      if (!result && !h.fence().injections.empty()) {
-        const Injection &inj = h.fence().injections.back();
-        std::printf("fence: admission stopped %lld cycles after the flip, target %d\n", (long long)inj.admit_latency,
-                    o.skew + 3);
-        if (inj.admit_latency < 0 || inj.admit_latency > o.skew + 3)
-          h.fail("flip of " + inj.field + " fenced after " + std::to_string(inj.admit_latency) +
-                 " cycles, target " + std::to_string(o.skew + 3));
+      if (result && !wire) {
+        // The corrupted result is the next one that the coprocessor presents.
+        h.run_until([&] { return !h.in_selftest() && h.cop(core).owed() > 0; }, 2000, "a result owed");
+        h.cop_checker().expect_wrong_results(true);
+        h.cop(core).corrupt_next_result(bit);
+        h.run_until([&] { return !h.cop(core).corrupt_pending() && h.cop(core).out().rvalid; }, 2000,
+                    "the corrupted result");
+        flipped = h.now();
+        h.measure_flip(core, flipped, "coprocessor result bit " + std::to_string(bit));
+        std::printf("coprocessor %d presents its result with bit %d flipped from cycle %llu\n", core, bit,
+                    (unsigned long long)flipped);
+        done = true;
+      } else {
+        armed = true;
+        h.run_until([&] { return done; }, 4000, "a coprocessor handshake to flip");
       }
-      if (done && result) std::printf("recovery seen %llu cycles after the flip\n", (unsigned long long)(h.now() - flipped));
+      h.run_until([&] { return read_reg(h, reg::RECOVERY_COUNT) != 0 || h.failstop(); }, wire ? 12000 : 400,
+                  "a recovery from the flip");
+      std::printf("recovery seen %llu cycles after the flip\n", (unsigned long long)(h.now() - flipped));
+      if (!wire) check_fence(h, o.skew + 3);
       h.run(2000);
       if (h.failstop()) {
         h.fail("fail-stop after one transient, a recovery was expected");
@@ -473,74 +445,68 @@ void test_cop_result_flip(const Options &o, int argc, char **argv, Failures &fai
 // ----------------------------------------------------------------------------
 // Recovery with results owed
 // ----------------------------------------------------------------------------
-// A recovery starts while the coprocessor owes results. The drain must take
-// them all before the cores leave reset, and none reaches a core. A silent
-// coprocessor makes the drain time out, which raises DRAIN and fail-stop.
-void cop_drain_run(const Options &o, int argc, char **argv, Failures &failures, bool silent) {
+// A recovery starts while the coprocessors owe results. Each coprocessor is
+// reset with its core, the operations in flight are lost, none reaches a
+// restored core, DRAIN is not raised, and the images are those of a run
+// without the fault. With silent set, one coprocessor stops answering until
+// its reset, which the other's results show as a mismatch.
+void cop_owed_run(const Options &o, int argc, char **argv, Failures &failures, bool silent) {
   ProgramConfig p = cop_program(o, 200);
   p.ops           = o.cycles ? uint32_t(o.cycles) : 4000;
   Expected expected = ideal_run(p, failures);
   Harness h(o, p, system_config(o), argc, argv);
-  h.configure_cop(cop_config(o, true, silent ? 16 : 300));
-  uint64_t discard = 0, release = 0, drain_owed = 0;
-  bool     in_recovery = false, held = false;
+  h.configure_cop(cop_config(o, true, silent ? 24 : 200));
+  uint64_t discard = 0, release = 0;
+  bool     in_recovery = false, held = false, cop_held = false;
   size_t   owed_at_discard = 0;
+  int      quiet = int(o.seed % 2);
   if (ports_present(h)) {
-    watch_readies(h, [&] {
+    h.set_observer([&] {
       if (h.probe().discard && !in_recovery) {
         in_recovery     = true;
         held            = false;
+        cop_held        = false;
         discard         = h.now();
-        owed_at_discard = h.cop(0).owed();
+        owed_at_discard = h.cop(0).owed() + h.cop(1).owed();
       }
-      if (in_recovery && h.probe().drain && h.cop(0).owed()) drain_owed++;
       if (in_recovery && !h.core_in(0).rst_n) held = true;
+      if (in_recovery && h.cop_reset(0) && h.cop_reset(1)) cop_held = true;
       if (in_recovery && held && h.core_in(0).rst_n) {
         in_recovery = false;
         release     = h.now();
-        if (h.cop(0).owed())
-          h.fail("the cores left reset after a recovery with " + std::to_string(h.cop(0).owed()) +
-                 " coprocessor results still owed");
       }
     });
     power_up(h);
     if (wait_running(h)) {
       Random random(o.seed * 17 + 3);
       h.run(800 + random.below(800));
-      if (silent) h.cop(0).set_silent(true);
-      h.run_until([&] { return h.cop(0).owed() >= 2 && !h.in_selftest(); }, 4000, "two coprocessor results owed");
-      h.flip_output(1, output_bit("axi.ar[20]"), h.now() + 1);
-      h.run_until([&] { return discard != 0; }, 200, "the recovery start");
+      h.run_until([&] { return h.cop(0).owed() >= 2 && h.cop(1).owed() >= 2 && !h.in_selftest(); }, 4000,
+                  "results owed by both coprocessors");
+      uint64_t lost_before = h.cop_checker().lost();
+      if (silent) {
+        h.cop(quiet).set_silent(true);
+        std::printf("coprocessor %d silent from cycle %llu\n", quiet, (unsigned long long)h.now());
+      } else {
+        h.flip_output(1, output_bit("axi.ar[20]"), h.now() + 1);
+      }
+      h.run_until([&] { return discard != 0; }, silent ? 400 : 200, "the recovery start");
       std::printf("recovery started at cycle %llu with %zu results owed\n", (unsigned long long)discard,
                   owed_at_discard);
       if (owed_at_discard == 0) h.fail("no result was owed when the recovery started");
-      if (silent) {
-        if (h.run_until([&] { return h.failstop(); }, 3000, "fail-stop from the drain timeout")) {
-          uint64_t after = h.now() - discard;
-          std::printf("fail-stop %llu cycles after the recovery start\n", (unsigned long long)after);
-          if (after < 1024) h.fail("fail-stop " + std::to_string(after) + " cycles after the recovery start, before the 1,024-cycle drain timeout");
-          h.run(50);
-          uint64_t status = h.fault_status();
-          if (!(status >> SRC_DRAIN & 1)) h.fail("fail-stop without DRAIN in the status");
-          if (!h.nmi()) h.fail("o_nmi low after fail-stop");
-          if (h.pins_toggling(8)) h.fail("fail-safe pins still toggle after fail-stop");
-          h.run(500);
-          if (h.system_cop(0).valid || h.system_cop(1).valid) h.fail("a coprocessor valid is presented in fail-stop");
-        }
+      h.run_until([&] { return release != 0; }, 6000, "the release of the cores after the recovery");
+      std::printf("cores released %llu cycles after the recovery start, %llu operations lost\n",
+                  (unsigned long long)(release - discard), (unsigned long long)(h.cop_checker().lost() - lost_before));
+      if (!cop_held) h.fail("the coprocessors were not reset with their cores in the recovery");
+      h.run(1000);
+      uint64_t status = h.fault_status();
+      if (status >> SRC_DRAIN & 1) h.fail("DRAIN raised in a recovery with coprocessor results owed");
+      if (h.failstop()) {
+        h.fail("fail-stop after one recovery");
       } else {
-        h.run_until([&] { return release != 0; }, 6000, "the release of the cores after the recovery");
-        std::printf("cores released %llu cycles after the recovery start, %llu drain cycles with results owed\n",
-                    (unsigned long long)(release - discard), (unsigned long long)drain_owed);
-        if (drain_owed == 0) h.fail("the drain never waited for an owed coprocessor result");
-        h.run(1000);
-        uint64_t status = h.fault_status();
-        if (status >> SRC_DRAIN & 1) h.fail("DRAIN raised although the coprocessor answered");
-        if (h.failstop()) {
-          h.fail("fail-stop after one recovery");
-        } else {
-          h.finish(expected, false);
-          print_traffic(h);
-        }
+        uint32_t recoveries = read_reg(h, reg::RECOVERY_COUNT);
+        if (recoveries != 1) h.fail("RECOVERY_COUNT " + std::to_string(recoveries) + ", expected 1");
+        h.finish(expected, false);
+        print_traffic(h);
       }
     }
   }
@@ -548,12 +514,12 @@ void cop_drain_run(const Options &o, int argc, char **argv, Failures &failures, 
   adopt(h, failures);
 }
 
-void test_cop_drain(const Options &o, int argc, char **argv, Failures &failures) {
-  cop_drain_run(o, argc, argv, failures, false);
+void test_cop_owed(const Options &o, int argc, char **argv, Failures &failures) {
+  cop_owed_run(o, argc, argv, failures, false);
 }
 
 void test_cop_silent(const Options &o, int argc, char **argv, Failures &failures) {
-  cop_drain_run(o, argc, argv, failures, true);
+  cop_owed_run(o, argc, argv, failures, true);
 }
 
 // ----------------------------------------------------------------------------
@@ -572,7 +538,7 @@ void test_cop_halt(const Options &o, int argc, char **argv, Failures &failures) 
   CopRequest held;
   int        seen = 0;
   if (ports_present(h)) {
-    watch_readies(h, [&] {
+    h.set_observer([&] {
       const CoreIn  &in  = h.core_in(0);
       const CoreOut &out = h.core_driven(0);
       if (in.halt_req && !halt_before && out.cop_valid && !in.cop_ready) {
@@ -620,8 +586,9 @@ void test_cop_halt(const Options &o, int argc, char **argv, Failures &failures) 
 // ----------------------------------------------------------------------------
 // Fail-stop with a request presented
 // ----------------------------------------------------------------------------
-// The request on system port 0 stays until its handshake, no further valid
-// rises, and owed results are taken and dropped.
+// Fail-stop resets each coprocessor with its core. The request presented to
+// coprocessor 0 goes with that reset, and nothing is presented afterwards
+// on either side.
 void test_cop_failstop(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = cop_program(o, 250);
   Harness h(o, p, system_config(o), argc, argv);
@@ -629,31 +596,30 @@ void test_cop_failstop(const Options &o, int argc, char **argv, Failures &failur
   c.ready_chance = 0.08;
   h.configure_cop(c);
   if (ports_present(h)) {
-    watch_readies(h);
     power_up(h);
     if (wait_running(h)) {
       h.run(600);
-      h.run_until([&] { return h.system_cop(0).valid && !h.cop(0).out().ready; }, 4000,
-                  "a request waiting on system port 0");
-      size_t before = h.cop(0).record().size();
+      h.run_until([&] { return h.cop_port(0).valid && !h.cop(0).out().ready; }, 4000,
+                  "a request waiting at coprocessor 0");
       h.apb_write(reg::FCU_INJECT_LO, 1u << SRC_PORT_CHK);
       if (h.run_until([&] { return h.failstop(); }, 100, "fail-stop")) {
-        bool presented = h.system_cop(0).valid;
-        CopRequest held = h.system_cop(0).req;
-        size_t at = h.cop(0).record().size();
-        h.run_until([&] { return !h.system_cop(0).valid || h.system_cop(0).req != held; }, 3000,
-                    "the handshake of the presented request");
-        h.run(1500);
-        size_t after = h.cop(0).record().size();
-        std::printf("fail-stop: request %s at its start, %zu requests taken before, %zu after\n",
-                    presented ? "presented" : "not presented", at - before, after - at);
-        if (!presented) h.fail("no request was presented on system port 0 when fail-stop began");
-        if (after - at > (presented ? 1u : 0u))
-          h.fail(std::to_string(after - at) + " requests taken from system port 0 after fail-stop began");
-        if (presented && (after == at || h.cop(0).record()[at].request != held))
-          h.fail("the request presented when fail-stop began was not the one taken");
-        if (h.cop(0).owed()) h.fail(std::to_string(h.cop(0).owed()) + " results still owed, fail-stop takes and drops them");
-        if (h.cop_failstop_rises()) h.fail("a coprocessor valid rose in fail-stop");
+        bool     presented = h.cop_port(0).valid;
+        size_t   at        = h.cop(0).record().size();
+        uint64_t start     = h.now();
+        h.run_until([&] { return h.cop_reset(0) && h.cop_reset(1); }, 40, "the coprocessor resets in fail-stop");
+        std::printf("fail-stop: request %s at its start, coprocessors reset %llu cycles later\n",
+                    presented ? "presented" : "not presented", (unsigned long long)(h.now() - start));
+        if (!presented) h.fail("no request was presented to coprocessor 0 when fail-stop began");
+        bool quiet = true;
+        for (int k = 0; k < 1500; ++k) {
+          h.run(1);
+          for (int n = 0; n < h.core_count(); ++n)
+            if (h.cop_port(n).valid || !h.cop_reset(n) || h.core_in(n).cop_rvalid || h.core_in(n).cop_ready)
+              quiet = false;
+        }
+        if (!quiet) h.fail("a coprocessor port left reset or presented a transfer in fail-stop");
+        if (h.cop(0).record().size() > at + 1)
+          h.fail(std::to_string(h.cop(0).record().size() - at) + " requests taken by coprocessor 0 in fail-stop");
       }
     }
   }
@@ -675,7 +641,6 @@ void test_cop_mode(const Options &o, int argc, char **argv, Failures &failures) 
   Harness h(o, p, system_config(o), argc, argv);
   h.configure_cop(cop_config(o, true, 150));
   if (ports_present(h)) {
-    watch_readies(h);
     power_up(h);
     if (wait_running(h)) {
       h.run(700);
@@ -686,18 +651,19 @@ void test_cop_mode(const Options &o, int argc, char **argv, Failures &failures) 
       if (h.run_until([&] { return read_reg(h, reg::STATUS) & reg::STATUS_MODE; }, 20000, "split mode")) {
         h.set_split(true);
         h.run(1200);
-        h.run_until([&] { return h.cop(0).owed() && h.cop(1).owed(); }, 3000, "results owed on both ports");
+        h.run_until([&] { return h.cop(0).owed() && h.cop(1).owed(); }, 3000, "results owed on both sides");
         std::printf("lock entry requested with %zu and %zu results owed\n", h.cop(0).owed(), h.cop(1).owed());
         uint32_t ctrl = h.regs().value(reg::CTRL) & ~(reg::CTRL_SPLIT_REQ | reg::CTRL_LOCK_SRC);
         h.apb_write(reg::CTRL, ctrl);
         if (h.run_until([&] { return h.core(1).in_reset(); }, 20000, "the lock-entry reset")) {
-          if (h.cop(0).owed() || h.cop(1).owed())
-            h.fail("lock entry reset the cores with coprocessor results owed");
+          if (h.core(0).cop_outstanding() || h.core(1).cop_outstanding())
+            h.fail("lock entry reset a core that was still owed coprocessor results");
           h.set_split(false);
           if (h.run_until([&] { return !h.core(0).in_reset() && !h.core(0).halted() && h.fence_open() &&
                                        !(read_reg(h, reg::STATUS) & reg::STATUS_MODE); },
                           20000, "lock mode with the fence open"))
             h.finish(expected, true);
+          print_traffic(h);
         }
       }
     }
@@ -709,21 +675,20 @@ void test_cop_mode(const Options &o, int argc, char **argv, Failures &failures) 
 // ----------------------------------------------------------------------------
 // Core-domain reset in mid-traffic
 // ----------------------------------------------------------------------------
-// A request presented by the cores in the first cycles after the reset
-// gets no ready and never reaches a system port.
+// Both cores present a request in the first cycles after the reset. It must
+// get no ready and reach no coprocessor while the cores are held in reset.
 void test_cop_reset(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = cop_program(o, 200);
   Expected expected = ideal_run(p, failures);
   Harness h(o, p, system_config(o), argc, argv);
   h.configure_cop(cop_config(o, true, 60));
   if (ports_present(h)) {
-    watch_readies(h);
     power_up(h);
     if (wait_running(h)) {
       Random random(o.seed * 41 + 9);
       h.run(600 + random.below(1000));
-      h.run_until([&] { return h.cop(0).owed() >= 2 && h.system_cop(0).valid; }, 4000,
-                  "results owed and a request on system port 0");
+      h.run_until([&] { return h.cop(0).owed() >= 2 && h.cop_port(0).valid; }, 4000,
+                  "results owed and a request at coprocessor 0");
       std::printf("core-domain reset at cycle %llu with %zu results owed\n", (unsigned long long)h.now(),
                   h.cop(0).owed());
       h.set_core_reset(true);
@@ -749,8 +714,8 @@ void test_cop_reset(const Options &o, int argc, char **argv, Failures &failures)
         h.run(1);
         if (h.core_in(0).cop_ready || h.core_in(1).cop_ready)
           h.fail("a core got a coprocessor ready " + std::to_string(k) + " cycles after the reset");
-        if (h.system_cop(0).valid || h.system_cop(1).valid)
-          h.fail("a system coprocessor port presented a request " + std::to_string(k) + " cycles after the reset");
+        if (h.cop_port(0).valid || h.cop_port(1).valid)
+          h.fail("a coprocessor was presented a request " + std::to_string(k) + " cycles after the reset");
       }
       h.set_output_hook({});
       if (h.options.skew) h.apb_write(reg::SKEW, uint32_t(h.options.skew));
@@ -797,9 +762,8 @@ void cop3_run(const Options &o, int argc, char **argv, Failures &failures, int f
     }
   });
   if (ports_present(h)) {
-    watch_readies(h);
     power_up(h);
-    if (flips && h.core_count() != 3) h.fail("the 3-core test runs on the 3-core harness");
+    if (h.core_count() != 3) h.fail("the 3-core test runs on the 3-core harness");
     if (wait_running(h) && flips) {
       h.run(1000 + random.below(1000));
       armed = true;
@@ -817,20 +781,14 @@ void cop3_run(const Options &o, int argc, char **argv, Failures &failures, int f
         if (recoveries != 1 || resyncs != 0)
           h.fail("two different flips gave RECOVERY_COUNT " + std::to_string(recoveries) + " and RESYNC_COUNT " +
                  std::to_string(resyncs) + ", expected one rollback");
-        if (!h.fence().injections.empty()) {
-          const Injection &inj = h.fence().injections.back();
-          if (inj.admit_latency < 0 || inj.admit_latency > 3)
-            h.fail("no-majority flip fenced after " + std::to_string(inj.admit_latency) + " cycles, target 3");
-        }
+        check_fence(h, 3);
       }
     }
-    if (!h.failed() || flips == 0) {
-      if (h.failstop())
-        h.fail("fail-stop");
-      else
-        h.finish(expected, flips == 0);
-      print_traffic(h);
-    }
+    if (h.failstop())
+      h.fail("fail-stop");
+    else if (!h.failed())
+      h.finish(expected, flips == 0);
+    print_traffic(h);
   }
   h.check_no_corruption();
   adopt(h, failures);
@@ -853,20 +811,20 @@ void test_cop3_no_majority(const Options &o, int argc, char **argv, Failures &fa
 // ----------------------------------------------------------------------------
 struct Registrar {
   Registrar() {
-    auto &r              = test_registry();
-    r["cop_model"]       = test_cop_model;
-    r["cop_lock"]        = test_cop_lock;
-    r["cop_split"]       = test_cop_split;
-    r["cop_req_flip"]    = test_cop_req_flip;
-    r["cop_result_flip"] = test_cop_result_flip;
-    r["cop_drain"]       = test_cop_drain;
-    r["cop_silent"]      = test_cop_silent;
-    r["cop_halt"]        = test_cop_halt;
-    r["cop_failstop"]    = test_cop_failstop;
-    r["cop_mode"]        = test_cop_mode;
-    r["cop_reset"]       = test_cop_reset;
-    r["cop3_lock"]       = test_cop3_lock;
-    r["cop3_minority"]   = test_cop3_minority;
+    auto &r               = test_registry();
+    r["cop_model"]        = test_cop_model;
+    r["cop_lock"]         = test_cop_lock;
+    r["cop_split"]        = test_cop_split;
+    r["cop_req_flip"]     = test_cop_req_flip;
+    r["cop_result_flip"]  = test_cop_result_flip;
+    r["cop_owed"]         = test_cop_owed;
+    r["cop_silent"]       = test_cop_silent;
+    r["cop_halt"]         = test_cop_halt;
+    r["cop_failstop"]     = test_cop_failstop;
+    r["cop_mode"]         = test_cop_mode;
+    r["cop_reset"]        = test_cop_reset;
+    r["cop3_lock"]        = test_cop3_lock;
+    r["cop3_minority"]    = test_cop3_minority;
     r["cop3_no_majority"] = test_cop3_no_majority;
   }
 } registrar;
