@@ -785,7 +785,7 @@ void CopChecker::reset() {
 }
 
 void CopChecker::core_reset(int core) {
-  lost_ += to_cop_[size_t(core)].size() + to_core_[size_t(core)].size();
+  lost_ += owed_[size_t(core)].size();
   to_cop_[size_t(core)].clear();
   to_core_[size_t(core)].clear();
   owed_[size_t(core)].clear();

@@ -393,6 +393,7 @@ class CopChecker {
   void final_check(uint64_t cycle);
   uint64_t requests() const { return requests_; }
   uint64_t results() const { return results_; }
+  // Operations that cores were owed when they were reset
   uint64_t lost() const { return lost_; }
   uint64_t wrong() const { return wrong_; }
   const std::vector<std::string> &errors() const { return errors_; }

@@ -780,7 +780,14 @@ void Harness::sample_and_step() {
     for (int c = 0; c < core_count_; ++c) input_hook_(c, core_in_[c]);
   for (int c = 0; c < core_count_; ++c) cores_[c]->step(core_in_[c]);
   for (int s = 0; s < 2; ++s) system_[s]->step(sys[s]);
-  for (int c = 0; c < core_count_; ++c) cop_[size_t(c)]->step(cop_rst_n_[size_t(c)] ? cop_port_[size_t(c)] : CopPortReq());
+  // A coprocessor steps only out of its reset, so the two of a lock-mode pair
+  // make their seeded choices S cycles apart.
+  for (int c = 0; c < core_count_; ++c) {
+    if (cop_rst_n_[size_t(c)] && !in_reset)
+      cop_[size_t(c)]->step(cop_port_[size_t(c)]);
+    else
+      cop_[size_t(c)]->reset();
+  }
 }
 
 // ----------------------------------------------------------------------------

@@ -406,12 +406,21 @@ void cop_transient(const Options &o, int argc, char **argv, Failures &failures, 
         h.cop(core).corrupt_next_result(bit);
         h.run_until([&] { return !h.cop(core).corrupt_pending() && h.cop(core).out().rvalid; }, 2000,
                     "the corrupted result");
-        flipped = h.now();
-        h.measure_flip(core, flipped, "coprocessor result bit " + std::to_string(bit));
+        CopResult bad = h.cop(core).out().result;
         std::printf("coprocessor %d presents its result with bit %d flipped from cycle %llu\n", core, bit,
-                    (unsigned long long)flipped);
+                    (unsigned long long)h.now());
+        // The first mismatching output is the corrupted result as the block
+        // presents it to the core, which samples it in the cycle before now.
+        h.run_until([&] { return h.core_in(core).cop_rvalid && h.core_in(core).cop_result == bad; }, 2000,
+                    "the corrupted result at the core");
+        flipped = h.now() - 1;
+        h.measure_flip(core, flipped, "coprocessor result bit " + std::to_string(bit));
+        std::printf("core %d is presented the corrupted result in cycle %llu\n", core, (unsigned long long)flipped);
         done = true;
       } else {
+        // A flipped request still reaches the core's own coprocessor, so its
+        // result need not answer the request that the core model made.
+        h.cop_checker().expect_wrong_results(true);
         armed = true;
         h.run_until([&] { return done; }, 4000, "a coprocessor handshake to flip");
       }
@@ -457,11 +466,12 @@ void cop_owed_run(const Options &o, int argc, char **argv, Failures &failures, b
   Harness h(o, p, system_config(o), argc, argv);
   h.configure_cop(cop_config(o, true, silent ? 24 : 200));
   uint64_t discard = 0, release = 0;
-  bool     in_recovery = false, held = false, cop_held = false;
+  bool     in_recovery = false, held = false, cop_held = false, watching = false;
   size_t   owed_at_discard = 0;
   int      quiet = int(o.seed % 2);
   if (ports_present(h)) {
     h.set_observer([&] {
+      if (!watching) return;
       if (h.probe().discard && !in_recovery) {
         in_recovery     = true;
         held            = false;
@@ -483,6 +493,7 @@ void cop_owed_run(const Options &o, int argc, char **argv, Failures &failures, b
       h.run_until([&] { return h.cop(0).owed() >= 2 && h.cop(1).owed() >= 2 && !h.in_selftest(); }, 4000,
                   "results owed by both coprocessors");
       uint64_t lost_before = h.cop_checker().lost();
+      watching             = true;
       if (silent) {
         h.cop(quiet).set_silent(true);
         std::printf("coprocessor %d silent from cycle %llu\n", quiet, (unsigned long long)h.now());
@@ -571,7 +582,8 @@ void test_cop_halt(const Options &o, int argc, char **argv, Failures &failures) 
       Random random(o.seed * 29 + 1);
       for (int k = 0; k < 40 && seen < 3 && !h.failed(); ++k) {
         h.run(150 + random.below(300));
-        h.run_until([&] { return h.core_driven(0).cop_valid; }, 500, "a presented coprocessor request");
+        // The program fills the TCM first, which waits for the TCM initialization.
+        for (int wait = 0; wait < 4000 && !h.core_driven(0).cop_valid; ++wait) h.run(1);
         h.apb_write(reg::CTRL, h.regs().value(reg::CTRL) | reg::CTRL_CLOSE_REQ);
       }
       std::printf("core 0 halted %d times with a request waiting for its handshake\n", seen);
