@@ -1755,11 +1755,14 @@ a design that lacks the ports. ``cop_model`` runs on the models alone.
      - One bit of a request of core 0 or core 1 flipped (operands, tag,
        operation or valid). Admission must stop within S + 3 cycles of the
        flip, one recovery must follow, and the final images must equal
-       those of the reference run.
+       those of the reference run. The flipped request still reaches the
+       core's coprocessor, so a result that answers it is counted and not
+       failed.
    * - ``top.cop.result_flip_cp0``, ``top.cop.result_flip_cp1``
      - One bit of the next result of coprocessor 0 or 1 flipped. The given
-       vectors differ, so admission must stop within S + 3 cycles, and one
-       recovery and the reference images must follow.
+       vectors differ, so admission must stop within S + 3 cycles of the
+       cycle in which the block presents the corrupted result to the core,
+       and one recovery and the reference images must follow.
    * - ``top.cop.result_flip_wire``
      - One bit flipped after the block in a result on its way to core 1.
        The epoch timer is set to 2,000 cycles so that the save compare of
