@@ -778,6 +778,8 @@ void cop3_run(const Options &o, int argc, char **argv, Failures &failures, int f
     if (h.core_count() != 3) h.fail("the 3-core test runs on the 3-core harness");
     if (wait_running(h) && flips) {
       h.run(1000 + random.below(1000));
+      // A flipped request still reaches the core's own coprocessor.
+      h.cop_checker().expect_wrong_results(true);
       armed = true;
       h.run_until([&] { return done; }, 4000, "a coprocessor request to flip");
       uint64_t at = h.now();
