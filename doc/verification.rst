@@ -1637,6 +1637,193 @@ run the default, except ``dr05``, which sets 4,000 words of its own.
        chosen against a program that has written words 0 to 2,047, which
        fill rows 0 to 511 of banks 0 to 3.
 
+4.5 Coprocessor port
+--------------------
+
+Each core is connected through the block to a coprocessor of its own, as
+section 12 of the interface specification gives. The program model drives
+the core side of each port, and a coprocessor model per core answers on
+the other side. The tests are listed in ``dv/tests/cases/top_cop.list``,
+with the 3-core rows of kind ``top3`` in the same file.
+
+The program model issues coprocessor operations only when a test sets
+their share of the operation mix (``ProgramConfig::cop_pm``), so every
+other test keeps its stimulus. An operation takes its operands from two
+registers and uses tag n mod 8 for its n-th request. It waits while that
+tag is still outstanding, so a tag is never reused and at most eight
+requests are outstanding. A result is written into the state word of its
+tag on its handshake, and that word is folded into a register when the tag
+is used again. The fold falls at a fixed point of the program, so the
+images do not depend on the latency or order of the results, while every
+result still reaches them. A core halts only after every result it is owed
+has had its handshake, and a request still waiting for its handshake stays
+presented through the halt (section 4, item 11). Nine state words at the
+top of the scratch area hold the issue count, the tag masks and the eight
+result words, so they are saved and restored with the rest of the state.
+
+The coprocessor model computes a fixed function of the operation code and
+both operands, given in the table below. Every other code returns the
+inverted first operand with the error flag set.
+
+.. list-table:: Operations of the testbench coprocessor
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Code
+     - Result
+   * - 0x11
+     - src_a + src_b
+   * - 0x2a
+     - low 64 bits of src_a × src_b
+   * - 0xc4
+     - src_a xor (src_b rotated left by src_a mod 64)
+   * - 0x97
+     - not src_a, error flag set (the code the program uses for errors)
+
+The model takes a request with a seeded chance of its ready, answers it
+after a seeded latency of 1 to N cycles, returns due results out of order
+when a test enables it, and holds a presented result until the block takes
+it. Its reset follows ``o_cpN_rst_n`` and restarts its seeded choices, and
+every coprocessor takes the same seed, so the coprocessors of a lock-mode
+pair behave alike S cycles apart, as the contract of section 12.4 requires.
+It records every request and every result, and it fails the test when a
+presented request is withdrawn or changed before its handshake outside a
+reset. A test can make it silent until its next reset, or invert one bit
+of the next result that it presents. The reference run of section 1.5
+gives the core a coprocessor with a latency of one cycle.
+
+The harness checks the ports in every cycle as listed below.
+
+.. list-table:: Coprocessor checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Requests
+     - Each request that coprocessor N takes is the next one that core N
+       made, unchanged and in a later cycle than its handshake with the
+       core.
+   * - Results
+     - Each result that core N takes is the next one that coprocessor N
+       returned, unchanged and in a later cycle. It must equal the function
+       of the request that the core made with that tag, and the tag must be
+       outstanding.
+   * - Loss
+     - Requests and results in flight are dropped only when core N and its
+       coprocessor are reset. At the end of a fault-free run each
+       coprocessor's record equals the list of requests of its core, and
+       nothing is left in flight.
+   * - Resets
+     - ``o_cpN_rst_n`` equals ``o_cN_rst_n``. No request is presented to a
+       coprocessor in reset, and no result to a core in reset.
+   * - Readies and payloads
+     - No core gets a request ready while its halt request is high or
+       while it is in reset. A payload whose valid is low is 0 on both
+       sides. In the 2-core build every output of core 2's and coprocessor
+       2's ports stays 0. Assertions in the testbench top hold each
+       request to a coprocessor with a stable payload until its handshake.
+
+The ports are connected to the design only when the top module has them.
+The Makefile then sets ``HWD_TB_COP``, and the testbench top reports the
+connection to the harness, which fails every test in the table below with
+a design that lacks the ports. ``cop_model`` runs on the models alone.
+
+.. list-table:: Coprocessor tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``top.cop.model``
+     - The images of the program do not depend on the coprocessor latency,
+       order and backpressure or on halts with save and restore. A flipped
+       result word changes the images. A program without coprocessor
+       operations makes no request. The checker finds a request passed in
+       the cycle of its handshake, a changed and a lost request, a wrong and
+       a stray result, and drops what a reset empties.
+   * - ``top.cop.lock_s0``, ``top.cop.lock_s3``
+     - Fault-free lock mode at skew 0 and 3 with request backpressure,
+       result backpressure and results out of order. Images, loads, records
+       and the checks of the table above, and at least one reordered
+       result.
+   * - ``top.cop.split``
+     - Split mode after 800 cycles in lock mode, each core with its own
+       coprocessor. Loads and both memories match the reference, no fault
+       status, nothing left in flight.
+   * - ``top.cop.req_flip_c0``, ``top.cop.req_flip_c1``
+     - One bit of a request of core 0 or core 1 flipped (operands, tag,
+       operation or valid). Admission must stop within S + 3 cycles of the
+       flip, one recovery must follow, and the final images must equal
+       those of the reference run. The flipped request still reaches the
+       core's coprocessor, so a result that answers it is counted and not
+       failed.
+   * - ``top.cop.result_flip_cp0``, ``top.cop.result_flip_cp1``
+     - One bit of the next result of coprocessor 0 or 1 flipped. The given
+       vectors differ, so admission must stop within S + 3 cycles of the
+       cycle in which the block presents the corrupted result to the core,
+       and one recovery and the reference images must follow.
+   * - ``top.cop.result_flip_wire``
+     - One bit flipped after the block in a result on its way to core 1.
+       The epoch timer is set to 2,000 cycles so that the save compare of
+       the next close shows the difference at the latest. One recovery,
+       reference images.
+   * - ``top.cop.owed_recovery``
+     - A recovery started while both coprocessors owe results with a
+       latency of up to 200 cycles. Both coprocessors must be reset with
+       their cores, the operations in flight are lost and none reaches a
+       restored core, DRAIN is not raised, one recovery, reference images.
+   * - ``top.cop.silent``
+     - One coprocessor stops answering while results are owed. The other
+       coprocessor's results differ from it, which must give one recovery
+       and no DRAIN. The silent one answers again after its reset, and the
+       run ends in the reference images.
+   * - ``top.cop.halt``
+     - Epoch closes requested while core 0 presents a request, until core 0
+       has halted three times with a request waiting. That request must
+       stay presented unchanged and be taken after the resume.
+   * - ``top.cop.failstop``
+     - Fail-stop (PORT_CHK injected) while a request waits at coprocessor
+       0. Both coprocessors must be reset within 40 cycles and stay so for
+       1,500 cycles, with nothing presented on either side.
+   * - ``top.cop.mode_change``
+     - Split entry requested with results owed, and lock entry with
+       results owed by both coprocessors. No core may be reset for the lock
+       entry while it is owed a result, and the final images equal the
+       reference run.
+   * - ``top.cop.reset``
+     - Core-domain reset with results owed and a request at coprocessor 0.
+       Both cores present a request in the first four cycles after the
+       reset, which must get no ready and reach no coprocessor in the first
+       24 cycles. The program then runs again from its start to the
+       reference images.
+   * - ``top3.cop.lock``
+     - Fault-free lock mode with three cores and backpressure.
+   * - ``top3.cop.minority``
+     - One bit of one core's request flipped. A forward recovery alone
+       (RESYNC_COUNT 1, RECOVERY_COUNT 0), pins toggling throughout, images
+       as in the reference run.
+   * - ``top3.cop.no_majority``
+     - Two cores' copies of one request flipped in different bits. Admission
+       stops within 3 cycles, one rollback (RECOVERY_COUNT 1, RESYNC_COUNT
+       0), images as in the reference run.
+
+Cover points of the port are formed from the ports alone in
+``hwd_cover_cop`` and bound only when the design has the ports: eight
+requests owed, requests lost in a core reset, a request waiting at a halt
+request, request and result backpressure at coprocessor 0, a result
+waiting at core 0, a request taken by coprocessor 1 and a request
+presented with NMI high.
+
+One point is left open by the specification, and no test decides it. A
+core whose coprocessor never answers cannot halt (section 4, item 11), and
+when both coprocessors of a lock-mode pair stop alike no compare shows it,
+so an epoch close then waits without a bound that the specification gives.
+``top.cop.silent`` therefore silences one coprocessor only. Section 12.2
+stops the presentation of results during a self-test quiesce, which lets a
+result valid to a core fall before its handshake, so the testbench does not
+hold results to a core stable.
+
 5. Coverage
 ===========
 

@@ -773,4 +773,103 @@ void FaultPolicyModel::commit() {
   if (++clean_ >= clear_epochs_) count_ = 0;
 }
 
+// ----------------------------------------------------------------------------
+// Coprocessor checker
+// ----------------------------------------------------------------------------
+void CopChecker::error(uint64_t cycle, const std::string &text) {
+  if (errors_.size() < 32) errors_.push_back("cycle " + std::to_string(cycle) + ": " + text);
+}
+
+void CopChecker::reset() {
+  for (int core = 0; core < 3; ++core) core_reset(core);
+}
+
+void CopChecker::core_reset(int core) {
+  lost_ += owed_[size_t(core)].size();
+  to_cop_[size_t(core)].clear();
+  to_core_[size_t(core)].clear();
+  owed_[size_t(core)].clear();
+}
+
+void CopChecker::core_request(int core, const CopRequest &request, uint64_t cycle) {
+  to_cop_[size_t(core)].push_back({request, cycle});
+}
+
+void CopChecker::cop_request(int core, const CopRequest &request, uint64_t cycle) {
+  auto &queue = to_cop_[size_t(core)];
+  std::string who = "coprocessor " + std::to_string(core);
+  if (queue.empty()) {
+    error(cycle, who + " took " + to_string(request) + ", which core " + std::to_string(core) + " never made");
+    return;
+  }
+  const auto &next = queue.front();
+  if (next.value != request)
+    error(cycle, who + " took " + to_string(request) + ", core " + std::to_string(core) + " made " +
+                     to_string(next.value) + " next");
+  else if (cycle <= next.cycle)
+    error(cycle, who + " took " + to_string(request) + " in the cycle of its handshake with the core");
+  queue.pop_front();
+  requests_++;
+}
+
+void CopChecker::cop_result(int core, const CopResult &result, uint64_t cycle) {
+  to_core_[size_t(core)].push_back({result, cycle});
+}
+
+void CopChecker::core_result(int core, const CopResult &result, uint64_t cycle) {
+  std::string who   = "core " + std::to_string(core);
+  auto       &queue = to_core_[size_t(core)];
+  if (queue.empty()) {
+    error(cycle, who + " got " + to_string(result) + ", which its coprocessor never returned");
+  } else {
+    const auto &next = queue.front();
+    if (next.value != result)
+      error(cycle, who + " got " + to_string(result) + ", its coprocessor returned " + to_string(next.value) +
+                       " next");
+    else if (cycle <= next.cycle)
+      error(cycle, who + " got " + to_string(result) + " in the cycle in which its coprocessor returned it");
+    queue.pop_front();
+  }
+
+  auto &owed = owed_[size_t(core)];
+  auto  it   = owed.find(result.tag);
+  if (it == owed.end()) {
+    error(cycle, who + " got a coprocessor result for tag " + std::to_string(result.tag) +
+                     ", which it has not outstanding");
+    return;
+  }
+  CopResult want = cop_function(it->second);
+  if (result != want) {
+    wrong_++;
+    if (!expect_wrong_)
+      error(cycle, who + " got " + to_string(result) + " for " + to_string(it->second) + ", expected " +
+                       to_string(want));
+  }
+  owed.erase(it);
+  results_++;
+}
+
+void CopChecker::core_issue(int core, const CopRequest &request, uint64_t cycle) {
+  auto &owed = owed_[size_t(core)];
+  if (owed.count(request.tag))
+    error(cycle, "core " + std::to_string(core) + " reused tag " + std::to_string(request.tag) +
+                     " while it was outstanding");
+  owed[request.tag] = request;
+}
+
+void CopChecker::final_check(uint64_t cycle) {
+  for (int core = 0; core < 3; ++core) {
+    std::string who = std::to_string(core);
+    if (!to_cop_[size_t(core)].empty())
+      error(cycle, std::to_string(to_cop_[size_t(core)].size()) + " requests of core " + who +
+                       " never reached coprocessor " + who);
+    if (!to_core_[size_t(core)].empty())
+      error(cycle, std::to_string(to_core_[size_t(core)].size()) + " results of coprocessor " + who +
+                       " never reached core " + who);
+    if (!owed_[size_t(core)].empty())
+      error(cycle, "core " + who + " still owed " + std::to_string(owed_[size_t(core)].size()) +
+                       " coprocessor results at the end");
+  }
+}
+
 }  // namespace hwd

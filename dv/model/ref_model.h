@@ -366,4 +366,52 @@ class FaultPolicyModel {
   bool     failstop_     = false;
 };
 
+// ----------------------------------------------------------------------------
+// Coprocessor checker: each core's requests reach its own coprocessor and
+// the coprocessor's results reach the core, unchanged and in order
+// ----------------------------------------------------------------------------
+class CopChecker {
+ public:
+  // Block reset, and the reset of core N with its coprocessor: everything
+  // in flight is lost
+  void reset();
+  void core_reset(int core);
+
+  // Handshakes on both sides of the block, with the values on the ports
+  void core_request(int core, const CopRequest &request, uint64_t cycle);
+  void cop_request(int core, const CopRequest &request, uint64_t cycle);
+  void cop_result(int core, const CopResult &result, uint64_t cycle);
+  void core_result(int core, const CopResult &result, uint64_t cycle);
+  // The request that the core model made, which its result must answer
+  void core_issue(int core, const CopRequest &request, uint64_t cycle);
+  // A test that corrupts a coprocessor's result counts wrong results
+  // instead of failing on them
+  void expect_wrong_results(bool expect) { expect_wrong_ = expect; }
+
+  // Every request that a core made reached its coprocessor and every
+  // result came back to it
+  void final_check(uint64_t cycle);
+  uint64_t requests() const { return requests_; }
+  uint64_t results() const { return results_; }
+  // Operations that cores were owed when they were reset
+  uint64_t lost() const { return lost_; }
+  uint64_t wrong() const { return wrong_; }
+  const std::vector<std::string> &errors() const { return errors_; }
+
+ private:
+  template <typename T>
+  struct Timed {
+    T        value;
+    uint64_t cycle;
+  };
+  void error(uint64_t cycle, const std::string &text);
+
+  std::array<std::deque<Timed<CopRequest>>, 3> to_cop_;
+  std::array<std::deque<Timed<CopResult>>, 3> to_core_;
+  std::array<std::map<uint8_t, CopRequest>, 3> owed_;
+  bool     expect_wrong_ = false;
+  uint64_t requests_ = 0, results_ = 0, lost_ = 0, wrong_ = 0;
+  std::vector<std::string> errors_;
+};
+
 }  // namespace hwd

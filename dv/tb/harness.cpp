@@ -61,6 +61,9 @@ Harness::Harness(const Options &opts, const ProgramConfig &prog, const Subordina
     stream_monitor_[c + 2] = std::make_unique<StreamMonitor>("core " + std::to_string(c) + " restore stream");
   }
   if (core_count_ == 3) cores_[2] = std::make_unique<CoreModel>(prog);
+  CopConfig cop;
+  cop.seed = system.seed;
+  configure_cop(cop);
   rst_asserted_     = true;
   ref_rst_asserted_ = true;
   set_ref_period(opts.ref_period);
@@ -189,6 +192,37 @@ bool Harness::run_until(const std::function<bool()> &done, uint64_t limit, const
   top_->i_##port##_rresp   = (r).r_resp;   \
   top_->i_##port##_rlast   = (r).r_last;
 
+#define DRIVE_COP(port, o)                        \
+  top_->i_##port##_cop_valid  = (o).cop_valid;     \
+  top_->i_##port##_cop_op     = (o).cop.op;        \
+  top_->i_##port##_cop_tag    = (o).cop.tag;       \
+  top_->i_##port##_cop_src_a  = (o).cop.src_a;     \
+  top_->i_##port##_cop_src_b  = (o).cop.src_b;     \
+  top_->i_##port##_cop_rready = (o).cop_rready;
+
+#define DRIVE_COPROCESSOR(port, r)                 \
+  top_->i_##port##_ready  = (r).ready;             \
+  top_->i_##port##_rvalid = (r).rvalid;            \
+  top_->i_##port##_rtag   = (r).result.tag;        \
+  top_->i_##port##_rdata  = (r).result.data;       \
+  top_->i_##port##_rerr   = (r).result.err;
+
+#define SAMPLE_COP(port, in)                       \
+  (in).cop_ready       = top_->o_##port##_cop_ready;  \
+  (in).cop_rvalid      = top_->o_##port##_cop_rvalid; \
+  (in).cop_result.tag  = top_->o_##port##_cop_rtag;   \
+  (in).cop_result.data = top_->o_##port##_cop_rdata;  \
+  (in).cop_result.err  = top_->o_##port##_cop_rerr;
+
+#define SAMPLE_COPROCESSOR(port, r, rst_n)         \
+  (r).valid     = top_->o_##port##_valid;          \
+  (r).req.op    = top_->o_##port##_op;             \
+  (r).req.tag   = top_->o_##port##_tag;            \
+  (r).req.src_a = top_->o_##port##_src_a;          \
+  (r).req.src_b = top_->o_##port##_src_b;          \
+  (r).rready    = top_->o_##port##_rready;         \
+  (rst_n)       = top_->o_##port##_rst_n;
+
 #define SAMPLE_CORE(port, in)                      \
   (in).aw_ready   = top_->o_##port##_awready;      \
   (in).w_ready    = top_->o_##port##_wready;       \
@@ -267,6 +301,7 @@ void Harness::drive() {
     }
     if (tcm_driver_) tcm_driver_(c, o);
     if (idle_noise_) add_idle_noise(c, o);
+    if (output_hook_) output_hook_(c, o);
     core_driven_[c] = o;
   }
 
@@ -284,11 +319,23 @@ void Harness::drive() {
 
   DRIVE_CORE(c0, core_driven_[0], irq_driven_[0], debug_driven_[0])
   DRIVE_CORE(c1, core_driven_[1], irq_driven_[1], debug_driven_[1])
+  DRIVE_COP(c0, core_driven_[0])
+  DRIVE_COP(c1, core_driven_[1])
   if (core_count_ == 3) {
     DRIVE_CORE(c2, core_driven_[2], irq_driven_[2], debug_driven_[2])
+    DRIVE_COP(c2, core_driven_[2])
   }
   DRIVE_SYSTEM(s0, system_[0]->out())
   DRIVE_SYSTEM(s1, system_[1]->out())
+  for (int c = 0; c < 3; ++c) {
+    cop_driven_[size_t(c)] = cop_[size_t(c)]->out();
+    if (cop_hook_ && c < core_count_) cop_hook_(c, cop_driven_[size_t(c)]);
+  }
+  DRIVE_COPROCESSOR(cp0, cop_driven_[0])
+  DRIVE_COPROCESSOR(cp1, cop_driven_[1])
+  if (core_count_ == 3) {
+    DRIVE_COPROCESSOR(cp2, cop_driven_[2])
+  }
 
   // APB
   top_->i_psel    = apb_phase_ != ApbPhase::IDLE;
@@ -449,12 +496,18 @@ void Harness::sample_and_step() {
   CoreIn &in1 = core_in_[1];
   SAMPLE_CORE(c0, in0)
   SAMPLE_CORE(c1, in1)
+  SAMPLE_COP(c0, in0)
+  SAMPLE_COP(c1, in1)
   if (core_count_ == 3) {
     SAMPLE_CORE(c2, core_in_[2])
+    SAMPLE_COP(c2, core_in_[2])
   }
   std::array<AxiReq, 2> sys;
   SAMPLE_SYSTEM(s0, sys[0])
   SAMPLE_SYSTEM(s1, sys[1])
+  SAMPLE_COPROCESSOR(cp0, cop_port_[0], cop_rst_n_[0])
+  SAMPLE_COPROCESSOR(cp1, cop_port_[1], cop_rst_n_[1])
+  SAMPLE_COPROCESSOR(cp2, cop_port_[2], cop_rst_n_[2])
   bool in_reset = rst_asserted_;
   if (core_count_ == 3 && tb_core_mask && tb_core_hold) {
     svScope scope = svGetScopeFromName("TOP.hwd_tb_top");
@@ -523,7 +576,7 @@ void Harness::sample_and_step() {
       stream_monitor_[c + 2]->reset();
     }
     bool driven = in.aw_ready || in.w_ready || in.ar_ready || in.tcm_ready || in.b_valid || in.r_valid ||
-                  in.save_ready || in.rest_valid || in.rst_n;
+                  in.save_ready || in.rest_valid || in.rst_n || in.cop_ready || in.cop_rvalid;
     if (in_reset && reset_cycles_ >= 2 && !reset_reported_ && driven) {
       fail("core " + std::to_string(c) + " port drives a ready, valid or reset release during the block reset");
       reset_reported_ = true;
@@ -720,11 +773,98 @@ void Harness::sample_and_step() {
 
   if (top_->o_tb_discard) discards_++;
 
+  cop_step(in_reset);
+
   // Models
   if (input_hook_)
     for (int c = 0; c < core_count_; ++c) input_hook_(c, core_in_[c]);
   for (int c = 0; c < core_count_; ++c) cores_[c]->step(core_in_[c]);
   for (int s = 0; s < 2; ++s) system_[s]->step(sys[s]);
+  // A coprocessor steps only out of its reset, so the two of a lock-mode pair
+  // make their seeded choices S cycles apart.
+  for (int c = 0; c < core_count_; ++c) {
+    if (cop_rst_n_[size_t(c)] && !in_reset)
+      cop_[size_t(c)]->step(cop_port_[size_t(c)]);
+    else
+      cop_[size_t(c)]->reset();
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Coprocessor ports
+// ----------------------------------------------------------------------------
+void Harness::configure_cop(const CopConfig &config) {
+  for (int c = 0; c < 3; ++c) {
+    cop_[size_t(c)]       = std::make_unique<CopModel>("coprocessor " + std::to_string(c), config);
+    record_base_[size_t(c)] = 0;
+  }
+}
+
+bool Harness::cop_present() const { return top_->o_tb_cop_present; }
+
+void Harness::cop_fail(const std::string &text) {
+  if (cop_reported_) return;
+  fail(text);
+  cop_reported_ = true;
+}
+
+// Requests and results of the cycle, as the ports show them before the
+// clock edge
+void Harness::cop_step(bool in_reset) {
+  if (in_reset) {
+    for (int c = 0; c < 3; ++c) {
+      cop_[size_t(c)]->reset();
+      record_base_[size_t(c)] = cop_[size_t(c)]->record().size();
+    }
+    for (auto &list : cop_issued_) list.clear();
+    cop_check_.reset();
+    return;
+  }
+  // Ports that the design does not have are tied low in the testbench top.
+  if (!cop_present()) return;
+
+  // Core 2 and coprocessor 2 ports of the 2-core build stay at 0.
+  if (core_count_ == 2) {
+    const CopPortReq &p = cop_port_[2];
+    bool driven = top_->o_c2_cop_ready || top_->o_c2_cop_rvalid || top_->o_c2_cop_rtag || top_->o_c2_cop_rdata ||
+                  top_->o_c2_cop_rerr || p.valid || p.rready || p.req != CopRequest() || cop_rst_n_[2];
+    if (driven) cop_fail("a coprocessor output of core 2 is driven in the 2-core build");
+  }
+
+  for (int c = 0; c < core_count_; ++c) {
+    const CoreIn     &in     = core_in_[c];
+    const CoreOut    &driven = core_driven_[c];
+    const CoreOut    &own    = cores_[c]->out();
+    const CopPortReq &port   = cop_port_[size_t(c)];
+    const CopPortRsp &rsp    = cop_driven_[size_t(c)];
+    std::string       who    = std::to_string(c);
+
+    // Port rules of every cycle
+    if (cop_rst_n_[size_t(c)] != in.rst_n)
+      cop_fail("o_cp" + who + "_rst_n differs from o_c" + who + "_rst_n");
+    if (in.cop_ready && (!in.rst_n || in.halt_req))
+      cop_fail("core " + who + " got a coprocessor request ready with " +
+               (in.rst_n ? "its halt request high" : "its reset asserted"));
+    if (in.cop_rvalid && !in.rst_n) cop_fail("core " + who + " was presented a coprocessor result in reset");
+    if (!in.cop_rvalid && in.cop_result != CopResult())
+      cop_fail("core " + who + " sees a coprocessor result payload with the valid low");
+    if (!port.valid && port.req != CopRequest())
+      cop_fail("coprocessor " + who + " sees a request payload with the valid low");
+    if (!cop_rst_n_[size_t(c)] && port.valid) cop_fail("coprocessor " + who + " is presented a request in reset");
+
+    if (!in.rst_n || !cop_rst_n_[size_t(c)]) {
+      cop_check_.core_reset(c);
+      continue;
+    }
+    if (driven.cop_valid && in.cop_ready) cop_check_.core_request(c, driven.cop, cycle_);
+    if (port.valid && rsp.ready) cop_check_.cop_request(c, port.req, cycle_);
+    if (rsp.rvalid && port.rready) cop_check_.cop_result(c, rsp.result, cycle_);
+    if (own.cop_rready && in.cop_rvalid) cop_check_.core_result(c, in.cop_result, cycle_);
+    if (own.cop_valid && in.cop_ready) {
+      cop_check_.core_issue(c, own.cop, cycle_);
+      cop_issued_[size_t(c)].push_back(own.cop);
+    }
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -939,6 +1079,9 @@ void Harness::collect_errors() {
     for (const auto &e : stream_monitor_[c + 2]->errors()) fail(e);
   }
   for (const auto &e : release_.errors()) fail("release: " + e);
+  for (int c = 0; c < 3; ++c)
+    for (const auto &e : cop_[size_t(c)]->errors()) fail(e);
+  for (const auto &e : cop_check_.errors()) fail("coprocessor: " + e);
   for (const auto &e : lines_.errors()) fail("lines: " + e);
 }
 
@@ -997,8 +1140,27 @@ void Harness::finish(const Expected &expected, bool expect_clean) {
   run_until([&] { return release_.unreleased() == 0 && system_[0]->idle() && !top_->o_s0_awvalid &&
                           !top_->o_s0_wvalid; },
             20000, "the release drain");
+  run_until([&] { return cop_[0]->idle() && cop_[1]->idle() && cop_[2]->idle(); }, 20000, "the coprocessor drain");
   run(200);
   release_.final_check();
+  cop_check_.final_check(cycle_);
+  // Each coprocessor took exactly the requests of its core.
+  if (expect_clean)
+    for (int c = 0; c < core_count_; ++c) {
+      const auto &record = cop_[size_t(c)]->record();
+      const auto &issued = cop_issued_[size_t(c)];
+      size_t      base   = std::min(record.size(), record_base_[size_t(c)]);
+      size_t      made   = record.size() - base;
+      if (made != issued.size())
+        fail("coprocessor " + std::to_string(c) + " took " + std::to_string(made) + " requests, core " +
+             std::to_string(c) + " made " + std::to_string(issued.size()));
+      for (size_t k = 0; k < std::min(made, issued.size()); ++k)
+        if (record[base + k].request != issued[k]) {
+          fail("coprocessor " + std::to_string(c) + " request " + std::to_string(k) + " was " +
+               to_string(record[base + k].request) + ", core " + std::to_string(c) + " made " + to_string(issued[k]));
+          break;
+        }
+    }
 
   // Data returned to every core load, the TCM read-back included
   size_t missing = 0, wrong = 0;

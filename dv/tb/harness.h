@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "axi_models.h"
+#include "cop_model.h"
 #include "core_model.h"
 #include "direct_rig.h"
 #include "ref_model.h"
@@ -129,6 +130,18 @@ class Harness {
   // runs after present_tcm and sees the sample of the previous cycle in probe().
   using TcmDriver = std::function<void(int core, CoreOut &out)>;
   void set_tcm_driver(const TcmDriver &driver) { tcm_driver_ = driver; }
+  // Changes what one core drives, after every other stimulus of the cycle
+  void set_output_hook(const TcmDriver &hook) { output_hook_ = hook; }
+  // Fence latency of a flip that a hook made, measured as for flip_output
+  void measure_flip(int core, uint64_t cycle, const std::string &field) {
+    Injection inj;
+    inj.core  = core;
+    inj.cycle = cycle;
+    inj.field = field;
+    release_.mismatch(cycle);
+    fence_.injections.push_back(inj);
+    open_measurements_.push_back(fence_.injections.size() - 1);
+  }
 
   // Observation
   bool failstop() const;
@@ -223,6 +236,25 @@ class Harness {
   using InputHook = std::function<void(int core, CoreIn &in)>;
   void set_input_hook(const InputHook &hook) { input_hook_ = hook; }
 
+  // Coprocessor of each core, rebuilt with a configuration before the
+  // block reset. Every coprocessor takes the same seed, so that in lock mode
+  // they run in lockstep with their cores.
+  void configure_cop(const CopConfig &config);
+  CopModel &cop(int core) { return *cop_[size_t(core)]; }
+  CopChecker &cop_checker() { return cop_check_; }
+  // The design has the coprocessor ports
+  bool cop_present() const;
+  // Requests that core N made since the block reset, as the core model saw
+  // their handshakes
+  const std::vector<CopRequest> &cop_issued(int core) const { return cop_issued_[size_t(core)]; }
+  size_t cop_record_base(int core) const { return record_base_[size_t(core)]; }
+  // Coprocessor port signals of the last cycle, as the block drove them
+  const CopPortReq &cop_port(int core) const { return cop_port_[size_t(core)]; }
+  bool cop_reset(int core) const { return !cop_rst_n_[size_t(core)]; }
+  // Changes what coprocessor N presents to the block, after the model
+  using CopHook = std::function<void(int core, CopPortRsp &rsp)>;
+  void set_cop_hook(const CopHook &hook) { cop_hook_ = hook; }
+
   // End of test: close the last epoch, drain, compare with the expected run
   void finish(const Expected &expected, bool expect_clean);
   // Core whose program, loads and write responses finish() checks, core 0
@@ -269,6 +301,18 @@ class Harness {
   LineChecker lines_;
   std::function<void()> observer_;
   TcmDriver tcm_driver_;
+  TcmDriver output_hook_;
+  std::array<std::unique_ptr<CopModel>, 3> cop_;
+  std::array<CopPortReq, 3> cop_port_;
+  std::array<CopPortRsp, 3> cop_driven_;
+  std::array<bool, 3> cop_rst_n_{false, false, false};
+  std::array<size_t, 3> record_base_{0, 0, 0};
+  std::array<std::vector<CopRequest>, 3> cop_issued_;
+  CopHook cop_hook_;
+  CopChecker cop_check_;
+  bool cop_reported_ = false;
+  void cop_fail(const std::string &text);
+  void cop_step(bool in_reset);
   bool payload_probe_ = false;
   bool idle_noise_ = false;
   struct IdleNoise {

@@ -289,6 +289,81 @@ module hwd_tb_top
     input  logic [   AXI_DATA_W-1:0] i_s1_rdata,
     input  logic [              1:0] i_s1_rresp,
     input  logic                     i_s1_rlast,
+    // Core 0 coprocessor port
+    input  logic                     i_c0_cop_valid,
+    output logic                     o_c0_cop_ready,
+    input  logic [              7:0] i_c0_cop_op,
+    input  logic [              2:0] i_c0_cop_tag,
+    input  logic [             63:0] i_c0_cop_src_a,
+    input  logic [             63:0] i_c0_cop_src_b,
+    output logic                     o_c0_cop_rvalid,
+    input  logic                     i_c0_cop_rready,
+    output logic [              2:0] o_c0_cop_rtag,
+    output logic [             63:0] o_c0_cop_rdata,
+    output logic                     o_c0_cop_rerr,
+    // Core 1 coprocessor port
+    input  logic                     i_c1_cop_valid,
+    output logic                     o_c1_cop_ready,
+    input  logic [              7:0] i_c1_cop_op,
+    input  logic [              2:0] i_c1_cop_tag,
+    input  logic [             63:0] i_c1_cop_src_a,
+    input  logic [             63:0] i_c1_cop_src_b,
+    output logic                     o_c1_cop_rvalid,
+    input  logic                     i_c1_cop_rready,
+    output logic [              2:0] o_c1_cop_rtag,
+    output logic [             63:0] o_c1_cop_rdata,
+    output logic                     o_c1_cop_rerr,
+    // Core 2 coprocessor port
+    input  logic                     i_c2_cop_valid,
+    output logic                     o_c2_cop_ready,
+    input  logic [              7:0] i_c2_cop_op,
+    input  logic [              2:0] i_c2_cop_tag,
+    input  logic [             63:0] i_c2_cop_src_a,
+    input  logic [             63:0] i_c2_cop_src_b,
+    output logic                     o_c2_cop_rvalid,
+    input  logic                     i_c2_cop_rready,
+    output logic [              2:0] o_c2_cop_rtag,
+    output logic [             63:0] o_c2_cop_rdata,
+    output logic                     o_c2_cop_rerr,
+    // Coprocessor 0
+    output logic                     o_cp0_rst_n,
+    output logic                     o_cp0_valid,
+    input  logic                     i_cp0_ready,
+    output logic [              7:0] o_cp0_op,
+    output logic [              2:0] o_cp0_tag,
+    output logic [             63:0] o_cp0_src_a,
+    output logic [             63:0] o_cp0_src_b,
+    input  logic                     i_cp0_rvalid,
+    output logic                     o_cp0_rready,
+    input  logic [              2:0] i_cp0_rtag,
+    input  logic [             63:0] i_cp0_rdata,
+    input  logic                     i_cp0_rerr,
+    // Coprocessor 1
+    output logic                     o_cp1_rst_n,
+    output logic                     o_cp1_valid,
+    input  logic                     i_cp1_ready,
+    output logic [              7:0] o_cp1_op,
+    output logic [              2:0] o_cp1_tag,
+    output logic [             63:0] o_cp1_src_a,
+    output logic [             63:0] o_cp1_src_b,
+    input  logic                     i_cp1_rvalid,
+    output logic                     o_cp1_rready,
+    input  logic [              2:0] i_cp1_rtag,
+    input  logic [             63:0] i_cp1_rdata,
+    input  logic                     i_cp1_rerr,
+    // Coprocessor 2
+    output logic                     o_cp2_rst_n,
+    output logic                     o_cp2_valid,
+    input  logic                     i_cp2_ready,
+    output logic [              7:0] o_cp2_op,
+    output logic [              2:0] o_cp2_tag,
+    output logic [             63:0] o_cp2_src_a,
+    output logic [             63:0] o_cp2_src_b,
+    input  logic                     i_cp2_rvalid,
+    output logic                     o_cp2_rready,
+    input  logic [              2:0] i_cp2_rtag,
+    input  logic [             63:0] i_cp2_rdata,
+    input  logic                     i_cp2_rerr,
     // APB4 configuration port
     input  logic                     i_psel,
     input  logic                     i_penable,
@@ -329,7 +404,8 @@ module hwd_tb_top
     output logic                     o_tb_replay,
     output logic                     o_tb_drain,
     output logic                     o_tb_resume,
-    output logic [   UNDO_PTR_W-1:0] o_tb_undo_count
+    output logic [   UNDO_PTR_W-1:0] o_tb_undo_count,
+    output logic                     o_tb_cop_present
 );
 
   // The netlist is built for one core count and takes no parameter.
@@ -677,6 +753,77 @@ module hwd_tb_top
       .i_s1_rdata(i_s1_rdata),
       .i_s1_rresp(i_s1_rresp),
       .i_s1_rlast(i_s1_rlast),
+`ifdef HWD_TB_COP
+      .i_c0_cop_valid(i_c0_cop_valid),
+      .o_c0_cop_ready(o_c0_cop_ready),
+      .i_c0_cop_op(i_c0_cop_op),
+      .i_c0_cop_tag(i_c0_cop_tag),
+      .i_c0_cop_src_a(i_c0_cop_src_a),
+      .i_c0_cop_src_b(i_c0_cop_src_b),
+      .o_c0_cop_rvalid(o_c0_cop_rvalid),
+      .i_c0_cop_rready(i_c0_cop_rready),
+      .o_c0_cop_rtag(o_c0_cop_rtag),
+      .o_c0_cop_rdata(o_c0_cop_rdata),
+      .o_c0_cop_rerr(o_c0_cop_rerr),
+      .i_c1_cop_valid(i_c1_cop_valid),
+      .o_c1_cop_ready(o_c1_cop_ready),
+      .i_c1_cop_op(i_c1_cop_op),
+      .i_c1_cop_tag(i_c1_cop_tag),
+      .i_c1_cop_src_a(i_c1_cop_src_a),
+      .i_c1_cop_src_b(i_c1_cop_src_b),
+      .o_c1_cop_rvalid(o_c1_cop_rvalid),
+      .i_c1_cop_rready(i_c1_cop_rready),
+      .o_c1_cop_rtag(o_c1_cop_rtag),
+      .o_c1_cop_rdata(o_c1_cop_rdata),
+      .o_c1_cop_rerr(o_c1_cop_rerr),
+      .i_c2_cop_valid(i_c2_cop_valid),
+      .o_c2_cop_ready(o_c2_cop_ready),
+      .i_c2_cop_op(i_c2_cop_op),
+      .i_c2_cop_tag(i_c2_cop_tag),
+      .i_c2_cop_src_a(i_c2_cop_src_a),
+      .i_c2_cop_src_b(i_c2_cop_src_b),
+      .o_c2_cop_rvalid(o_c2_cop_rvalid),
+      .i_c2_cop_rready(i_c2_cop_rready),
+      .o_c2_cop_rtag(o_c2_cop_rtag),
+      .o_c2_cop_rdata(o_c2_cop_rdata),
+      .o_c2_cop_rerr(o_c2_cop_rerr),
+      .o_cp0_rst_n(o_cp0_rst_n),
+      .o_cp0_valid(o_cp0_valid),
+      .i_cp0_ready(i_cp0_ready),
+      .o_cp0_op(o_cp0_op),
+      .o_cp0_tag(o_cp0_tag),
+      .o_cp0_src_a(o_cp0_src_a),
+      .o_cp0_src_b(o_cp0_src_b),
+      .i_cp0_rvalid(i_cp0_rvalid),
+      .o_cp0_rready(o_cp0_rready),
+      .i_cp0_rtag(i_cp0_rtag),
+      .i_cp0_rdata(i_cp0_rdata),
+      .i_cp0_rerr(i_cp0_rerr),
+      .o_cp1_rst_n(o_cp1_rst_n),
+      .o_cp1_valid(o_cp1_valid),
+      .i_cp1_ready(i_cp1_ready),
+      .o_cp1_op(o_cp1_op),
+      .o_cp1_tag(o_cp1_tag),
+      .o_cp1_src_a(o_cp1_src_a),
+      .o_cp1_src_b(o_cp1_src_b),
+      .i_cp1_rvalid(i_cp1_rvalid),
+      .o_cp1_rready(o_cp1_rready),
+      .i_cp1_rtag(i_cp1_rtag),
+      .i_cp1_rdata(i_cp1_rdata),
+      .i_cp1_rerr(i_cp1_rerr),
+      .o_cp2_rst_n(o_cp2_rst_n),
+      .o_cp2_valid(o_cp2_valid),
+      .i_cp2_ready(i_cp2_ready),
+      .o_cp2_op(o_cp2_op),
+      .o_cp2_tag(o_cp2_tag),
+      .o_cp2_src_a(o_cp2_src_a),
+      .o_cp2_src_b(o_cp2_src_b),
+      .i_cp2_rvalid(i_cp2_rvalid),
+      .o_cp2_rready(o_cp2_rready),
+      .i_cp2_rtag(i_cp2_rtag),
+      .i_cp2_rdata(i_cp2_rdata),
+      .i_cp2_rerr(i_cp2_rerr),
+`endif
       .i_psel(i_psel),
       .i_penable(i_penable),
       .i_pwrite(i_pwrite),
@@ -693,6 +840,93 @@ module hwd_tb_top
       .o_nmi(o_nmi),
       .o_failsafe(o_failsafe)
   );
+
+  // --------------------------------------------------------------------------
+  // Coprocessor ports
+  // --------------------------------------------------------------------------
+  // The Makefile sets HWD_TB_COP when the design has the ports. Without them
+  // every output of the block side is tied low and the harness reads the
+  // presence flag, so that a coprocessor test fails instead of passing idle.
+`ifdef HWD_TB_COP
+  assign o_tb_cop_present = 1'b1;
+
+  // Requests held with a stable payload until ready, and a zero payload
+  // while a valid is low. A result to a core may stop for a self-test
+  // quiesce, so it is not held. A coprocessor reset empties the buffers.
+  property p_cop_hold(logic rst_n, logic valid, logic ready, logic [139:0] payload);
+    @(posedge i_clk) disable iff (!i_rst_n) (valid && !ready) |=> !rst_n || (valid && $stable(
+        payload
+    ));
+  endproperty
+
+  property p_cop_quiet(logic valid, logic [139:0] payload);
+    @(posedge i_clk) disable iff (!i_rst_n) !valid |-> payload == '0;
+  endproperty
+
+  // Each coprocessor is reset with its core
+  property p_cop_reset(logic core_rst_n, logic cop_rst_n);
+    @(posedge i_clk) cop_rst_n == core_rst_n;
+  endproperty
+
+  a_cp0_hold :
+  assert property (p_cop_hold(
+      o_cp0_rst_n, o_cp0_valid, i_cp0_ready, 140'({o_cp0_op, o_cp0_tag, o_cp0_src_a, o_cp0_src_b})
+  ));
+  a_cp1_hold :
+  assert property (p_cop_hold(
+      o_cp1_rst_n, o_cp1_valid, i_cp1_ready, 140'({o_cp1_op, o_cp1_tag, o_cp1_src_a, o_cp1_src_b})
+  ));
+  a_cp0_quiet :
+  assert property (p_cop_quiet(o_cp0_valid, 140'({o_cp0_op, o_cp0_tag, o_cp0_src_a, o_cp0_src_b})));
+  a_cp1_quiet :
+  assert property (p_cop_quiet(o_cp1_valid, 140'({o_cp1_op, o_cp1_tag, o_cp1_src_a, o_cp1_src_b})));
+  a_c0_cop_quiet :
+  assert property (p_cop_quiet(o_c0_cop_rvalid, 140'({o_c0_cop_rtag, o_c0_cop_rdata, o_c0_cop_rerr})));
+  a_c1_cop_quiet :
+  assert property (p_cop_quiet(o_c1_cop_rvalid, 140'({o_c1_cop_rtag, o_c1_cop_rdata, o_c1_cop_rerr})));
+  a_cp0_reset :
+  assert property (p_cop_reset(o_c0_rst_n, o_cp0_rst_n));
+  a_cp1_reset :
+  assert property (p_cop_reset(o_c1_rst_n, o_cp1_rst_n));
+`else
+  assign o_tb_cop_present = 1'b0;
+  assign o_c0_cop_ready   = 1'b0;
+  assign o_c0_cop_rvalid  = 1'b0;
+  assign o_c0_cop_rtag    = '0;
+  assign o_c0_cop_rdata   = '0;
+  assign o_c0_cop_rerr    = 1'b0;
+  assign o_c1_cop_ready   = 1'b0;
+  assign o_c1_cop_rvalid  = 1'b0;
+  assign o_c1_cop_rtag    = '0;
+  assign o_c1_cop_rdata   = '0;
+  assign o_c1_cop_rerr    = 1'b0;
+  assign o_c2_cop_ready   = 1'b0;
+  assign o_c2_cop_rvalid  = 1'b0;
+  assign o_c2_cop_rtag    = '0;
+  assign o_c2_cop_rdata   = '0;
+  assign o_c2_cop_rerr    = 1'b0;
+  assign o_cp0_rst_n      = 1'b0;
+  assign o_cp0_valid      = 1'b0;
+  assign o_cp0_op         = '0;
+  assign o_cp0_tag        = '0;
+  assign o_cp0_src_a      = '0;
+  assign o_cp0_src_b      = '0;
+  assign o_cp0_rready     = 1'b0;
+  assign o_cp1_rst_n      = 1'b0;
+  assign o_cp1_valid      = 1'b0;
+  assign o_cp1_op         = '0;
+  assign o_cp1_tag        = '0;
+  assign o_cp1_src_a      = '0;
+  assign o_cp1_src_b      = '0;
+  assign o_cp1_rready     = 1'b0;
+  assign o_cp2_rst_n      = 1'b0;
+  assign o_cp2_valid      = 1'b0;
+  assign o_cp2_op         = '0;
+  assign o_cp2_tag        = '0;
+  assign o_cp2_src_a      = '0;
+  assign o_cp2_src_b      = '0;
+  assign o_cp2_rready     = 1'b0;
+`endif
 
   // The probes and force points below name nets inside the units, which a flat
   // netlist does not have. Under GATE_LEVEL the probes read the netlist's
