@@ -30,10 +30,7 @@ CLOCK_GATES   := $(basename $(notdir $(wildcard rtl/hwd_*clock_gate*.sv rtl/hwd_
 ELAB_BLACKBOXES = $(MACRO_NAMES) $(CLOCK_GATES)
 
 TB_TOP      := $(if $(wildcard dv/tb/hwd_tb_top.sv),hwd_tb_top,$(TOP))
-# The harness connects the coprocessor ports once the top module has them.
-# The simulator takes the define among the source files.
-TB_COP_DEFINE := $(if $(shell grep -ls 'o_cp0_valid' rtl/hwd_dcls.sv),+define+HWD_TB_COP)
-TB_SOURCES  := $(wildcard dv/tb/*.cpp dv/tb/*.sv dv/model/*.cpp) $(TB_COP_DEFINE)
+TB_SOURCES  := $(wildcard dv/tb/*.cpp dv/tb/*.sv dv/model/*.cpp)
 TB_INCLUDES := dv/tb dv/model
 TB_DIR      := $(BUILD)/tb
 TB_BIN      := $(TB_DIR)/V$(TB_TOP)
@@ -327,8 +324,7 @@ GLS_TOP_DIR     := $(GLS_DIR)/top
 GLS_TOP_BIN     := $(GLS_TOP_DIR)/V$(TB_TOP)
 GLS_TOP_PROBES  := $(GLS_TOP_DIR)/hwd_gls_probes.svh
 GLS_TOP_NAME    := $(GLS_TOP_DIR)/netlist.txt
-GLS_TOP_SOURCES := dv/tb/hwd_tb_top.sv $(wildcard dv/tb/*.cpp dv/model/*.cpp) \
-	$(if $(shell grep -ls 'o_cp0_valid' $(GLS_NETLIST)),+define+HWD_TB_COP)
+GLS_TOP_SOURCES := dv/tb/hwd_tb_top.sv $(wildcard dv/tb/*.cpp dv/model/*.cpp)
 GLS_TOP_TESTS   ?= $(if $(filter 3,$(CORES)),top3.smoke,top.lock.smoke_s1)
 # The 3-core netlist runs top3 tests alone. The runner needs a 2-core
 # harness, so it is given none, and a top test asked for there is not run.

@@ -8,52 +8,10 @@ found by a probe, a review or by reasoning.
 1.1 Failing tests
 -----------------
 
-A test that is known to fail is listed in this section, in a table of the
-test name and its reason. The test runner reads that table, so a listed
-failure is reported but does not fail ``make test``. The coprocessor tests
-of ``top_cop.list`` are listed until the coprocessor port of section 12 of
-the interface specification is in the design.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``top.cop.lock_s0``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.lock_s3``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.split``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.req_flip_c0``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.req_flip_c1``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.result_flip_cp0``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.result_flip_cp1``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.result_flip_wire``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.owed_recovery``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.silent``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.halt``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.failstop``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.mode_change``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top.cop.reset``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top3.cop.lock``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top3.cop.minority``
-     - The design has no coprocessor ports yet, so the test fails at its start.
-   * - ``top3.cop.no_majority``
-     - The design has no coprocessor ports yet, so the test fails at its start.
+No test is known to fail at present. A test that is known to fail is
+listed in this section, in a table of the test name and its reason. The
+test runner reads that table, so a listed failure is reported but does not
+fail ``make test``.
 
 1.2 Missed targets
 ------------------

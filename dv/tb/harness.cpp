@@ -800,7 +800,6 @@ void Harness::configure_cop(const CopConfig &config) {
   }
 }
 
-bool Harness::cop_present() const { return top_->o_tb_cop_present; }
 
 void Harness::cop_fail(const std::string &text) {
   if (cop_reported_) return;
@@ -820,9 +819,6 @@ void Harness::cop_step(bool in_reset) {
     cop_check_.reset();
     return;
   }
-  // Ports that the design does not have are tied low in the testbench top.
-  if (!cop_present()) return;
-
   // Core 2 and coprocessor 2 ports of the 2-core build stay at 0.
   if (core_count_ == 2) {
     const CopPortReq &p = cop_port_[2];

@@ -243,7 +243,6 @@ class Harness {
   CopModel &cop(int core) { return *cop_[size_t(core)]; }
   CopChecker &cop_checker() { return cop_check_; }
   // The design has the coprocessor ports
-  bool cop_present() const;
   // Requests that core N made since the block reset, as the core model saw
   // their handshakes
   const std::vector<CopRequest> &cop_issued(int core) const { return cop_issued_[size_t(core)]; }

@@ -300,7 +300,6 @@ bind hwd_cbuf_read hwd_cover_windows #(
     .i_tail (win_tail_r)
 );
 
-`ifdef HWD_TB_COP
 bind hwd_dcls hwd_cover_cop u_cover_cop (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -318,4 +317,3 @@ bind hwd_dcls hwd_cover_cop u_cover_cop (
     .i_cp1_ready  (i_cp1_ready),
     .i_nmi        (o_nmi)
 );
-`endif

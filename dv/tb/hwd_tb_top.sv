@@ -404,8 +404,7 @@ module hwd_tb_top
     output logic                     o_tb_replay,
     output logic                     o_tb_drain,
     output logic                     o_tb_resume,
-    output logic [   UNDO_PTR_W-1:0] o_tb_undo_count,
-    output logic                     o_tb_cop_present
+    output logic [   UNDO_PTR_W-1:0] o_tb_undo_count
 );
 
   // The netlist is built for one core count and takes no parameter.
@@ -609,76 +608,6 @@ module hwd_tb_top
       .i_c2_rest_ready(i_c2_rest_ready),
       .o_c2_rest_data(o_c2_rest_data),
       .o_c2_rest_last(o_c2_rest_last),
-      // Coprocessor ports, tied inactive
-      .i_c0_cop_valid(1'b0),
-      .o_c0_cop_ready(),
-      .i_c0_cop_op('0),
-      .i_c0_cop_tag('0),
-      .i_c0_cop_src_a('0),
-      .i_c0_cop_src_b('0),
-      .o_c0_cop_rvalid(),
-      .i_c0_cop_rready(1'b1),
-      .o_c0_cop_rtag(),
-      .o_c0_cop_rdata(),
-      .o_c0_cop_rerr(),
-      .i_c1_cop_valid(1'b0),
-      .o_c1_cop_ready(),
-      .i_c1_cop_op('0),
-      .i_c1_cop_tag('0),
-      .i_c1_cop_src_a('0),
-      .i_c1_cop_src_b('0),
-      .o_c1_cop_rvalid(),
-      .i_c1_cop_rready(1'b1),
-      .o_c1_cop_rtag(),
-      .o_c1_cop_rdata(),
-      .o_c1_cop_rerr(),
-      .i_c2_cop_valid(1'b0),
-      .o_c2_cop_ready(),
-      .i_c2_cop_op('0),
-      .i_c2_cop_tag('0),
-      .i_c2_cop_src_a('0),
-      .i_c2_cop_src_b('0),
-      .o_c2_cop_rvalid(),
-      .i_c2_cop_rready(1'b1),
-      .o_c2_cop_rtag(),
-      .o_c2_cop_rdata(),
-      .o_c2_cop_rerr(),
-      .o_cp0_rst_n(),
-      .o_cp0_valid(),
-      .i_cp0_ready(1'b0),
-      .o_cp0_op(),
-      .o_cp0_tag(),
-      .o_cp0_src_a(),
-      .o_cp0_src_b(),
-      .i_cp0_rvalid(1'b0),
-      .o_cp0_rready(),
-      .i_cp0_rtag('0),
-      .i_cp0_rdata('0),
-      .i_cp0_rerr(1'b0),
-      .o_cp1_rst_n(),
-      .o_cp1_valid(),
-      .i_cp1_ready(1'b0),
-      .o_cp1_op(),
-      .o_cp1_tag(),
-      .o_cp1_src_a(),
-      .o_cp1_src_b(),
-      .i_cp1_rvalid(1'b0),
-      .o_cp1_rready(),
-      .i_cp1_rtag('0),
-      .i_cp1_rdata('0),
-      .i_cp1_rerr(1'b0),
-      .o_cp2_rst_n(),
-      .o_cp2_valid(),
-      .i_cp2_ready(1'b0),
-      .o_cp2_op(),
-      .o_cp2_tag(),
-      .o_cp2_src_a(),
-      .o_cp2_src_b(),
-      .i_cp2_rvalid(1'b0),
-      .o_cp2_rready(),
-      .i_cp2_rtag('0),
-      .i_cp2_rdata('0),
-      .i_cp2_rerr(1'b0),
       .o_s0_awvalid(o_s0_awvalid),
       .i_s0_awready(i_s0_awready),
       .o_s0_awid(o_s0_awid),
@@ -753,7 +682,6 @@ module hwd_tb_top
       .i_s1_rdata(i_s1_rdata),
       .i_s1_rresp(i_s1_rresp),
       .i_s1_rlast(i_s1_rlast),
-`ifdef HWD_TB_COP
       .i_c0_cop_valid(i_c0_cop_valid),
       .o_c0_cop_ready(o_c0_cop_ready),
       .i_c0_cop_op(i_c0_cop_op),
@@ -823,7 +751,6 @@ module hwd_tb_top
       .i_cp2_rtag(i_cp2_rtag),
       .i_cp2_rdata(i_cp2_rdata),
       .i_cp2_rerr(i_cp2_rerr),
-`endif
       .i_psel(i_psel),
       .i_penable(i_penable),
       .i_pwrite(i_pwrite),
@@ -844,12 +771,6 @@ module hwd_tb_top
   // --------------------------------------------------------------------------
   // Coprocessor ports
   // --------------------------------------------------------------------------
-  // The Makefile sets HWD_TB_COP when the design has the ports. Without them
-  // every output of the block side is tied low and the harness reads the
-  // presence flag, so that a coprocessor test fails instead of passing idle.
-`ifdef HWD_TB_COP
-  assign o_tb_cop_present = 1'b1;
-
   // Requests held with a stable payload until ready, and a zero payload
   // while a valid is low. A result to a core may stop for a self-test
   // quiesce, so it is not held. A coprocessor reset empties the buffers.
@@ -888,45 +809,6 @@ module hwd_tb_top
   assert property (p_cop_reset(o_c0_rst_n, o_cp0_rst_n));
   a_cp1_reset :
   assert property (p_cop_reset(o_c1_rst_n, o_cp1_rst_n));
-`else
-  assign o_tb_cop_present = 1'b0;
-  assign o_c0_cop_ready   = 1'b0;
-  assign o_c0_cop_rvalid  = 1'b0;
-  assign o_c0_cop_rtag    = '0;
-  assign o_c0_cop_rdata   = '0;
-  assign o_c0_cop_rerr    = 1'b0;
-  assign o_c1_cop_ready   = 1'b0;
-  assign o_c1_cop_rvalid  = 1'b0;
-  assign o_c1_cop_rtag    = '0;
-  assign o_c1_cop_rdata   = '0;
-  assign o_c1_cop_rerr    = 1'b0;
-  assign o_c2_cop_ready   = 1'b0;
-  assign o_c2_cop_rvalid  = 1'b0;
-  assign o_c2_cop_rtag    = '0;
-  assign o_c2_cop_rdata   = '0;
-  assign o_c2_cop_rerr    = 1'b0;
-  assign o_cp0_rst_n      = 1'b0;
-  assign o_cp0_valid      = 1'b0;
-  assign o_cp0_op         = '0;
-  assign o_cp0_tag        = '0;
-  assign o_cp0_src_a      = '0;
-  assign o_cp0_src_b      = '0;
-  assign o_cp0_rready     = 1'b0;
-  assign o_cp1_rst_n      = 1'b0;
-  assign o_cp1_valid      = 1'b0;
-  assign o_cp1_op         = '0;
-  assign o_cp1_tag        = '0;
-  assign o_cp1_src_a      = '0;
-  assign o_cp1_src_b      = '0;
-  assign o_cp1_rready     = 1'b0;
-  assign o_cp2_rst_n      = 1'b0;
-  assign o_cp2_valid      = 1'b0;
-  assign o_cp2_op         = '0;
-  assign o_cp2_tag        = '0;
-  assign o_cp2_src_a      = '0;
-  assign o_cp2_src_b      = '0;
-  assign o_cp2_rready     = 1'b0;
-`endif
 
   // The probes and force points below name nets inside the units, which a flat
   // netlist does not have. Under GATE_LEVEL the probes read the netlist's

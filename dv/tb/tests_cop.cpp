@@ -212,13 +212,6 @@ void adopt(Harness &h, Failures &failures) {
   for (const auto &f : h.failures()) failures.push_back(f);
 }
 
-// A design without the ports fails the test instead of running it idle.
-bool ports_present(Harness &h) {
-  if (h.cop_present()) return true;
-  h.fail("the design has no coprocessor ports, so the test cannot run");
-  return false;
-}
-
 bool wait_running(Harness &h) {
   bool three = h.core_count() == 3;
   return h.run_until([&] {
@@ -286,15 +279,13 @@ void test_cop_lock(const Options &o, int argc, char **argv, Failures &failures) 
   Expected expected = ideal_run(p, failures);
   Harness h(o, p, system_config(o), argc, argv);
   h.configure_cop(cop_config(o, true, 16));
-  if (ports_present(h)) {
-    power_up(h);
-    if (wait_running(h)) {
-      h.finish(expected, true);
-      print_traffic(h);
-      if (h.cop_checker().requests() < p.ops / 20) h.fail("fewer coprocessor requests passed than the program makes");
-      if (reordered(h.cop(0)) == 0) h.fail("no result came back out of order");
-      if (!h.pins_toggling(64)) h.fail("fail-safe pins not toggling at the end of a clean run");
-    }
+  power_up(h);
+  if (wait_running(h)) {
+    h.finish(expected, true);
+    print_traffic(h);
+    if (h.cop_checker().requests() < p.ops / 20) h.fail("fewer coprocessor requests passed than the program makes");
+    if (reordered(h.cop(0)) == 0) h.fail("no result came back out of order");
+    if (!h.pins_toggling(64)) h.fail("fail-safe pins not toggling at the end of a clean run");
   }
   adopt(h, failures);
 }
@@ -310,38 +301,36 @@ void test_cop_split(const Options &o, int argc, char **argv, Failures &failures)
   Expected expected = ideal_run(p, failures);
   Harness h(o, p, system_config(o), argc, argv);
   h.configure_cop(cop_config(o, true, 16));
-  if (ports_present(h)) {
-    power_up(h);
-    if (wait_running(h)) {
-      h.run(800);
-      std::array<size_t, 2> made{0, 0};
-      h.expect_split_entry();
-      h.apb_write(reg::CTRL, h.regs().value(reg::CTRL) | reg::CTRL_SPLIT_REQ);
-      if (h.run_until([&] { return read_reg(h, reg::STATUS) & reg::STATUS_MODE; }, 20000, "split mode")) {
-        h.set_split(true);
-        for (int c = 0; c < 2; ++c) made[size_t(c)] = h.cop_issued(c).size();
-        h.run_until([&] { return (h.core(0).finished() && h.core(1).finished()) || h.failstop(); },
-                    40 * expected.cycles + 100000, "the end of the program on both cores");
-        h.run(300);
-        for (int c = 0; c < 2; ++c) {
-          size_t count = h.cop_issued(c).size() - made[size_t(c)];
-          std::printf("split mode: core %d made %zu coprocessor requests\n", c, count);
-          if (count < 20) h.fail("core " + std::to_string(c) + " made fewer than 20 requests in split mode");
-          for (const auto &l : h.core(c).loads()) {
-            auto it = expected.loads.find(l.pc);
-            if (it == expected.loads.end() || it->second != l.value) {
-              h.fail("core " + std::to_string(c) + " load at pc " + std::to_string(l.pc) + " differs in split mode");
-              break;
-            }
+  power_up(h);
+  if (wait_running(h)) {
+    h.run(800);
+    std::array<size_t, 2> made{0, 0};
+    h.expect_split_entry();
+    h.apb_write(reg::CTRL, h.regs().value(reg::CTRL) | reg::CTRL_SPLIT_REQ);
+    if (h.run_until([&] { return read_reg(h, reg::STATUS) & reg::STATUS_MODE; }, 20000, "split mode")) {
+      h.set_split(true);
+      for (int c = 0; c < 2; ++c) made[size_t(c)] = h.cop_issued(c).size();
+      h.run_until([&] { return (h.core(0).finished() && h.core(1).finished()) || h.failstop(); },
+                  40 * expected.cycles + 100000, "the end of the program on both cores");
+      h.run(300);
+      for (int c = 0; c < 2; ++c) {
+        size_t count = h.cop_issued(c).size() - made[size_t(c)];
+        std::printf("split mode: core %d made %zu coprocessor requests\n", c, count);
+        if (count < 20) h.fail("core " + std::to_string(c) + " made fewer than 20 requests in split mode");
+        for (const auto &l : h.core(c).loads()) {
+          auto it = expected.loads.find(l.pc);
+          if (it == expected.loads.end() || it->second != l.value) {
+            h.fail("core " + std::to_string(c) + " load at pc " + std::to_string(l.pc) + " differs in split mode");
+            break;
           }
         }
-        if (!h.space().memory.differences(expected.memory).empty()) h.fail("port 0 memory differs after split mode");
-        if (!h.split_space().memory.differences(expected.memory).empty())
-          h.fail("port 1 memory differs after split mode");
-        if (h.failstop()) h.fail("fail-stop in split mode");
-        if (uint64_t status = h.fault_status()) h.fail("fault status " + std::to_string(status) + " in split mode");
-        h.cop_checker().final_check(h.now());
       }
+      if (!h.space().memory.differences(expected.memory).empty()) h.fail("port 0 memory differs after split mode");
+      if (!h.split_space().memory.differences(expected.memory).empty())
+        h.fail("port 1 memory differs after split mode");
+      if (h.failstop()) h.fail("fail-stop in split mode");
+      if (uint64_t status = h.fault_status()) h.fail("fault status " + std::to_string(status) + " in split mode");
+      h.cop_checker().final_check(h.now());
     }
   }
   h.check_no_corruption();
@@ -393,50 +382,48 @@ void cop_transient(const Options &o, int argc, char **argv, Failures &failures, 
       flipped = h.now();
     });
   }
-  if (ports_present(h)) {
-    power_up(h, [&] {
-      if (wire) h.apb_write(reg::EPOCH_TIMER, 2000);
-    });
-    if (wait_running(h)) {
-      h.run(1000 + random.below(1500));
-      if (result && !wire) {
-        // The corrupted result is the next one that the coprocessor presents.
-        h.run_until([&] { return !h.in_selftest() && h.cop(core).owed() > 0; }, 2000, "a result owed");
-        h.cop_checker().expect_wrong_results(true);
-        h.cop(core).corrupt_next_result(bit);
-        h.run_until([&] { return !h.cop(core).corrupt_pending() && h.cop(core).out().rvalid; }, 2000,
-                    "the corrupted result");
-        CopResult bad = h.cop(core).out().result;
-        std::printf("coprocessor %d presents its result with bit %d flipped from cycle %llu\n", core, bit,
-                    (unsigned long long)h.now());
-        // The first mismatching output is the corrupted result as the block
-        // presents it to the core, which samples it in the cycle before now.
-        h.run_until([&] { return h.core_in(core).cop_rvalid && h.core_in(core).cop_result == bad; }, 2000,
-                    "the corrupted result at the core");
-        flipped = h.now() - 1;
-        h.measure_flip(core, flipped, "coprocessor result bit " + std::to_string(bit));
-        std::printf("core %d is presented the corrupted result in cycle %llu\n", core, (unsigned long long)flipped);
-        done = true;
-      } else {
-        // A flipped request still reaches the core's own coprocessor, so its
-        // result need not answer the request that the core model made.
-        h.cop_checker().expect_wrong_results(true);
-        armed = true;
-        h.run_until([&] { return done; }, 4000, "a coprocessor handshake to flip");
-      }
-      h.run_until([&] { return read_reg(h, reg::RECOVERY_COUNT) != 0 || h.failstop(); }, wire ? 12000 : 400,
-                  "a recovery from the flip");
-      std::printf("recovery seen %llu cycles after the flip\n", (unsigned long long)(h.now() - flipped));
-      if (!wire) check_fence(h, o.skew + 3);
-      h.run(2000);
-      if (h.failstop()) {
-        h.fail("fail-stop after one transient, a recovery was expected");
-      } else {
-        uint32_t recoveries = read_reg(h, reg::RECOVERY_COUNT);
-        if (recoveries != 1) h.fail("RECOVERY_COUNT " + std::to_string(recoveries) + ", expected 1");
-        h.finish(expected, false);
-        print_traffic(h);
-      }
+  power_up(h, [&] {
+    if (wire) h.apb_write(reg::EPOCH_TIMER, 2000);
+  });
+  if (wait_running(h)) {
+    h.run(1000 + random.below(1500));
+    if (result && !wire) {
+      // The corrupted result is the next one that the coprocessor presents.
+      h.run_until([&] { return !h.in_selftest() && h.cop(core).owed() > 0; }, 2000, "a result owed");
+      h.cop_checker().expect_wrong_results(true);
+      h.cop(core).corrupt_next_result(bit);
+      h.run_until([&] { return !h.cop(core).corrupt_pending() && h.cop(core).out().rvalid; }, 2000,
+                  "the corrupted result");
+      CopResult bad = h.cop(core).out().result;
+      std::printf("coprocessor %d presents its result with bit %d flipped from cycle %llu\n", core, bit,
+                  (unsigned long long)h.now());
+      // The first mismatching output is the corrupted result as the block
+      // presents it to the core, which samples it in the cycle before now.
+      h.run_until([&] { return h.core_in(core).cop_rvalid && h.core_in(core).cop_result == bad; }, 2000,
+                  "the corrupted result at the core");
+      flipped = h.now() - 1;
+      h.measure_flip(core, flipped, "coprocessor result bit " + std::to_string(bit));
+      std::printf("core %d is presented the corrupted result in cycle %llu\n", core, (unsigned long long)flipped);
+      done = true;
+    } else {
+      // A flipped request still reaches the core's own coprocessor, so its
+      // result need not answer the request that the core model made.
+      h.cop_checker().expect_wrong_results(true);
+      armed = true;
+      h.run_until([&] { return done; }, 4000, "a coprocessor handshake to flip");
+    }
+    h.run_until([&] { return read_reg(h, reg::RECOVERY_COUNT) != 0 || h.failstop(); }, wire ? 12000 : 400,
+                "a recovery from the flip");
+    std::printf("recovery seen %llu cycles after the flip\n", (unsigned long long)(h.now() - flipped));
+    if (!wire) check_fence(h, o.skew + 3);
+    h.run(2000);
+    if (h.failstop()) {
+      h.fail("fail-stop after one transient, a recovery was expected");
+    } else {
+      uint32_t recoveries = read_reg(h, reg::RECOVERY_COUNT);
+      if (recoveries != 1) h.fail("RECOVERY_COUNT " + std::to_string(recoveries) + ", expected 1");
+      h.finish(expected, false);
+      print_traffic(h);
     }
   }
   h.check_no_corruption();
@@ -469,56 +456,54 @@ void cop_owed_run(const Options &o, int argc, char **argv, Failures &failures, b
   bool     in_recovery = false, held = false, cop_held = false, watching = false;
   size_t   owed_at_discard = 0;
   int      quiet = int(o.seed % 2);
-  if (ports_present(h)) {
-    h.set_observer([&] {
-      if (!watching) return;
-      if (h.probe().discard && !in_recovery) {
-        in_recovery     = true;
-        held            = false;
-        cop_held        = false;
-        discard         = h.now();
-        owed_at_discard = h.cop(0).owed() + h.cop(1).owed();
-      }
-      if (in_recovery && !h.core_in(0).rst_n) held = true;
-      if (in_recovery && h.cop_reset(0) && h.cop_reset(1)) cop_held = true;
-      if (in_recovery && held && h.core_in(0).rst_n) {
-        in_recovery = false;
-        release     = h.now();
-      }
-    });
-    power_up(h);
-    if (wait_running(h)) {
-      Random random(o.seed * 17 + 3);
-      h.run(800 + random.below(800));
-      h.run_until([&] { return h.cop(0).owed() >= 2 && h.cop(1).owed() >= 2 && !h.in_selftest(); }, 4000,
-                  "results owed by both coprocessors");
-      uint64_t lost_before = h.cop_checker().lost();
-      watching             = true;
-      if (silent) {
-        h.cop(quiet).set_silent(true);
-        std::printf("coprocessor %d silent from cycle %llu\n", quiet, (unsigned long long)h.now());
-      } else {
-        h.flip_output(1, output_bit("axi.ar[20]"), h.now() + 1);
-      }
-      h.run_until([&] { return discard != 0; }, silent ? 400 : 200, "the recovery start");
-      std::printf("recovery started at cycle %llu with %zu results owed\n", (unsigned long long)discard,
-                  owed_at_discard);
-      if (owed_at_discard == 0) h.fail("no result was owed when the recovery started");
-      h.run_until([&] { return release != 0; }, 6000, "the release of the cores after the recovery");
-      std::printf("cores released %llu cycles after the recovery start, %llu operations lost\n",
-                  (unsigned long long)(release - discard), (unsigned long long)(h.cop_checker().lost() - lost_before));
-      if (!cop_held) h.fail("the coprocessors were not reset with their cores in the recovery");
-      h.run(1000);
-      uint64_t status = h.fault_status();
-      if (status >> SRC_DRAIN & 1) h.fail("DRAIN raised in a recovery with coprocessor results owed");
-      if (h.failstop()) {
-        h.fail("fail-stop after one recovery");
-      } else {
-        uint32_t recoveries = read_reg(h, reg::RECOVERY_COUNT);
-        if (recoveries != 1) h.fail("RECOVERY_COUNT " + std::to_string(recoveries) + ", expected 1");
-        h.finish(expected, false);
-        print_traffic(h);
-      }
+  h.set_observer([&] {
+    if (!watching) return;
+    if (h.probe().discard && !in_recovery) {
+      in_recovery     = true;
+      held            = false;
+      cop_held        = false;
+      discard         = h.now();
+      owed_at_discard = h.cop(0).owed() + h.cop(1).owed();
+    }
+    if (in_recovery && !h.core_in(0).rst_n) held = true;
+    if (in_recovery && h.cop_reset(0) && h.cop_reset(1)) cop_held = true;
+    if (in_recovery && held && h.core_in(0).rst_n) {
+      in_recovery = false;
+      release     = h.now();
+    }
+  });
+  power_up(h);
+  if (wait_running(h)) {
+    Random random(o.seed * 17 + 3);
+    h.run(800 + random.below(800));
+    h.run_until([&] { return h.cop(0).owed() >= 2 && h.cop(1).owed() >= 2 && !h.in_selftest(); }, 4000,
+                "results owed by both coprocessors");
+    uint64_t lost_before = h.cop_checker().lost();
+    watching             = true;
+    if (silent) {
+      h.cop(quiet).set_silent(true);
+      std::printf("coprocessor %d silent from cycle %llu\n", quiet, (unsigned long long)h.now());
+    } else {
+      h.flip_output(1, output_bit("axi.ar[20]"), h.now() + 1);
+    }
+    h.run_until([&] { return discard != 0; }, silent ? 400 : 200, "the recovery start");
+    std::printf("recovery started at cycle %llu with %zu results owed\n", (unsigned long long)discard,
+                owed_at_discard);
+    if (owed_at_discard == 0) h.fail("no result was owed when the recovery started");
+    h.run_until([&] { return release != 0; }, 6000, "the release of the cores after the recovery");
+    std::printf("cores released %llu cycles after the recovery start, %llu operations lost\n",
+                (unsigned long long)(release - discard), (unsigned long long)(h.cop_checker().lost() - lost_before));
+    if (!cop_held) h.fail("the coprocessors were not reset with their cores in the recovery");
+    h.run(1000);
+    uint64_t status = h.fault_status();
+    if (status >> SRC_DRAIN & 1) h.fail("DRAIN raised in a recovery with coprocessor results owed");
+    if (h.failstop()) {
+      h.fail("fail-stop after one recovery");
+    } else {
+      uint32_t recoveries = read_reg(h, reg::RECOVERY_COUNT);
+      if (recoveries != 1) h.fail("RECOVERY_COUNT " + std::to_string(recoveries) + ", expected 1");
+      h.finish(expected, false);
+      print_traffic(h);
     }
   }
   h.check_no_corruption();
@@ -548,49 +533,47 @@ void test_cop_halt(const Options &o, int argc, char **argv, Failures &failures) 
   bool       halt_before = false, waiting = false, halted_with = false, resumed = false;
   CopRequest held;
   int        seen = 0;
-  if (ports_present(h)) {
-    h.set_observer([&] {
-      const CoreIn  &in  = h.core_in(0);
-      const CoreOut &out = h.core_driven(0);
-      if (in.halt_req && !halt_before && out.cop_valid && !in.cop_ready) {
-        waiting     = true;
-        halted_with = false;
-        resumed     = false;
-        held        = out.cop;
-      }
-      halt_before = in.halt_req;
-      if (!waiting) return;
-      if (!in.rst_n) {
-        waiting = false;
-        return;
-      }
-      if (!out.cop_valid || out.cop != held) {
-        h.fail("the request presented at the halt request changed before its handshake");
-        waiting = false;
-        return;
-      }
-      if (h.core(0).halted()) halted_with = true;
-      if (in.resume) resumed = true;
-      if (in.cop_ready) {
-        if (!resumed) h.fail("the request presented at the halt request was taken before the resume");
-        if (halted_with) seen++;
-        waiting = false;
-      }
-    });
-    power_up(h);
-    if (wait_running(h)) {
-      Random random(o.seed * 29 + 1);
-      for (int k = 0; k < 40 && seen < 3 && !h.failed(); ++k) {
-        h.run(150 + random.below(300));
-        // The program fills the TCM first, which waits for the TCM initialization.
-        for (int wait = 0; wait < 4000 && !h.core_driven(0).cop_valid; ++wait) h.run(1);
-        h.apb_write(reg::CTRL, h.regs().value(reg::CTRL) | reg::CTRL_CLOSE_REQ);
-      }
-      std::printf("core 0 halted %d times with a request waiting for its handshake\n", seen);
-      if (seen == 0) h.fail("core 0 never halted with a request waiting for its handshake");
-      h.finish(expected, true);
-      print_traffic(h);
+  h.set_observer([&] {
+    const CoreIn  &in  = h.core_in(0);
+    const CoreOut &out = h.core_driven(0);
+    if (in.halt_req && !halt_before && out.cop_valid && !in.cop_ready) {
+      waiting     = true;
+      halted_with = false;
+      resumed     = false;
+      held        = out.cop;
     }
+    halt_before = in.halt_req;
+    if (!waiting) return;
+    if (!in.rst_n) {
+      waiting = false;
+      return;
+    }
+    if (!out.cop_valid || out.cop != held) {
+      h.fail("the request presented at the halt request changed before its handshake");
+      waiting = false;
+      return;
+    }
+    if (h.core(0).halted()) halted_with = true;
+    if (in.resume) resumed = true;
+    if (in.cop_ready) {
+      if (!resumed) h.fail("the request presented at the halt request was taken before the resume");
+      if (halted_with) seen++;
+      waiting = false;
+    }
+  });
+  power_up(h);
+  if (wait_running(h)) {
+    Random random(o.seed * 29 + 1);
+    for (int k = 0; k < 40 && seen < 3 && !h.failed(); ++k) {
+      h.run(150 + random.below(300));
+      // The program fills the TCM first, which waits for the TCM initialization.
+      for (int wait = 0; wait < 4000 && !h.core_driven(0).cop_valid; ++wait) h.run(1);
+      h.apb_write(reg::CTRL, h.regs().value(reg::CTRL) | reg::CTRL_CLOSE_REQ);
+    }
+    std::printf("core 0 halted %d times with a request waiting for its handshake\n", seen);
+    if (seen == 0) h.fail("core 0 never halted with a request waiting for its handshake");
+    h.finish(expected, true);
+    print_traffic(h);
   }
   adopt(h, failures);
 }
@@ -607,32 +590,30 @@ void test_cop_failstop(const Options &o, int argc, char **argv, Failures &failur
   CopConfig c = cop_config(o, true, 40);
   c.ready_chance = 0.08;
   h.configure_cop(c);
-  if (ports_present(h)) {
-    power_up(h);
-    if (wait_running(h)) {
-      h.run(600);
-      h.run_until([&] { return h.cop_port(0).valid && !h.cop(0).out().ready; }, 4000,
-                  "a request waiting at coprocessor 0");
-      h.apb_write(reg::FCU_INJECT_LO, 1u << SRC_PORT_CHK);
-      if (h.run_until([&] { return h.failstop(); }, 100, "fail-stop")) {
-        bool     presented = h.cop_port(0).valid;
-        size_t   at        = h.cop(0).record().size();
-        uint64_t start     = h.now();
-        h.run_until([&] { return h.cop_reset(0) && h.cop_reset(1); }, 40, "the coprocessor resets in fail-stop");
-        std::printf("fail-stop: request %s at its start, coprocessors reset %llu cycles later\n",
-                    presented ? "presented" : "not presented", (unsigned long long)(h.now() - start));
-        if (!presented) h.fail("no request was presented to coprocessor 0 when fail-stop began");
-        bool quiet = true;
-        for (int k = 0; k < 1500; ++k) {
-          h.run(1);
-          for (int n = 0; n < h.core_count(); ++n)
-            if (h.cop_port(n).valid || !h.cop_reset(n) || h.core_in(n).cop_rvalid || h.core_in(n).cop_ready)
-              quiet = false;
-        }
-        if (!quiet) h.fail("a coprocessor port left reset or presented a transfer in fail-stop");
-        if (h.cop(0).record().size() > at + 1)
-          h.fail(std::to_string(h.cop(0).record().size() - at) + " requests taken by coprocessor 0 in fail-stop");
+  power_up(h);
+  if (wait_running(h)) {
+    h.run(600);
+    h.run_until([&] { return h.cop_port(0).valid && !h.cop(0).out().ready; }, 4000,
+                "a request waiting at coprocessor 0");
+    h.apb_write(reg::FCU_INJECT_LO, 1u << SRC_PORT_CHK);
+    if (h.run_until([&] { return h.failstop(); }, 100, "fail-stop")) {
+      bool     presented = h.cop_port(0).valid;
+      size_t   at        = h.cop(0).record().size();
+      uint64_t start     = h.now();
+      h.run_until([&] { return h.cop_reset(0) && h.cop_reset(1); }, 40, "the coprocessor resets in fail-stop");
+      std::printf("fail-stop: request %s at its start, coprocessors reset %llu cycles later\n",
+                  presented ? "presented" : "not presented", (unsigned long long)(h.now() - start));
+      if (!presented) h.fail("no request was presented to coprocessor 0 when fail-stop began");
+      bool quiet = true;
+      for (int k = 0; k < 1500; ++k) {
+        h.run(1);
+        for (int n = 0; n < h.core_count(); ++n)
+          if (h.cop_port(n).valid || !h.cop_reset(n) || h.core_in(n).cop_rvalid || h.core_in(n).cop_ready)
+            quiet = false;
       }
+      if (!quiet) h.fail("a coprocessor port left reset or presented a transfer in fail-stop");
+      if (h.cop(0).record().size() > at + 1)
+        h.fail(std::to_string(h.cop(0).record().size() - at) + " requests taken by coprocessor 0 in fail-stop");
     }
   }
   h.check_no_corruption();
@@ -652,31 +633,29 @@ void test_cop_mode(const Options &o, int argc, char **argv, Failures &failures) 
   Expected expected = ideal_run(p, failures);
   Harness h(o, p, system_config(o), argc, argv);
   h.configure_cop(cop_config(o, true, 150));
-  if (ports_present(h)) {
-    power_up(h);
-    if (wait_running(h)) {
-      h.run(700);
-      h.run_until([&] { return h.cop(0).owed() >= 2; }, 3000, "results owed before the split request");
-      std::printf("split requested with %zu results owed\n", h.cop(0).owed());
-      h.expect_split_entry();
-      h.apb_write(reg::CTRL, h.regs().value(reg::CTRL) | reg::CTRL_SPLIT_REQ);
-      if (h.run_until([&] { return read_reg(h, reg::STATUS) & reg::STATUS_MODE; }, 20000, "split mode")) {
-        h.set_split(true);
-        h.run(1200);
-        h.run_until([&] { return h.cop(0).owed() && h.cop(1).owed(); }, 3000, "results owed on both sides");
-        std::printf("lock entry requested with %zu and %zu results owed\n", h.cop(0).owed(), h.cop(1).owed());
-        uint32_t ctrl = h.regs().value(reg::CTRL) & ~(reg::CTRL_SPLIT_REQ | reg::CTRL_LOCK_SRC);
-        h.apb_write(reg::CTRL, ctrl);
-        if (h.run_until([&] { return h.core(1).in_reset(); }, 20000, "the lock-entry reset")) {
-          if (h.core(0).cop_outstanding() || h.core(1).cop_outstanding())
-            h.fail("lock entry reset a core that was still owed coprocessor results");
-          h.set_split(false);
-          if (h.run_until([&] { return !h.core(0).in_reset() && !h.core(0).halted() && h.fence_open() &&
-                                       !(read_reg(h, reg::STATUS) & reg::STATUS_MODE); },
-                          20000, "lock mode with the fence open"))
-            h.finish(expected, true);
-          print_traffic(h);
-        }
+  power_up(h);
+  if (wait_running(h)) {
+    h.run(700);
+    h.run_until([&] { return h.cop(0).owed() >= 2; }, 3000, "results owed before the split request");
+    std::printf("split requested with %zu results owed\n", h.cop(0).owed());
+    h.expect_split_entry();
+    h.apb_write(reg::CTRL, h.regs().value(reg::CTRL) | reg::CTRL_SPLIT_REQ);
+    if (h.run_until([&] { return read_reg(h, reg::STATUS) & reg::STATUS_MODE; }, 20000, "split mode")) {
+      h.set_split(true);
+      h.run(1200);
+      h.run_until([&] { return h.cop(0).owed() && h.cop(1).owed(); }, 3000, "results owed on both sides");
+      std::printf("lock entry requested with %zu and %zu results owed\n", h.cop(0).owed(), h.cop(1).owed());
+      uint32_t ctrl = h.regs().value(reg::CTRL) & ~(reg::CTRL_SPLIT_REQ | reg::CTRL_LOCK_SRC);
+      h.apb_write(reg::CTRL, ctrl);
+      if (h.run_until([&] { return h.core(1).in_reset(); }, 20000, "the lock-entry reset")) {
+        if (h.core(0).cop_outstanding() || h.core(1).cop_outstanding())
+          h.fail("lock entry reset a core that was still owed coprocessor results");
+        h.set_split(false);
+        if (h.run_until([&] { return !h.core(0).in_reset() && !h.core(0).halted() && h.fence_open() &&
+                                     !(read_reg(h, reg::STATUS) & reg::STATUS_MODE); },
+                        20000, "lock mode with the fence open"))
+          h.finish(expected, true);
+        print_traffic(h);
       }
     }
   }
@@ -694,47 +673,45 @@ void test_cop_reset(const Options &o, int argc, char **argv, Failures &failures)
   Expected expected = ideal_run(p, failures);
   Harness h(o, p, system_config(o), argc, argv);
   h.configure_cop(cop_config(o, true, 60));
-  if (ports_present(h)) {
-    power_up(h);
+  power_up(h);
+  if (wait_running(h)) {
+    Random random(o.seed * 41 + 9);
+    h.run(600 + random.below(1000));
+    h.run_until([&] { return h.cop(0).owed() >= 2 && h.cop_port(0).valid; }, 4000,
+                "results owed and a request at coprocessor 0");
+    std::printf("core-domain reset at cycle %llu with %zu results owed\n", (unsigned long long)h.now(),
+                h.cop(0).owed());
+    h.set_core_reset(true);
+    h.run(20);
+    h.reset_system_space();
+    CopRequest early;
+    early.op    = COP_MUL;
+    early.tag   = 5;
+    early.src_a = 0x1234;
+    early.src_b = 0x5678;
+    uint64_t from = h.now();
+    h.set_output_hook([&](int c, CoreOut &out) {
+      if (c < 2 && h.now() < from + 4) {
+        out.cop_valid = true;
+        out.cop       = early;
+      }
+    });
+    h.set_core_reset(false);
+    h.regs().reset();
+    h.release().reset();
+    h.clear_checkpoint();
+    for (int k = 0; k < 24; ++k) {
+      h.run(1);
+      if (h.core_in(0).cop_ready || h.core_in(1).cop_ready)
+        h.fail("a core got a coprocessor ready " + std::to_string(k) + " cycles after the reset");
+      if (h.cop_port(0).valid || h.cop_port(1).valid)
+        h.fail("a coprocessor was presented a request " + std::to_string(k) + " cycles after the reset");
+    }
+    h.set_output_hook({});
+    if (h.options.skew) h.apb_write(reg::SKEW, uint32_t(h.options.skew));
     if (wait_running(h)) {
-      Random random(o.seed * 41 + 9);
-      h.run(600 + random.below(1000));
-      h.run_until([&] { return h.cop(0).owed() >= 2 && h.cop_port(0).valid; }, 4000,
-                  "results owed and a request at coprocessor 0");
-      std::printf("core-domain reset at cycle %llu with %zu results owed\n", (unsigned long long)h.now(),
-                  h.cop(0).owed());
-      h.set_core_reset(true);
-      h.run(20);
-      h.reset_system_space();
-      CopRequest early;
-      early.op    = COP_MUL;
-      early.tag   = 5;
-      early.src_a = 0x1234;
-      early.src_b = 0x5678;
-      uint64_t from = h.now();
-      h.set_output_hook([&](int c, CoreOut &out) {
-        if (c < 2 && h.now() < from + 4) {
-          out.cop_valid = true;
-          out.cop       = early;
-        }
-      });
-      h.set_core_reset(false);
-      h.regs().reset();
-      h.release().reset();
-      h.clear_checkpoint();
-      for (int k = 0; k < 24; ++k) {
-        h.run(1);
-        if (h.core_in(0).cop_ready || h.core_in(1).cop_ready)
-          h.fail("a core got a coprocessor ready " + std::to_string(k) + " cycles after the reset");
-        if (h.cop_port(0).valid || h.cop_port(1).valid)
-          h.fail("a coprocessor was presented a request " + std::to_string(k) + " cycles after the reset");
-      }
-      h.set_output_hook({});
-      if (h.options.skew) h.apb_write(reg::SKEW, uint32_t(h.options.skew));
-      if (wait_running(h)) {
-        h.finish(expected, true);
-        print_traffic(h);
-      }
+      h.finish(expected, true);
+      print_traffic(h);
     }
   }
   adopt(h, failures);
@@ -773,37 +750,35 @@ void cop3_run(const Options &o, int argc, char **argv, Failures &failures, int f
       done  = true;
     }
   });
-  if (ports_present(h)) {
-    power_up(h);
-    if (h.core_count() != 3) h.fail("the 3-core test runs on the 3-core harness");
-    if (wait_running(h) && flips) {
-      h.run(1000 + random.below(1000));
-      // A flipped request still reaches the core's own coprocessor.
-      h.cop_checker().expect_wrong_results(true);
-      armed = true;
-      h.run_until([&] { return done; }, 4000, "a coprocessor request to flip");
-      uint64_t at = h.now();
-      h.run(1500);
-      uint32_t recoveries = read_reg(h, reg::RECOVERY_COUNT), resyncs = read_reg(h, reg::RESYNC_COUNT);
-      std::printf("after the flip: RECOVERY_COUNT %u, RESYNC_COUNT %u\n", recoveries, resyncs);
-      if (flips == 1) {
-        if (resyncs != 1 || recoveries != 0)
-          h.fail("one flipped request gave RESYNC_COUNT " + std::to_string(resyncs) + " and RECOVERY_COUNT " +
-                 std::to_string(recoveries) + ", expected a forward recovery alone");
-        if (!h.pins_toggling(h.now() - at)) h.fail("the fail-safe pins stopped during the forward recovery");
-      } else {
-        if (recoveries != 1 || resyncs != 0)
-          h.fail("two different flips gave RECOVERY_COUNT " + std::to_string(recoveries) + " and RESYNC_COUNT " +
-                 std::to_string(resyncs) + ", expected one rollback");
-        check_fence(h, 3);
-      }
+  power_up(h);
+  if (h.core_count() != 3) h.fail("the 3-core test runs on the 3-core harness");
+  if (wait_running(h) && flips) {
+    h.run(1000 + random.below(1000));
+    // A flipped request still reaches the core's own coprocessor.
+    h.cop_checker().expect_wrong_results(true);
+    armed = true;
+    h.run_until([&] { return done; }, 4000, "a coprocessor request to flip");
+    uint64_t at = h.now();
+    h.run(1500);
+    uint32_t recoveries = read_reg(h, reg::RECOVERY_COUNT), resyncs = read_reg(h, reg::RESYNC_COUNT);
+    std::printf("after the flip: RECOVERY_COUNT %u, RESYNC_COUNT %u\n", recoveries, resyncs);
+    if (flips == 1) {
+      if (resyncs != 1 || recoveries != 0)
+        h.fail("one flipped request gave RESYNC_COUNT " + std::to_string(resyncs) + " and RECOVERY_COUNT " +
+               std::to_string(recoveries) + ", expected a forward recovery alone");
+      if (!h.pins_toggling(h.now() - at)) h.fail("the fail-safe pins stopped during the forward recovery");
+    } else {
+      if (recoveries != 1 || resyncs != 0)
+        h.fail("two different flips gave RECOVERY_COUNT " + std::to_string(recoveries) + " and RESYNC_COUNT " +
+               std::to_string(resyncs) + ", expected one rollback");
+      check_fence(h, 3);
     }
-    if (h.failstop())
-      h.fail("fail-stop");
-    else if (!h.failed())
-      h.finish(expected, flips == 0);
-    print_traffic(h);
   }
+  if (h.failstop())
+    h.fail("fail-stop");
+  else if (!h.failed())
+    h.finish(expected, flips == 0);
+  print_traffic(h);
   h.check_no_corruption();
   adopt(h, failures);
 }
