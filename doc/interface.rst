@@ -1996,8 +1996,8 @@ the earliest, and likewise for a result. Each buffer takes one transfer per
 cycle when neither side stalls, and keeps its order. No input reaches a
 coprocessor port output or a core's coprocessor output in the same cycle.
 
-The buffers of core N take no request and present no result while any of
-the following holds, as seen by core N:
+The buffers of core N take no request, and begin to present no result,
+while any of the following holds, as seen by core N:
 
 * the core-domain logic is in reset, or ``o_cN_rst_n`` is low,
 * ``o_cN_halt_req`` is high, for requests only,
@@ -2010,13 +2010,16 @@ conditions S cycles after core 0, through the skew line, so the two cores
 and their coprocessors go through the same cycles S cycles apart. In split
 mode and in the 3-core build every core sees them in the same cycle. A
 retired core is held in reset, so its buffers are empty and its
-coprocessor is held in reset as well. A buffer that holds a
-result when presentation stops keeps it until presentation resumes. The
-buffers toward a coprocessor keep presenting a request already presented,
-and may go on taking results from it while they have room. Before the
-self-test the sequencer waits for the verdict of core 0's last request and
-result handshake as for any other handshake (section 5.2), and with three
-cores for that of every core.
+coprocessor is held in reset as well. The conditions stop a result from
+being presented, never withdraw one: a result already presented to the core
+stays, with its payload, until its handshake, as an R beat does. A buffer
+that holds a result when presentation stops keeps it until presentation
+resumes. The buffers toward a coprocessor keep presenting a request
+already presented, and may go on taking results from it while they have
+room. Before the self-test the sequencer waits until no result is
+presented to core 0 (with three cores, to any core) and for the verdict of
+the last request and result handshake, as for the other ports (section
+5.2).
 
 While ``o_cN_rst_n`` is low both buffers of core N are empty. A
 coprocessor is reset through ``o_cpN_rst_n`` and holds no state of its own

@@ -210,6 +210,7 @@ module hwd_chan
   logic       w_drop;
   logic       ar_drop;
   logic       cop_handshake;
+  logic       cop_shown;
 
   hwd_chan_port #(
       .COPIES(COPIES)
@@ -237,6 +238,7 @@ module hwd_chan
       .i_halt_req     (i_halt_req),
       .o_quiet        (o_quiet),
       .i_cop_handshake(cop_handshake),
+      .i_cop_shown    (cop_shown),
       .i_aw_credit    (i_aw_credit),
       .i_w_credit     (i_w_credit),
       .i_ar_credit    (i_ar_credit),
@@ -624,8 +626,10 @@ module hwd_chan
   // already allows for. With three cores any core restarts the count.
   if (CORES == 3) begin : g_cop_quiet_any
     assign cop_handshake = cop_core_handshake[0] | cop_core_handshake[1] | cop_core_handshake[2];
+    assign cop_shown     = o_core_cop[0].rvalid | o_core_cop[1].rvalid | o_core_cop[2].rvalid;
   end else begin : g_cop_quiet_core0
     assign cop_handshake = cop_core_handshake[0];
+    assign cop_shown     = o_core_cop[0].rvalid;
   end
 
   // ==========================================================================

@@ -87,7 +87,10 @@ module hwd_chan_cop
   assert property (i_halt_req |-> !o_core.ready);
 
   a_quiet_in_quiesce :
-  assert property (i_quiesce |-> !o_core.ready && !o_core.rvalid);
+  assert property (i_quiesce |-> !o_core.ready);
+
+  a_no_result_shown_in_quiesce :
+  assert property (disable iff (!run) $rose(o_core.rvalid) |-> !i_quiesce);
 
   a_empty_after_reset :
   assert property (!run |=> !o_cop.valid && !o_core.rvalid);

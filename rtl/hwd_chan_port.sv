@@ -36,6 +36,7 @@ module hwd_chan_port
     input  logic i_halt_req,
     output logic o_quiet,
     input  logic i_cop_handshake,
+    input  logic i_cop_shown,
 
     // Credits
     input logic i_aw_credit,
@@ -594,7 +595,8 @@ module hwd_chan_port
   end
 
   assign quiet_after = QUIET_W'(i_skew) + QUIET_LAT;
-  assign o_quiet = i_quiesce & !shown_b & !shown_r & !shown_rest & (since_r >= quiet_after);
+  assign o_quiet = i_quiesce & !shown_b & !shown_r & !shown_rest & !i_cop_shown &
+      (since_r >= quiet_after);
 
   // ==========================================================================
   // Assertions

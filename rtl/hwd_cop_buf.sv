@@ -39,9 +39,11 @@ module hwd_cop_buf #(
   logic [COUNT_W-1:0] count_nxt;
   logic               valid_r;
   logic               ready_r;
+  logic               shown_r;
 
+  // Closing the output side stops the next entry, never one already shown
   assign o_ready = ready_r & i_take_allow;
-  assign o_valid = valid_r & i_give_allow;
+  assign o_valid = valid_r & (i_give_allow | shown_r);
   assign push    = i_valid & o_ready;
   assign pop     = o_valid & i_ready;
 
@@ -61,12 +63,14 @@ module hwd_cop_buf #(
       count_r <= '0;
       valid_r <= 1'b0;
       ready_r <= 1'b1;
+      shown_r <= 1'b0;
     end else begin
       head_r  <= head_r ^ pop;
       tail_r  <= tail_r ^ push;
       count_r <= count_nxt;
       valid_r <= count_nxt != '0;
       ready_r <= count_nxt != FULL;
+      shown_r <= o_valid & !i_ready;
     end
   end
 
@@ -126,7 +130,7 @@ module hwd_cop_buf #(
 
   a_valid_held :
   assert property (disable iff (!i_rst_n)
-      o_valid && !i_ready && !i_flush ##1 i_give_allow && !i_flush |-> o_valid && $stable(
+      o_valid && !i_ready && !i_flush ##1 !i_flush |-> o_valid && $stable(
       o_data
   ));
 
@@ -136,8 +140,8 @@ module hwd_cop_buf #(
   a_nothing_taken_when_closed :
   assert property (!i_take_allow |-> !o_ready);
 
-  a_nothing_given_when_closed :
-  assert property (!i_give_allow |-> !o_valid);
+  a_nothing_shown_when_closed :
+  assert property (!i_give_allow && !shown_r |-> !o_valid);
 
   a_payload_zero_when_idle :
   assert property (!o_valid |-> o_data == '0);

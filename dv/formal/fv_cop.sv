@@ -143,9 +143,10 @@ module fv_cop #(
   p_take_full :
   assert property (@(posedge i_clk) !i_rst_n || !ready || count_r != 2'd2);
 
-  // Nothing is given while the output side is closed or the buffer is empty
+  // No entry is shown while the output side is closed, apart from one shown
+  // before it closed, and nothing is given from an empty buffer
   p_give_closed :
-  assert property (@(posedge i_clk) !i_rst_n || !valid || i_give_allow);
+  assert property (@(posedge i_clk) !i_rst_n || !valid || i_give_allow || waiting_r);
 
   p_give_held :
   assert property (@(posedge i_clk) !i_rst_n || !valid || count_r != '0);
@@ -168,8 +169,7 @@ module fv_cop #(
 
   // A presented entry stays until its handshake
   p_hold :
-  assert property (@(posedge i_clk)
-      !i_rst_n || !waiting_r || !i_give_allow || (valid && data == data_r));
+  assert property (@(posedge i_clk) !i_rst_n || !waiting_r || (valid && data == data_r));
 
   p_zero :
   assert property (@(posedge i_clk) !i_rst_n || valid || data == '0);
