@@ -916,7 +916,8 @@ in the ``prove`` task of ``cop.sby``.
      - full
      - pass
    * - ``p_give_closed``
-     - ``o_valid`` is low while ``i_give_allow`` is low
+     - ``o_valid`` is low while ``i_give_allow`` is low, except for an
+       entry that was presented without a handshake in the cycle before
      - full
      - pass
    * - ``p_give_held``
@@ -925,8 +926,8 @@ in the ``prove`` task of ``cop.sby``.
      - pass
    * - ``p_hold``
      - a valid presented without a handshake, reset or flush is high again
-       in the next cycle with the same payload, unless ``i_give_allow`` is
-       low then
+       in the next cycle with the same payload, unless a flush or reset
+       falls in that cycle, whatever ``i_give_allow`` does
      - full
      - pass
    * - ``p_zero``
@@ -958,7 +959,8 @@ With ``p_order``, an entry is given once, in the order taken, with its own
 payload, and none is given after a flush dropped it. ``p_give_held`` adds
 that nothing is given that was not taken. Together the gating and room
 properties fix ``o_ready`` to ``i_take_allow`` with fewer than two entries
-held and ``o_valid`` to ``i_give_allow`` with an entry held. Neither names
+held, and ``o_valid`` to ``i_give_allow`` with an entry held, apart from an
+entry that stays presented after the output side closed. Neither names
 an input of the other side, so an entry taken in cycle t is presented in
 cycle t + 1 at the earliest, and in exactly that cycle when the output side
 is open. An entry held while the output side is closed is presented as

@@ -44,7 +44,7 @@ module hwd_cop_buf #(
   // Closing the output side stops the next entry, never one already shown.
   // Only a reset or flush takes a shown entry back.
   assign o_ready = ready_r & i_take_allow;
-  assign o_valid = valid_r & (i_give_allow | shown_r) & i_rst_n & !i_flush;
+  assign o_valid = valid_r & (i_give_allow | (shown_r & i_rst_n & !i_flush));
   assign push    = i_valid & o_ready;
   assign pop     = o_valid & i_ready;
 

@@ -169,7 +169,8 @@ module fv_cop #(
 
   // A presented entry stays until its handshake
   p_hold :
-  assert property (@(posedge i_clk) !i_rst_n || !waiting_r || (valid && data == data_r));
+  assert property (@(posedge i_clk)
+      !i_rst_n || !waiting_r || i_flush || (valid && data == data_r));
 
   p_zero :
   assert property (@(posedge i_clk) !i_rst_n || valid || data == '0);
@@ -212,7 +213,7 @@ module fv_cop #(
   assert property (disable iff (!i_rst_n) ready |-> count_r != 2'd2);
 
   a_give_closed :
-  assert property (disable iff (!i_rst_n) valid |-> i_give_allow);
+  assert property (disable iff (!i_rst_n) valid |-> i_give_allow || waiting_r);
 
   a_give_held :
   assert property (disable iff (!i_rst_n) valid |-> count_r != '0);
@@ -233,7 +234,7 @@ module fv_cop #(
 
   a_hold :
   assert property (disable iff (!i_rst_n)
-                   !i_flush && valid && !i_ready |=> !i_give_allow || (valid && data == data_r));
+                   !i_flush && valid && !i_ready |=> i_flush || (valid && data == data_r));
 
   a_zero :
   assert property (disable iff (!i_rst_n) !valid |-> data == '0);
