@@ -11,8 +11,9 @@ the changes listed in section 1.3, and a fourth time after release 1.0
 (section 1.4). Each finding below was shown with a
 concrete failing case. The table gives the case, its severity, the fix now
 in the design or the specification, and the test or run that covers it.
-Section 1.6 lists the restructurings that change no behaviour, and section
-1.7 the findings of the layouts.
+Section 1.6 lists the restructurings that change no behaviour, section
+1.7 the findings of the layouts, and section 1.8 the review of the
+coprocessor port.
 
 1.1 First review
 ----------------
@@ -401,3 +402,85 @@ The findings of the layouts are listed in the table below.
      - medium
      - With three cores each core's AW and AR page is decoded by its own ``hwd_region``, and in lock mode the registered hits are the majority of the three decodes, so no majority lies between the inputs and the decode. Two cores with the same page give the hit of that page, and three different pages are a no-majority verdict (``doc/interface.rst`` section 11.2). The 2-core build keeps its single decoder. The TCM path was left as it is, because its compare lies behind the port decode that both builds share.
      - ``make lint``, ``make elab``, the 66 tests of ``top3.list`` with the assertions ``a_aw_hit_of_voted_page`` and ``a_ar_hit_of_voted_page``, ``top.vcb.ni_mix``, ``top.lock.smoke_s1``, ``top.corner.ni_buffer_full``, ``top.dr.dr03_same_id_order``, the mutants M11, M34, M35 and M40 (killed) and the equivalence run of M31, an equivalence run of ``hwd_chan`` with two cores against the former RTL (eqy, by hand), ``make synth CORES=3``, ``make pnr CORES=3`` and ``make pnr-check CORES=3`` (the three paths at +152.8 ps or more and every slack above zero, but both fail on the ``core_io`` latency, ``doc/known_issues.rst``), ``make eq CORES=3``, ``make gls CORES=3`` and ``make gls-top CORES=3`` on both netlists, all passed (``doc/physical.rst`` sections 1.4.5 and 1.4.6)
+
+1.8 Review of the coprocessor port
+----------------------------------
+
+The first plan of the coprocessor port put one coprocessor behind system
+port 0, fed by core 0's compared requests through a queue, with its results
+replayed to core 1 through the skew line. It was reviewed against the
+requirements and the plan alone before any RTL was written, and the
+findings below led to the plan of interface specification section 12, in
+which every core has a coprocessor of its own and both directions of each
+coprocessor port are compared. The table gives each finding against the
+first plan and how the present plan meets it.
+
+.. list-table:: Review of the coprocessor port
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CP-01
+     - A transient inside the one shared coprocessor flips a result bit. Both cores get the same wrong value, the compare stays clean, and a store of the value is released at the next commit.
+     - high
+     - A coprocessor per core, on its core's side of the compare. The result given to each core is in its given vector, so two coprocessors that differ give a mismatch (section 12.3).
+     - ``top.cop.result_flip_cp0``, ``top.cop.result_flip_cp1``, ``top3.cop.minority``, ``top3.cop.no_majority``
+   * - CP-02
+     - A request presented to the busy coprocessor when a recovery starts is neither drained nor answered. After the recovery a new request with the same tag leaves, and the old result arrives and is presented as its answer to both cores.
+     - high
+     - The coprocessor is reset with its core, both buffers are emptied, and nothing is owed across a recovery (sections 12.2 and 12.5).
+     - ``top.cop.owed_recovery``, ``top.cop.reset``, cover point ``c_cop_lost_at_reset``
+   * - CP-03
+     - With three cores the request handshake, credit and result pop follow core 0. A retired core 0 blocks every request, a flipped result ready of core 0 pops a result that the others never get, and a lone request of core 0 leaks a credit.
+     - high
+     - Each core has its own buffers and coprocessor, with no handshake shared between cores (section 12.2).
+     - ``top3.cop.lock``, ``top3.cop.minority``, ``top3.cop.no_majority``
+   * - CP-04
+     - A result presented inside the comparator self-test window is taken by a flipped ready of core 0 that the masked compare does not see. Both cores then wait for the result for ever.
+     - high
+     - The buffers take no request and begin no result while the sequencer holds the core's ports quiet for the self-test, as seen by each core. A result already presented stays until its handshake, and the self-test waits until none is presented (section 12.2).
+     - ``cop/prove`` (``p_hold``, ``p_give_closed``), the assertion ``a_no_result_shown_in_quiesce``, cover point ``c_cop_owed_in_selftest``, ``top.cop.lock_s0``, ``top.cop.lock_s3``
+   * - CP-05
+     - An upset in the queue's read pointer or output register after the compare sends a request twice, skips one or sends a wrong operand, with no check between the compare and the port.
+     - high
+     - No queue follows the compare. An upset in one core's buffer changes only what its own coprocessor gets, so the results that the two cores are given differ (section 12.3).
+     - ``top.cop.req_flip_c0``, ``top.cop.req_flip_c1``, ``top.cop.silent``
+   * - CP-06
+     - An upset in the result presentation register gives both cores the same wrong data or tag, or loses the result.
+     - high
+     - Each core has its own result buffer, and the result is compared as its core is given it (section 12.3).
+     - ``top.cop.result_flip_wire``
+   * - CP-07
+     - A parity failure at the queue exit drops a request whose credit is never returned. Results dropped in a recovery leak their credits. Owed results lengthen the recovery drain past the recovery bound.
+     - high
+     - No credits, parity check or drain remain for the coprocessor ports. A recovery resets the coprocessors instead of waiting for their results (section 12.2).
+     - ``top.cop.owed_recovery``, ``top.cop.silent``, ``top.cop.failstop``
+   * - CP-08
+     - The rules for the fence, the queue, a recovery and fail-stop gave four different outcomes for admitted requests still in the queue when the fence closes.
+     - medium
+     - No coprocessor traffic leaves the compared outputs, so the fence does not gate it, and every such event resets the coprocessors (sections 12 and 12.5).
+     - review of section 12 only
+   * - CP-09
+     - The self-test checks the existing gates for stuck-open, and a coprocessor admission gate stuck open would let a mismatching request out.
+     - medium
+     - No admission gate remains. The comparator's vector grows, and its self-test and the stuck-at measurement take the new bits with the rest (``make stuckat``).
+     - ``make stuckat`` (99.10%) and ``make stuckat CORES=3`` (99.40%) at 591 compared bits, every test of ``unit_cmp.list``, ``fence.sby`` and ``vote.sby`` at the new width
+   * - CP-10
+     - "Taken as an AR is" leaves open whether the two-cycle rule of the region decode applies, so throughput is undefined.
+     - medium
+     - The buffers take one request per cycle when neither side stalls (section 12.2).
+     - ``cop/prove`` (``p_ready_room``, ``p_valid_held``, ``p_pass``), ``top.cop.lock_s0``
+   * - CP-11
+     - "Emptied in the same cycle" makes a path from a core's result ready to the system port's ready, which section 3.4 did not list.
+     - low
+     - Valid and ready are registered on both sides of each buffer, so no input reaches a coprocessor output in the same cycle (section 12.2).
+     - ``cop/prove`` (no readiness or valid names an input of the other side)
+   * - CP-12
+     - A lock entry, lock exit or reset meeting a request in the split-mode register was not specified.
+     - low
+     - Every event that resets the core resets its coprocessor and empties both buffers (section 12.5).
+     - ``top.cop.mode_change``, ``top.cop.reset``, ``top.cop.split``

@@ -1929,6 +1929,25 @@ points are listed in the table below.
    * - ``g_busy[n].c_windows_busy``
      - exactly n of the 8 merge windows of the read path are in use (n is
        0 to 8)
+   * - ``c_cop_owed_full``
+     - core 0 has 8 coprocessor requests without their result
+   * - ``c_cop_lost_at_reset``
+     - core 0 is put in reset with coprocessor requests owed
+   * - ``c_cop_request_at_halt``
+     - core 0 presents a coprocessor request without a ready while its halt
+       is requested
+   * - ``c_cop_request_backpressure``, ``c_cop_result_backpressure``
+     - coprocessor 0 holds its request ready low against a presented
+       request, or the block holds the result ready low against a result
+   * - ``c_cop_core_result_wait``
+     - core 0 holds its result ready low against a presented result
+   * - ``c_cop_core1_request``
+     - coprocessor 1 takes a request
+   * - ``c_cop_owed_in_selftest``
+     - the comparator self-test runs while core 0 has coprocessor requests
+       owed
+   * - ``c_cop_presented_at_nmi``
+     - a request is presented to coprocessor 0 while the NMI is high
 
 A request that arrives during the flush of a recovery joins that recovery
 (section 9), so ``c_second_mismatch_in_restore`` counts only a request from

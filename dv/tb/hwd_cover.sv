@@ -226,6 +226,7 @@ module hwd_cover_cop (
     input logic i_cp0_rready,
     input logic i_cp1_valid,
     input logic i_cp1_ready,
+    input logic i_test_busy,
     input logic i_nmi
 );
 
@@ -260,6 +261,9 @@ module hwd_cover_cop (
 
   c_cop_core1_request :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cp1_valid && i_cp1_ready);
+
+  c_cop_owed_in_selftest :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) owed != 4'd0 && i_test_busy);
 
   c_cop_presented_at_nmi :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cp0_valid && i_nmi);
@@ -315,5 +319,6 @@ bind hwd_dcls hwd_cover_cop u_cover_cop (
     .i_cp0_rready (o_cp0_rready),
     .i_cp1_valid  (o_cp1_valid),
     .i_cp1_ready  (i_cp1_ready),
+    .i_test_busy  (cmp_test_busy),
     .i_nmi        (o_nmi)
 );
