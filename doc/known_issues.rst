@@ -108,21 +108,15 @@ The following parts are built only in part.
   low, so the forward recovery merged with a lock exit is not proved. The
   fault count, the fail-stop and the recovery bound of ``fv_rsq`` are
   proved on the 2-core build only.
-* The coprocessor ports (interface specification section 12) are built,
-  but no test drives them yet. The testbench top ties them inactive, and
-  the core model's output vector holds the 372 bits of the outputs before
-  the coprocessor fields, so the fault campaigns of the top tests flip no
-  coprocessor bit. The formal jobs that drive ``CMP_W``-wide vectors
-  (``fence.sby``, ``vote.sby``) were not run again at the new width of 591
-  bits, and the block was not synthesized or laid out again, so the timing
-  of the tenth level of the comparator trees is not known.
-
-* Four features of the requirements' later work are not built: lockstep
-  of a floating-point or vector coprocessor port, checkpoint spill to
-  external memory over AXI, a snoop port for cache-coherent lockstep, and
-  an instruction-stream control-flow signature monitor. The block has no
-  ports or registers for them. The snoop port needs the model check of its
-  protocol before its RTL is written.
+* The random fault campaigns of the top tests flip bits of the core
+  model's output vector, which holds the 372 bits of the outputs before the
+  coprocessor fields. The coprocessor requests and results are flipped only
+  by the directed tests of ``top_cop.list`` and the ``top3.cop`` rows.
+* Three features of the requirements' later work are not built:
+  checkpoint spill to external memory over AXI, a snoop port for
+  cache-coherent lockstep, and an instruction-stream control-flow signature
+  monitor. The block has no ports or registers for them. The snoop port
+  needs the model check of its protocol before its RTL is written.
 
 1.4 Weaknesses
 --------------
@@ -514,6 +508,18 @@ Lines to the cores
 * The commit buffer's slot-wait flag reaches both sequencer copies as one
   net. A fault that drops it early ends the hold before the repeat, and a
   handler taken then shows only as a differing repeat (source 14).
+
+Coprocessor port
+
+* A coprocessor that never answers holds its core at the operation, and the
+  core then cannot halt for an epoch close (interface specification section
+  4, item 11). When both coprocessors of a lock-mode pair stop alike, no
+  compare sees it. The block has no timeout of its own for a result, so
+  only the watchdog (section 7.3) ends such a hang, and it is off after
+  reset.
+* The block relies on the coprocessor holding no state between operations
+  (section 12.4). A coprocessor with a register file of its own loses it at
+  every recovery, and the block cannot detect that.
 
 Layout and equivalence
 

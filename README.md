@@ -18,7 +18,7 @@ measurement, and its figures stand beside the 2-core ones below.
             core 0                     core 1 (inputs delayed by S)
               |                           |
    +----------v---------------------------v-----------------------------+
-   | hwd_chan: AXI/TCM ports, skew lines, output staging, credits        |
+   | hwd_chan: AXI/TCM/coprocessor ports, skew lines, staging, credits    |
    +----+-------------+-------------+------------------+-----------------+
         | compared    | vectors     | TCM              | save/restore
         v             v             v                  v
@@ -64,6 +64,11 @@ measurement, and its figures stand beside the 2-core ones below.
   uncorrectable word ends in fail-stop.
 - Duplicated recovery and resynchronization sequencer with a transient and
   permanent fault counter.
+- A coprocessor port per core for a floating-point or vector unit. Each
+  core reaches its own coprocessor through registered two-entry buffers,
+  the coprocessor is reset with its core, and in lock mode both directions
+  are compared with the core's other outputs, so a fault in one coprocessor
+  is a mismatch (`doc/interface.rst`, section 12).
 - Split-lock mode changes at run time.
 - Fault unit with 64 two-rail sources, per-source reaction and injection.
 - Interrupt and debug request lines carried to both cores through the skew
