@@ -18,7 +18,7 @@ measurement, and its figures stand beside the 2-core ones below.
             core 0                     core 1 (inputs delayed by S)
               |                           |
    +----------v---------------------------v-----------------------------+
-   | hwd_chan: AXI/TCM/coprocessor ports, skew lines, staging, credits    |
+   | hwd_chan: AXI/TCM/coprocessor ports, skew lines, staging, credits   |
    +----+-------------+-------------+------------------+-----------------+
         | compared    | vectors     | TCM              | save/restore
         v             v             v                  v
