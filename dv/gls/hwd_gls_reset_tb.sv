@@ -209,6 +209,75 @@ module hwd_gls_reset_tb;
   logic i_c2_rest_ready;
   logic [63:0] o_c2_rest_data;
   logic o_c2_rest_last;
+  logic i_c0_cop_valid;
+  logic o_c0_cop_ready;
+  logic [COP_OP_W-1:0] i_c0_cop_op;
+  logic [COP_TAG_W-1:0] i_c0_cop_tag;
+  logic [COP_DATA_W-1:0] i_c0_cop_src_a;
+  logic [COP_DATA_W-1:0] i_c0_cop_src_b;
+  logic o_c0_cop_rvalid;
+  logic i_c0_cop_rready;
+  logic [COP_TAG_W-1:0] o_c0_cop_rtag;
+  logic [COP_DATA_W-1:0] o_c0_cop_rdata;
+  logic o_c0_cop_rerr;
+  logic i_c1_cop_valid;
+  logic o_c1_cop_ready;
+  logic [COP_OP_W-1:0] i_c1_cop_op;
+  logic [COP_TAG_W-1:0] i_c1_cop_tag;
+  logic [COP_DATA_W-1:0] i_c1_cop_src_a;
+  logic [COP_DATA_W-1:0] i_c1_cop_src_b;
+  logic o_c1_cop_rvalid;
+  logic i_c1_cop_rready;
+  logic [COP_TAG_W-1:0] o_c1_cop_rtag;
+  logic [COP_DATA_W-1:0] o_c1_cop_rdata;
+  logic o_c1_cop_rerr;
+  logic i_c2_cop_valid;
+  logic o_c2_cop_ready;
+  logic [COP_OP_W-1:0] i_c2_cop_op;
+  logic [COP_TAG_W-1:0] i_c2_cop_tag;
+  logic [COP_DATA_W-1:0] i_c2_cop_src_a;
+  logic [COP_DATA_W-1:0] i_c2_cop_src_b;
+  logic o_c2_cop_rvalid;
+  logic i_c2_cop_rready;
+  logic [COP_TAG_W-1:0] o_c2_cop_rtag;
+  logic [COP_DATA_W-1:0] o_c2_cop_rdata;
+  logic o_c2_cop_rerr;
+  logic o_cp0_rst_n;
+  logic o_cp0_valid;
+  logic i_cp0_ready;
+  logic [COP_OP_W-1:0] o_cp0_op;
+  logic [COP_TAG_W-1:0] o_cp0_tag;
+  logic [COP_DATA_W-1:0] o_cp0_src_a;
+  logic [COP_DATA_W-1:0] o_cp0_src_b;
+  logic i_cp0_rvalid;
+  logic o_cp0_rready;
+  logic [COP_TAG_W-1:0] i_cp0_rtag;
+  logic [COP_DATA_W-1:0] i_cp0_rdata;
+  logic i_cp0_rerr;
+  logic o_cp1_rst_n;
+  logic o_cp1_valid;
+  logic i_cp1_ready;
+  logic [COP_OP_W-1:0] o_cp1_op;
+  logic [COP_TAG_W-1:0] o_cp1_tag;
+  logic [COP_DATA_W-1:0] o_cp1_src_a;
+  logic [COP_DATA_W-1:0] o_cp1_src_b;
+  logic i_cp1_rvalid;
+  logic o_cp1_rready;
+  logic [COP_TAG_W-1:0] i_cp1_rtag;
+  logic [COP_DATA_W-1:0] i_cp1_rdata;
+  logic i_cp1_rerr;
+  logic o_cp2_rst_n;
+  logic o_cp2_valid;
+  logic i_cp2_ready;
+  logic [COP_OP_W-1:0] o_cp2_op;
+  logic [COP_TAG_W-1:0] o_cp2_tag;
+  logic [COP_DATA_W-1:0] o_cp2_src_a;
+  logic [COP_DATA_W-1:0] o_cp2_src_b;
+  logic i_cp2_rvalid;
+  logic o_cp2_rready;
+  logic [COP_TAG_W-1:0] i_cp2_rtag;
+  logic [COP_DATA_W-1:0] i_cp2_rdata;
+  logic i_cp2_rerr;
   logic o_s0_awvalid;
   logic i_s0_awready;
   logic [AXI_ID_W-1:0] o_s0_awid;
@@ -433,6 +502,39 @@ module hwd_gls_reset_tb;
     i_c2_save_data = '0;
     i_c2_save_last = '0;
     i_c2_rest_ready = '0;
+    i_c0_cop_valid = '0;
+    i_c0_cop_op = '0;
+    i_c0_cop_tag = '0;
+    i_c0_cop_src_a = '0;
+    i_c0_cop_src_b = '0;
+    i_c0_cop_rready = '0;
+    i_c1_cop_valid = '0;
+    i_c1_cop_op = '0;
+    i_c1_cop_tag = '0;
+    i_c1_cop_src_a = '0;
+    i_c1_cop_src_b = '0;
+    i_c1_cop_rready = '0;
+    i_c2_cop_valid = '0;
+    i_c2_cop_op = '0;
+    i_c2_cop_tag = '0;
+    i_c2_cop_src_a = '0;
+    i_c2_cop_src_b = '0;
+    i_c2_cop_rready = '0;
+    i_cp0_ready = '0;
+    i_cp0_rvalid = '0;
+    i_cp0_rtag = '0;
+    i_cp0_rdata = '0;
+    i_cp0_rerr = '0;
+    i_cp1_ready = '0;
+    i_cp1_rvalid = '0;
+    i_cp1_rtag = '0;
+    i_cp1_rdata = '0;
+    i_cp1_rerr = '0;
+    i_cp2_ready = '0;
+    i_cp2_rvalid = '0;
+    i_cp2_rtag = '0;
+    i_cp2_rdata = '0;
+    i_cp2_rerr = '0;
     i_s0_awready = '0;
     i_s0_wready = '0;
     i_s0_bvalid = '0;
@@ -521,6 +623,21 @@ module hwd_gls_reset_tb;
         o_c2_save_req,
         o_c2_save_ready,
         o_c2_rest_valid,
+        o_c0_cop_ready,
+        o_c0_cop_rvalid,
+        o_c1_cop_ready,
+        o_c1_cop_rvalid,
+        o_c2_cop_ready,
+        o_c2_cop_rvalid,
+        o_cp0_rst_n,
+        o_cp0_valid,
+        o_cp0_rready,
+        o_cp1_rst_n,
+        o_cp1_valid,
+        o_cp1_rready,
+        o_cp2_rst_n,
+        o_cp2_valid,
+        o_cp2_rready,
         o_s0_awvalid,
         o_s0_wvalid,
         o_s0_bready,
@@ -588,6 +705,21 @@ module hwd_gls_reset_tb;
     if ($isunknown(o_c2_save_req)) $display("unknown at %0t: o_c2_save_req", $time);
     if ($isunknown(o_c2_save_ready)) $display("unknown at %0t: o_c2_save_ready", $time);
     if ($isunknown(o_c2_rest_valid)) $display("unknown at %0t: o_c2_rest_valid", $time);
+    if ($isunknown(o_c0_cop_ready)) $display("unknown at %0t: o_c0_cop_ready", $time);
+    if ($isunknown(o_c0_cop_rvalid)) $display("unknown at %0t: o_c0_cop_rvalid", $time);
+    if ($isunknown(o_c1_cop_ready)) $display("unknown at %0t: o_c1_cop_ready", $time);
+    if ($isunknown(o_c1_cop_rvalid)) $display("unknown at %0t: o_c1_cop_rvalid", $time);
+    if ($isunknown(o_c2_cop_ready)) $display("unknown at %0t: o_c2_cop_ready", $time);
+    if ($isunknown(o_c2_cop_rvalid)) $display("unknown at %0t: o_c2_cop_rvalid", $time);
+    if ($isunknown(o_cp0_rst_n)) $display("unknown at %0t: o_cp0_rst_n", $time);
+    if ($isunknown(o_cp0_valid)) $display("unknown at %0t: o_cp0_valid", $time);
+    if ($isunknown(o_cp0_rready)) $display("unknown at %0t: o_cp0_rready", $time);
+    if ($isunknown(o_cp1_rst_n)) $display("unknown at %0t: o_cp1_rst_n", $time);
+    if ($isunknown(o_cp1_valid)) $display("unknown at %0t: o_cp1_valid", $time);
+    if ($isunknown(o_cp1_rready)) $display("unknown at %0t: o_cp1_rready", $time);
+    if ($isunknown(o_cp2_rst_n)) $display("unknown at %0t: o_cp2_rst_n", $time);
+    if ($isunknown(o_cp2_valid)) $display("unknown at %0t: o_cp2_valid", $time);
+    if ($isunknown(o_cp2_rready)) $display("unknown at %0t: o_cp2_rready", $time);
     if ($isunknown(o_s0_awvalid)) $display("unknown at %0t: o_s0_awvalid", $time);
     if ($isunknown(o_s0_wvalid)) $display("unknown at %0t: o_s0_wvalid", $time);
     if ($isunknown(o_s0_bready)) $display("unknown at %0t: o_s0_bready", $time);
