@@ -45,10 +45,10 @@ figure and the make target that measured it.
        it covers.
    * - Core clock of 425 MHz with no negative setup slack at WC, 3-core
        build after layout
-     - +48.4 ps at WC on the RTL of ``97a5056``, the second attempt, with
-       ``make pnr-check CORES=3`` failed on the ``core_io`` latency
-       (``make pnr CORES=3``, ``make pnr-check CORES=3``). First attempt
-       -51.8 ps on ``9fea8ec``.
+     - +137.6 ps at WC on the RTL of ``9f08fd8``, with ``make pnr-check
+       CORES=3`` failed on the ``core_io`` latency (``make pnr CORES=3``,
+       ``make pnr-check CORES=3``). +48.4 ps on ``97a5056``, failed on the
+       same check, and -51.8 ps on ``9fea8ec``.
      - In the layout of ``9fea8ec`` three input paths failed, to
        ``u_chan.u_port.ar_hit_r``, ``aw_hit_r`` and ``read_forward_r`` of
        TCM bank 5, because the hold repair had placed 15 to 18 buffers on
@@ -65,7 +65,13 @@ figure and the make target that measured it.
        middle of the tree it gives -30.1 ps on the path from
        ``i_c0_tcm_req`` to TCM bank 4 and -18.9 ps output hold at BC
        (``doc/physical.rst`` section 1.4.5). The constraints were not
-       changed, because the 2-core layout was made with 387 ps.
+       changed, because the 2-core layout was made with 387 ps. In the
+       layouts of ``9f08fd8`` the 3-core tree at WC (413.4 ps to 493.4 ps)
+       starts 26.4 ps above the latency, and the 2-core tree (361.2 ps to
+       421.3 ps) contains it. With the latency anywhere from 413.4 ps to
+       421.3 ps, which both trees contain, the 2-core layout misses output
+       hold at BC on ``o_failsafe[0]`` by 2.3 ps to 10.2 ps
+       (``doc/physical.rst`` section 1.4.7).
 
 1.3 Features not yet complete
 -----------------------------
@@ -114,8 +120,10 @@ The following parts are built only in part.
   the coprocessor fields, so the fault campaigns of the top tests flip no
   coprocessor bit. The formal jobs that drive ``CMP_W``-wide vectors
   (``fence.sby``, ``vote.sby``) were not run again at the new width of 591
-  bits, and the block was not synthesized or laid out again, so the timing
-  of the tenth level of the comparator trees is not known.
+  bits. Both builds of commit ``9f08fd8`` were synthesized and laid out
+  with every slack above zero, the 3-core layout failing the layout check
+  on the ``core_io`` latency alone (1.2, ``doc/physical.rst`` section
+  1.4.7).
 
 * Four features of the requirements' later work are not built: lockstep
   of a floating-point or vector coprocessor port, checkpoint spill to

@@ -278,8 +278,9 @@ This claim has not been proved on this block (see 1.5).
 
 ``gls`` holds both resets for 32 reference cycles from power-up with every
 other input quiet, releases them and then requires every control output
-(valids, readies, interrupts, core resets, halt, resume, save and restore
-handshakes, fail-safe pins) to be known at every core cycle for 256 cycles.
+(valids, readies, interrupts, core and coprocessor resets, halt, resume,
+save and restore handshakes, fail-safe pins) to be known at every core cycle
+for 256 cycles.
 A run with the resets never asserted fails, which shows that the testbench
 sees an unknown output.
 
@@ -1217,6 +1218,369 @@ routed netlist is that of section 1.4.5.
 The routed netlist fails the layout check on the ``core_io`` latency alone
 (section 1.4.5), which none of these runs depends on.
 
+1.4.7 Layouts with the coprocessor ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL of commit ``9f08fd8`` adds a coprocessor port per core, with a
+two-entry request buffer and a two-entry result buffer per core, and
+compares 591 bits per core instead of 380, so the comparator's two-rail
+trees have one more level. It
+was laid out in both builds by ``make synth``, ``make -o synth pnr`` and
+``make pnr-check``, with ``CORES=3`` for the 3-core build, and with the
+settings, constraints and macro positions of section 1.3. Synthesis and
+layout ran on 3 threads, the checker and the harness builds on 2, all at
+nice 5 on three cores shared with the other steps of this section, so the
+run times are no measure of the tools.
+
+The synthesis results are given in the following table. Slack is taken
+before any buffer repair (``make synth``).
+
+.. list-table:: Synthesis of ``9f08fd8``
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Build
+     - Cells
+     - Register bits
+     - Area
+     - Run time
+   * - 2-core
+     - 198,545
+     - 35,861
+     - 90,155.6 um2
+     - 133 s
+   * - 3-core
+     - 212,399
+     - 35,444
+     - 91,526.9 um2
+     - 152 s
+
+In the 2-core netlist the core clock had -41.1 ps before buffer repair, from
+the one-hot read pointer of the AW queue (``u_cbuf.u_aw_fifo.rd_hot_r[0]``)
+to bit 136 of the descriptor registers (``u_cbuf.u_write.desc_r``), through
+an inverter that drives 66 loads. The same pair of registers, at other
+bits, had -4.7 ps in the netlist of ``99e4942`` (section 1.4.1), and the
+timing repair of the layout closes it. The outputs had +123.4 ps and the
+reference clock +18,040.8 ps. The 3-core netlist had +27.1 ps on the core
+clock, from ``u_rsq.u_seq0.running_r`` to
+``u_rsq.u_seq0.u_trig.timer_r[30]``, +5.7 ps at the outputs
+(``o_c1_tcm_err``) and +18,043.8 ps on the reference clock.
+
+In the 2-core layout the timing repair of the clock tree step went from
+-322.3 ps at 107 endpoints, the worst at the address of a TCM bank 7 macro,
+to +106.8 ps.
+The tree step reported 447.5 ps to 465.1 ps for ``core_clk`` on estimated
+wires. Its hold repair stopped at its limit of 49,279 buffers with some hold
+paths short of the 80 ps margin on estimated wires, and the global route
+step inserted 20,391 more, after which none was short. The detailed router
+ended with no violation, and the power grid step left out the same 20 M5 to
+M6 vias as before (section 1.6). The flow took 1,084 s by its own total and
+1,161 s of wall time, and detailed routing had the largest peak memory,
+4,295 MB.
+
+The figures of the layout are given in the following table.
+
+.. list-table:: Layout of ``9f08fd8``, 2-core build
+   :header-rows: 1
+   :widths: 40 24 16 20
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - Router DRC violations
+     - 0
+     - 0
+     - ``pnr``
+   * - Routed signal nets
+     - 291,829, none unrouted
+     - every net
+     - ``pnr``
+   * - Cells and macros
+     - 285,488 cells, 56 macros
+     -
+     - ``pnr``
+   * - Tree of ``core_clk``, extracted, WC
+     - 361.2 ps to 421.3 ps
+     - contains the ``core_io`` latency (387 ps)
+     - ``pnr-check``
+   * - Tree of ``core_clk``, extracted, BC
+     - 205.8 ps to 252.1 ps
+     -
+     - ``pnr-check``
+   * - Layout check
+     - passed
+     - pass
+     - ``pnr-check``
+
+The worst slack of each corner, clock and check in the final report is
+given in the following table, with extracted wires. Paths to the outputs
+are counted under ``core_io``.
+
+.. list-table:: Slack of the 2-core layout of ``9f08fd8`` (ps)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Clock
+     - Setup, WC
+     - Hold, WC
+     - Setup, BC
+     - Hold, BC
+   * - ``core_clk``
+     - +201.5
+     - +145.3
+     - +782.7
+     - +47.9
+   * - ``core_io``
+     - +224.4
+     - +252.2
+     - +561.7
+     - +24.1
+   * - ``ref_clk``
+     - +13,759.2
+     - +167.0
+     - +13,887.5
+     - +76.9
+
+The worst setup path at WC runs from ``u_rsq.u_seq0.running_r`` to
+``u_rsq.u_seq0.u_trig.timer_r[30]``, and the worst output path from
+``i_c0_tcm_addr[13]`` to ``o_c1_tcm_ready``. At BC the worst hold paths run
+from ``u_chan.u_stage.s3_save_r[33]`` to a checkpoint buffer 1 macro and
+from ``u_fence.pin_r[0]`` to ``o_failsafe[0]`` (``6_finish.rpt``).
+
+The equivalence and gate-level runs of the 2-core build are given in the
+following table. ``eq`` set ``EQ_THREADS=2`` and ``EQ_BUDGET_S=4800``, and
+the run on the synthesized netlist wrote to ``build/eq_synth``
+(``EQ_DIR``). Both ran beside the layouts. Times and memory are those of
+the checker's report.
+
+.. list-table:: Equivalence and gate-level runs, 2-core build of ``9f08fd8``
+   :header-rows: 1
+   :widths: 40 24 16 20
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - Synthesized netlist, register bits of the RTL found by name
+     - 35,861 of 35,962, the 101 absent ones listed as unread
+     - every read bit
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
+   * - Synthesized netlist, equivalence with free registers
+     - proved in 418 s on 2 threads, 359 s of processor time, 5.8 GB,
+       1,961 outputs and 4,812 macro pins
+     - proof
+     - ``eq EQ_NETLIST=build/synth/hwd_dcls.v``
+   * - Synthesized netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls``
+   * - Synthesized netlist, ``top.lock.smoke_s1``
+     - passed, 8.4 s run, 4 min 36 s with the build
+     - pass
+     - ``gls-top``
+   * - Routed netlist, register bits of the RTL found by name
+     - 35,816 of 35,962, the 146 absent ones listed as unread
+     - every read bit
+     - ``eq``
+   * - Routed netlist, equivalence with free registers
+     - proved in 329 s on 2 threads, 438 s of processor time, 5.7 GB,
+       1,961 outputs and 4,812 macro pins
+     - proof
+     - ``eq``
+   * - Routed netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls GLS_NETLIST=build/pnr/results/asap7/hwd_dcls/base/6_final.v``
+   * - Routed netlist, ``top.lock.smoke_s1``
+     - passed, 11.3 s run, 84 s with the build
+     - pass
+     - ``gls-top GLS_NETLIST=build/pnr/results/asap7/hwd_dcls/base/6_final.v``
+
+The reset testbench holds every coprocessor input of all three cores low
+and checks the request and result valids and readies of each core port and
+each coprocessor port, and each coprocessor's reset. A run by hand on the
+2-core synthesized netlist with both resets held high failed, with the
+ports of cores 0 and 1 and coprocessors 0 and 1 among the unknown outputs.
+That netlist drives the ports of core 2 and coprocessor 2 constant. The
+harness of ``gls-top`` already tied the coprocessor ports inactive, and its
+``GATE_LEVEL`` build compiled and ran on all four netlists without a
+change.
+
+In the 3-core layout the timing repair of the clock tree step went from
+-277.7 ps at 39 endpoints, the worst at the address of a TCM bank 1 macro,
+to +94.8 ps.
+The tree step reported 488.1 ps to 515.2 ps for ``core_clk`` on estimated
+wires. Its hold repair stopped at its limit of 52,354 buffers with some
+hold paths short of the margin on estimated wires, and the global route
+step inserted 21,731 more, after which none was short. The detailed router
+ended with no violation, and the power grid step left out the same 20 vias.
+The flow took 948 s by its own total and 1,021 s of wall time, and detailed
+routing had the largest peak memory, 4,531 MB.
+
+The figures of the layout are given in the following table.
+
+.. list-table:: Layout of ``9f08fd8``, 3-core build
+   :header-rows: 1
+   :widths: 40 24 16 20
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - Router DRC violations
+     - 0
+     - 0
+     - ``pnr CORES=3``
+   * - Routed signal nets
+     - 312,133, none unrouted
+     - every net
+     - ``pnr CORES=3``
+   * - Cells and macros
+     - 305,720 cells, 56 macros
+     -
+     - ``pnr CORES=3``
+   * - Tree of ``core_clk``, extracted, WC
+     - 413.4 ps to 493.4 ps
+     - contains the ``core_io`` latency (387 ps)
+     - ``pnr-check CORES=3``
+   * - Tree of ``core_clk``, extracted, BC
+     - 243.0 ps to 308.5 ps
+     -
+     - ``pnr-check CORES=3``
+   * - Layout check
+     - failed, on the ``core_io`` latency alone
+     - pass
+     - ``pnr-check CORES=3``
+
+The worst slack of each corner, clock and check in the final report is
+given in the following table, with extracted wires. Paths to the outputs
+are counted under ``core_io``.
+
+.. list-table:: Slack of the 3-core layout of ``9f08fd8`` (ps)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Clock
+     - Setup, WC
+     - Hold, WC
+     - Setup, BC
+     - Hold, BC
+   * - ``core_clk``
+     - +137.6
+     - +133.2
+     - +755.9
+     - +39.6
+   * - ``core_io``
+     - +142.4
+     - +280.6
+     - +527.6
+     - +45.9
+   * - ``ref_clk``
+     - +13,669.4
+     - +168.0
+     - +13,845.2
+     - +78.6
+
+Every slack is above zero. The worst setup path at WC runs from
+``i_c0_awaddr[15]`` to ``u_chan.u_port.aw_hit_r``, and the worst output
+path from ``i_c0_tcm_addr[5]`` to ``o_c2_tcm_ready``. At BC the worst hold
+paths run from ``u_tcm.u_undo.entry_r[87]`` to an undo log macro and from
+the request buffer of core 0's coprocessor port
+(``u_chan.g_cop[0].u_cop.u_request.entry_r[1][62]``) to
+``o_cp0_src_b[62]`` (``6_finish.rpt``).
+
+``make pnr CORES=3`` and ``make pnr-check CORES=3`` fail, because the
+extracted tree of ``core_clk`` at WC (413.4 ps to 493.4 ps) lies above the
+``core_io`` latency of 387 ps in ``syn/hwd_dcls.sdc``, by 26.4 ps at its
+lower end, as in the layout of ``97a5056`` (section 1.4.5). The
+constraints were not changed. The worst slack with the latency moved was
+read from the routed database with its extracted parasitics by a timing
+report run by hand, as for section 1.4.5, and is given in the following
+table. At 387 ps that report gives the figures of the final report.
+
+.. list-table:: Worst slack with the ``core_io`` latency moved, 3-core build of ``9f08fd8`` (ps)
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - ``core_io`` latency
+     - Setup, WC ``core_clk``
+     - Hold, BC ``core_io``
+     - Worst hold endpoint, BC
+   * - 413.4 ps (lower end of the tree)
+     - +111.2
+     - +19.5
+     - ``o_cp0_src_b[62]``
+   * - 453.4 ps (middle)
+     - +71.2
+     - -20.5
+     - the same
+   * - 493.4 ps (upper end)
+     - +31.2
+     - -60.5
+     - the same
+
+The worst setup path stays the one from ``i_c0_awaddr[15]`` to
+``aw_hit_r``, and the other slacks of ``core_clk`` and ``core_io`` stay
+above zero in these readings. Output hold at BC falls by as much as the
+latency is moved and would be missed from about 433 ps on. The same report on the
+2-core layout of this section gives -2.3 ps output hold at BC with the
+latency at 413.4 ps and -10.2 ps at 421.3 ps, where the 2-core tree at WC
+ends, on the path from ``u_fence.pin_r[0]`` to ``o_failsafe[0]``, with
+setup at WC at +177.9 ps and +170.0 ps. No latency in the range that both
+extracted trees contain (413.4 ps to 421.3 ps) therefore meets output hold
+at BC in both layouts.
+
+The equivalence and gate-level runs of the 3-core build are given in the
+following table. Each make call also set ``CORES=3``, and ``eq`` set
+``EQ_THREADS=2`` and ``EQ_BUDGET_S=4800``. The run on the synthesized
+netlist wrote to ``build/eq3_synth`` (``EQ_DIR``). The routed netlist is
+that of the layout above, which fails the layout check on the ``core_io``
+latency alone, and none of these runs depends on that latency.
+
+.. list-table:: Equivalence and gate-level runs, 3-core build of ``9f08fd8``
+   :header-rows: 1
+   :widths: 40 24 16 20
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - Synthesized netlist, register bits of the RTL found by name
+     - 35,444 of 35,691, the 247 absent ones listed as unread
+     - every read bit
+     - ``eq EQ_NETLIST=build/synth3/hwd_dcls.v``
+   * - Synthesized netlist, equivalence with free registers
+     - proved in 252 s on 2 threads, 370 s of processor time, 5.7 GB,
+       1,961 outputs and 4,812 macro pins
+     - proof
+     - ``eq EQ_NETLIST=build/synth3/hwd_dcls.v``
+   * - Synthesized netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls``
+   * - Synthesized netlist, ``top3.smoke``
+     - passed, 9.5 s run, 152 s with the build
+     - pass
+     - ``gls-top``
+   * - Routed netlist, register bits of the RTL found by name
+     - 35,399 of 35,691, the 292 absent ones listed as unread
+     - every read bit
+     - ``eq``
+   * - Routed netlist, equivalence with free registers
+     - proved in 243 s on 2 threads, 431 s of processor time, 5.9 GB,
+       1,961 outputs and 4,812 macro pins
+     - proof
+     - ``eq``
+   * - Routed netlist, reset from unknown values
+     - every control output known for 256 cycles
+     - pass
+     - ``gls GLS_NETLIST=build/pnr3/results/asap7/hwd_dcls/base/6_final.v``
+   * - Routed netlist, ``top3.smoke``
+     - passed, 9.9 s run, 51 s with the build
+     - pass
+     - ``gls-top GLS_NETLIST=build/pnr3/results/asap7/hwd_dcls/base/6_final.v``
+
 1.5 Not run
 -----------
 
@@ -1238,6 +1602,9 @@ No design rule deck beyond the router's own check exists for the kit, and no
 LVS or IR drop analysis was run.
 The fault campaigns and the self-test stuck-fault tests cannot run on the
 netlist, because they force nets inside the units.
+No top-level test drives a coprocessor port, on the RTL or on a netlist.
+The harness ties the ports inactive, so the coprocessor buffers of the netlists are
+checked by the equivalence proofs and the reset run alone.
 
 1.6 Known issues
 ----------------
@@ -1270,6 +1637,15 @@ of that tree the input path from ``i_c0_tcm_req`` to the write data
 registers of TCM bank 4 would miss setup by 30.1 ps, and the output hold of
 ``o_c0_rest_data`` at BC by 18.9 ps. The latency is shared by both builds,
 and a figure that suits both trees has not been chosen.
+
+In the layouts of ``9f08fd8`` (1.4.7) the extracted trees of ``core_clk`` at
+WC span 361.2 ps to 421.3 ps in the 2-core build and 413.4 ps to 493.4 ps
+in the 3-core build, so the 3-core layout fails ``pnr-check`` again, by
+26.4 ps. Within the range that both trees contain, the output hold of
+``o_failsafe[0]`` at BC in the 2-core layout misses by 2.3 ps to 10.2 ps,
+while the 3-core layout keeps +19.5 ps or more. The hold repair of the clock
+tree step stopped at its buffer limit in both builds, and the global route
+step then closed the margin on estimated wires.
 
 The extracted tree of ``core_clk`` at the slow corner spread over
 143.8 ps in the layout of release 1.0, where the tree step reported skews of
