@@ -161,35 +161,31 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Epoch stall at the default timer on the stall workload | at most 3% | 2.14% (2-core), 2.48% (3-core), each over 60,000 operations and ten epochs | `make test` (`top.perf.stall`, `top3.stall`) |
 | Commit-buffer throughput (W ingress, release, R) | one beat per cycle | 1.00, 1.00, 1.00 beats per cycle | `make test` (`unit.cbuf.throughput`) |
 | Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.05% of 41,056, met with 19 faults to spare, after the sweep's code part was offset by source number (98.99% of 40,936 before) | `make stuckat` |
-| Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | 99.37% of 43,144 in the comparator trees and majority, the verdict stage and the fence of copy 0 (273 undetected, 431 allowed), with the 38-cycle 3-core self-test | `make stuckat CORES=3` |
+| Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | 99.40% of 66,904 in the comparator trees and majority, the verdict stage and the fence of copy 0, with 591 compared bits per core and the 38-cycle 3-core self-test (99.37% of 43,144 at 380 bits before) | `make stuckat CORES=3` |
 | Formal proofs | every proof decided | every task passes; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
 | Core clock, RTL of commit `cb77a17`, 3-core build | 425 MHz (2,353 ps) | +37.8 ps before buffer repair, outputs +81.7 ps, reference clock +18,057.1 ps; 195,355 cells, 89,321 um2; not laid out | `make synth CORES=3` (3 threads) |
-| Core clock, RTL of commit `97a5056`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +48.4 ps (WC), hold +53.7 ps (BC); outputs +131.6 ps setup, +59.6 ps hold (BC); the three input paths that missed in the layout of `9fea8ec` at +152.8 ps or more; layout check failed, the `core_io` latency (387 ps) lies 41.7 ps below the extracted tree (428.7 ps to 502.3 ps at WC), missed; +174.9 ps before buffer repair in synthesis, 199,046 cells | `make synth CORES=3` (2 threads), `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Reference clock, RTL of commit `97a5056`, 3-core build, after layout | 50 MHz | setup +13,749.6 ps, hold +76.9 ps | `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Layout, RTL of commit `97a5056`, 3-core build | every net routed, no router DRC violation | 290,578 nets routed, none unrouted, 0 DRC violations, 284,827 cells and 56 macros | `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Equivalence of the netlists with the RTL, RTL of commit `97a5056`, 3-core build | proved | synthesized netlist proved in 231 s and routed netlist in 229 s on 2 threads, 1,325 outputs and 4,812 macro pins each; registers matched freely and every read register bit found by name | `make eq CORES=3` |
-| Gate level, RTL of commit `97a5056`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized netlist and on the routed netlist, and on both netlists every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
-| Core clock, RTL of commit `99e4942`, 2-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +228.1 ps (WC), hold +58.7 ps (BC); outputs +229.6 ps setup, +55.6 ps hold (BC); -4.7 ps before buffer repair in synthesis, 189,207 cells | `make synth` (2 threads), `make pnr`, `make pnr-check` |
-| Reference clock, RTL of commit `99e4942`, 2-core build, after layout | 50 MHz | setup +13,728.8 ps, hold +77.4 ps | `make pnr`, `make pnr-check` |
-| Layout, RTL of commit `99e4942`, 2-core build | every net routed, no router DRC violation | 277,669 nets routed, none unrouted, 0 DRC violations, 271,968 cells and 56 macros | `make pnr`, `make pnr-check` |
-| Equivalence of the netlists with the RTL, RTL of commit `99e4942`, 2-core build | proved | synthesized netlist proved in 2,264 s beside the layout and routed netlist in 227 s, 1,325 outputs and 4,812 macro pins each, registers matched freely and every read register bit found by name | `make eq` |
-| Gate level, RTL of commit `99e4942`, 2-core build | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output, those of core 2 included, is known after reset from unknown values | `make gls-top`, `make gls` |
+| Core clock, RTL of commit `9f08fd8`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +137.6 ps (WC), hold +39.6 ps (BC); outputs +142.4 ps setup (WC), +45.9 ps hold (BC); layout check failed, the `core_io` latency (387 ps) lies 26.4 ps below the extracted tree (413.4 ps to 493.4 ps at WC), missed (+48.4 ps setup on `97a5056` before, failed on the same check); +27.1 ps before buffer repair in synthesis, 212,399 cells | `make synth CORES=3` (3 threads), `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Reference clock, RTL of commit `9f08fd8`, 3-core build, after layout | 50 MHz | setup +13,669.4 ps, hold +78.6 ps | `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Layout, RTL of commit `9f08fd8`, 3-core build | every net routed, no router DRC violation | 312,133 nets routed, none unrouted, 0 DRC violations, 305,720 cells and 56 macros | `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Equivalence of the netlists with the RTL, RTL of commit `9f08fd8`, 3-core build | proved | synthesized netlist proved in 252 s and routed netlist in 243 s on 2 threads, 1,961 outputs and 4,812 macro pins each; registers matched freely | `make eq CORES=3` |
+| Gate level, RTL of commit `9f08fd8`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized netlist and on the routed netlist, and on both netlists every control output, the coprocessor ports included, is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
+| Core clock, RTL of commit `9f08fd8`, 2-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +201.5 ps (WC), hold +47.9 ps (BC); outputs +224.4 ps setup (WC), +24.1 ps hold (BC); -41.1 ps before buffer repair in synthesis, 198,545 cells | `make synth` (3 threads), `make pnr`, `make pnr-check` |
+| Reference clock, RTL of commit `9f08fd8`, 2-core build, after layout | 50 MHz | setup +13,759.2 ps, hold +76.9 ps | `make pnr`, `make pnr-check` |
+| Layout, RTL of commit `9f08fd8`, 2-core build | every net routed, no router DRC violation | 291,829 nets routed, none unrouted, 0 DRC violations, 285,488 cells and 56 macros | `make pnr`, `make pnr-check` |
+| Equivalence of the netlists with the RTL, RTL of commit `9f08fd8`, 2-core build | proved | synthesized netlist proved in 418 s and routed netlist in 329 s on 2 threads, 1,961 outputs and 4,812 macro pins each; registers matched freely | `make eq` |
+| Gate level, RTL of commit `9f08fd8`, 2-core build | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output, those of core 2 and the coprocessor ports included, is known after reset from unknown values | `make gls-top`, `make gls` |
 | CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | not measured on this commit, the machine has six cores; an earlier commit took 43 min 0 s, missed; 4 cores of commit `f53bce4`: 58 min 36 s, every check passed | `bash .ci/run` |
 | CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 95 min 59 s on commit `6476dce`, within the limit, 90 minutes missed, formal 22 s past its share of then 600 s on shared cores (110 min 40 s on `4c5ffca` before); `make coverage` failed there on an assertion of the 3-core comparator in the Verilator build, rewritten since | `bash .ci/run` under `taskset -c 0,1` |
 
-The 2-core build of commit `99e4942` was laid out, proved equal to its
-synthesized and routed netlists and run at gate level on both, in the rows
-that name it. That RTL holds everything merged since release 1.0, among it
-the corrections of single faults after the compare tap, the register copies
-with parity, the registered region decode, the shorter interrupt hold, the
-3-core parameter, the offset of the sweep code and the sequencer split.
-The 3-core build of commit `97a5056` was laid out, proved equal to its
-netlists and run at gate level, in the rows that name it. That commit
-decodes each core's page in its own region check and votes the hits, which
-cleared the three input paths that missed setup in the layout of `9fea8ec`
-(`doc/physical.rst` sections 1.4.3 and 1.4.5). Its layout check still fails
-on the `core_io` latency of the constraints. The targets still missed, the
-unfinished 3-core build and every known weakness are listed in
+Both builds of commit `9f08fd8`, which adds the coprocessor ports, were
+laid out, proved equal to their synthesized and routed netlists and run at
+gate level, in the rows that name it. The later commits change only the
+coprocessor buffer, which keeps a presented result through a self-test
+quiesce, and the quiet condition before the self-test, and they were not
+laid out. The 3-core layout check still fails on the `core_io` latency of
+the constraints, and no one latency inside both extracted trees meets
+output hold in the 2-core layout (`doc/physical.rst` section 1.4.7). The
+targets still missed and every known weakness are listed in
 `doc/known_issues.rst`.
 
 The synthesis slack before buffer repair moves with the thread count and
