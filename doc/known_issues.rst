@@ -517,6 +517,19 @@ Lines to the cores
 
 Coprocessor port
 
+* The coprocessor port made the CI checks dearer in processor time,
+  through its 23 tests, its 6 mutant rows and the wider compared vector
+  (591 bits instead of 380), which doubled the comparator unit tests and
+  made each Verilator coverage build of the harness about 170 s dearer. In
+  the 3-core run of ``54c1ba8`` against the 2-core run of ``6476dce``,
+  ``make test`` took 7,010 s against 6,041 s, ``make mutants`` 1,055 s
+  against 618 s and ``make coverage`` 3,685 s against 2,989 s, with other
+  work on the remaining cores in both runs. Scaled by processor time, a
+  2-core run would take about 113 minutes, inside the 120-minute limit,
+  but ``make test`` (about 3,570 s), ``make coverage`` (about 1,890 s) and
+  ``make mutants`` (about 550 s against 450 s) would reach or pass their
+  shares, so that run could fail on a share. The 2-core run was not
+  measured, and no processor time was cut for the port.
 * A coprocessor that never answers holds its core at the operation, and the
   core then cannot halt for an epoch close (interface specification section
   4, item 11). When both coprocessors of a lock-mode pair stop alike, no

@@ -2017,6 +2017,11 @@ runs moved into ``make test``. Over 365 rows, with the ten rows of
 ``dv/coverage/skip.txt`` left out, it gave the same figures and the same
 files under 100%.
 
+On the RTL and tests of commit ``54c1ba8``, with the coprocessor port,
+``make coverage`` ran 624 of 624 tests of both builds and gave lines 1,381
+of 1,382 (99.9%), branches 1,056 of 1,060 (99.6%) and 51 of 51 cover
+points. Both coprocessor modules with points are at 100%.
+
 6. Targets
 ==========
 
@@ -2569,6 +2574,24 @@ The run of ``6476dce`` misses the 90 minutes aimed at on two cores, which is
 the second measured miss after the 110 minutes 40 seconds of ``4c5ffca``.
 The 30 minutes aimed at on eight cores were not measured, because the
 machine has six cores. Both are listed in ``doc/known_issues.rst``.
+
+Two later clean-clone runs were made in the same way. Commit ``fbccb28``
+ran on 4 cores (``taskset -c 0-3``) while other work shared cores 4 and 5,
+and every check passed in 2,865 s: lint 59 s (139 s), test 1,621 s
+(6,302 s), elab 3 s, mutants 194 s (732 s), coverage 652 s (2,440 s),
+formal 232 s (914 s) and stuck-at 102 s (151 s). Its build folder reached
+3.8 GB. Commit ``54c1ba8``, which adds the coprocessor port, ran on 3 cores
+(``taskset -c 0-2``) while a layout and other checks used the other three:
+lint 104 s (190 s), test 2,386 s (7,010 s), elab 4 s, mutants 374 s
+(1,055 s), coverage 1,266 s (3,685 s), formal 353 s (1,048 s) and stuck-at
+130 s (184 s), every check passing, 76 min 59 s in all. Its top tests
+took 7% more processor time than in the run of ``fbccb28`` and its
+comparator unit tests about twice as much, because the compared vector
+grew from 380 to 591 bits, and the 23 new tests add 202 s. Scaled by
+processor time from the 2-core run of ``6476dce``, a 2-core run would take
+about 113 minutes, with ``make test``, ``make coverage`` and ``make
+mutants`` at or past their shares (``doc/known_issues.rst``). That was not
+measured.
 
 Almost all of the time of a top test is the simulator's evaluation of the
 design at the clock edge. A harness built with a timer around each of its

@@ -150,19 +150,19 @@ the specification's target are also listed in `doc/known_issues.rst`.
 
 | Item | Specification's target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests, 2-core build | all pass | 538 of 538 passed (150 unit, 388 top) on commit `50cbf9d`, with the 66 3-core tests beside them (604 of 604) | `make test` |
-| Top-level tests, 3-core build | all pass | 66 of 66 passed | `make test` (`dv/tests/cases/top3.list`) |
-| Planted test bugs (48 one-line mutants, 18 of them in the 3-core logic) | every one killed, at most two waived | first 30 rows: 28 killed, 2 waived as proved equivalent; 3-core rows: 18 killed | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
-| Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,366 of 1,367), branches 99.6% (1,040 of 1,044), 42 of 42 cover points hit, every test of both builds in the run of commit `6476dce`, where the 71 tests that run the 3-core self-test stopped on an assertion rewritten since; with it those tests pass in the coverage build | `make coverage` |
+| Unit and top-level tests, 2-core build | all pass | 555 of 555 passed (152 unit, 403 top) in the clean-clone run of commit `54c1ba8`, with the 69 3-core tests beside them (624 of 624) | `make test` |
+| Top-level tests, 3-core build | all pass | 69 of 69 passed | `make test` (`dv/tests/cases/top3.list`, the `top3` rows of `top_cop.list`) |
+| Planted test bugs (54 one-line mutants, 18 of them in the 3-core logic and 6 in the coprocessor port) | every one killed, at most two waived | first 30 rows: 28 killed, 2 waived as proved equivalent; 3-core rows: 18 killed; coprocessor rows: 6 killed | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
+| Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,381 of 1,382), branches 99.6% (1,056 of 1,060), 51 of 51 cover points hit, 624 of 624 tests of both builds, on the RTL and tests of commit `54c1ba8` | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
 | Interrupt hold after a recovery, no access to repeat | 1,500 cycles plus drain (the specification's bound) | 102 cycles at skew 1, 81 at skew 3 | `make test` (`top.chan.irq_after_recovery_s1`, `_s3`) |
 | Forward recovery with three cores, from the first mismatching output to the resume | 1,500 cycles plus the wait for transfers accepted before the halt | 678 cycles for an output flip in core 0 and 667 in core 1, with the 38-cycle self-test in the recovery | `make test` (`top3.transient_axi_c0`, `top3.transient_state_c1`) |
 | Epoch stall at the default timer on the stall workload | at most 3% | 2.14% (2-core), 2.48% (3-core), each over 60,000 operations and ten epochs | `make test` (`top.perf.stall`, `top3.stall`) |
 | Commit-buffer throughput (W ingress, release, R) | one beat per cycle | 1.00, 1.00, 1.00 beats per cycle | `make test` (`unit.cbuf.throughput`) |
-| Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.05% of 41,056, met with 19 faults to spare, after the sweep's code part was offset by source number (98.99% of 40,936 before) | `make stuckat` |
+| Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.10% of 47,920 with 591 compared bits, met with 46 faults to spare (99.05% of 41,056 at 380 bits before) | `make stuckat` |
 | Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | 99.40% of 66,904 in the comparator trees and majority, the verdict stage and the fence of copy 0, with 591 compared bits per core and the 38-cycle 3-core self-test (99.37% of 43,144 at 380 bits before) | `make stuckat CORES=3` |
-| Formal proofs | every proof decided | every task passes; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
+| Formal proofs | every proof decided | every task passes, the coprocessor buffer's order, gating, hold and throughput by a full proof; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
 | Core clock, RTL of commit `cb77a17`, 3-core build | 425 MHz (2,353 ps) | +37.8 ps before buffer repair, outputs +81.7 ps, reference clock +18,057.1 ps; 195,355 cells, 89,321 um2; not laid out | `make synth CORES=3` (3 threads) |
 | Core clock, RTL of commit `9f08fd8`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +137.6 ps (WC), hold +39.6 ps (BC); outputs +142.4 ps setup (WC), +45.9 ps hold (BC); layout check failed, the `core_io` latency (387 ps) lies 26.4 ps below the extracted tree (413.4 ps to 493.4 ps at WC), missed (+48.4 ps setup on `97a5056` before, failed on the same check); +27.1 ps before buffer repair in synthesis, 212,399 cells | `make synth CORES=3` (3 threads), `make pnr CORES=3`, `make pnr-check CORES=3` |
 | Reference clock, RTL of commit `9f08fd8`, 3-core build, after layout | 50 MHz | setup +13,669.4 ps, hold +78.6 ps | `make pnr CORES=3`, `make pnr-check CORES=3` |
@@ -174,8 +174,8 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Layout, RTL of commit `9f08fd8`, 2-core build | every net routed, no router DRC violation | 291,829 nets routed, none unrouted, 0 DRC violations, 285,488 cells and 56 macros | `make pnr`, `make pnr-check` |
 | Equivalence of the netlists with the RTL, RTL of commit `9f08fd8`, 2-core build | proved | synthesized netlist proved in 418 s and routed netlist in 329 s on 2 threads, 1,961 outputs and 4,812 macro pins each; registers matched freely | `make eq` |
 | Gate level, RTL of commit `9f08fd8`, 2-core build | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output, those of core 2 and the coprocessor ports included, is known after reset from unknown values | `make gls-top`, `make gls` |
-| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | not measured on this commit, the machine has six cores; an earlier commit took 43 min 0 s, missed; 4 cores of commit `f53bce4`: 58 min 36 s, every check passed | `bash .ci/run` |
-| CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 95 min 59 s on commit `6476dce`, within the limit, 90 minutes missed, formal 22 s past its share of then 600 s on shared cores (110 min 40 s on `4c5ffca` before); `make coverage` failed there on an assertion of the 3-core comparator in the Verilator build, rewritten since | `bash .ci/run` under `taskset -c 0,1` |
+| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | not measured on this commit, the machine has six cores; an earlier commit took 43 min 0 s, missed; 4 cores of commit `f53bce4`: 58 min 36 s, every check passed; 4 cores of `fbccb28`: 47 min 45 s, every check passed; 3 cores of `54c1ba8`, with the coprocessor port: 76 min 59 s, every check passed, with other work on the other three cores | `bash .ci/run` |
+| CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 95 min 59 s on commit `6476dce`, within the limit, 90 minutes missed, formal 22 s past its share of then 600 s on shared cores (110 min 40 s on `4c5ffca` before); `make coverage` failed there on an assertion of the 3-core comparator in the Verilator build, rewritten since; with the coprocessor port about 113 min estimated from processor time, not measured, with `make test`, `make coverage` and `make mutants` at or past their shares (`doc/known_issues.rst`) | `bash .ci/run` under `taskset -c 0,1` |
 
 Both builds of commit `9f08fd8`, which adds the coprocessor ports, were
 laid out, proved equal to their synthesized and routed netlists and run at
