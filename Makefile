@@ -122,7 +122,7 @@ COV_DIR     := $(BUILD)/coverage
 COV_TB_DIR  := $(COV_DIR)/tb
 COV_TB_BIN  := $(COV_TB_DIR)/V$(TB_TOP)
 COV_SOURCES := $(wildcard dv/coverage/*.sv dv/coverage/*.cpp)
-COV_OPTIONS := --coverage-line --coverage-user --assert --x-assign unique --x-initial unique -Wno-fatal \
+COV_OPTIONS := dv/coverage/split.vlt --coverage-line --coverage-user --assert --x-assign unique --x-initial unique -Wno-fatal \
 	+define+HWD_COVERAGE_BUILD
 COV_SKIP    ?= dv/coverage/skip.txt
 
