@@ -40,6 +40,15 @@ TB3_BUILD = poppy verilate --cc --exe --build -j $(JOBS) \
 
 TB3_RUN = $(TB3_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{seed}
 
+# The 2-core harness with the stuck-fault force points
+TBS_BUILD = poppy verilate --cc --exe --build -j $(JOBS) \
+	--assert --x-assign unique --x-initial unique -Wno-fatal $(TB_STUCK_POINTS) \
+	--top-module $(TB_TOP) --Mdir $(TBS_DIR) -o $(notdir $(TBS_BIN)) \
+	-CFLAGS "-O2 $(addprefix -I,$(abspath $(TB_INCLUDES)))" \
+	-f $(RTL_F) $(addprefix -f ,$(MACROS_LIST)) $(TB_SOURCES)
+
+TBS_RUN = $(TBS_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{seed}
+
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
