@@ -36,6 +36,14 @@ TB_DIR      := $(BUILD)/tb
 TB_BIN      := $(TB_DIR)/V$(TB_TOP)
 TB3_DIR     := $(BUILD)/tb3
 TB3_BIN     := $(TB3_DIR)/V$(TB_TOP)
+TBS_DIR     := $(BUILD)/tbs
+TBS_BIN     := $(TBS_DIR)/V$(TB_TOP)
+
+# The testbench's stuck-fault forces on the comparator alarms, the fence,
+# the sequencer resets, the TCM write data, the commit-buffer address and
+# the self-test slow every top test, so only the harness of kind tops and
+# the coverage harnesses compile them.
+TB_STUCK_POINTS := +define+HWD_TB_STUCK_POINTS
 
 # Number of cores of the synthesized build, 2 or 3. Every result of the
 # 3-core build has folders of its own (synth3, pnr3, eq3, gls3), so that no
@@ -131,7 +139,7 @@ COV_SKIP    ?= dv/coverage/skip.txt
 # evaluation code keeps -O1, and Verilator's data-flow pass stays on. At -O0
 # a harness builds in 30% less processor time, and without that pass in 6 to
 # 15% less, but the top tests then take seven and 1.7 times as long.
-COV_TB_BUILD = verilator --cc --exe --build -j $(JOBS) $(COV_OPTIONS) --output-groups 0 \
+COV_TB_BUILD = verilator --cc --exe --build -j $(JOBS) $(COV_OPTIONS) $(TB_STUCK_POINTS) --output-groups 0 \
 	--top-module $(TB_TOP) --Mdir $(COV_TB_DIR) -o $(notdir $(COV_TB_BIN)) \
 	-CFLAGS "$(addprefix -I,$(abspath $(TB_INCLUDES)))" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
 	-f $(RTL_F) $(addprefix -f ,$(MACROS_LIST)) $(TB_SOURCES) $(COV_SOURCES)
@@ -145,17 +153,18 @@ COV_TB3_RUN   = $(COV_TB3_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{s
 
 # A harness that fails to build is reported, and the runner then fails every
 # top test as not run, so the closing count is always printed.
-# The two harnesses compile the same testbench sources, so a compiler cache
-# in the build folder serves the second build. The coverage unit builds use
+# The harnesses compile the same testbench sources, so a compiler cache in
+# the build folder serves the later builds. The coverage unit builds use
 # it as well, for the simulation runtime that each of them compiles again. A
 # caller that brings its own cache (the mutant copies) keeps it.
 HARNESS_CACHE = $(if $(OBJCACHE),,$(if $(shell command -v ccache),env OBJCACHE=ccache \
 	CCACHE_DIR=$(abspath $(BUILD))/ccache CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=1))
 
-# Builds of the harness for each core count listed
-TB_CORES ?= 2 3
+# Builds of the harness for each core count listed, where 2s is the 2-core
+# harness with the stuck-fault force points
+TB_CORES ?= 2 2s 3
 
-.PHONY: tb-2 tb-3
+.PHONY: tb-2 tb-2s tb-3
 
 tb: $(addprefix tb-,$(TB_CORES))
 
@@ -168,6 +177,17 @@ tb-2:
 	  echo "tb: built $(TB_BIN)"; \
 	else \
 	  tail -n 40 $(TB_DIR)/build.log; echo "tb: build failed, see $(TB_DIR)/build.log"; \
+	fi
+
+tb-2s:
+	@mkdir -p $(TBS_DIR)
+	@rm -f $(TBS_BIN)
+	@if [ -z "$(filter %.cpp,$(TB_SOURCES))" ]; then \
+	  echo "tb: no harness sources in dv/tb, stuck-point tests cannot run"; \
+	elif $(HARNESS_CACHE) $(TBS_BUILD) > $(TBS_DIR)/build.log 2>&1; then \
+	  echo "tb: built $(TBS_BIN)"; \
+	else \
+	  tail -n 40 $(TBS_DIR)/build.log; echo "tb: stuck-point build failed, see $(TBS_DIR)/build.log"; \
 	fi
 
 tb-3:
@@ -183,6 +203,7 @@ tb-3:
 
 RUN_TESTS = $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	--out $(BUILD)/tests --top-bin $(TB_BIN) --top-run '$(TB_RUN)' \
+	--tops-bin $(TBS_BIN) --tops-run '$(TBS_RUN)' \
 	--top3-bin $(TB3_BIN) --top3-run '$(TB3_RUN)' --unit-build '$(UNIT_BUILD)' --unit-run '$(UNIT_RUN)' \
 	--unit-dut '$(UNIT_DUT)' --rtl $(RTL_F) $(addprefix --rtl ,$(MACROS_LIST)) $(RUNNER_ARGS) $(TESTS)
 
@@ -360,7 +381,7 @@ $(GLS_TOP_BIN): $(GLS_TOP_PROBES) $(GLS_TOP_SOURCES) $(MACRO_SOURCES) $(GLS_PACK
 	@echo "gls-top: built $@"
 
 clean:
-	rm -rf $(BUILD)/tb $(BUILD)/tests $(BUILD)/synth $(BUILD)/pnr $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/eq $(BUILD)/gls \
+	rm -rf $(BUILD)/tb $(BUILD)/tbs $(BUILD)/tb3 $(BUILD)/tests $(BUILD)/synth $(BUILD)/pnr $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/eq $(BUILD)/gls \
 	  $(BUILD)/synth3 $(BUILD)/pnr3 $(BUILD)/eq3 $(BUILD)/gls3
 
 # ----------------------------------------------------------------------------

@@ -20,6 +20,9 @@ COLUMNS = ["id", "file", "line", "old", "new", "test", "unit", "kind", "waiver"]
 # error does not show that the test catches the fault, so neither is a kill.
 RESULTS = {"fail": "killed", "pass": "survived", "timeout": "timeout", "norun": "build-error"}
 
+# Harness build of each kind of top test, as a TB_CORES value of make tb
+HARNESS_CORES = {"top": "2", "tops": "2s", "top3": "3"}
+
 
 def read_table(path):
     rows = []
@@ -109,9 +112,9 @@ def run_mutant(row, options, lead=None, built=None):
 
     environment = copy_environment(options)
     log = open(work / "mutant.log", "w")
-    if kind in ("top", "top3"):
+    if kind in HARNESS_CORES:
         # Only the harness that runs the test is built
-        cores = "2" if kind == "top" else "3"
+        cores = HARNESS_CORES[kind]
         if row["id"] == lead:
             make = copy_make(work, options, options.jobs)
             try:
@@ -196,18 +199,18 @@ def main():
     start = time.monotonic()
     usage = os.times()
     # The first mutant of a top test builds its harness with every job while
-    # the mutants of unit tests run beside it. Both harnesses compile the
-    # same testbench sources, so the other mutants of top tests wait for that
-    # build and then find its objects in the compiler cache.
-    tops = [row for row in chosen if test_kind(row["test"]) in ("top", "top3")]
-    units = [row for row in chosen if row not in tops]
-    lead = tops[0]["id"] if tops and options.compiler_cache else None
+    # the mutants of unit tests run beside it. The harnesses compile the same
+    # testbench sources, so the other mutants of top tests wait for that build
+    # and then find its objects in the compiler cache.
+    top_rows = [row for row in chosen if test_kind(row["test"]) in HARNESS_CORES]
+    units = [row for row in chosen if row not in top_rows]
+    lead = top_rows[0]["id"] if top_rows and options.compiler_cache else None
     built = threading.Event()
     if lead is None:
         built.set()
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         futures = {row["id"]: pool.submit(run_row, row, options, lead, built)
-                   for row in tops[:1] + units + tops[1:]}
+                   for row in top_rows[:1] + units + top_rows[1:]}
         for row in chosen:
             row, result, detail = futures[row["id"]].result()
             waived = row["waiver"] not in ("", "-")

@@ -171,15 +171,19 @@ def build_top(binary, build, name, out_dir, timeout):
 
 HARNESSES = {"top": "top harness", "top3": "3-core harness"}
 
+# Build of each kind of top test. The coverage build of the top harness
+# keeps the stuck-fault force points, so the tests of kind tops run on it.
+BUILD_OF = {"top": "top", "tops": "top", "top3": "top3"}
+
 
 def run_one(test, options, data_dir, log_dir, unit_binaries):
     seed = str(run_tests.test_seed(test.name))
-    if test.kind in HARNESSES:
+    if test.kind in BUILD_OF:
         folder = data_dir / test.name
         folder.mkdir(parents=True, exist_ok=True)
         for old in folder.glob("*.dat"):
             old.unlink()
-        run = options.top_run if test.kind == "top" else options.top3_run
+        run = options.top_run if BUILD_OF[test.kind] == "top" else options.top3_run
         command = ["env", f"HWD_COVERAGE_DIR={folder}"] + \
             run_tests.expand(run, args=test.args, seed=seed)
     elif not test.args:
@@ -202,7 +206,7 @@ def run_one(test, options, data_dir, log_dir, unit_binaries):
 
 
 def written(test, data_dir):
-    if test.kind in HARNESSES:
+    if test.kind in BUILD_OF:
         return any((data_dir / test.name).glob("*.dat"))
     return (data_dir / f"{test.name}.dat").exists()
 
@@ -380,7 +384,7 @@ def main():
               f"{'  (' + test.detail + ')' if test.detail else ''}", flush=True)
 
     harness = {"top": (options.top_bin, options.top_build), "top3": (options.top3_bin, options.top3_build)}
-    top_tests = [test for test in selected if test.kind in HARNESSES]
+    top_tests = [test for test in selected if test.kind in BUILD_OF]
     times = run_tests.read_times(options.times)
     top_notes = {}
 
@@ -394,7 +398,7 @@ def main():
             concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         pending = {}
         for kind in HARNESSES:
-            if not any(test.kind == kind for test in top_tests):
+            if not any(BUILD_OF[test.kind] == kind for test in top_tests):
                 top_notes[kind] = "not needed, no test selected"
             else:
                 binary, build = harness[kind]
@@ -415,7 +419,7 @@ def main():
                 else:
                     top_notes[name] = future.result()
                     print(f"{HARNESSES[name]:16} {top_notes[name]}", flush=True)
-                    ready = [test for test in top_tests if test.kind == name]
+                    ready = [test for test in top_tests if BUILD_OF[test.kind] == name]
                     for test in ready:
                         if not os.path.exists(harness[name][0]):
                             test.status, test.detail = "norun", f"no coverage build of the {HARNESSES[name]}"
@@ -432,7 +436,7 @@ def main():
         problems.append("verilator --version gave nothing")
     for kind in HARNESSES:
         report.append(f"{HARNESSES[kind]:16} {top_notes[kind]}")
-        if any(test.kind == kind for test in top_tests) and not os.path.exists(harness[kind][0]):
+        if any(BUILD_OF[test.kind] == kind for test in top_tests) and not os.path.exists(harness[kind][0]):
             problems.append(f"the coverage build of the {HARNESSES[kind]} {top_notes[kind]}")
     for key in sorted(unit_binaries):
         binary, note = unit_binaries[key]
@@ -445,7 +449,7 @@ def main():
     # it is only listed, while a unit run always writes one.
     for test in selected:
         if test.status == "pass" and not written(test, data_dir):
-            if test.kind in HARNESSES:
+            if test.kind in BUILD_OF:
                 report.append(f"NOTE   {test.name} passed and wrote no database, it built no model")
             else:
                 test.status, test.detail = "fail", "passed but wrote no coverage database"

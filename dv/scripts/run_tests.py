@@ -17,6 +17,14 @@ import zlib
 from pathlib import Path
 
 
+# Kinds of a list row. A tops row runs on the 2-core harness built with the
+# testbench's stuck-fault force points.
+KINDS = ("unit", "top", "tops", "top3")
+
+# Harness of each kind of top test
+HARNESSES = {"top": "top harness", "tops": "stuck-point harness", "top3": "3-core harness"}
+
+
 class Test:
     def __init__(self, name, kind, args, origin):
         self.name = name
@@ -48,8 +56,8 @@ def read_lists(pattern, duts=None):
                     errors.append(f"{origin}: expected dut DIR MODULE...")
                 elif duts is not None:
                     duts.setdefault(os.path.normpath(words[1]), []).extend(words[2:])
-            elif len(words) < 2 or words[1] not in ("unit", "top", "top3"):
-                errors.append(f"{origin}: expected NAME unit|top|top3 ARGS")
+            elif len(words) < 2 or words[1] not in KINDS:
+                errors.append(f"{origin}: expected NAME {'|'.join(KINDS)} ARGS")
             elif words[0] in tests:
                 errors.append(f"{origin}: {words[0]} is also at {tests[words[0]].origin}")
             else:
@@ -242,16 +250,12 @@ def build_units(units, options, out_dir):
 def run_test(test, options, out_dir, unit_errors):
     log_path = out_dir / f"{test.name}.log"
     seed = str(test_seed(test.name))
-    if test.kind == "top":
-        if not os.path.exists(options.top_bin):
-            test.status, test.detail = "norun", f"{options.top_bin} was not built"
+    if test.kind in HARNESSES:
+        binary = getattr(options, f"{test.kind}_bin")
+        if not binary or not os.path.exists(binary):
+            test.status, test.detail = "norun", f"the {HARNESSES[test.kind]} {binary} was not built"
             return test
-        command = expand(options.top_run, args=test.args, seed=seed)
-    elif test.kind == "top3":
-        if not options.top3_bin or not os.path.exists(options.top3_bin):
-            test.status, test.detail = "norun", f"the 3-core harness {options.top3_bin} was not built"
-            return test
-        command = expand(options.top3_run, args=test.args, seed=seed)
+        command = expand(getattr(options, f"{test.kind}_run"), args=test.args, seed=seed)
     else:
         if not test.args:
             test.status, test.detail = "norun", "no testbench folder given"
@@ -285,6 +289,8 @@ def main():
     parser.add_argument("--out", default="build/tests")
     parser.add_argument("--top-bin", required=True)
     parser.add_argument("--top-run", required=True)
+    parser.add_argument("--tops-bin", default="", help="harness built with the stuck-fault force points")
+    parser.add_argument("--tops-run", default="")
     parser.add_argument("--top3-bin", default="", help="harness built with three cores")
     parser.add_argument("--top3-run", default="")
     parser.add_argument("--unit-build", required=True)

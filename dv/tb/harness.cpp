@@ -15,6 +15,8 @@
 extern "C" int tb_core_count() __attribute__((weak));
 extern "C" int tb_core_mask() __attribute__((weak));
 extern "C" int tb_core_hold() __attribute__((weak));
+extern "C" int tb_stuck_points() __attribute__((weak));
+extern "C" int tb_stuck_asked() __attribute__((weak));
 
 namespace hwd {
 
@@ -29,6 +31,15 @@ int read_core_count() {
   if (!scope) return 2;
   svSetScope(scope);
   return tb_core_count() == 3 ? 3 : 2;
+}
+
+// Result of a function that the testbench exports, 0 on a build without it
+int ask_testbench(int (*function)()) {
+  if (!function) return 0;
+  svScope scope = svGetScopeFromName("TOP.hwd_tb_top");
+  if (!scope) return 0;
+  svSetScope(scope);
+  return function();
 }
 
 }  // namespace
@@ -49,6 +60,8 @@ Harness::Harness(const Options &opts, const ProgramConfig &prog, const Subordina
   context_->fatalOnError(false);
   top_ = std::make_unique<Vhwd_tb_top>(context_.get());
   core_count_ = read_core_count();
+  stuck_points_ = ask_testbench(tb_stuck_points) != 0;
+  if (ask_testbench(tb_stuck_asked)) require_stuck_points("a +tb_stuck_* or +tb_cbuf_aw_fault plusarg");
 
   for (int c = 0; c < 2; ++c) {
     cores_[c] = std::make_unique<CoreModel>(prog);
@@ -998,7 +1011,17 @@ void Harness::present_tcm(const CoreOut &request, uint64_t from, uint64_t until,
 
 void Harness::assertions(bool on) { context_->assertOn(on); }
 
+// A force on a build without the stuck points would leave the design
+// fault-free, so the test ends at once instead of passing.
+void Harness::require_stuck_points(const char *force) {
+  if (stuck_points_) return;
+  std::printf("FAIL %s needs the harness built with the stuck-fault force points (kind tops)\n", force);
+  std::fflush(stdout);
+  std::exit(1);
+}
+
 void Harness::force_alarm(int copy, bool enable, uint8_t value) {
+  require_stuck_points("force_alarm");
   if (enable) assertions(false);
   if (enable) release_.mismatch(cycle_);
   alarm_force_ = uint8_t((alarm_force_ & ~(1u << copy)) | (enable ? 1u << copy : 0));
@@ -1006,18 +1029,21 @@ void Harness::force_alarm(int copy, bool enable, uint8_t value) {
 }
 
 void Harness::force_open(int copy, bool enable, bool value) {
+  require_stuck_points("force_open");
   if (enable) assertions(false);
   open_force_ = uint8_t((open_force_ & ~(1u << copy)) | (enable ? 1u << copy : 0));
   open_value_ = uint8_t((open_value_ & ~(1u << copy)) | (value ? 1u << copy : 0));
 }
 
 void Harness::force_seq_reset(int copy, bool enable, bool value) {
+  require_stuck_points("force_seq_reset");
   if (enable) assertions(false);
   seq_force_ = uint8_t((seq_force_ & ~(1u << copy)) | (enable ? 1u << copy : 0));
   seq_value_ = uint8_t((seq_value_ & ~(1u << copy)) | (value ? 1u << copy : 0));
 }
 
 void Harness::force_tcm(int path, bool enable, bool value, bool partial_only) {
+  require_stuck_points("force_tcm");
   if (enable) assertions(false);
   if (enable) release_.mismatch(cycle_);
   tcm_force_   = uint8_t((tcm_force_ & ~(1u << path)) | (enable ? 1u << path : 0));

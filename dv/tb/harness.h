@@ -275,6 +275,7 @@ class Harness {
   void advance_ref(uint64_t until);
   void collect_errors();
   void probe_payload_step();
+  void require_stuck_points(const char *force);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vhwd_tb_top> top_;
@@ -362,6 +363,7 @@ class Harness {
   bool     apb_slverr_ = false;
 
   // Forces and alarms
+  bool stuck_points_ = false;
   uint8_t alarm_force_ = 0, alarm_value_ = 0;
   uint8_t open_force_ = 0, open_value_ = 0;
   uint8_t seq_force_ = 0, seq_value_ = 0;

@@ -844,7 +844,11 @@ module hwd_tb_top
   // Stuck faults
   // --------------------------------------------------------------------------
   // Each point is forced on the net that its readers see, and released when
-  // the harness clears the enable.
+  // the harness clears the enable. These forces and those of the TCM write
+  // data, the commit-buffer address and the self-test are compiled only
+  // under HWD_TB_STUCK_POINTS, because their presence alone costs every top
+  // test about a third of its processor time in the simulator.
+`ifdef HWD_TB_STUCK_POINTS
   always @(*) begin
     if (i_tb_alarm_force[0]) force u_dut.u_cmp.o_alarm[0] = i_tb_alarm_value[0];
     else release u_dut.u_cmp.o_alarm[0];
@@ -881,6 +885,7 @@ module hwd_tb_top
                                                u_dut.u_tcm.check_wstrb[0]);
     else release u_dut.u_tcm.copy_wdata;
   end
+`endif
 
   // --------------------------------------------------------------------------
   // Commit-buffer write address fault
@@ -937,11 +942,13 @@ module hwd_tb_top
     end
   end
 
+`ifdef HWD_TB_STUCK_POINTS
   always @(*) begin
     if (cbuf_fault_live)
       force u_dut.u_cbuf.u_write.alloc_attr.id[0] = ~u_dut.u_cbuf.u_write.i_aw.ax.id[0];
     else release u_dut.u_cbuf.u_write.alloc_attr.id[0];
   end
+`endif
 
   // --------------------------------------------------------------------------
   // Self-test stuck faults
@@ -978,6 +985,7 @@ module hwd_tb_top
     end
   end
 
+`ifdef HWD_TB_STUCK_POINTS
   always @(*) begin
     if (stuck_on && stuck_admit) force u_dut.u_fence.o_admit[0] = 1'b0;
     else release u_dut.u_fence.o_admit[0];
@@ -990,6 +998,7 @@ module hwd_tb_top
       force u_dut.u_regs.select_r[SELECT_SOURCE] = u_dut.u_regs.cfg.react[SELECT_SOURCE];
     else release u_dut.u_regs.select_r[SELECT_SOURCE];
   end
+`endif
 
   // --------------------------------------------------------------------------
   // Checkpoint path faults
@@ -1519,6 +1528,40 @@ module hwd_tb_top
   function automatic int tb_core_count();
     return CORES;
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Stuck-point build
+  // --------------------------------------------------------------------------
+  // A stuck point asked for on a build without the forces would leave the
+  // design fault-free, so the run is stopped instead of passing.
+`ifdef HWD_TB_STUCK_POINTS
+`ifndef GATE_LEVEL
+  localparam bit STUCK_POINTS = 1'b1;
+`else
+  localparam bit STUCK_POINTS = 1'b0;
+`endif
+`else
+  localparam bit STUCK_POINTS = 1'b0;
+`endif
+
+  export "DPI-C" function tb_stuck_points;
+  export "DPI-C" function tb_stuck_asked;
+
+  function automatic int tb_stuck_points();
+    return int'(STUCK_POINTS);
+  endfunction
+
+  // Plusargs that arm a point of the blocks above
+  function automatic int tb_stuck_asked();
+    return int'($test$plusargs("tb_stuck_admit") || $test$plusargs("tb_stuck_select") ||
+                $test$plusargs("tb_stuck_inject") || $test$plusargs("tb_stuck_copy") ||
+                $test$plusargs("tb_cbuf_aw_fault"));
+  endfunction
+
+  initial begin
+    if (!STUCK_POINTS && tb_stuck_asked() != 0)
+      $fatal(1, "tb: +tb_stuck_* and +tb_cbuf_aw_fault need the harness built with HWD_TB_STUCK_POINTS");
+  end
 
   // --------------------------------------------------------------------------
   // Majority instance forces
