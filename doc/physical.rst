@@ -358,7 +358,8 @@ reads it only to time the closing of the fence after an injection. The
 force inputs (``i_tb_*_force`` and their values) and the ``+tb_stuck_*``
 plusargs have no effect on the netlist. The smoke test sets none of them,
 but every fault campaign and self-test stuck-fault test needs them, so none
-of those can run under ``GATE_LEVEL``.
+of those can run under ``GATE_LEVEL``. The testbench reports no stuck-fault
+points there, so such a test fails at once instead of running fault-free.
 
 The commit probe cannot be tied off. A build with ``o_tb_commit`` held low
 failed the smoke test on the netlist, first with writes that left before

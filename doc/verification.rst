@@ -28,7 +28,9 @@ every top-level test, selected on its command line.
    * - ``dv/tb/hwd_tb_top.sv``
      - Wrapper around ``hwd_dcls`` (instance ``u_dut``). It carries the
        ``force`` statements of the fault campaign, enabled from C++, exports
-       the observed unit ports and holds the wrapper-level assertions.
+       the observed unit ports and holds the wrapper-level assertions. The
+       stuck-fault points of section 8 are compiled only under
+       ``HWD_TB_STUCK_POINTS``.
    * - ``dv/tb/harness.{h,cpp}``
      - Clocks, resets, port wiring, APB driver, flips and forces, protocol
        monitors, release and image checks, fence latency measurement,
@@ -1207,13 +1209,14 @@ may leave.
 
 The 3-core tests run on a second harness, built from the same sources with
 ``CORES`` set to 3, and are listed in ``dv/tests/cases/top3.list`` with the
-kind ``top3``. ``make test`` builds both harnesses, and the 2-core lists run
-on the 2-core harness unchanged. The harness reads the core count from the
-testbench, drives core 2 from a third program model and checks every cycle
-that the TCM requests, the TCM responses, the resets and the halt requests
-of cores 1 and 2 equal those of core 0 until a fault is injected. Expected
-images come from the fault-free reference run, and expected counts, masks
-and actions from the 3-core reference model (``dv/model/tmr_model.*``).
+kind ``top3``. ``make test`` builds every harness of section 8, and the
+2-core lists run on the 2-core builds unchanged. The harness reads the core
+count from the testbench, drives core 2 from a third program model and
+checks every cycle that the TCM requests, the TCM responses, the resets and
+the halt requests of cores 1 and 2 equal those of core 0 until a fault is
+injected. Expected images come from the fault-free reference run, and
+expected counts, masks and actions from the 3-core reference model
+(``dv/model/tmr_model.*``).
 
 With three cores the harness records each transfer that the cores make
 with the bitwise majority of their three values, because that is what the
@@ -2191,9 +2194,9 @@ listed below.
 ==========
 
 ``make test`` runs every list in ``dv/tests/cases`` on the simulator, the
-top tests on the simulator's harness. ``make tb`` builds that harness alone,
-and ``make run-tests`` runs named tests on it. A single test is run by its
-options, for example:
+top tests on the simulator's harnesses. ``make tb`` builds the harnesses
+alone, and ``make run-tests`` runs named tests on them. A single test is run
+by its options, for example:
 
 .. code-block:: sh
 
@@ -2263,6 +2266,95 @@ holds the simulator's figures of the runs of section 8.3, with the unit
 tests and the rows changed after the top run measured in a second run.
 Proof tasks are ordered the same way by ``dv/formal/times.tsv``, which
 ``make formal-times`` rewrites from the last ``make formal``.
+
+Each row of a list holds a test name, a kind and the test's arguments, and
+``#`` starts a comment. A ``dut`` row names the modules under test of a unit
+testbench instead. The kind selects where the row runs, as the table below
+gives. ``make tb`` builds the three harnesses one after the other, and
+``TB_CORES`` limits it to the builds named (2, 2s or 3).
+
+.. list-table:: Kinds of a list row
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Kind
+     - Build
+     - Runs on
+   * - ``unit``
+     - none
+     - the unit testbench in the folder given as the first argument
+   * - ``top``
+     - ``build/tb``
+     - 2-core harness
+   * - ``tops``
+     - ``build/tbs``
+     - 2-core harness with the stuck-fault force points (``TB_CORES`` 2s)
+   * - ``top3``
+     - ``build/tb3``
+     - 3-core harness
+
+The stuck-fault force points are compiled only under
+``HWD_TB_STUCK_POINTS``. They are the forces on the comparator alarms
+(``u_cmp.o_alarm``), the fence copies (``u_fence.o_open``) and the sequencer
+resets (``o_core_rst_n``), on the TCM write data (``u_tcm.issue_wdata``,
+``u_tcm.copy_wdata``), on ID bit 0 of a commit-buffer write address, and on
+the admission, select, injection and select-copy nets of the self-test stuck
+faults (``+tb_stuck_admit``, ``+tb_stuck_select``, ``+tb_stuck_inject``,
+``+tb_stuck_copy``). Their presence alone slows every top test in the
+simulator, whether the test applies a force or not. Because the design reads
+these output nets itself, a force on another net would be a different fault,
+so the points cannot be moved. Only the 17 rows whose tests use them have
+the kind ``tops``: ``cmp_transient``, ``rsq_stuck``, ``fence_stuck_open``,
+``cmp_stuck_equal``, ``fence_stuck_closed``, ``select_stuck``,
+``inject_stuck``, the four ``tcm_*_stuck_*`` tests, ``split_sweep``,
+``copy_stuck`` and both ``cbuf_aw_fault`` tests. No row of ``top3.list``
+uses the points, so the 3-core harness is built without them.
+
+The figures below were measured by ``make run-tests`` with ``JOBS=2``, each
+test first on a harness with the points and then on one without. The 2-core
+harness with the points was built from the commit before the split, and the
+3-core one with ``HWD_TB_STUCK_POINTS`` added by hand.
+
+.. list-table:: Processor time with and without the stuck-fault points
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Tests
+     - With
+     - Without
+     - Saved
+   * - ``top.vmd.split_core1_s2``
+     - 22.5 s, 24.4 s
+     - 14.0 s, 16.8 s
+     - 34.3%
+   * - 40 longest 2-core top tests of ``times.tsv``
+     - 1,367 s
+     - 935 s
+     - 31.6%
+   * - ``top3.smoke``
+     - 19.0 s
+     - 12.3 s
+     - 35.3%
+   * - ``top3.forward_step2``
+     - 24.7 s
+     - 15.3 s
+     - 38.1%
+
+If the 2-core top rows outside ``tops``, 4,201 s in ``times.tsv``, save the
+same share as the 40 longest, ``make test`` saves about 1,330 s of
+processor time. That is an estimate, because the whole target was not run.
+The stuck-point harness adds its own build, which took 19 s of processor
+time (15 s of wall time) in ``make tb TB_CORES=2s`` after the 2-core harness
+had filled the compiler cache of a new build folder. The 2-core harness
+itself took 218 s there.
+
+A ``tops`` row run on a harness without the points fails at once. The
+harness asks the testbench whether the points are built before it applies a
+force or takes a stuck-point plusarg, and ends the test with a FAIL line
+when they are not. The testbench also stops such a run with ``$fatal``.
+``make coverage`` defines ``HWD_TB_STUCK_POINTS`` in both of its harness
+builds and runs the ``tops`` rows on its 2-core one, and a mutant whose test
+is a ``tops`` row builds the stuck-point harness in its copy.
 
 8.1 Planted test bugs
 ---------------------
@@ -2379,11 +2471,11 @@ the 30 earlier rows, ``make mutants`` is estimated at about 1,240 s of
 processor time, or about 620 s on two cores, over its share of 540 s,
 before M46 to M49. The whole target has not been run with the new rows.
 
-Each mutant of a top test builds the simulator's harness of its test (2 or
-3 cores) in its own copy. The copies share a compiler cache. The first
-mutant of a top test builds its harness with every job while the mutants of
-unit tests run beside it, and fills the cache with the testbench objects
-that both harnesses compile. The other mutants of top tests start after
+Each mutant of a top test builds the simulator's harness of its test (2
+cores, 2 cores with the stuck-fault points, or 3 cores) in its own copy.
+The copies share a compiler cache. The first mutant of a top test builds
+its harness with every job while the mutants of unit tests run beside it,
+and fills the cache with the testbench objects that the harnesses compile. The other mutants of top tests start after
 that build. An unchanged copy was built for this before, which cost two
 harness builds that no mutant used.
 
