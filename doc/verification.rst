@@ -2313,7 +2313,10 @@ uses the points, so the 3-core harness is built without them.
 The figures below were measured by ``make run-tests`` with ``JOBS=2``, each
 test first on a harness with the points and then on one without. The 2-core
 harness with the points was built from the commit before the split, and the
-3-core one with ``HWD_TB_STUCK_POINTS`` added by hand.
+3-core one with ``HWD_TB_STUCK_POINTS`` added by hand. The load average was
+about 2 at the end of both 40-test runs, which is the runner's own two jobs.
+Two runs of the same test on the same harness differed by up to 20%, as the
+first row shows.
 
 .. list-table:: Processor time with and without the stuck-fault points
    :header-rows: 1
