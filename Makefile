@@ -42,7 +42,7 @@ TBS_BIN     := $(TBS_DIR)/V$(TB_TOP)
 # The testbench's stuck-fault forces on the comparator alarms, the fence,
 # the sequencer resets, the TCM write data, the commit-buffer address and
 # the self-test slow every top test, so only the harness of kind tops and
-# the coverage build compile them.
+# the coverage harnesses compile them.
 TB_STUCK_POINTS := +define+HWD_TB_STUCK_POINTS
 
 # Number of cores of the synthesized build, 2 or 3. Every result of the
@@ -131,7 +131,7 @@ COV_TB_DIR  := $(COV_DIR)/tb
 COV_TB_BIN  := $(COV_TB_DIR)/V$(TB_TOP)
 COV_SOURCES := $(wildcard dv/coverage/*.sv dv/coverage/*.cpp)
 COV_OPTIONS := dv/coverage/split.vlt --coverage-line --coverage-user --assert --x-assign unique --x-initial unique -Wno-fatal \
-	+define+HWD_COVERAGE_BUILD $(TB_STUCK_POINTS)
+	+define+HWD_COVERAGE_BUILD
 COV_SKIP    ?= dv/coverage/skip.txt
 
 # Constructors and initial code run once, so they are compiled without
@@ -139,7 +139,7 @@ COV_SKIP    ?= dv/coverage/skip.txt
 # evaluation code keeps -O1, and Verilator's data-flow pass stays on. At -O0
 # a harness builds in 30% less processor time, and without that pass in 6 to
 # 15% less, but the top tests then take seven and 1.7 times as long.
-COV_TB_BUILD = verilator --cc --exe --build -j $(JOBS) $(COV_OPTIONS) --output-groups 0 \
+COV_TB_BUILD = verilator --cc --exe --build -j $(JOBS) $(COV_OPTIONS) $(TB_STUCK_POINTS) --output-groups 0 \
 	--top-module $(TB_TOP) --Mdir $(COV_TB_DIR) -o $(notdir $(COV_TB_BIN)) \
 	-CFLAGS "$(addprefix -I,$(abspath $(TB_INCLUDES)))" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
 	-f $(RTL_F) $(addprefix -f ,$(MACROS_LIST)) $(TB_SOURCES) $(COV_SOURCES)

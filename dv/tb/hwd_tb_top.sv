@@ -846,8 +846,8 @@ module hwd_tb_top
   // Each point is forced on the net that its readers see, and released when
   // the harness clears the enable. These forces and those of the TCM write
   // data, the commit-buffer address and the self-test are compiled only
-  // under HWD_TB_STUCK_POINTS, because their presence alone slows every top
-  // test by about 40%.
+  // under HWD_TB_STUCK_POINTS, because their presence alone costs every top
+  // test about a third of its processor time in the simulator.
 `ifdef HWD_TB_STUCK_POINTS
   always @(*) begin
     if (i_tb_alarm_force[0]) force u_dut.u_cmp.o_alarm[0] = i_tb_alarm_value[0];
