@@ -123,6 +123,17 @@ The following parts are built only in part.
   cache-coherent lockstep, and an instruction-stream control-flow signature
   monitor. The block has no ports or registers for them. The snoop port
   needs the model check of its protocol before its RTL is written.
+* The plan of the signature monitor has been reviewed twice and is not yet
+  fit to build. The first review found that interrupt handlers break a
+  block's signature, that restarting the monitor at every recovery lets a
+  deterministic error through, and that a single flagged core must be a
+  minority in the 3-core build. The second found, among others, that a
+  fixed check value cannot serve a check placed inside a loop or where two
+  paths join, because the branch words enter the signature, and that the
+  monitor's self-test steps fail while the monitor is unsynchronized. A
+  third version, in which a signature restarts at every block boundary,
+  answers those findings and has not been reviewed. Neither the plan nor
+  its findings are part of the specification.
 
 1.4 Weaknesses
 --------------

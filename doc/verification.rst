@@ -2692,8 +2692,10 @@ Almost all of the time of a top test is the simulator's evaluation of the
 design at the clock edge. A harness built with a timer around each of its
 evaluation calls gave 92% of the run of ``top.dr.dr04_reads_single_id`` in
 the rising-edge evaluation, 6% in the evaluation after the inputs change
-and 1% at the reference clock edges, so only fewer simulated cycles make
-the top tests cheaper. The changes made for this are the smaller default
+and 1% at the reference clock edges. That evaluation was found to cost
+about a third more when the testbench's stuck-fault force points are
+compiled in, so those points now have a harness of their own (section
+8). The changes made for this are the smaller default
 program footprint of section 4.4 (11.9% fewer cycles over the tests
 measured before and after, section 8.3), the fewer resets and shorter
 programs of section 8.4, the fault simulation of the stuck-at measurement
@@ -2701,7 +2703,11 @@ in each fault's own cone (``doc/stuckat.rst``), the compiler cache and
 longest-first order of the coverage builds, the comparator unit testbench
 whose model step runs in a process of its own (its coverage build took
 492 s of processor time before and 183 s after, on one core), ``abc pdr``
-for the equivalence runs of the waived mutants, the mutant rows moved to
+for the equivalence runs of the waived mutants, the split of the
+comparator trees' node arrays in the coverage builds
+(``dv/coverage/split.vlt``, which took the Verilator conversion of the
+voting wrapper from 184 s to 21 s, because the data-flow pass no longer
+breaks the loop that it saw through each array), the mutant rows moved to
 cheaper tests that kill them (section 8.1), and the four linter runs of
 ``make lint`` as parallel jobs. Options that were tried and not kept are
 given in the ``Makefile`` beside the coverage builds. The largest parts

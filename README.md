@@ -103,25 +103,29 @@ make gls-top    # a top-level lockstep test on the netlist (outside CI)
 CI runs `bash .ci/run`, which installs what it needs and runs `make lint
 test elab mutants coverage formal stuckat`. A test or a missed target that
 is listed in `doc/known_issues.rst` is reported but does not fail CI.
-`make test` runs the top tests of both builds on the simulator. The
-simulator builds no coverage counters, so `make coverage` runs them again on
+`make test` runs the top tests of both builds on the simulator, those that
+use the testbench's stuck-fault force points on a 2-core harness of their
+own, because those points slow every test compiled with them by about a
+third (`doc/verification.rst`, section 8). The simulator builds no coverage
+counters, so `make coverage` runs them again on
 Verilator builds of its own, one for each build, and merges the counts.
 
 One CI run may take 7,200 s, and it must fit on a machine with two cores.
 Each check therefore has a share of that limit, given in the table below,
 and `.ci/run` fails a check that runs longer than its share, even when the
-check itself passed. The shares add up to 7,180 s and follow the wall
-times of the clean-clone run of `6476dce` on two cores in
-`doc/verification.rst` (section 8.2), with the formal share raised after
-its proofs took 622 s there on cores shared with other work. The run ends with a line `N passed, N failed` that counts the
+check itself passed. The shares add up to 7,050 s. They were set from the
+clean-clone run of `3857e55` on two cores in `doc/verification.rst`
+(section 8.2), with room above each measured time, and the formal share
+stays at the 850 s that an earlier run on shared cores needed. The run ends
+with a line for each check and a line `N passed, N failed` that counts the
 checks.
 
 | Check | Share of the CI limit |
 | --- | --- |
-| `make lint` | 120 s |
-| `make test` | 3,600 s |
+| `make lint` | 240 s |
+| `make test` | 3,000 s |
 | `make elab` | 20 s |
-| `make mutants` | 450 s |
+| `make mutants` | 800 s |
 | `make coverage` | 1,900 s |
 | `make formal` | 850 s |
 | `make stuckat` | 240 s |
