@@ -2262,8 +2262,9 @@ Tests start longest first, by the processor seconds of each test in
 ``dv/tests/cases/times.tsv``, and a test with no entry starts before all
 others. ``make test RUNNER_ARGS=--record-times`` writes the times of the run
 back to that file and drops the tests that are no longer listed. It now
-holds the simulator's figures of the runs of section 8.3, with the unit
-tests and the rows changed after the top run measured in a second run.
+holds the simulator's figures of every test in the 2-core clean-clone run
+of ``3857e55`` (section 8.2), written with the runner's own writer from the
+times that the run printed.
 Proof tasks are ordered the same way by ``dv/formal/times.tsv``, which
 ``make formal-times`` rewrites from the last ``make formal``.
 
