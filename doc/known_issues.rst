@@ -528,19 +528,10 @@ Lines to the cores
 
 Coprocessor port
 
-* The coprocessor port made the CI checks dearer in processor time,
-  through its 23 tests, its 6 mutant rows and the wider compared vector
-  (591 bits instead of 380), which doubled the comparator unit tests and
-  made each Verilator coverage build of the harness about 170 s dearer. In
-  the 3-core run of ``54c1ba8`` against the 2-core run of ``6476dce``,
-  ``make test`` took 7,010 s against 6,041 s, ``make mutants`` 1,055 s
-  against 618 s and ``make coverage`` 3,685 s against 2,989 s, with other
-  work on the remaining cores in both runs. Scaled by processor time, a
-  2-core run would take about 113 minutes, inside the 120-minute limit,
-  but ``make test`` (about 3,570 s), ``make coverage`` (about 1,890 s) and
-  ``make mutants`` (about 550 s against 450 s) would reach or pass their
-  shares, so that run could fail on a share. The 2-core run was not
-  measured, and no processor time was cut for the port.
+* The coprocessor port made the CI checks dearer in processor time, through
+  its tests, its mutant rows and the wider compared vector. The clean-clone
+  run of ``3857e55`` on two cores, after the cuts of ``doc/verification.rst``
+  section 8.2, took 95 min 50 s.
 * A coprocessor that never answers holds its core at the operation, and the
   core then cannot halt for an epoch close (interface specification section
   4, item 11). When both coprocessors of a lock-mode pair stop alike, no
@@ -618,9 +609,11 @@ Layout and equivalence
 Verification
 
 * CI on two cores misses the 90 minutes aimed at. The clean-clone run of
-  commit ``6476dce`` pinned to two cores took 95 min 59 s, within the 7,200-s
-  limit of one run, the second measured miss after 110 min 40 s on
-  ``4c5ffca`` (``doc/verification.rst``, section 8.2). The top tests on
+  commit ``3857e55`` pinned to two cores took 95 min 50 s, within the
+  7,200-s limit of one run, the third measured miss after 95 min 59 s on
+  ``6476dce`` and 110 min 40 s on ``4c5ffca`` (``doc/verification.rst``,
+  section 8.2). Lint and mutants ran past their shares then in force, which
+  were raised from that run. The top tests on
   the simulator take more than half of the run, and ``make coverage`` runs
   them again on Verilator. The 30 minutes aimed at on eight cores were not
   measured, because this machine has six. A 4-core run of commit
