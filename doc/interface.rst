@@ -113,7 +113,7 @@ from the core-domain registers, which are the master copy.
 ------------
 
 After the core-domain logic leaves reset, one cycle after ``i_rst_n``
-rises, the sequencer holds both cores in reset for 16 cycles with halt
+rises, the sequencer holds both cores in reset for 17 cycles with halt
 requested, releases them together (core 1 S cycles after
 core 0), waits until both report halted, restores the active checkpoint
 (empty after reset, so both cores start from their reset state), runs the
