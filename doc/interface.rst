@@ -249,7 +249,8 @@ pulse that ends the recovery. When the replay slot then keeps a
 non-idempotent access that the cores have not yet repeated (section 5.5),
 H stays high until the commit buffer has taken the repeated access, and
 falls at most 16 cycles after the address handshake of that access at core
-0. The commit of a lock exit also ends H. A recovery that starts while H is
+0, or, when a close starts before then, in the cycle after that close's
+resume. The commit of a lock exit also ends H. A recovery that starts while H is
 high leaves it high, a fail-stop does not change it, and a block reset
 clears it. The bound that follows for a request raised during a recovery
 is given in section 5.7.
