@@ -52,7 +52,9 @@ address and checks the access in the setup phase and registers the result,
 so ``o_pready`` is high in the access phase and ``o_prdata`` and
 ``o_pslverr`` are valid there. Read data is the state at the setup phase. A
 write takes effect at the clock edge that ends the access phase, and a
-configuration output changes at that edge. Address bits 1:0 are ignored and
+configuration output changes at that edge. The exception is a write to
+FCU_STATUS_LO or FCU_STATUS_HI, which clears its bits one cycle later.
+Address bits 1:0 are ignored and
 ``i_pprot`` does not restrict any access. While ``i_rst_n`` is low
 ``o_pready`` stays low, so no transfer completes. The response registers are
 reset by ``i_apb_rst_n``, which is the block's reset input, while the rest

@@ -1079,7 +1079,10 @@ An access ends with PSLVERR and changes nothing when it writes a locked
 field, writes an RO register, addresses an unmapped location, writes with
 PSTRB other than 4'b1111, or addresses 0x180 to 0x1BC while the reference
 domain is in reset. Reserved bits read as zero. When a W1C write and the
-hardware set the same bit in one cycle, the bit stays set.
+hardware set the same bit in one cycle, the bit stays set. A W1C of
+FCU_STATUS takes effect one cycle after its access phase, so a read that
+follows at once still returns the bits, and FCU_FIRST.VALID, from before
+the clear.
 
 .. list-table:: Registers
    :header-rows: 1
