@@ -1109,7 +1109,7 @@ the clear.
      - 0x00000002
    * - 0x00C
      - STATUS
-     - 0 MODE, 1 FAILSTOP, 2 FENCE_OPEN, 3 ACTIVE_CKPT, 7:4 SEQ_STATE, 10:8 FAULT_COUNT, 24:16 CKPT_WORDS
+     - 0 MODE (0 lock, 1 split), 1 FAILSTOP, 2 FENCE_OPEN, 3 ACTIVE_CKPT, 7:4 SEQ_STATE, 10:8 FAULT_COUNT, 24:16 CKPT_WORDS
      - RO
      - 0
    * - 0x010
@@ -1189,7 +1189,7 @@ the clear.
      - 0
    * - 0x130
      - FCU_FIRST
-     - 5:0 SOURCE, 31 VALID (clears when every status bit is clear)
+     - 5:0 SOURCE (valid only while VALID is set), 31 VALID (clears when every status bit is clear)
      - RO
      - 0
    * - 0x140
