@@ -497,8 +497,9 @@ its check bits are computed from core 1's copy (see 5.6).
 5.2 Comparator self-test
 ------------------------
 
-At every epoch close, and otherwise every SELFTEST_PERIOD cycles (4,096 by
-default), the sequencer quiesces the core ports. It stops giving readies to
+At every epoch close, and otherwise once SELFTEST_PERIOD running cycles
+(4,096 by default) have passed since the last self-test began, not counting
+self-tests, closes and recoveries, the sequencer quiesces the core ports. It stops giving readies to
 core 0, stops presenting new R, B and restore beats, and waits until every
 beat already presented has been taken and its verdict has come back clean.
 It then masks the comparator alarms towards the fault unit and runs the
