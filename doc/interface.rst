@@ -407,6 +407,9 @@ follow it is not supported.
    transactions complete. A load or store still waiting for its address
    handshake does not block the halt. That instruction has not executed,
    its request stays presented on the bus, and it proceeds after resume.
+   The TCM ready is not held off by the halt request, and a TCM request
+   that has not had its ready is withdrawn when the core halts and made
+   again after resume.
 2. Stores that have executed but have not been accepted on the bus,
    including partly gathered bursts, are part of the saved state. After a
    restore the core issues them again.
