@@ -652,7 +652,8 @@ The B response to the core is given once the last beat is stored. When an
 epoch commits, its bursts are sent on system port 0 in arrival order with
 their own IDs, up to 8 outstanding. A buffered burst is freed when its
 system B arrives. An error response on a released write raises fault
-source 15. The core already had OKAY.
+source 15. The core already had OKAY. An error response to a system read
+reaches the core with its beat and raises no fault source.
 
 Descriptors, beats and merge windows carry SECDED, and so do the beats of
 the replay slot. A single-bit error is corrected and raises fault source 10. A double-bit
