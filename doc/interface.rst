@@ -1338,7 +1338,8 @@ figure is reported by the make target named in the README.
    * - Single stuck-at faults in comparators, fence gates and alarm trees
      - at least 99% detected within one self-test period
    * - AXI throughput
-     - one beat per cycle per channel (W ingress, R return, release)
+     - one beat per cycle per channel (W ingress, R return, release) while
+       no read merges held bytes
    * - TCM
      - one access per cycle; a read returns data the next cycle
    * - Clocks
