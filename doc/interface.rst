@@ -853,6 +853,12 @@ its hold line high and its other request lines low, so it enters split mode
 with every taken flag clear (section 3.1). TCM SECDED, scrubbing, the fence (fail-stop blocks
 both ports), the fault unit and the watchdog stay active.
 
+An address that a core keeps presented through a lock exit can be taken
+from one cycle before the resume, and belongs to split mode. A handler that
+runs when the exit halts the cores goes on in both cores in split mode.
+Software must therefore request an exit outside handlers, or write handlers
+that can run twice.
+
 Entering lock mode waits until both cores are halted with no outstanding
 transaction, captures the state of core CTRL.LOCK_SRC into a checkpoint
 buffer and commits it at once, then resets both cores and restores that
