@@ -282,8 +282,8 @@ cycle.
      - 0, 0, 0
      - 0, 0, 0
    * - W
-     - 0, 0, 1 if core 0 is X
-     - 0, 0, 1 if core 1 is X
+     - 0, 0, 1 if core 0 is X and not retired
+     - 0, 0, 1 if core 1 is X and not retired
    * - lock mode
      - ``i_cL_irq_in``, ``i_cL_dbg_req_in``, H
      - core 0's three lines of S cycles earlier
@@ -1439,7 +1439,7 @@ given no B, R or restore valid, as in section 3.1.
 In lock mode the request lines of all three cores are core 0's lines of the
 table in section 3.1, in the same cycle. Core 2's lines are low in split
 mode and in the clear window W, and the lines of a retired core (section
-11.6) are low. The lock-mode source L is core 0 or core 1 only.
+11.6) are low, in W too. The lock-mode source L is core 0 or core 1 only.
 
 The paths without a register of section 3.4 change as given in the table
 below. Only the TCM path passes through a vote. The TCM readies of all three
