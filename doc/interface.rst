@@ -113,7 +113,7 @@ from the core-domain registers, which are the master copy.
 ------------
 
 After the core-domain logic leaves reset, one cycle after ``i_rst_n``
-rises, the sequencer holds both cores in reset for 16 cycles with halt
+rises, the sequencer holds both cores in reset for 17 cycles with halt
 requested, releases them together (core 1 S cycles after
 core 0), waits until both report halted, restores the active checkpoint
 (empty after reset, so both cores start from their reset state), runs the
@@ -249,7 +249,8 @@ pulse that ends the recovery. When the replay slot then keeps a
 non-idempotent access that the cores have not yet repeated (section 5.5),
 H stays high until the commit buffer has taken the repeated access, and
 falls at most 16 cycles after the address handshake of that access at core
-0. The commit of a lock exit also ends H. A recovery that starts while H is
+0, or, when a close starts before then, in the cycle after that close's
+resume. The commit of a lock exit also ends H. A recovery that starts while H is
 high leaves it high, a fail-stop does not change it, and a block reset
 clears it. The bound that follows for a request raised during a recovery
 is given in section 5.7.
@@ -281,8 +282,8 @@ cycle.
      - 0, 0, 0
      - 0, 0, 0
    * - W
-     - 0, 0, 1 if core 0 is X
-     - 0, 0, 1 if core 1 is X
+     - 0, 0, 1 if core 0 is X and not retired
+     - 0, 0, 1 if core 1 is X and not retired
    * - lock mode
      - ``i_cL_irq_in``, ``i_cL_dbg_req_in``, H
      - core 0's three lines of S cycles earlier
@@ -406,6 +407,9 @@ follow it is not supported.
    transactions complete. A load or store still waiting for its address
    handshake does not block the halt. That instruction has not executed,
    its request stays presented on the bus, and it proceeds after resume.
+   The TCM ready is not held off by the halt request, and a TCM request
+   that has not had its ready is withdrawn when the core halts and made
+   again after resume.
 2. Stores that have executed but have not been accepted on the bus,
    including partly gathered bursts, are part of the saved state. After a
    restore the core issues them again.
@@ -496,8 +500,9 @@ its check bits are computed from core 1's copy (see 5.6).
 5.2 Comparator self-test
 ------------------------
 
-At every epoch close, and otherwise every SELFTEST_PERIOD cycles (4,096 by
-default), the sequencer quiesces the core ports. It stops giving readies to
+At every epoch close, and otherwise once SELFTEST_PERIOD running cycles
+(4,096 by default) have passed since the last self-test began, not counting
+self-tests, closes and recoveries, the sequencer quiesces the core ports. It stops giving readies to
 core 0, stops presenting new R, B and restore beats, and waits until every
 beat already presented has been taken and its verdict has come back clean.
 It then masks the comparator alarms towards the fault unit and runs the
@@ -647,7 +652,8 @@ The B response to the core is given once the last beat is stored. When an
 epoch commits, its bursts are sent on system port 0 in arrival order with
 their own IDs, up to 8 outstanding. A buffered burst is freed when its
 system B arrives. An error response on a released write raises fault
-source 15. The core already had OKAY.
+source 15. The core already had OKAY. An error response to a system read
+reaches the core with its beat and raises no fault source.
 
 Descriptors, beats and merge windows carry SECDED, and so do the beats of
 the replay slot. A single-bit error is corrected and raises fault source 10. A double-bit
@@ -846,6 +852,12 @@ exit and the resume, core X (the core other than the lock-mode source) sees
 its hold line high and its other request lines low, so it enters split mode
 with every taken flag clear (section 3.1). TCM SECDED, scrubbing, the fence (fail-stop blocks
 both ports), the fault unit and the watchdog stay active.
+
+An address that a core keeps presented through a lock exit can be taken
+from one cycle before the resume, and belongs to split mode. A handler that
+runs when the exit halts the cores goes on in both cores in split mode.
+Software must therefore request an exit outside handlers, or write handlers
+that can run twice.
 
 Entering lock mode waits until both cores are halted with no outstanding
 transaction, captures the state of core CTRL.LOCK_SRC into a checkpoint
@@ -1078,7 +1090,10 @@ An access ends with PSLVERR and changes nothing when it writes a locked
 field, writes an RO register, addresses an unmapped location, writes with
 PSTRB other than 4'b1111, or addresses 0x180 to 0x1BC while the reference
 domain is in reset. Reserved bits read as zero. When a W1C write and the
-hardware set the same bit in one cycle, the bit stays set.
+hardware set the same bit in one cycle, the bit stays set. A W1C of
+FCU_STATUS takes effect one cycle after its access phase, so a read that
+follows at once still returns the bits, and FCU_FIRST.VALID, from before
+the clear.
 
 .. list-table:: Registers
    :header-rows: 1
@@ -1105,7 +1120,7 @@ hardware set the same bit in one cycle, the bit stays set.
      - 0x00000002
    * - 0x00C
      - STATUS
-     - 0 MODE, 1 FAILSTOP, 2 FENCE_OPEN, 3 ACTIVE_CKPT, 7:4 SEQ_STATE, 10:8 FAULT_COUNT, 24:16 CKPT_WORDS
+     - 0 MODE (0 lock, 1 split), 1 FAILSTOP, 2 FENCE_OPEN, 3 ACTIVE_CKPT, 7:4 SEQ_STATE, 10:8 FAULT_COUNT, 24:16 CKPT_WORDS
      - RO
      - 0
    * - 0x010
@@ -1185,7 +1200,7 @@ hardware set the same bit in one cycle, the bit stays set.
      - 0
    * - 0x130
      - FCU_FIRST
-     - 5:0 SOURCE, 31 VALID (clears when every status bit is clear)
+     - 5:0 SOURCE (valid only while VALID is set), 31 VALID (clears when every status bit is clear)
      - RO
      - 0
    * - 0x140
@@ -1329,7 +1344,8 @@ figure is reported by the make target named in the README.
    * - Single stuck-at faults in comparators, fence gates and alarm trees
      - at least 99% detected within one self-test period
    * - AXI throughput
-     - one beat per cycle per channel (W ingress, R return, release)
+     - one beat per cycle per channel (W ingress, R return, release) while
+       no read merges held bytes
    * - TCM
      - one access per cycle; a read returns data the next cycle
    * - Clocks
@@ -1423,7 +1439,7 @@ given no B, R or restore valid, as in section 3.1.
 In lock mode the request lines of all three cores are core 0's lines of the
 table in section 3.1, in the same cycle. Core 2's lines are low in split
 mode and in the clear window W, and the lines of a retired core (section
-11.6) are low. The lock-mode source L is core 0 or core 1 only.
+11.6) are low, in W too. The lock-mode source L is core 0 or core 1 only.
 
 The paths without a register of section 3.4 change as given in the table
 below. Only the TCM path passes through a vote. The TCM readies of all three
