@@ -172,6 +172,15 @@ descriptor older than the read, and the hits are pinned. Freeing waits while
 a compare is in stage 1, so a burst cannot leave between the compare and its
 pin. Bursts that complete after the read arrived are left out of the check.
 
+Each entry of the AR FIFO keeps two counts beside the read. The first is
+loaded with the number of write beats queued ahead of the read and counts
+down as beats leave the W FIFO. The read is ripe when it reaches zero. From
+then on the second counts the bursts stored in the buffer, and it stops at
+its largest value (127). Neither count wraps, so a read that waits behind a
+stalled system AR stays ripe and keeps its place however many beats and
+bursts follow it. Non-idempotent beats leave the W FIFO without a
+descriptor, so they count against the first count only.
+
 The merge engine copies the pinned bursts of each read oldest first into the
 window's held RAM by read-modify-write, and sets the byte mask. Each burst
 takes three cycles before its first beat: the oldest pin is picked, its

@@ -64,8 +64,9 @@ module hwd_cbuf
     output tr_t o_src_replay
 );
 
-  localparam int WCNT_W = 6;
-  localparam int AR_ENTRY_W = $bits(fwd_ax_t) + 2 * WCNT_W;
+  localparam int AR_SLOTS = CBUF_AR_CREDITS;
+  localparam int OWED_W = $clog2(CBUF_W_CREDITS + 2);
+  localparam logic [DESC_PTR_W-1:0] LATER_MAX = '1;
   localparam logic [3:0] AW_LIMIT = 4'(CBUF_AW_CREDITS);
   localparam logic [4:0] W_LIMIT = 5'(CBUF_W_CREDITS);
   localparam logic [3:0] AR_LIMIT = 4'(CBUF_AR_CREDITS);
@@ -73,29 +74,28 @@ module hwd_cbuf
   // ==========================================================================
   // Ingress FIFOs
   // ==========================================================================
-  logic                     aw_valid;
-  fwd_ax_t                  aw_head;
-  logic                     aw_pop;
-  logic                     w_valid;
-  fwd_w_t                   w_head;
-  logic                     w_pop;
-  logic                     ar_valid;
-  logic    [AR_ENTRY_W-1:0] ar_entry;
-  logic                     ar_pop;
-  logic                     write_aw_pop;
-  logic                     write_w_pop;
-  logic                     read_ar_pop;
-  logic                     flush_r;
-  logic    [           3:0] aw_count;
-  logic    [           4:0] w_count;
-  logic    [           3:0] ar_count;
-  logic                     flush_ar;
-  logic                     read_credit;
-  logic                     ni_aw_pop;
-  logic                     ni_w_pop;
-  logic                     ni_w_own;
-  logic                     ni_ar_pop;
-  fwd_ax_t                  ar_head;
+  logic          aw_valid;
+  fwd_ax_t       aw_head;
+  logic          aw_pop;
+  logic          w_valid;
+  fwd_w_t        w_head;
+  logic          w_pop;
+  logic          ar_valid;
+  logic          ar_pop;
+  logic          write_aw_pop;
+  logic          write_w_pop;
+  logic          read_ar_pop;
+  logic          flush_r;
+  logic    [3:0] aw_count;
+  logic    [4:0] w_count;
+  logic    [3:0] ar_count;
+  logic          flush_ar;
+  logic          read_credit;
+  logic          ni_aw_pop;
+  logic          ni_w_pop;
+  logic          ni_w_own;
+  logic          ni_ar_pop;
+  fwd_ax_t       ar_head;
 
   hwd_cbuf_fifo #(
       .WIDTH($bits(fwd_ax_t)),
@@ -125,52 +125,74 @@ module hwd_cbuf
       .o_count(w_count)
   );
 
-  // A read carries the count of write beats that arrived before it, and it
-  // is checked only once those beats are stored.
-  logic [WCNT_W-1:0] w_in_r;
-  logic [WCNT_W-1:0] w_out_r;
-  logic [WCNT_W-1:0] last_in_r;
-  logic [WCNT_W-1:0] last_out_r;
-  logic [WCNT_W-1:0] ar_later;
-  logic              w_in_last;
-  logic [WCNT_W-1:0] ar_wait;
-  logic              ar_ripe;
+  // Read ordering
+  // Each queued read counts down the write beats that arrived before it and
+  // then counts the buffered bursts stored after it, which its overlap
+  // check skips. Both counts stop at their ends, so a read that waits
+  // behind a stalled AR stays ripe however many beats follow it.
+  logic [  AR_SLOTS-1:0] ar_in_hot_r;
+  logic [  AR_SLOTS-1:0] ar_out_hot_r;
+  logic [    OWED_W-1:0] owed_r       [AR_SLOTS];
+  logic [DESC_PTR_W-1:0] later_r      [AR_SLOTS];
+  logic [    OWED_W-1:0] owed_in;
+  logic                  later_store;
+  logic [    OWED_W-1:0] ar_owed;
+  logic [DESC_PTR_W-1:0] ar_later;
+  logic                  ar_ripe;
+
+  assign owed_in     = w_count + OWED_W'(i_w_valid) - OWED_W'(w_pop);
+  assign later_store = write_w_pop && w_head.w.last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      w_in_r     <= '0;
-      w_out_r    <= '0;
-      last_in_r  <= '0;
-      last_out_r <= '0;
+      ar_in_hot_r  <= AR_SLOTS'(1'b1);
+      ar_out_hot_r <= AR_SLOTS'(1'b1);
+      for (int e = 0; e < AR_SLOTS; e++) begin
+        owed_r[e]  <= '0;
+        later_r[e] <= '0;
+      end
     end else begin
-      w_in_r     <= w_in_r + WCNT_W'(i_w_valid);
-      w_out_r    <= w_out_r + WCNT_W'(w_pop);
-      last_in_r  <= last_in_r + WCNT_W'(w_in_last);
-      last_out_r <= last_out_r + WCNT_W'(w_pop && w_head.w.last);
+      if (i_ar_valid) ar_in_hot_r <= {ar_in_hot_r[AR_SLOTS-2:0], ar_in_hot_r[AR_SLOTS-1]};
+      if (ar_pop) ar_out_hot_r <= {ar_out_hot_r[AR_SLOTS-2:0], ar_out_hot_r[AR_SLOTS-1]};
+      for (int e = 0; e < AR_SLOTS; e++) begin
+        if (i_ar_valid && ar_in_hot_r[e]) begin
+          owed_r[e]  <= owed_in;
+          later_r[e] <= '0;
+        end else if (owed_r[e] != '0) begin
+          owed_r[e] <= owed_r[e] - OWED_W'(w_pop);
+        end else if (later_store && later_r[e] != LATER_MAX) begin
+          later_r[e] <= later_r[e] + 1'b1;
+        end
+      end
     end
   end
 
   hwd_cbuf_fifo #(
-      .WIDTH(AR_ENTRY_W),
+      .WIDTH($bits(fwd_ax_t)),
       .DEPTH(CBUF_AR_CREDITS)
   ) u_ar_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_ar_valid),
-      .i_data ({i_ar, last_in_r + WCNT_W'(w_in_last), w_in_r + WCNT_W'(i_w_valid)}),
+      .i_data (i_ar),
       .i_pop  (ar_pop),
       .o_valid(ar_valid),
-      .o_data (ar_entry),
+      .o_data (ar_head),
       .o_count(ar_count)
   );
 
-  assign w_in_last = i_w_valid && i_w.w.last;
-  assign ar_head   = ar_entry[AR_ENTRY_W-1:2*WCNT_W];
-  assign ar_wait   = ar_entry[WCNT_W-1:0] - w_out_r;
+  always_comb begin
+    ar_owed  = '0;
+    ar_later = '0;
+    for (int e = 0; e < AR_SLOTS; e++) begin
+      if (ar_out_hot_r[e]) begin
+        ar_owed |= owed_r[e];
+        ar_later |= later_r[e];
+      end
+    end
+  end
 
-  // Bursts completed since the read arrived, which its overlap check skips
-  assign ar_later  = last_out_r - ar_entry[2*WCNT_W-1:WCNT_W];
-  assign ar_ripe   = ar_valid && (ar_wait == '0 || ar_wait[WCNT_W-1]);
+  assign ar_ripe = ar_valid && (ar_owed == '0);
 
   // ==========================================================================
   // Discard flush
@@ -380,7 +402,7 @@ module hwd_cbuf
       .i_rst_n      (i_rst_n),
       .i_ar_valid   (ar_ripe && !flush_r && !(ar_head.ni && ni_slot_valid)),
       .i_ar         (ar_head),
-      .i_ar_later   (DESC_PTR_W'(ar_later)),
+      .i_ar_later   (ar_later),
       .i_head_ptr   (desc_head_ptr),
       .i_fill_ptr   (desc_fill_ptr),
       .o_ar_pop     (read_ar_pop),
@@ -564,6 +586,11 @@ module hwd_cbuf
     o_sys.ar_valid && !i_sys.ar_ready |=> o_sys.ar_valid && $stable(
       o_sys.ar
   ));
+  a_ar_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_in_hot_r == AR_SLOTS'(({ar_out_hot_r, ar_out_hot_r} << ar_count) >> AR_SLOTS));
+  a_ar_owed_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_valid |-> ar_owed <= w_count);
 `endif
 
 endmodule

@@ -856,6 +856,55 @@ module tb_cbuf #(
     check_memory();
   endtask
 
+  // Reads accepted behind a stalled system AR, then write beats stored
+  // after them. Each read must stay ripe however many beats follow it.
+  task automatic test_read_behind_stalled_ar();
+    int sweep[] = '{16, 33, 48, 63, 64, 65, 97, 112, 129};
+    foreach (sweep[n]) begin
+      int beats = sweep[n];
+      ar_block = 1;
+      read_at(1, 'h40000 + n * 'h2000, 3, 3, AXI_BURST_INCR);
+      read_at(2, 'h41000 + n * 'h2000, 3, 3, AXI_BURST_INCR);
+      for (int k = 0; beats > 0; k++) begin
+        int len = (beats > 16) ? 16 : beats;
+        write_random(3, 'h60000 + n * 'h2000 + k * 'h80, len - 1, 3, AXI_BURST_INCR);
+        beats -= len;
+      end
+      repeat (100) @(posedge clk);
+      ar_block = 0;
+      wait_reads();
+      if (errors != 0) begin
+        fail($sformatf("read hung behind %0d write beats", sweep[n]));
+        return;
+      end
+      do_commit();
+      wait_empty();
+    end
+    check_memory();
+  endtask
+
+  // A read waits while a full buffer of younger bursts is stored, one of
+  // them to its own address. It must not see that write.
+  task automatic test_read_behind_full_buffer();
+    hw_bursts = 7'd127;
+    hw_beats  = 10'd1023;
+    write_random(1, 'h50000, 0, 3, AXI_BURST_INCR);
+    do_commit();
+    wait_empty();
+    ar_block = 1;
+    read_at(1, 'h51000, 0, 3, AXI_BURST_INCR);
+    read_at(2, 'h50000, 0, 3, AXI_BURST_INCR);
+    for (int k = 0; k < BURSTS; k++) begin
+      write_random(3, (k == 0) ? 'h50000 : 'h52000 + k * 8, 0, 3, AXI_BURST_INCR);
+    end
+    repeat (20) @(posedge clk);
+    ar_block = 0;
+    wait_reads();
+    do_commit();
+    wait_empty();
+    check_memory();
+  endtask
+
   // Single flip corrected on release and merge, double flip leaves with zero strobes
   task automatic test_bit_flips();
     fork
@@ -2133,6 +2182,8 @@ module tb_cbuf #(
           "ni_desc_single":         test_ni_desc_single();
           "ni_desc_double":         test_ni_desc_double();
           "free_during_compare":    test_free_during_compare();
+          "read_behind_stalled_ar": test_read_behind_stalled_ar();
+          "read_behind_full_buffer": test_read_behind_full_buffer();
           default:                  fail("unknown test");
         endcase
       end
