@@ -160,6 +160,10 @@ raises ``o_src_port``. A system B marks the oldest burst with
 its ID acknowledged, and the oldest burst is freed once it is acknowledged and
 no read has it pinned. An error response raises ``o_src_werr``.
 
+Under fail-stop the W output register keeps a presented beat unchanged
+until its handshake, and the strobes are zeroed from the next beat on. The
+replay slot's W output follows the same rule.
+
 4.4 Reads and merge
 -------------------
 

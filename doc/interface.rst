@@ -832,7 +832,8 @@ fail-safe pins and drives ``o_nmi`` high until the next core-domain reset.
 Nothing new is admitted or released on either system port. From the first
 cycle of fail-stop no AW or AR valid rises on either port, and a W burst
 starts only for an AW that the block accepted before. A burst already started on a
-system port completes with zero strobes.
+system port completes with zero strobes, except that a W beat presented when
+fail-stop starts keeps its strobes until its handshake.
 
 6. Split Mode and Mode Changes
 ==============================

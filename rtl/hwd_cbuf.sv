@@ -579,12 +579,22 @@ module hwd_cbuf
   a_sys_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_sys.w_valid && !i_sys.w_ready |=> o_sys.w_valid && $stable(
-      o_sys.w.data
+      o_sys.w
   ));
   a_sys_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_sys.ar_valid && !i_sys.ar_ready |=> o_sys.ar_valid && $stable(
       o_sys.ar
+  ));
+  a_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_b_valid && !i_b_ready && !i_discard |=> o_b_valid && $stable(
+      o_b
+  ));
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_r_valid && !i_r_ready && !i_discard |=> o_r_valid && $stable(
+      o_r
   ));
   a_ar_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

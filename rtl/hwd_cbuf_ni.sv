@@ -548,9 +548,18 @@ module hwd_cbuf_ni
 
   // A beat that fails its check, or any beat of a burst whose descriptor
   // failed its parity or is uncorrectable, leaves with zero strobes.
+  // Fail-stop zeroes the strobes from the next beat on. A beat already
+  // presented keeps its payload until its handshake.
+  logic strobe_cut_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) strobe_cut_r <= 1'b0;
+    else strobe_cut_r <= i_failstop && (strobe_cut_r || !o_w_valid || i_w_ready);
+  end
+
   assign o_w_valid = outq_valid && write_r;
   assign o_w.data = head_fixed;
-  assign o_w.strb = (head_double || ax_bad_r || i_failstop) ? '0 : outq_head[ENTRY_W-1-:AXI_STRB_W];
+  assign o_w.strb = (head_double || ax_bad_r || strobe_cut_r) ? '0 : outq_head[ENTRY_W-1-:AXI_STRB_W];
   assign o_w.last = outq_head[ENTRY_W];
 
   // A read beat that fails its check, or answers a repeat that differs,
@@ -613,7 +622,7 @@ module hwd_cbuf_ni
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_w_valid && !i_w_ready |=> o_w_valid && $stable(
-      o_w.data
+      o_w
   ));
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

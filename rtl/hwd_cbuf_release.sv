@@ -369,10 +369,19 @@ module hwd_cbuf_release
       .o_double(port_double)
   );
 
+  // Fail-stop zeroes the strobes from the next beat on. A beat already
+  // presented keeps its payload until its handshake.
+  logic strobe_cut_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) strobe_cut_r <= 1'b0;
+    else strobe_cut_r <= i_failstop && (strobe_cut_r || !skid_valid || i_w_ready);
+  end
+
   assign skid_pop = skid_valid && i_w_ready;
   assign o_w_valid = skid_valid;
   assign o_w.data = port_fixed;
-  assign o_w.strb = (port_double || skid_head[RING_W+1] || i_failstop) ? '0 : port_strb;
+  assign o_w.strb = (port_double || skid_head[RING_W+1] || strobe_cut_r) ? '0 : port_strb;
   assign o_w.last = skid_head[RING_W];
 
   assign o_port_err = (skid_pop && port_double)
@@ -398,9 +407,7 @@ module hwd_cbuf_release
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_w_valid && !i_w_ready |=> o_w_valid && $stable(
-      o_w.data
-  ) && $stable(
-      o_w.last
+      o_w
   ));
   a_cand_padding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

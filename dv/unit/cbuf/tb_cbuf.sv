@@ -120,6 +120,7 @@ module tb_cbuf #(
   int    b_stall_pct = 0;
   bit    r_interleave = 1;
   bit    ar_block = 0;
+  bit    w_block = 0;
 
   // Fault source counts
   int    ce_count = 0;
@@ -563,7 +564,7 @@ module tb_cbuf #(
       sys_rsp.aw_ready <= ($urandom_range(0, 99) >= sys_stall_pct);
       sys_rsp.w_ready <= ($urandom_range(
           0, 99
-      ) >= sys_stall_pct) && (sys_w_active || sys_aw_queue.size() != 0);
+      ) >= sys_stall_pct) && (sys_w_active || sys_aw_queue.size() != 0) && !w_block;
       sys_rsp.ar_ready <= ($urandom_range(0, 99) >= sys_stall_pct) && !ar_block;
     end
   end
@@ -903,6 +904,35 @@ module tb_cbuf #(
     do_commit();
     wait_empty();
     check_memory();
+  endtask
+
+  // Fail-stop with a W beat presented and WREADY low: the beat keeps its
+  // payload until its handshake and the beats after it have zero strobes.
+  task automatic failstop_presented(longint addr);
+    sys_stall_pct = 0;
+    w_block = 1;
+    write_random(1, addr, 15, 3, AXI_BURST_INCR);
+    if (!is_device(addr)) do_commit();
+    while (!sys_req.w_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (sys_req.w.strb != 8'hFF) fail("presented beat without full strobes");
+    @(negedge clk);
+    failstop = 1'b1;
+    repeat (10) @(posedge clk);
+    if (!presented_at_failstop) fail("no beat presented at fail-stop");
+    w_block = 0;
+    repeat (100) @(posedge clk);
+    if (presented_at_failstop) fail("presented beat never taken");
+    if (strobed_after_failstop != 0)
+      fail($sformatf("%0d beats with strobes after the presented one", strobed_after_failstop));
+  endtask
+
+  task automatic test_failstop_presented_beat();
+    failstop_presented('h5c000);
+  endtask
+
+  task automatic test_ni_failstop_presented_beat();
+    failstop_presented(DEVICE_BASE + 'h400);
   endtask
 
   // Single flip corrected on release and merge, double flip leaves with zero strobes
@@ -1335,13 +1365,25 @@ module tb_cbuf #(
   endtask
 
   // A fence closing on a stalled release, then fail-stop: the presented
-  // address completes, nothing new leaves, and the started burst's beats
-  // leave with zero strobes.
-  int strobed_after_failstop = 0;
+  // address completes, nothing new leaves, the presented beat keeps its
+  // strobes and the started burst's later beats leave with zero strobes.
+  int     strobed_after_failstop = 0;
+  bit     failstop_seen = 0;
+  bit     presented_at_failstop = 0;
+  bit     w_waiting = 0;
+  axi_w_t w_presented;
 
   always @(posedge clk) begin
-    if (failstop && sys_req.w_valid && sys_rsp.w_ready && sys_req.w.strb != '0)
-      strobed_after_failstop++;
+    if (rst_n && w_waiting && (!sys_req.w_valid || sys_req.w !== w_presented))
+      fail("presented W beat changed before its handshake");
+    w_waiting   = rst_n && sys_req.w_valid && !sys_rsp.w_ready;
+    w_presented = sys_req.w;
+    if (failstop && !failstop_seen) presented_at_failstop = sys_req.w_valid;
+    failstop_seen = failstop;
+    if (failstop && sys_req.w_valid && sys_rsp.w_ready) begin
+      if (presented_at_failstop) presented_at_failstop = 0;
+      else if (sys_req.w.strb != '0) strobed_after_failstop++;
+    end
   end
 
   task automatic test_fence_failstop();
@@ -1358,7 +1400,7 @@ module tb_cbuf #(
     repeat (200) @(posedge clk);
     if (sys_writes != 1) fail($sformatf("%0d writes left under fail-stop, expected 1", sys_writes));
     if (strobed_after_failstop != 0) fail("beat with strobes left under fail-stop");
-    for (int lane = 0; lane < 64; lane++) begin
+    for (int lane = 8; lane < 64; lane++) begin
       if (memory.exists('h9400 + lane) || memory.exists('h9500 + lane)) begin
         fail("fail-stop let data reach memory");
         break;
@@ -2184,6 +2226,8 @@ module tb_cbuf #(
           "free_during_compare":    test_free_during_compare();
           "read_behind_stalled_ar": test_read_behind_stalled_ar();
           "read_behind_full_buffer": test_read_behind_full_buffer();
+          "failstop_presented_beat": test_failstop_presented_beat();
+          "ni_failstop_presented_beat": test_ni_failstop_presented_beat();
           default:                  fail("unknown test");
         endcase
       end
