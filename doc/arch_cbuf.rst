@@ -381,7 +381,8 @@ be powers of two. The formal proofs use 4 bursts and 16 beats.
 
 The high-water marks must stay below both sizes by the room that accepted
 writes need (Hawea-DCLS Interface Specification, section 5.4). At 4 bursts
-and 16 beats a single epoch can hold no more than 16 beats.
+and 16 beats a single epoch can hold no more than 16 beats. A mark of 0
+acts as a mark of 1, so that a burst always enters the empty buffer.
 
 4.8 Ports
 ---------

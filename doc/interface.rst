@@ -1126,12 +1126,12 @@ hardware set the same bit in one cycle, the bit stays set.
      - 0x00006404
    * - 0x01C
      - CBUF_HW
-     - 6:0 BURSTS, 25:16 BEATS
+     - 6:0 BURSTS, 25:16 BEATS (a mark of 0 acts as 1)
      - RW, S, L
      - 0x01800038
    * - 0x020
      - UNDO_HW
-     - 9:0 ENTRIES
+     - 9:0 ENTRIES (a mark of 0 acts as 1)
      - RW, S, L
      - 480
    * - 0x024

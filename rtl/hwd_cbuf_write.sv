@@ -462,11 +462,15 @@ module hwd_cbuf_write
   // ==========================================================================
   // High water
   // ==========================================================================
+  // A mark of 0 acts as a mark of 1, so a burst always enters the empty
+  // buffer and a close then frees it.
   logic hw_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) hw_r <= 1'b0;
-    else hw_r <= (32'(bursts_used) >= 32'(i_hw_bursts)) || (32'(beats_used) >= 32'(i_hw_beats));
+    else
+      hw_r <= (bursts_used != '0)
+            && ((32'(bursts_used) >= 32'(i_hw_bursts)) || (32'(beats_used) >= 32'(i_hw_beats)));
   end
 
   assign o_hw_close = hw_r;

@@ -242,7 +242,8 @@ module hwd_undo
   );
 
   assign o_undo_count = count_r;
-  assign o_undo_hw    = count_r >= i_undo_hw;
+  // A mark of 0 acts as a mark of 1, so a store enters the empty log.
+  assign o_undo_hw    = (count_r != '0) && (count_r >= i_undo_hw);
 
   // --------------------------------------------------------------------------
   // Replay

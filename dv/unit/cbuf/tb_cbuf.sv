@@ -906,6 +906,40 @@ module tb_cbuf #(
     check_memory();
   endtask
 
+  // A high-water mark of 0 acts as a mark of 1.
+  task automatic mark_zero(logic [6:0] bursts, logic [9:0] beats, longint addr);
+    hw_bursts = bursts;
+    hw_beats  = beats;
+    repeat (4) @(posedge clk);
+    if (hw_close || aw_hold) begin
+      fail($sformatf("close requested with the buffer empty (marks %0d, %0d)", bursts, beats));
+      return;
+    end
+    fork
+      write_random(1, addr, 3, 3, AXI_BURST_INCR);
+      begin
+        repeat (500) @(posedge clk);
+        fail($sformatf("write never entered the empty buffer (marks %0d, %0d)", bursts, beats));
+      end
+    join_any
+    disable fork;
+    if (errors != 0) return;
+    repeat (4) @(posedge clk);
+    if (!hw_close) fail($sformatf("no close with one burst held (marks %0d, %0d)", bursts, beats));
+    do_commit();
+    wait_empty();
+    if (hw_close) fail("close still requested after the buffer drained");
+  endtask
+
+  task automatic test_hw_mark_zero();
+    mark_zero(7'd0, 10'd384, 'h58000);
+    if (errors == 0) mark_zero(7'd56, 10'd0, 'h58100);
+    if (errors == 0) mark_zero(7'd0, 10'd0, 'h58200);
+    hw_bursts = 7'd56;
+    hw_beats  = 10'd384;
+    check_memory();
+  endtask
+
   // Fail-stop with a W beat presented and WREADY low: the beat keeps its
   // payload until its handshake and the beats after it have zero strobes.
   task automatic failstop_presented(longint addr);
@@ -2226,6 +2260,7 @@ module tb_cbuf #(
           "free_during_compare":    test_free_during_compare();
           "read_behind_stalled_ar": test_read_behind_stalled_ar();
           "read_behind_full_buffer": test_read_behind_full_buffer();
+          "hw_mark_zero":           test_hw_mark_zero();
           "failstop_presented_beat": test_failstop_presented_beat();
           "ni_failstop_presented_beat": test_ni_failstop_presented_beat();
           default:                  fail("unknown test");
