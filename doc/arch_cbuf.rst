@@ -400,6 +400,10 @@ table.
    * - ``o_sys.ar.id``
      - out
      - Window number of the read (0 to 7), not the core's ID
+   * - ``o_sys.aw.lock``, ``o_sys.ar.lock``
+     - out
+     - Always 0. Exclusive accesses leave as normal ones after the parity
+       tests, which still cover the core's AxLOCK.
    * - ``o_sys.b_ready``, ``o_sys.r_ready``
      - out
      - Always 1, because every burst, window and slot has room for its answer

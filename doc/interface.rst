@@ -134,6 +134,13 @@ core may have up to 8 reads and 8 writes outstanding and bursts of up to
 16 beats. Write data is not interleaved. In a narrow read beat the bytes
 outside the active lanes are undefined, and a core must not use them.
 
+AxLOCK is compared between the cores like every other request field. In
+lock mode the block gives no exclusive-access support, as AXI4 (section
+A7.2) allows for a subordinate. An exclusive read is answered as a normal
+read (OKAY, never EXOKAY), and an exclusive write is performed like a normal
+one. In split mode AxLOCK and the system's responses, EXOKAY included, pass
+unchanged.
+
 .. list-table:: Ports of core N
    :header-rows: 1
 
@@ -319,6 +326,10 @@ with the number of its merge window (0 to 7) as its ID, so that the block
 can return R beats to the cores in their own per-ID order. In split mode
 both keep the core's ID. A valid that the block presents is never
 withdrawn before its handshake, including when the fence closes.
+
+In lock mode AWLOCK and ARLOCK of port 0 are always 0, so an exclusive
+access of the cores leaves as a normal access. In split mode port N passes
+core N's AxLOCK unchanged.
 
 3.3 Configuration, alarms and status
 ------------------------------------
@@ -647,7 +658,8 @@ The B response to the core is given once the last beat is stored. When an
 epoch commits, its bursts are sent on system port 0 in arrival order with
 their own IDs, up to 8 outstanding. A buffered burst is freed when its
 system B arrives. An error response on a released write raises fault
-source 15. The core already had OKAY.
+source 15. The core already had OKAY. An exclusive write is buffered and
+answered in the same way, and it is performed when it is released.
 
 Descriptors, beats and merge windows carry SECDED, and so do the beats of
 the replay slot. A single-bit error is corrected and raises fault source 10. A double-bit
@@ -682,6 +694,7 @@ len+1 beats of the repeated request, each with zero data, and a write with
 one B. The beats of a repeated write are compared with the stored beats
 after correction, so a single-bit error in the slot raises fault source 10
 and not 14. Other device accesses are ordinary reads and buffered writes.
+Non-idempotent accesses also leave with AxLOCK 0 (section 3.2).
 
 5.6 TCM
 -------

@@ -393,6 +393,7 @@ module hwd_cbuf
   logic    ni_slot_valid;
   logic    ni_read_sent;
   logic    [WIN_W-1:0] ni_read_win;
+  axi_ax_t read_ar;
 
   hwd_cbuf_read #(
       .BURSTS(BURSTS),
@@ -416,7 +417,7 @@ module hwd_cbuf
       .o_ring_raddr (merge_raddr),
       .i_ring_rdata (ring_rdata),
       .o_ar_valid   (o_sys.ar_valid),
-      .o_ar         (o_sys.ar),
+      .o_ar         (read_ar),
       .i_ar_ready   (i_sys.ar_ready),
       .i_r_valid    (i_sys.r_valid),
       .i_r          (i_sys.r),
@@ -506,13 +507,24 @@ module hwd_cbuf
       .o_replay    (ni_replay)
   );
 
+  // Lock mode gives no exclusive support. Exclusive accesses leave as
+  // normal ones after their parity checks, so the system answers OKAY to
+  // the read and a buffered write is performed as the core was told.
+  function automatic axi_ax_t normal_access(input axi_ax_t ax);
+    axi_ax_t normal;
+    normal      = ax;
+    normal.lock = 1'b0;
+    return normal;
+  endfunction
+
   // Port and response muxes
   // The two sides never drive together: the path that does not own a
   // channel holds its valid low.
   assign o_sys.aw_valid = ni_port_own ? ni_aw_valid : release_aw_valid;
-  assign o_sys.aw       = ni_port_own ? ni_aw : release_aw;
+  assign o_sys.aw       = normal_access(ni_port_own ? ni_aw : release_aw);
   assign o_sys.w_valid  = ni_port_own ? ni_w_valid : release_w_valid;
   assign o_sys.w        = ni_port_own ? ni_w : release_w;
+  assign o_sys.ar       = normal_access(read_ar);
 
   assign o_b_valid      = ni_b_valid || write_b_valid;
   assign o_b            = ni_b_valid ? ni_b : write_b;
@@ -586,6 +598,8 @@ module hwd_cbuf
     o_sys.ar_valid && !i_sys.ar_ready |=> o_sys.ar_valid && $stable(
       o_sys.ar
   ));
+  a_sys_normal_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_sys.aw.lock && !o_sys.ar.lock);
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_b_valid && !i_b_ready && !i_discard |=> o_b_valid && $stable(

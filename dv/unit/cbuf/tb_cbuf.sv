@@ -940,6 +940,38 @@ module tb_cbuf #(
     check_memory();
   endtask
 
+  // Exclusive accesses leave the system port as normal ones.
+  int locked_sys = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sys_req.aw_valid && sys_rsp.aw_ready && sys_req.aw.lock) locked_sys++;
+    if (rst_n && sys_req.ar_valid && sys_rsp.ar_ready && sys_req.ar.lock) locked_sys++;
+  end
+
+  task automatic test_exclusive_as_normal();
+    axi_ax_t ax;
+    logic [63:0] data[$];
+    logic [7:0] strb[$];
+    check_sys_aw = 0;
+    ax = make_ax(1, 'h5a000, 0, 3, AXI_BURST_INCR);
+    ax.lock = 1'b1;
+    send_read(ax);
+    wait_reads();
+    data.push_back({$urandom, $urandom});
+    strb.push_back(8'hFF);
+    send_write(ax, data, strb);
+    do_commit();
+    wait_empty();
+    ax.addr = AXI_ADDR_W'(DEVICE_BASE + 'h200);
+    send_write(ax, data, strb);
+    do_commit();
+    send_read(ax);
+    wait_reads();
+    do_commit();
+    if (locked_sys != 0) fail($sformatf("%0d exclusive accesses at the system port", locked_sys));
+    check_memory();
+  endtask
+
   // Fail-stop with a W beat presented and WREADY low: the beat keeps its
   // payload until its handshake and the beats after it have zero strobes.
   task automatic failstop_presented(longint addr);
@@ -2261,6 +2293,7 @@ module tb_cbuf #(
           "read_behind_stalled_ar": test_read_behind_stalled_ar();
           "read_behind_full_buffer": test_read_behind_full_buffer();
           "hw_mark_zero":           test_hw_mark_zero();
+          "exclusive_as_normal":    test_exclusive_as_normal();
           "failstop_presented_beat": test_failstop_presented_beat();
           "ni_failstop_presented_beat": test_ni_failstop_presented_beat();
           default:                  fail("unknown test");
