@@ -160,6 +160,10 @@ raises ``o_src_port``. A system B marks the oldest burst with
 its ID acknowledged, and the oldest burst is freed once it is acknowledged and
 no read has it pinned. An error response raises ``o_src_werr``.
 
+Under fail-stop the W output register keeps a presented beat unchanged
+until its handshake, and the strobes are zeroed from the next beat on. The
+replay slot's W output follows the same rule.
+
 4.4 Reads and merge
 -------------------
 
@@ -171,6 +175,15 @@ Its overlap check (stage 1) compares its byte range with every stored
 descriptor older than the read, and the hits are pinned. Freeing waits while
 a compare is in stage 1, so a burst cannot leave between the compare and its
 pin. Bursts that complete after the read arrived are left out of the check.
+
+Each entry of the AR FIFO keeps two counts beside the read. The first is
+loaded with the number of write beats queued ahead of the read and counts
+down as beats leave the W FIFO. The read is ripe when it reaches zero. From
+then on the second counts the bursts stored in the buffer, and it stops at
+its largest value (127). Neither count wraps, so a read that waits behind a
+stalled system AR stays ripe and keeps its place however many beats and
+bursts follow it. Non-idempotent beats leave the W FIFO without a
+descriptor, so they count against the first count only.
 
 The merge engine copies the pinned bursts of each read oldest first into the
 window's held RAM by read-modify-write, and sets the byte mask. Each burst
@@ -368,7 +381,8 @@ be powers of two. The formal proofs use 4 bursts and 16 beats.
 
 The high-water marks must stay below both sizes by the room that accepted
 writes need (Hawea-DCLS Interface Specification, section 5.4). At 4 bursts
-and 16 beats a single epoch can hold no more than 16 beats.
+and 16 beats a single epoch can hold no more than 16 beats. A mark of 0
+acts as a mark of 1, so that a burst always enters the empty buffer.
 
 4.8 Ports
 ---------
@@ -386,6 +400,10 @@ table.
    * - ``o_sys.ar.id``
      - out
      - Window number of the read (0 to 7), not the core's ID
+   * - ``o_sys.aw.lock``, ``o_sys.ar.lock``
+     - out
+     - Always 0. Exclusive accesses leave as normal ones after the parity
+       tests, which still cover the core's AxLOCK.
    * - ``o_sys.b_ready``, ``o_sys.r_ready``
      - out
      - Always 1, because every burst, window and slot has room for its answer

@@ -134,6 +134,13 @@ core may have up to 8 reads and 8 writes outstanding and bursts of up to
 16 beats. Write data is not interleaved. In a narrow read beat the bytes
 outside the active lanes are undefined, and a core must not use them.
 
+AxLOCK is compared between the cores like every other request field. In
+lock mode the block gives no exclusive-access support, as AXI4 (section
+A7.2) allows for a subordinate. An exclusive read is answered as a normal
+read (OKAY, never EXOKAY), and an exclusive write is performed like a normal
+one. In split mode AxLOCK and the system's responses, EXOKAY included, pass
+unchanged.
+
 .. list-table:: Ports of core N
    :header-rows: 1
 
@@ -320,6 +327,10 @@ with the number of its merge window (0 to 7) as its ID, so that the block
 can return R beats to the cores in their own per-ID order. In split mode
 both keep the core's ID. A valid that the block presents is never
 withdrawn before its handshake, including when the fence closes.
+
+In lock mode AWLOCK and ARLOCK of port 0 are always 0, so an exclusive
+access of the cores leaves as a normal access. In split mode port N passes
+core N's AxLOCK unchanged.
 
 3.3 Configuration, alarms and status
 ------------------------------------
@@ -652,8 +663,10 @@ The B response to the core is given once the last beat is stored. When an
 epoch commits, its bursts are sent on system port 0 in arrival order with
 their own IDs, up to 8 outstanding. A buffered burst is freed when its
 system B arrives. An error response on a released write raises fault
-source 15. The core already had OKAY. An error response to a system read
-reaches the core with its beat and raises no fault source.
+source 15. The core already had OKAY. An exclusive write is buffered and
+answered in the same way, and it is performed when it is released. An error
+response to a system read reaches the core with its beat and raises no fault
+source.
 
 Descriptors, beats and merge windows carry SECDED, and so do the beats of
 the replay slot. A single-bit error is corrected and raises fault source 10. A double-bit
@@ -688,6 +701,7 @@ len+1 beats of the repeated request, each with zero data, and a write with
 one B. The beats of a repeated write are compared with the stored beats
 after correction, so a single-bit error in the slot raises fault source 10
 and not 14. Other device accesses are ordinary reads and buffered writes.
+Non-idempotent accesses also leave with AxLOCK 0 (section 3.2).
 
 5.6 TCM
 -------
@@ -838,7 +852,8 @@ fail-safe pins and drives ``o_nmi`` high until the next core-domain reset.
 Nothing new is admitted or released on either system port. From the first
 cycle of fail-stop no AW or AR valid rises on either port, and a W burst
 starts only for an AW that the block accepted before. A burst already started on a
-system port completes with zero strobes.
+system port completes with zero strobes, except that a W beat presented when
+fail-stop starts keeps its strobes until its handshake.
 
 6. Split Mode and Mode Changes
 ==============================
@@ -1140,12 +1155,12 @@ the clear.
      - 0x00006404
    * - 0x01C
      - CBUF_HW
-     - 6:0 BURSTS, 25:16 BEATS
+     - 6:0 BURSTS, 25:16 BEATS (a mark of 0 acts as 1)
      - RW, S, L
      - 0x01800038
    * - 0x020
      - UNDO_HW
-     - 9:0 ENTRIES
+     - 9:0 ENTRIES (a mark of 0 acts as 1)
      - RW, S, L
      - 480
    * - 0x024

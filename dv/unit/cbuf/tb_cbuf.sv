@@ -120,6 +120,7 @@ module tb_cbuf #(
   int    b_stall_pct = 0;
   bit    r_interleave = 1;
   bit    ar_block = 0;
+  bit    w_block = 0;
 
   // Fault source counts
   int    ce_count = 0;
@@ -563,7 +564,7 @@ module tb_cbuf #(
       sys_rsp.aw_ready <= ($urandom_range(0, 99) >= sys_stall_pct);
       sys_rsp.w_ready <= ($urandom_range(
           0, 99
-      ) >= sys_stall_pct) && (sys_w_active || sys_aw_queue.size() != 0);
+      ) >= sys_stall_pct) && (sys_w_active || sys_aw_queue.size() != 0) && !w_block;
       sys_rsp.ar_ready <= ($urandom_range(0, 99) >= sys_stall_pct) && !ar_block;
     end
   end
@@ -854,6 +855,150 @@ module tb_cbuf #(
     do_commit();
     wait_empty();
     check_memory();
+  endtask
+
+  // Reads accepted behind a stalled system AR, then write beats stored
+  // after them. Each read must stay ripe however many beats follow it.
+  task automatic test_read_behind_stalled_ar();
+    int sweep[] = '{16, 33, 48, 63, 64, 65, 97, 112, 129};
+    foreach (sweep[n]) begin
+      int beats = sweep[n];
+      ar_block = 1;
+      read_at(1, 'h40000 + n * 'h2000, 3, 3, AXI_BURST_INCR);
+      read_at(2, 'h41000 + n * 'h2000, 3, 3, AXI_BURST_INCR);
+      for (int k = 0; beats > 0; k++) begin
+        int len = (beats > 16) ? 16 : beats;
+        write_random(3, 'h60000 + n * 'h2000 + k * 'h80, len - 1, 3, AXI_BURST_INCR);
+        beats -= len;
+      end
+      repeat (100) @(posedge clk);
+      ar_block = 0;
+      wait_reads();
+      if (errors != 0) begin
+        fail($sformatf("read hung behind %0d write beats", sweep[n]));
+        return;
+      end
+      do_commit();
+      wait_empty();
+    end
+    check_memory();
+  endtask
+
+  // A read waits while a full buffer of younger bursts is stored, one of
+  // them to its own address. It must not see that write.
+  task automatic test_read_behind_full_buffer();
+    hw_bursts = 7'd127;
+    hw_beats  = 10'd1023;
+    write_random(1, 'h50000, 0, 3, AXI_BURST_INCR);
+    do_commit();
+    wait_empty();
+    ar_block = 1;
+    read_at(1, 'h51000, 0, 3, AXI_BURST_INCR);
+    read_at(2, 'h50000, 0, 3, AXI_BURST_INCR);
+    for (int k = 0; k < BURSTS; k++) begin
+      write_random(3, (k == 0) ? 'h50000 : 'h52000 + k * 8, 0, 3, AXI_BURST_INCR);
+    end
+    repeat (20) @(posedge clk);
+    ar_block = 0;
+    wait_reads();
+    do_commit();
+    wait_empty();
+    check_memory();
+  endtask
+
+  // A high-water mark of 0 acts as a mark of 1.
+  task automatic mark_zero(logic [6:0] bursts, logic [9:0] beats, longint addr);
+    hw_bursts = bursts;
+    hw_beats  = beats;
+    repeat (4) @(posedge clk);
+    if (hw_close || aw_hold) begin
+      fail($sformatf("close requested with the buffer empty (marks %0d, %0d)", bursts, beats));
+      return;
+    end
+    fork
+      write_random(1, addr, 3, 3, AXI_BURST_INCR);
+      begin
+        repeat (500) @(posedge clk);
+        fail($sformatf("write never entered the empty buffer (marks %0d, %0d)", bursts, beats));
+      end
+    join_any
+    disable fork;
+    if (errors != 0) return;
+    repeat (4) @(posedge clk);
+    if (!hw_close) fail($sformatf("no close with one burst held (marks %0d, %0d)", bursts, beats));
+    do_commit();
+    wait_empty();
+    if (hw_close) fail("close still requested after the buffer drained");
+  endtask
+
+  task automatic test_hw_mark_zero();
+    mark_zero(7'd0, 10'd384, 'h58000);
+    if (errors == 0) mark_zero(7'd56, 10'd0, 'h58100);
+    if (errors == 0) mark_zero(7'd0, 10'd0, 'h58200);
+    hw_bursts = 7'd56;
+    hw_beats  = 10'd384;
+    check_memory();
+  endtask
+
+  // Exclusive accesses leave the system port as normal ones.
+  int locked_sys = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sys_req.aw_valid && sys_rsp.aw_ready && sys_req.aw.lock) locked_sys++;
+    if (rst_n && sys_req.ar_valid && sys_rsp.ar_ready && sys_req.ar.lock) locked_sys++;
+  end
+
+  task automatic test_exclusive_as_normal();
+    axi_ax_t ax;
+    logic [63:0] data[$];
+    logic [7:0] strb[$];
+    check_sys_aw = 0;
+    ax = make_ax(1, 'h5a000, 0, 3, AXI_BURST_INCR);
+    ax.lock = 1'b1;
+    send_read(ax);
+    wait_reads();
+    data.push_back({$urandom, $urandom});
+    strb.push_back(8'hFF);
+    send_write(ax, data, strb);
+    do_commit();
+    wait_empty();
+    ax.addr = AXI_ADDR_W'(DEVICE_BASE + 'h200);
+    send_write(ax, data, strb);
+    do_commit();
+    send_read(ax);
+    wait_reads();
+    do_commit();
+    if (locked_sys != 0) fail($sformatf("%0d exclusive accesses at the system port", locked_sys));
+    check_memory();
+  endtask
+
+  // Fail-stop with a W beat presented and WREADY low: the beat keeps its
+  // payload until its handshake and the beats after it have zero strobes.
+  task automatic failstop_presented(longint addr);
+    sys_stall_pct = 0;
+    w_block = 1;
+    write_random(1, addr, 15, 3, AXI_BURST_INCR);
+    if (!is_device(addr)) do_commit();
+    while (!sys_req.w_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (sys_req.w.strb != 8'hFF) fail("presented beat without full strobes");
+    @(negedge clk);
+    failstop = 1'b1;
+    repeat (10) @(posedge clk);
+    if (!presented_at_failstop) fail("no beat presented at fail-stop");
+    w_block = 0;
+    repeat (100) @(posedge clk);
+    if (presented_at_failstop) fail("presented beat never taken");
+    if (strobed_after_failstop != 0)
+      fail($sformatf("%0d beats with strobes after the presented one", strobed_after_failstop));
+  endtask
+
+  task automatic test_failstop_presented_beat();
+    failstop_presented('h5c000);
+  endtask
+
+  task automatic test_ni_failstop_presented_beat();
+    failstop_presented(DEVICE_BASE + 'h400);
   endtask
 
   // Single flip corrected on release and merge, double flip leaves with zero strobes
@@ -1286,13 +1431,25 @@ module tb_cbuf #(
   endtask
 
   // A fence closing on a stalled release, then fail-stop: the presented
-  // address completes, nothing new leaves, and the started burst's beats
-  // leave with zero strobes.
-  int strobed_after_failstop = 0;
+  // address completes, nothing new leaves, the presented beat keeps its
+  // strobes and the started burst's later beats leave with zero strobes.
+  int     strobed_after_failstop = 0;
+  bit     failstop_seen = 0;
+  bit     presented_at_failstop = 0;
+  bit     w_waiting = 0;
+  axi_w_t w_presented;
 
   always @(posedge clk) begin
-    if (failstop && sys_req.w_valid && sys_rsp.w_ready && sys_req.w.strb != '0)
-      strobed_after_failstop++;
+    if (rst_n && w_waiting && (!sys_req.w_valid || sys_req.w !== w_presented))
+      fail("presented W beat changed before its handshake");
+    w_waiting   = rst_n && sys_req.w_valid && !sys_rsp.w_ready;
+    w_presented = sys_req.w;
+    if (failstop && !failstop_seen) presented_at_failstop = sys_req.w_valid;
+    failstop_seen = failstop;
+    if (failstop && sys_req.w_valid && sys_rsp.w_ready) begin
+      if (presented_at_failstop) presented_at_failstop = 0;
+      else if (sys_req.w.strb != '0) strobed_after_failstop++;
+    end
   end
 
   task automatic test_fence_failstop();
@@ -1309,7 +1466,7 @@ module tb_cbuf #(
     repeat (200) @(posedge clk);
     if (sys_writes != 1) fail($sformatf("%0d writes left under fail-stop, expected 1", sys_writes));
     if (strobed_after_failstop != 0) fail("beat with strobes left under fail-stop");
-    for (int lane = 0; lane < 64; lane++) begin
+    for (int lane = 8; lane < 64; lane++) begin
       if (memory.exists('h9400 + lane) || memory.exists('h9500 + lane)) begin
         fail("fail-stop let data reach memory");
         break;
@@ -2133,6 +2290,12 @@ module tb_cbuf #(
           "ni_desc_single":         test_ni_desc_single();
           "ni_desc_double":         test_ni_desc_double();
           "free_during_compare":    test_free_during_compare();
+          "read_behind_stalled_ar": test_read_behind_stalled_ar();
+          "read_behind_full_buffer": test_read_behind_full_buffer();
+          "hw_mark_zero":           test_hw_mark_zero();
+          "exclusive_as_normal":    test_exclusive_as_normal();
+          "failstop_presented_beat": test_failstop_presented_beat();
+          "ni_failstop_presented_beat": test_ni_failstop_presented_beat();
           default:                  fail("unknown test");
         endcase
       end
