@@ -478,8 +478,9 @@ A transfer that core 0 made on cycle t is forwarded to the commit buffer,
 the system port or the checkpoint engine on cycle t + S + 3, together with
 its verdict. It is admitted only while both fence copies are open and both
 alarm registers hold a code word, so the mismatching transfer itself never
-leaves. Either alarm closes both fence copies on the next cycle, and only
-the sequencer reopens them.
+leaves. This admission stop at t + S + 3 is the fence time of sections 1
+and 10. Either alarm closes both fence copies on the next cycle
+(t + S + 4), and only the sequencer reopens them.
 
 Readies to core 0 are issued on credit, so the compare pipeline never
 stalls. AWREADY and ARREADY depend on the credits and on registered state
@@ -1575,8 +1576,8 @@ row of the table below.
 
 A minority and a pass both admit the transfer with the voted value, and the
 fence stays open. A no-majority verdict blocks the admission of the transfer
-in t + 3 and closes both fence copies in t + 4, so the fence closes within
-3 cycles of the first mismatching output.
+in t + 3, which is the fence time of section 11.11, and closes both fence
+copies in t + 4, so no later transfer is admitted either.
 
 The self-test of section 5.2 runs on all six comparator copies and both
 comparator majorities. With three cores it takes 38 cycles, and a core
@@ -2053,9 +2054,8 @@ vectors are delayed by S cycles and compared with core 1's as in section
 5.1. Unlike every other input of core 1, which is core 0's input delayed
 by S cycles, core 1's coprocessor ready and result come from coprocessor 1,
 so the compare of the given vectors compares the two coprocessors. A
-difference in either direction raises the comparator alarm, closes the
-fence within 3 cycles of the compare, and starts a recovery as any other
-mismatch does. In the 3-core build each core's vectors take part in the
+difference in either direction is fenced as in section 5.1 and starts a
+recovery as any other mismatch does. In the 3-core build each core's vectors take part in the
 vote of section 11.3, so a difference in one core's coprocessor traffic is
 that core's minority.
 
