@@ -366,8 +366,10 @@ While the fence is open the fail-safe pins toggle every core cycle in
 antiphase (``o_failsafe[1] = ~o_failsafe[0]``). A pin that stops toggling
 means failed. Each pin is driven by its own fence copy. Pins stop while a
 fence copy is closed by a mismatch or a recovery, and for good on
-fail-stop. They keep toggling through a periodic or epoch-close comparator
-self-test. A recovery stops them from its close until the sequencer reopens
+fail-stop. The comparator self-test closes and reopens both copies
+(section 5.2), and a copy closed inside the test window keeps its pin
+toggling until it is reopened, so the pins keep toggling through a periodic
+or epoch-close self-test that passes. A recovery stops them from its close until the sequencer reopens
 the fence, including during the self-test that the recovery runs.
 
 3.4 Paths without a register
