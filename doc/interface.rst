@@ -607,7 +607,8 @@ When several causes are present in one cycle the close is counted once, in
 CLOSE_COUNT, under the first cause in the order: non-idempotent access,
 commit-buffer high water, undo-log high water, software request, timer. A
 software request made while a close is already under way is remembered and
-starts another close after the resume. The epoch timer is loaded from
+starts another close after the resume, except during a mode change
+(section 6). The epoch timer is loaded from
 EPOCH_TIMER at every resume, so a new value takes effect from the next
 epoch. The close of a lock exit is counted under no cause.
 
@@ -879,7 +880,9 @@ fail-stop. Nothing is committed before a clean capture.
 
 CTRL.LOCK_SRC is sampled when lock entry starts. The commits of mode
 changes count in EPOCH_COUNT and towards clearing the fault count. A
-software close request made during a mode change is dropped, and a
+software close request made from the start of a lock exit to the commit of
+the next lock entry, split mode included, is dropped, and so is one still
+waiting when a lock exit starts. A
 SELFTEST_REQ made in split mode runs with the self-test of the next lock
 entry. In split mode a system port may present a W beat before its AW.
 
@@ -1323,7 +1326,8 @@ the order is free, as listed in the table below.
    * - CTRL.CLOSE_REQ and another close cause in one cycle
      - one close, counted under the first cause in the order of section 5.3
    * - CTRL.CLOSE_REQ while a close is under way
-     - a second close starts after the resume
+     - a second close starts after the resume, except during the close of a
+       lock exit, which drops the request (section 6)
    * - CTRL.SELFTEST_REQ in split mode
      - the request waits, and the lock entry runs one self-test
 
