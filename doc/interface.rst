@@ -222,9 +222,10 @@ In lock mode core 0's ports are served directly. Every value presented to
 core 0 on cycle t is presented to core 1 on cycle t + S, except the
 coprocessor ready and result (section 12), including the readies, the reset, halt, resume, save ready, the restore stream and the
 request lines described below. TCM read data reaches each core from its own
-SECDED decoder. Core 1 never reaches the system, and of its TCM request only
-the address, write data and strobes reach the TCM, where they give the check
-bits of core 0's writes. In split mode each core is served on its own, with
+SECDED decoder. Core 1 never reaches the system, and its TCM request serves
+only as the check copy of core 0's. Its address, write data and strobes give
+the check bits of core 0's writes, and its request, write enable, address
+and strobes are compared with core 0's write (section 5.6). In split mode each core is served on its own, with
 no skew.
 
 A core that the sequencer holds in reset (``o_cN_rst_n`` low) is given no
@@ -396,8 +397,9 @@ inside the block.
      - ``o_cN_irq`` and ``o_cN_dbg_req`` of core 0, and of core 1 at skew 0
        or in split mode (section 3.1)
    * - ``i_cN_tcm_we``, ``i_cN_tcm_addr``
-     - ``o_cN_tcm_ready`` of the same core, and of core 1 at skew 0 in lock
-       mode (bank and half select, write fence)
+     - ``o_cN_tcm_ready`` of the same core (bank and half select, write
+       fence). In lock mode only core 0's inputs reach a TCM ready, which is
+       ``o_c0_tcm_ready`` and, at skew 0, ``o_c1_tcm_ready``
 
 4. Core Integration Contract
 ============================
