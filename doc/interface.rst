@@ -927,7 +927,8 @@ below with their default reactions (FCU_REACT reset values).
    * - 6
      - TCM_UE
      - TCM uncorrectable word in a merge or scrub, or a write or scrub read
-       whose data and check paths disagree after a clean compare
+       whose data and check paths disagree, in lock mode only after a clean
+       compare (section 5.6)
      - recover
    * - 7
      - UNDO_UE
