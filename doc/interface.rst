@@ -1076,6 +1076,7 @@ then ends as any other. The access types are:
 * RO: read only,
 * W1C: write one to clear,
 * W1S: write one to start, reads as zero,
+* WO: write only, reads as zero,
 * WO1: write once, each bit can only be set until reset.
 
 Fields marked S are safety fields. They are stored twice, the second copy
