@@ -495,7 +495,8 @@ every AW and AR then takes at least two cycles. With no region enabled they
 do not wait. No AW or AR ready is given while ``o_c0_halt_req`` is high, so
 an address that is still waiting when the halt is requested stays
 presented through the halt and is taken after the resume (section 4, item
-1).
+1). The halt of a lock exit is the exception, and there the address is
+taken in split mode as section 6 gives.
 
 TCM reads go to the TCM controller at once. TCM writes are refused
 (ready low) while a fence copy is closed. A lock-mode TCM write reaches its
