@@ -1008,7 +1008,7 @@ below with their default reactions (FCU_REACT reset values).
      - recover
    * - 24 to 29
      - (none)
-     - only by injection
+     - only by injection in the 2-core build (section 11.8 for three cores)
      - log
    * - 30
      - CKPT_CTL
@@ -1039,8 +1039,8 @@ follows:
 
 Each source has an injection bit in FCU_INJECT that forces its pair
 non-complementary at the fault unit's input. The reaction and injection
-fields lock with LOCK.FCU until reset. An injected unused source (24 to 29)
-sets its status bit and takes its reaction like any other source.
+fields lock with LOCK.FCU until reset. An injected unused source (24 to 29
+in the 2-core build) sets its status bit and takes its reaction like any other source.
 
 A recover reaction starts a recovery as described in section 5.7, which
 also gives the cases in which it is taken as fail-stop.
@@ -1759,8 +1759,7 @@ which is fail-stop there as a recover reaction is.
 
 With three cores the fault sources in the table below replace the rows of
 the same numbers in section 7.1. Sources 30 and 31 keep their meaning of
-section 7.1. In the 2-core build sources 24 to 29 are raised only by injection, and their
-default reaction is log.
+section 7.1.
 
 .. list-table:: Fault sources with three cores
    :header-rows: 1
