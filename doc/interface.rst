@@ -1379,7 +1379,9 @@ each, is reported beside the target.
 =============================
 
 The top module ``hwd_dcls`` has a parameter ``CORES``, which is 2 (the
-default) or 3. With 2 the block behaves as sections 1 to 10 describe. With 3
+default) or 3. With 2 the block behaves as sections 1 to 10 and 12
+describe, together with the core 2 ports of section 11.1 and the registers
+of section 11.8. With 3
 three cores run in lockstep at skew 0, and each output that can take effect
 is voted 2 of 3 before it does. A core that alone differs from the other two
 is masked, the outputs stay open and the block brings the core back by a
