@@ -47,7 +47,9 @@ The function is split over the modules listed in the following table.
 8.1 Register access
 -------------------
 
-Every access takes exactly two cycles. The register block decodes the
+An access takes two cycles. Only an access phase cut off by a core-domain
+reset, given at the end of this paragraph, and an access to 0x180 to 0x1BC
+held just after reset (section 8.6) take longer. The register block decodes the
 address and checks the access in the setup phase and registers the result,
 so ``o_pready`` is high in the access phase and ``o_prdata`` and
 ``o_pslverr`` are valid there. Read data is the state at the setup phase. A

@@ -1066,12 +1066,14 @@ clock that stops for 64 core cycles raises source 20.
 
 Registers are 32 bits wide at byte addresses on the APB4 port. Address bits
 1:0 are ignored, so an access is made to the register of its word. PREADY is
-high in the access phase, so every access takes two cycles. The one
-exception is an access to 0x180 to 0x1BC whose setup phase falls in the
+high in the access phase, so an access takes two cycles. One exception is
+an access to 0x180 to 0x1BC whose setup phase falls in the
 first four cycles after ``i_rst_n`` rises. The core domain does not yet
 know whether the reference domain is in reset, so the access waits with
 PREADY low until it does, which adds at most four wait states. The access
-then ends as any other. The access types are:
+then ends as any other. The other exception is an access phase that a
+core-domain reset cut off, which ends with PSLVERR after one wait state once
+the reset is over. The access types are:
 
 * RW: read and write,
 * RO: read only,
