@@ -581,15 +581,11 @@ c + 1 and its status bit, interrupt, NMI and both fail-stop copies in cycle
 c + 2, as outside the sweep. The two fail-stop copies are set from
 separate decodes of separate configuration copies.
 
-Within one self-test period these tests detected 99.02% of the single
+Within one self-test period these tests detect 99.10% of the 47,920 single
 stuck-at faults in the comparator trees, the fence gates with their term
-joins, the fault unit trees, the register block's select multiplexers and
-the TCM check-bit compare, as measured by ``make stuckat`` before the
-select lines were taken from the copy registers. With the lines taken from
-the copies and the repair hold-off measured as well, the figure was 98.99%
-of 40,936 faults, three faults short of the target of section 10. With the
-code part of the sweep offset by source number it is 99.05% of 41,056
-faults, which meets the target.
+joins, the fault unit, the register block's select paths, the repair
+hold-off and the TCM check-bit compare (``make stuckat``), which meets the
+target of section 10.
 
 Core outputs are not compared during the window. The ports are quiesced,
 so no transfer can fall in it, and an output flip that starts and ends
