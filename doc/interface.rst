@@ -521,7 +521,8 @@ verdict. The comparators load the live vectors again from step 20, so that
 the alarm pipeline is full when the mask is lifted. A core output that
 reaches the comparators in steps 0 to 19 is therefore not compared, and one
 that reaches them in steps 20 to 23 is compared as usual. With three cores
-the test is longer (section 11.3).
+the test is longer (section 11.3). A SELFTEST_PERIOD of 0 acts as 1, so
+that the cores run for a single cycle between self-tests.
 
 The fence is checked within the same window. The test drives the reopen,
 fail-stop and recover close terms of both fence copies for single cycles,
@@ -610,6 +611,12 @@ starts another close after the resume, except during a mode change
 (section 6). The epoch timer is loaded from
 EPOCH_TIMER at every resume, so a new value takes effect from the next
 epoch. The close of a lock exit is counted under no cause.
+
+The undo log holds 512 entries, and UNDO_HW is a number of entries. While
+the log is full, or would be filled by the writes already in flight,
+lock-mode TCM writes are held with ready low until a commit or a recovery
+empties the log. An UNDO_HW above 512 therefore never starts a close, and
+the held writes wait for another cause, such as the epoch timer.
 
 The close halts both cores, waits until both report halted, runs the
 comparator self-test, opens a capture in the inactive checkpoint buffer,
