@@ -607,7 +607,7 @@ When several causes are present in one cycle the close is counted once, in
 CLOSE_COUNT, under the first cause in the order: non-idempotent access,
 commit-buffer high water, undo-log high water, software request, timer. A
 software request made while a close is already under way is remembered and
-starts another close after the resume, except during a mode change
+starts another close after the resume, unless a lock exit drops it
 (section 6). The epoch timer is loaded from
 EPOCH_TIMER at every resume, so a new value takes effect from the next
 epoch. The close of a lock exit is counted under no cause.
