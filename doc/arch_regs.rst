@@ -49,10 +49,10 @@ The function is split over the modules listed in the following table.
 
 An access takes two cycles. Only an access phase cut off by a core-domain
 reset, given at the end of this paragraph, and an access to 0x180 to 0x1BC
-held just after reset (section 8.6) take longer. The register block decodes the
-address and checks the access in the setup phase and registers the result,
-so ``o_pready`` is high in the access phase and ``o_prdata`` and
-``o_pslverr`` are valid there. Read data is the state at the setup phase. A
+held just after reset (section 8.6) take longer. The register block
+decodes the address and checks the access in the setup phase and registers
+the result, so ``o_pready`` is high in the access phase and ``o_prdata``
+and ``o_pslverr`` are valid there. Read data is the state at the setup phase. A
 write takes effect at the clock edge that ends the access phase, and a
 configuration output changes at that edge. The exception is a write to
 FCU_STATUS_LO or FCU_STATUS_HI, which clears its bits one cycle later.

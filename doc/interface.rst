@@ -370,8 +370,9 @@ fence copy is closed by a mismatch or a recovery, and for good on
 fail-stop. The comparator self-test closes and reopens both copies
 (section 5.2), and a copy closed inside the test window keeps its pin
 toggling until it is reopened, so the pins keep toggling through a periodic
-or epoch-close self-test that passes. A recovery stops them from its close until the sequencer reopens
-the fence, including during the self-test that the recovery runs.
+or epoch-close self-test that passes. A recovery stops them from its close
+until the sequencer reopens the fence, including during the self-test that
+the recovery runs.
 
 3.4 Paths without a register
 ----------------------------
@@ -1043,7 +1044,8 @@ follows:
 Each source has an injection bit in FCU_INJECT that forces its pair
 non-complementary at the fault unit's input. The reaction and injection
 fields lock with LOCK.FCU until reset. An injected unused source (24 to 29
-in the 2-core build) sets its status bit and takes its reaction like any other source.
+in the 2-core build) sets its status bit and takes its reaction like any
+other source.
 
 A recover reaction starts a recovery as described in section 5.7, which
 also gives the cases in which it is taken as fail-stop.
@@ -2072,8 +2074,8 @@ vectors are delayed by S cycles and compared with core 1's as in section
 by S cycles, core 1's coprocessor ready and result come from coprocessor 1,
 so the compare of the given vectors compares the two coprocessors. A
 difference in either direction is fenced as in section 5.1 and starts a
-recovery as any other mismatch does. In the 3-core build each core's vectors take part in the
-vote of section 11.3, so a difference in one core's coprocessor traffic is
+recovery as any other mismatch does. In the 3-core build each core's vectors
+take part in the vote of section 11.3, so a difference in one core's coprocessor traffic is
 that core's minority.
 
 In split mode nothing is compared, as for the other ports.
