@@ -229,9 +229,10 @@ In lock mode core 0's ports are served directly. Every value presented to
 core 0 on cycle t is presented to core 1 on cycle t + S, except the
 coprocessor ready and result (section 12), including the readies, the reset, halt, resume, save ready, the restore stream and the
 request lines described below. TCM read data reaches each core from its own
-SECDED decoder. Core 1 never reaches the system, and of its TCM request only
-the address, write data and strobes reach the TCM, where they give the check
-bits of core 0's writes. In split mode each core is served on its own, with
+SECDED decoder. Core 1 never reaches the system, and its TCM request serves
+only as the check copy of core 0's. Its address, write data and strobes give
+the check bits of core 0's writes, and its request, write enable, address
+and strobes are compared with core 0's write (section 5.6). In split mode each core is served on its own, with
 no skew.
 
 A core that the sequencer holds in reset (``o_cN_rst_n`` low) is given no
@@ -377,9 +378,12 @@ While the fence is open the fail-safe pins toggle every core cycle in
 antiphase (``o_failsafe[1] = ~o_failsafe[0]``). A pin that stops toggling
 means failed. Each pin is driven by its own fence copy. Pins stop while a
 fence copy is closed by a mismatch or a recovery, and for good on
-fail-stop. They keep toggling through a periodic or epoch-close comparator
-self-test. A recovery stops them from its close until the sequencer reopens
-the fence, including during the self-test that the recovery runs.
+fail-stop. The comparator self-test closes and reopens both copies
+(section 5.2), and a copy closed inside the test window keeps its pin
+toggling until it is reopened, so the pins keep toggling through a periodic
+or epoch-close self-test that passes. A recovery stops them from its close
+until the sequencer reopens the fence, including during the self-test that
+the recovery runs.
 
 3.4 Paths without a register
 ----------------------------
@@ -405,8 +409,9 @@ inside the block.
      - ``o_cN_irq`` and ``o_cN_dbg_req`` of core 0, and of core 1 at skew 0
        or in split mode (section 3.1)
    * - ``i_cN_tcm_we``, ``i_cN_tcm_addr``
-     - ``o_cN_tcm_ready`` of the same core, and of core 1 at skew 0 in lock
-       mode (bank and half select, write fence)
+     - ``o_cN_tcm_ready`` of the same core (bank and half select, write
+       fence). In lock mode only core 0's inputs reach a TCM ready, which is
+       ``o_c0_tcm_ready`` and, at skew 0, ``o_c1_tcm_ready``
 
 4. Core Integration Contract
 ============================
@@ -489,8 +494,9 @@ A transfer that core 0 made on cycle t is forwarded to the commit buffer,
 the system port or the checkpoint engine on cycle t + S + 3, together with
 its verdict. It is admitted only while both fence copies are open and both
 alarm registers hold a code word, so the mismatching transfer itself never
-leaves. Either alarm closes both fence copies on the next cycle, and only
-the sequencer reopens them.
+leaves. This admission stop at t + S + 3 is the fence time of sections 1
+and 10. Either alarm closes both fence copies on the next cycle
+(t + S + 4), and only the sequencer reopens them.
 
 Readies to core 0 are issued on credit, so the compare pipeline never
 stalls. AWREADY and ARREADY depend on the credits and on registered state
@@ -501,7 +507,8 @@ every AW and AR then takes at least two cycles. With no region enabled they
 do not wait. No AW or AR ready is given while ``o_c0_halt_req`` is high, so
 an address that is still waiting when the halt is requested stays
 presented through the halt and is taken after the resume (section 4, item
-1).
+1). The halt of a lock exit is the exception, and there the address is
+taken in split mode as section 6 gives.
 
 TCM reads go to the TCM controller at once. TCM writes are refused
 (ready low) while a fence copy is closed. A lock-mode TCM write reaches its
@@ -526,7 +533,8 @@ verdict. The comparators load the live vectors again from step 20, so that
 the alarm pipeline is full when the mask is lifted. A core output that
 reaches the comparators in steps 0 to 19 is therefore not compared, and one
 that reaches them in steps 20 to 23 is compared as usual. With three cores
-the test is longer (section 11.3).
+the test is longer (section 11.3). A SELFTEST_PERIOD of 0 acts as 1, so
+that the cores run for a single cycle between self-tests.
 
 The fence is checked within the same window. The test drives the reopen,
 fail-stop and recover close terms of both fence copies for single cycles,
@@ -586,15 +594,11 @@ c + 1 and its status bit, interrupt, NMI and both fail-stop copies in cycle
 c + 2, as outside the sweep. The two fail-stop copies are set from
 separate decodes of separate configuration copies.
 
-Within one self-test period these tests detected 99.02% of the single
+Within one self-test period these tests detect 99.10% of the 47,920 single
 stuck-at faults in the comparator trees, the fence gates with their term
-joins, the fault unit trees, the register block's select multiplexers and
-the TCM check-bit compare, as measured by ``make stuckat`` before the
-select lines were taken from the copy registers. With the lines taken from
-the copies and the repair hold-off measured as well, the figure was 98.99%
-of 40,936 faults, three faults short of the target of section 10. With the
-code part of the sweep offset by source number it is 99.05% of 41,056
-faults, which meets the target.
+joins, the fault unit, the register block's select paths, the repair
+hold-off and the TCM check-bit compare (``make stuckat``), which meets the
+target of section 10.
 
 Core outputs are not compared during the window. The ports are quiesced,
 so no transfer can fall in it, and an output flip that starts and ends
@@ -615,9 +619,16 @@ When several causes are present in one cycle the close is counted once, in
 CLOSE_COUNT, under the first cause in the order: non-idempotent access,
 commit-buffer high water, undo-log high water, software request, timer. A
 software request made while a close is already under way is remembered and
-starts another close after the resume. The epoch timer is loaded from
+starts another close after the resume, unless a lock exit drops it
+(section 6). The epoch timer is loaded from
 EPOCH_TIMER at every resume, so a new value takes effect from the next
 epoch. The close of a lock exit is counted under no cause.
+
+The undo log holds 512 entries, and UNDO_HW is a number of entries. While
+the log is full, or would be filled by the writes already in flight,
+lock-mode TCM writes are held with ready low until a commit or a recovery
+empties the log. An UNDO_HW above 512 therefore never starts a close, and
+the held writes wait for another cause, such as the epoch timer.
 
 The close halts both cores, waits until both report halted, runs the
 comparator self-test, opens a capture in the inactive checkpoint buffer,
@@ -891,7 +902,9 @@ fail-stop. Nothing is committed before a clean capture.
 
 CTRL.LOCK_SRC is sampled when lock entry starts. The commits of mode
 changes count in EPOCH_COUNT and towards clearing the fault count. A
-software close request made during a mode change is dropped, and a
+software close request made from the start of a lock exit to the commit of
+the next lock entry, split mode included, is dropped, and so is one still
+waiting when a lock exit starts. A
 SELFTEST_REQ made in split mode runs with the self-test of the next lock
 entry. In split mode a system port may present a W beat before its AW.
 
@@ -934,7 +947,8 @@ below with their default reactions (FCU_REACT reset values).
    * - 6
      - TCM_UE
      - TCM uncorrectable word in a merge or scrub, or a write or scrub read
-       whose data and check paths disagree after a clean compare
+       whose data and check paths disagree, in lock mode only after a clean
+       compare (section 5.6)
      - recover
    * - 7
      - UNDO_UE
@@ -1013,7 +1027,7 @@ below with their default reactions (FCU_REACT reset values).
      - recover
    * - 24 to 29
      - (none)
-     - only by injection
+     - only by injection in the 2-core build (section 11.8 for three cores)
      - log
    * - 30
      - CKPT_CTL
@@ -1044,8 +1058,9 @@ follows:
 
 Each source has an injection bit in FCU_INJECT that forces its pair
 non-complementary at the fault unit's input. The reaction and injection
-fields lock with LOCK.FCU until reset. An injected unused source (24 to 29)
-sets its status bit and takes its reaction like any other source.
+fields lock with LOCK.FCU until reset. An injected unused source (24 to 29
+in the 2-core build) sets its status bit and takes its reaction like any
+other source.
 
 A recover reaction starts a recovery as described in section 5.7, which
 also gives the cases in which it is taken as fail-stop.
@@ -1071,17 +1086,20 @@ clock that stops for 64 core cycles raises source 20.
 
 Registers are 32 bits wide at byte addresses on the APB4 port. Address bits
 1:0 are ignored, so an access is made to the register of its word. PREADY is
-high in the access phase, so every access takes two cycles. The one
-exception is an access to 0x180 to 0x1BC whose setup phase falls in the
+high in the access phase, so an access takes two cycles. One exception is
+an access to 0x180 to 0x1BC whose setup phase falls in the
 first four cycles after ``i_rst_n`` rises. The core domain does not yet
 know whether the reference domain is in reset, so the access waits with
 PREADY low until it does, which adds at most four wait states. The access
-then ends as any other. The access types are:
+then ends as any other. The other exception is an access phase that a
+core-domain reset cut off, which ends with PSLVERR after one wait state once
+the reset is over. The access types are:
 
 * RW: read and write,
 * RO: read only,
 * W1C: write one to clear,
 * W1S: write one to start, reads as zero,
+* WO: write only, reads as zero,
 * WO1: write once, each bit can only be set until reset.
 
 Fields marked S are safety fields. They are stored twice, the second copy
@@ -1335,7 +1353,8 @@ the order is free, as listed in the table below.
    * - CTRL.CLOSE_REQ and another close cause in one cycle
      - one close, counted under the first cause in the order of section 5.3
    * - CTRL.CLOSE_REQ while a close is under way
-     - a second close starts after the resume
+     - a second close starts after the resume, except during the close of a
+       lock exit, which drops the request (section 6)
    * - CTRL.SELFTEST_REQ in split mode
      - the request waits, and the lock entry runs one self-test
 
@@ -1382,7 +1401,9 @@ each, is reported beside the target.
 =============================
 
 The top module ``hwd_dcls`` has a parameter ``CORES``, which is 2 (the
-default) or 3. With 2 the block behaves as sections 1 to 10 describe. With 3
+default) or 3. With 2 the block behaves as sections 1 to 10 and 12
+describe, together with the core 2 ports of section 11.1 and the registers
+of section 11.8. With 3
 three cores run in lockstep at skew 0, and each output that can take effect
 is voted 2 of 3 before it does. A core that alone differs from the other two
 is masked, the outputs stay open and the block brings the core back by a
@@ -1590,8 +1611,8 @@ row of the table below.
 
 A minority and a pass both admit the transfer with the voted value, and the
 fence stays open. A no-majority verdict blocks the admission of the transfer
-in t + 3 and closes both fence copies in t + 4, so the fence closes within
-3 cycles of the first mismatching output.
+in t + 3, which is the fence time of section 11.11, and closes both fence
+copies in t + 4, so no later transfer is admitted either.
 
 The self-test of section 5.2 runs on all six comparator copies and both
 comparator majorities. With three cores it takes 38 cycles, and a core
@@ -1762,8 +1783,7 @@ which is fail-stop there as a recover reaction is.
 
 With three cores the fault sources in the table below replace the rows of
 the same numbers in section 7.1. Sources 30 and 31 keep their meaning of
-section 7.1. In the 2-core build sources 24 to 29 are raised only by injection, and their
-default reaction is log.
+section 7.1.
 
 .. list-table:: Fault sources with three cores
    :header-rows: 1
@@ -2068,10 +2088,9 @@ vectors are delayed by S cycles and compared with core 1's as in section
 5.1. Unlike every other input of core 1, which is core 0's input delayed
 by S cycles, core 1's coprocessor ready and result come from coprocessor 1,
 so the compare of the given vectors compares the two coprocessors. A
-difference in either direction raises the comparator alarm, closes the
-fence within 3 cycles of the compare, and starts a recovery as any other
-mismatch does. In the 3-core build each core's vectors take part in the
-vote of section 11.3, so a difference in one core's coprocessor traffic is
+difference in either direction is fenced as in section 5.1 and starts a
+recovery as any other mismatch does. In the 3-core build each core's vectors
+take part in the vote of section 11.3, so a difference in one core's coprocessor traffic is
 that core's minority.
 
 In split mode nothing is compared, as for the other ports.
