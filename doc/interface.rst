@@ -95,6 +95,15 @@ one gate. ``i_rst_n`` must therefore arrive within the input budget of a
 data input. The core resets ``o_cN_rst_n`` are the AND of ``i_rst_n`` and
 a register of the block, and a core must sample them on ``i_clk``.
 
+A core-domain reset also drops the reference domain's copy of the
+watchdog and clock-monitor settings, which disarms both. After the reset
+the core domain ignores the WDT and CLKMON pairs (sources 17 and 18) until
+the reference domain has acknowledged the second settings transfer that
+started after the reset. That transfer carries the defaults, because the
+first one can be answered by an acknowledge from before the reset. An alarm
+that stood before the reset is therefore never raised again by it, and
+neither source is raised after the reset until the defaults are changed.
+
 The SoC must isolate and flush, or reset, the interconnect side of both
 system ports before it releases ``i_rst_n``. A response that arrives at a
 system port after the reset for a request made before it would otherwise
@@ -104,10 +113,16 @@ be taken as the answer to a new request with the same ID.
 --------------------------
 
 A reference-domain reset alone restarts the watchdog and clock-monitor
-counters. It raises fault source 19 (REF_RST) in the core domain. While it
-lasts, APB accesses to the reference-domain registers (0x180 to 0x1BC) end
-with PSLVERR. When it ends, the reference domain reloads its configuration
-from the core-domain registers, which are the master copy.
+counters. It raises fault source 19 (REF_RST) in the core domain and no
+other source. The core domain ignores the WDT and CLKMON pairs while it
+sees the reference domain in reset. While the reset lasts, APB accesses to
+the reference-domain registers (0x180 to 0x1BC) end with PSLVERR. When it
+ends, the reference domain reloads its configuration from the core-domain
+registers, which are the master copy. The clock monitor arms only once its
+sample of the core count was taken after the reset, so the first window
+after the reset, like every later complete window, counts the core cycles
+of that window to within one (4,251 +/- 1 for the default window of 500 at
+the nominal clocks).
 
 2.3 Start-up
 ------------
@@ -1038,6 +1053,20 @@ other value written to WDT_KICK raises source 17. The clock monitor counts
 core cycles in every window of CLKMON_WINDOW reference cycles and raises
 source 18 when the count is outside [CLKMON_LOW, CLKMON_HIGH]. A reference
 clock that stops for 64 core cycles raises source 20.
+
+Sources 17 to 20 are two-rail pairs whose rails come from two copies of
+the logic, each through registers and a synchronizer of its own. In the
+watchdog and the clock monitor each counter copy toggles its own rail on
+every reference cycle while its alarm is clear and the copies agree. The
+core domain checks each rail for alternation and drives the pair non-code
+once a rail has not changed for 64 core cycles. An alarm therefore raises
+its source 64 to 75 core cycles after the alarm register is set, and a
+node stuck at either value on the path of a rail raises the source within
+the same time without any alarm. A stopped reference clock stops both
+rails and raises sources 17, 18 and 20 together. For REF_RST and REF_STOP
+the reference domain drives two liveness flops and two toggle flops, and
+the core domain checks each copy on its own, with copy 0 on the true rail
+and copy 1 on the false rail.
 
 8. Register Map
 ===============
