@@ -29,6 +29,8 @@ module hwd_clkmon
   localparam int NUM_COPIES = 2;
   localparam int STOP_W = $clog2(STOP_CYCLES + 1);
   localparam logic [STOP_W-1:0] STOP_LIMIT = STOP_W'(STOP_CYCLES);
+  localparam int SYNC_STAGES = 2;
+  localparam int SAMPLE_WAIT = SYNC_STAGES + 2;
 
   // --------------------------------------------------------------------------
   // Core-domain Gray counter
@@ -52,109 +54,140 @@ module hwd_clkmon
   // --------------------------------------------------------------------------
   // Reference-domain state seen from the core domain
   // --------------------------------------------------------------------------
-  logic              ref_live_r;
-  logic              ref_toggle_r;
-  logic              ref_live_sync;
-  logic              ref_toggle_sync;
-  logic              ref_toggle_last_r;
-  logic              ref_seen_r;
-  logic [STOP_W-1:0] stop_count_r;
-  logic [STOP_W-1:0] stop_count_nxt;
-  logic              stopped;
-  logic              ref_rst_err_r;
-  logic              ref_stop_err_r;
-  logic              ref_in_reset_r;
-  logic [       2:0] known_r;
+  // Two copies of the liveness and toggle flops, each with its own
+  // synchronizer and checks. Copy 0 drives the true rails of REF_RST and
+  // REF_STOP and copy 1 the false rails.
+  logic [NUM_COPIES-1:0] ref_rst_err;
+  logic [NUM_COPIES-1:0] ref_stop_err;
+  logic [           2:0] known_r;
 
-  always_ff @(posedge i_ref_clk) begin
-    if (!i_ref_rst_n) begin
-      ref_live_r   <= 1'b0;
-      ref_toggle_r <= 1'b0;
-    end else begin
-      ref_live_r   <= 1'b1;
-      ref_toggle_r <= ~ref_toggle_r;
+  for (genvar copy = 0; copy < NUM_COPIES; copy++) begin : g_ref_state
+    (* keep *)
+    logic              ref_live_r;
+    (* keep *)
+    logic              ref_toggle_r;
+    logic              ref_live_sync;
+    logic              ref_toggle_sync;
+    (* keep *)
+    logic              ref_toggle_last_r;
+    (* keep *)
+    logic              ref_seen_r;
+    (* keep *)
+    logic [STOP_W-1:0] stop_count_r;
+    logic [STOP_W-1:0] stop_count_nxt;
+    logic              stopped;
+    (* keep *)
+    logic              ref_stop_err_r;
+    (* keep *)
+    logic              ref_in_reset_r;
+
+    always_ff @(posedge i_ref_clk) begin
+      if (!i_ref_rst_n) begin
+        ref_live_r   <= 1'b0;
+        ref_toggle_r <= 1'b0;
+      end else begin
+        ref_live_r   <= 1'b1;
+        ref_toggle_r <= ~ref_toggle_r;
+      end
     end
+
+    hwd_sync #(
+        .WIDTH(2)
+    ) u_ref_state_sync (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d    ({ref_live_r, ref_toggle_r}),
+        .o_q    ({ref_live_sync, ref_toggle_sync})
+    );
+
+    // The stop counter runs only while the reference domain is out of
+    // reset, because a reference reset also stops the toggle and has its
+    // own source.
+    assign stopped = stop_count_r == STOP_LIMIT;
+
+    always_comb begin
+      stop_count_nxt = stop_count_r;
+      if (!ref_live_sync || (ref_toggle_sync != ref_toggle_last_r)) begin
+        stop_count_nxt = '0;
+      end else if (!stopped) begin
+        stop_count_nxt = stop_count_r + 1'b1;
+      end
+    end
+
+    // REF_RST is armed once the reference domain has been seen out of
+    // reset, so the start-up order of the two resets raises no fault.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ref_toggle_last_r <= 1'b0;
+        ref_seen_r        <= 1'b0;
+        stop_count_r      <= '0;
+        ref_stop_err_r    <= 1'b0;
+        ref_in_reset_r    <= 1'b1;
+      end else begin
+        ref_toggle_last_r <= ref_toggle_sync;
+        ref_seen_r        <= ref_seen_r || ref_live_sync;
+        stop_count_r      <= stop_count_nxt;
+        ref_stop_err_r    <= stopped;
+        ref_in_reset_r    <= !ref_live_sync;
+      end
+    end
+
+    // The reset error reads the same flop that holds the alarm pairs off,
+    // so that flop stuck in reset shows as REF_RST.
+    assign ref_rst_err[copy]  = ref_seen_r && ref_in_reset_r;
+    assign ref_stop_err[copy] = ref_stop_err_r;
   end
 
-  hwd_sync #(
-      .WIDTH(2)
-  ) u_ref_state_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    ({ref_live_r, ref_toggle_r}),
-      .o_q    ({ref_live_sync, ref_toggle_sync})
-  );
-
-  // The stop counter runs only while the reference domain is out of reset,
-  // because a reference reset also stops the toggle and has its own source.
-  assign stopped = stop_count_r == STOP_LIMIT;
-
-  always_comb begin
-    stop_count_nxt = stop_count_r;
-    if (!ref_live_sync || (ref_toggle_sync != ref_toggle_last_r)) begin
-      stop_count_nxt = '0;
-    end else if (!stopped) begin
-      stop_count_nxt = stop_count_r + 1'b1;
-    end
-  end
-
-  // REF_RST is armed once the reference domain has been seen out of reset,
-  // so the start-up order of the two resets raises no fault.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ref_toggle_last_r <= 1'b0;
-      ref_seen_r        <= 1'b0;
-      stop_count_r      <= '0;
-      ref_rst_err_r     <= 1'b0;
-      ref_stop_err_r    <= 1'b0;
-      ref_in_reset_r    <= 1'b1;
-      known_r           <= '0;
+      known_r <= '0;
     end else begin
-      ref_toggle_last_r <= ref_toggle_sync;
-      ref_seen_r        <= ref_seen_r || ref_live_sync;
-      stop_count_r      <= stop_count_nxt;
-      ref_rst_err_r     <= ref_seen_r && !ref_live_sync;
-      ref_stop_err_r    <= stopped;
-      ref_in_reset_r    <= !ref_live_sync;
-      known_r           <= {known_r[1:0], 1'b1};
+      known_r <= {known_r[1:0], 1'b1};
     end
   end
 
   // The synchronizer restarts from its reset value, so the reference state is
   // known only once a sample taken after the core-domain reset has reached
   // ref_in_reset_r.
-  assign o_ref_in_reset = ref_in_reset_r;
+  assign o_ref_in_reset = g_ref_state[0].ref_in_reset_r;
   assign o_ref_known    = known_r[2];
-  assign o_src_ref_rst  = '{t: ~ref_rst_err_r, f: 1'b0};
-  assign o_src_ref_stop = '{t: ~ref_stop_err_r, f: 1'b0};
+  // Both copies raised must give a non-code pair, and 01 is a code word, so
+  // the false rail rises only while the true rail is still high.
+  assign o_src_ref_rst  = '{t: ~ref_rst_err[0], f: ref_rst_err[1] && !ref_rst_err[0]};
+  assign o_src_ref_stop = '{t: ~ref_stop_err[0], f: ref_stop_err[1] && !ref_stop_err[0]};
 
   // --------------------------------------------------------------------------
   // Crossings into the reference domain
   // --------------------------------------------------------------------------
-  logic                cfg_valid;
-  logic                cfg_enable;
-  logic [WINDOW_W-1:0] cfg_window;
-  logic [ COUNT_W-1:0] cfg_low;
-  logic [ COUNT_W-1:0] cfg_high;
-  logic                armed;
-  logic [ COUNT_W-1:0] gray_sync;
-  logic [ COUNT_W-1:0] sample_nxt;
-  logic [ COUNT_W-1:0] sample_r;
+  logic                   cfg_synced;
+  logic                   cfg_valid;
+  logic                   cfg_enable;
+  logic [   WINDOW_W-1:0] cfg_window;
+  logic [    COUNT_W-1:0] cfg_low;
+  logic [    COUNT_W-1:0] cfg_high;
+  logic                   armed;
+  logic [    COUNT_W-1:0] gray_sync;
+  logic [    COUNT_W-1:0] sample_nxt;
+  logic [    COUNT_W-1:0] sample_r;
+  logic [SAMPLE_WAIT-1:0] sample_age_r;
+  logic                   sample_ready;
 
   hwd_refsync_data #(
       .WIDTH(CFG_W)
   ) u_cfg_sync (
-      .i_src_clk  (i_clk),
+      .i_src_clk(i_clk),
       .i_src_rst_n(i_rst_n),
-      .i_src_data ({i_enable, i_window, i_low, i_high}),
-      .i_dst_clk  (i_ref_clk),
+      .i_src_data({i_enable, i_window, i_low, i_high}),
+      .o_src_synced(cfg_synced),
+      .i_dst_clk(i_ref_clk),
       .i_dst_rst_n(i_ref_rst_n),
-      .o_dst_data ({cfg_enable, cfg_window, cfg_low, cfg_high}),
+      .o_dst_data({cfg_enable, cfg_window, cfg_low, cfg_high}),
       .o_dst_valid(cfg_valid)
   );
 
   hwd_sync #(
-      .WIDTH(COUNT_W)
+      .WIDTH (COUNT_W),
+      .STAGES(SYNC_STAGES)
   ) u_gray_sync (
       .i_clk  (i_ref_clk),
       .i_rst_n(i_ref_rst_n),
@@ -171,13 +204,19 @@ module hwd_clkmon
 
   always_ff @(posedge i_ref_clk) begin
     if (!i_ref_rst_n) begin
-      sample_r <= '0;
+      sample_r     <= '0;
+      sample_age_r <= '0;
     end else begin
-      sample_r <= sample_nxt;
+      sample_r     <= sample_nxt;
+      sample_age_r <= {sample_age_r[SAMPLE_WAIT-2:0], 1'b1};
     end
   end
 
-  assign armed = cfg_valid && cfg_enable;
+  // The synchronizer and sample_r restart from 0 with a reference reset, so
+  // the monitor arms only once the window start has been loaded from a
+  // sample of the core count taken after the reset.
+  assign sample_ready = sample_age_r[SAMPLE_WAIT-1];
+  assign armed        = cfg_valid && cfg_enable && sample_ready;
 
   // --------------------------------------------------------------------------
   // Duplicated window counters
@@ -252,43 +291,57 @@ module hwd_clkmon
   // --------------------------------------------------------------------------
   // Results into the core domain
   // --------------------------------------------------------------------------
-  logic differ;
-  logic error_r;
-  tr_t  error_pair;
+  // Each copy toggles a rail of its own while its alarm is clear and the
+  // copies agree, as in the watchdog.
+  logic                  differ;
+  logic [NUM_COPIES-1:0] rail;
+  logic                  ignore;
 
   assign differ = (window_count[0] != window_count[1]) || (start[0] != start[1]) ||
                   (count[0] != count[1]) || (alarm[0] != alarm[1]);
 
-  always_ff @(posedge i_ref_clk) begin
-    if (!i_ref_rst_n) begin
-      error_r <= 1'b0;
-    end else begin
-      error_r <= (|alarm) || differ;
+  for (genvar copy = 0; copy < NUM_COPIES; copy++) begin : g_rail
+    (* keep *)
+    logic rail_r;
+
+    always_ff @(posedge i_ref_clk) begin
+      if (!i_ref_rst_n) begin
+        rail_r <= 1'(copy);
+      end else if (!alarm[copy] && !differ) begin
+        rail_r <= ~rail_r;
+      end
     end
+
+    assign rail[copy] = rail_r;
   end
 
-  assign error_pair = '{t: ~error_r, f: 1'b0};
+  assign ignore = !cfg_synced || o_ref_in_reset;
 
-  hwd_refsync_alarm u_alarm_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_alarm(error_pair),
-      .o_alarm(o_src_clkmon)
+  hwd_refsync_alarm #(
+      .STALL_CYCLES(STOP_CYCLES)
+  ) u_alarm_sync (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_rails (rail),
+      .i_ignore(ignore),
+      .o_alarm (o_src_clkmon)
   );
 
   // The count is only read by software, so a snapshot that is a few
   // reference cycles old is good enough.
+  logic count_synced;
   logic count_valid;
 
   hwd_refsync_data #(
       .WIDTH(COUNT_W)
   ) u_count_sync (
-      .i_src_clk  (i_ref_clk),
+      .i_src_clk(i_ref_clk),
       .i_src_rst_n(i_ref_rst_n),
-      .i_src_data (count[0]),
-      .i_dst_clk  (i_clk),
+      .i_src_data(count[0]),
+      .o_src_synced(count_synced),
+      .i_dst_clk(i_clk),
       .i_dst_rst_n(i_rst_n),
-      .o_dst_data (o_count),
+      .o_dst_data(o_count),
       .o_dst_valid(count_valid)
   );
 
@@ -296,8 +349,8 @@ module hwd_clkmon
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_copies_agree :
-  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n) differ |=> error_r);
+  a_differ_stops_rails :
+  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n) differ |=> $stable(rail));
 
   a_gray_one_bit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -305,7 +358,15 @@ module hwd_clkmon
   ));
 
   a_stop_needs_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_stop_err_r |-> $past(ref_live_sync));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) g_ref_state[0].ref_stop_err_r |-> $past(
+      g_ref_state[0].ref_live_sync
+  ));
+
+  a_armed_sample_ready :
+  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n) armed |-> sample_ready);
+
+  a_count_synced_stays :
+  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n) count_synced |=> count_synced);
 
   a_count_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_valid |-> !$isunknown(o_count));

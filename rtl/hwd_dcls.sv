@@ -1614,16 +1614,17 @@ module hwd_dcls
   );
 
   hwd_wdt u_wdt (
-      .i_clk       (i_clk),
-      .i_rst_n     (block_rst_n_r),
-      .i_ref_clk   (i_ref_clk),
-      .i_ref_rst_n (i_ref_rst_n),
-      .i_enable    (wdt_enable),
-      .i_window_min(wdt_min),
-      .i_window_max(wdt_max),
-      .i_kick      (wdt_kick),
-      .i_bad_kick  (wdt_bad_kick),
-      .o_src_wdt   (src_wdt)
+      .i_clk         (i_clk),
+      .i_rst_n       (block_rst_n_r),
+      .i_ref_clk     (i_ref_clk),
+      .i_ref_rst_n   (i_ref_rst_n),
+      .i_enable      (wdt_enable),
+      .i_window_min  (wdt_min),
+      .i_window_max  (wdt_max),
+      .i_kick        (wdt_kick),
+      .i_bad_kick    (wdt_bad_kick),
+      .i_ref_in_reset(ref_in_reset),
+      .o_src_wdt     (src_wdt)
   );
 
   hwd_clkmon u_clkmon (

@@ -1,83 +1,88 @@
 // ============================================================================
-// hwd_refsync_alarm.sv  Two-rail alarm receiver into the core domain
+// hwd_refsync_alarm.sv  Dynamic two-rail alarm receiver into the core domain
 // ============================================================================
 
 module hwd_refsync_alarm
   import hwd_pkg::*;
-(
-    input  logic i_clk,
-    input  logic i_rst_n,
-    input  tr_t  i_alarm,
-    output tr_t  o_alarm
+#(
+    parameter int STALL_CYCLES = 64
+) (
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic [1:0] i_rails,
+    input  logic       i_ignore,
+    output tr_t        o_alarm
 );
 
-  // The true rail is synchronized inverted so that both synchronizers reset
-  // to the code word TR_OK.
-  logic true_n_sync;
-  logic false_sync;
-  tr_t  pair;
-  logic noncode;
-  logic noncode_r;
-  tr_t  alarm_r;
-  tr_t  alarm_nxt;
+  localparam int NUM_RAILS = 2;
+  localparam int STALL_W = $clog2(STALL_CYCLES + 1);
+  localparam logic [STALL_W-1:0] STALL_LIMIT = STALL_W'(STALL_CYCLES);
 
-  hwd_sync #(
-      .WIDTH(1)
-  ) u_true_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (~i_alarm.t),
-      .o_q    (true_n_sync)
-  );
+  // Rail 0 comes from counter copy 0 and drives the true rail, rail 1 from
+  // copy 1 and drives the false rail. Each has its own synchronizer, edge
+  // detector and stall counter, so one stuck node silences one rail only.
+  logic [NUM_RAILS-1:0] stalled;
 
-  hwd_sync #(
-      .WIDTH(1)
-  ) u_false_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (i_alarm.f),
-      .o_q    (false_sync)
-  );
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail
+    logic               rail_sync;
+    (* keep *)
+    logic               last_r;
+    (* keep *)
+    logic [STALL_W-1:0] stall_count_r;
+    logic [STALL_W-1:0] stall_count_nxt;
+    (* keep *)
+    logic               stalled_r;
 
-  assign pair    = '{t: ~true_n_sync, f: false_sync};
-  assign noncode = pair.t == pair.f;
+    hwd_sync #(
+        .WIDTH(1)
+    ) u_rail_sync (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d    (i_rails[rail]),
+        .o_q    (rail_sync)
+    );
 
-  // Persistence filter
-  // The rails resolve independently, so a code-to-code change can look
-  // non-code for one cycle. Only a value held for two cycles is passed on.
-  always_comb begin
-    alarm_nxt = TR_OK;
-    if (noncode && noncode_r) begin
-      alarm_nxt = pair;
+    always_comb begin
+      stall_count_nxt = stall_count_r;
+      if (i_ignore || (rail_sync != last_r)) begin
+        stall_count_nxt = '0;
+      end else if (stall_count_r != STALL_LIMIT) begin
+        stall_count_nxt = stall_count_r + 1'b1;
+      end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        last_r        <= 1'b0;
+        stall_count_r <= '0;
+        stalled_r     <= 1'b0;
+      end else begin
+        last_r        <= rail_sync;
+        stall_count_r <= stall_count_nxt;
+        stalled_r     <= stall_count_nxt == STALL_LIMIT;
+      end
+    end
+
+    assign stalled[rail] = stalled_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      noncode_r <= 1'b0;
-      alarm_r   <= TR_OK;
-    end else begin
-      noncode_r <= noncode;
-      alarm_r   <= alarm_nxt;
-    end
-  end
-
-  assign o_alarm = alarm_r;
+  // A stall of both rails must give a non-code pair, and 01 is a code word,
+  // so the false rail rises only while the true rail is still high.
+  assign o_alarm = '{t: ~stalled[0], f: stalled[1] && !stalled[0]};
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_persist :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alarm_r.t == alarm_r.f) |-> $past(
-      noncode
-  ) && $past(
-      noncode_r
-  ));
+  a_ignore_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ignore |=> o_alarm == TR_OK);
 
-  a_code_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (alarm_r.t != alarm_r.f) |-> alarm_r == TR_OK);
+  a_stall_needs_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      stalled[0]
+  ) |-> $past(
+      g_rail[0].stall_count_r
+  ) == STALL_LIMIT - 1'b1);
 `endif
 
 endmodule

@@ -10,9 +10,12 @@ module hwd_refsync_data #(
     input  logic [WIDTH-1:0] i_src_data,
     input  logic             i_dst_clk,
     input  logic             i_dst_rst_n,
+    output logic             o_src_synced,
     output logic [WIDTH-1:0] o_dst_data,
     output logic             o_dst_valid
 );
+
+  localparam logic [1:0] SYNC_DONE = 2'd2;
 
   // --------------------------------------------------------------------------
   // Source side
@@ -24,6 +27,8 @@ module hwd_refsync_data #(
   logic [WIDTH-1:0] hold_r;
   logic             hold_load;
   logic             ack_sync;
+  logic [      1:0] done_r;
+  logic [      1:0] done_nxt;
 
   // The word is sent again as soon as the previous transfer completes, so the
   // destination follows every change and refills itself after its own reset.
@@ -38,15 +43,30 @@ module hwd_refsync_data #(
     end
   end
 
+  // Acknowledged transfers since reset
+  // The first acknowledge after a source reset can belong to a transfer from
+  // before it, so only the second proves that the destination holds a word
+  // captured after the reset.
+  always_comb begin
+    done_nxt = done_r;
+    if (req_r && ack_sync && (done_r != SYNC_DONE)) begin
+      done_nxt = done_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_src_clk) begin
     if (!i_src_rst_n) begin
       src_live_r <= 1'b0;
       req_r      <= 1'b0;
+      done_r     <= '0;
     end else begin
       src_live_r <= 1'b1;
       req_r      <= req_nxt;
+      done_r     <= done_nxt;
     end
   end
+
+  assign o_src_synced = done_r == SYNC_DONE;
 
   // The holding register has no reset, so it stays stable while the source
   // is in reset and the destination may still be sampling it.
@@ -129,6 +149,9 @@ module hwd_refsync_data #(
     req_r && !ack_sync |=> req_r && $stable(
       hold_r
   ));
+
+  a_synced_stays :
+  assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n) o_src_synced |=> o_src_synced);
 
   a_req_waits_ack_low :
   assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n) !req_r && ack_sync |=> !req_r);

@@ -5,7 +5,8 @@
 module hwd_wdt
   import hwd_pkg::*;
 #(
-    parameter int COUNT_W = 24
+    parameter int COUNT_W      = 24,
+    parameter int STALL_CYCLES = 64
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -16,6 +17,7 @@ module hwd_wdt
     input  logic [COUNT_W-1:0] i_window_max,
     input  logic               i_kick,
     input  logic               i_bad_kick,
+    input  logic               i_ref_in_reset,
     output tr_t                o_src_wdt
 );
 
@@ -26,6 +28,7 @@ module hwd_wdt
   // --------------------------------------------------------------------------
   // Crossings into the reference domain
   // --------------------------------------------------------------------------
+  logic               cfg_synced;
   logic               cfg_valid;
   logic               cfg_enable;
   logic [COUNT_W-1:0] cfg_min;
@@ -37,12 +40,13 @@ module hwd_wdt
   hwd_refsync_data #(
       .WIDTH(CFG_W)
   ) u_cfg_sync (
-      .i_src_clk  (i_clk),
+      .i_src_clk(i_clk),
       .i_src_rst_n(i_rst_n),
-      .i_src_data ({i_enable, i_window_min, i_window_max}),
-      .i_dst_clk  (i_ref_clk),
+      .i_src_data({i_enable, i_window_min, i_window_max}),
+      .o_src_synced(cfg_synced),
+      .i_dst_clk(i_ref_clk),
       .i_dst_rst_n(i_ref_rst_n),
-      .o_dst_data ({cfg_enable, cfg_min, cfg_max}),
+      .o_dst_data({cfg_enable, cfg_min, cfg_max}),
       .o_dst_valid(cfg_valid)
   );
 
@@ -118,35 +122,51 @@ module hwd_wdt
   // --------------------------------------------------------------------------
   // Alarm into the core domain
   // --------------------------------------------------------------------------
-  logic differ;
-  logic error_r;
-  tr_t  error_pair;
+  // Each copy toggles a rail of its own while its alarm is clear and the
+  // copies agree, so that the pair stops alternating on an alarm or on a
+  // stuck node anywhere on either rail.
+  logic                  differ;
+  logic [NUM_COPIES-1:0] rail;
+  logic                  ignore;
 
   assign differ = (count[0] != count[1]) || (alarm[0] != alarm[1]);
 
-  always_ff @(posedge i_ref_clk) begin
-    if (!i_ref_rst_n) begin
-      error_r <= 1'b0;
-    end else begin
-      error_r <= (|alarm) || differ;
+  for (genvar copy = 0; copy < NUM_COPIES; copy++) begin : g_rail
+    (* keep *)
+    logic rail_r;
+
+    always_ff @(posedge i_ref_clk) begin
+      if (!i_ref_rst_n) begin
+        rail_r <= 1'(copy);
+      end else if (!alarm[copy] && !differ) begin
+        rail_r <= ~rail_r;
+      end
     end
+
+    assign rail[copy] = rail_r;
   end
 
-  assign error_pair = '{t: ~error_r, f: 1'b0};
+  // After a core-domain reset the reference side may still hold the alarm
+  // for a few reference cycles, so the pair is ignored until the settings
+  // sent after the reset have been acknowledged.
+  assign ignore = !cfg_synced || i_ref_in_reset;
 
-  hwd_refsync_alarm u_alarm_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_alarm(error_pair),
-      .o_alarm(o_src_wdt)
+  hwd_refsync_alarm #(
+      .STALL_CYCLES(STALL_CYCLES)
+  ) u_alarm_sync (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_rails (rail),
+      .i_ignore(ignore),
+      .o_alarm (o_src_wdt)
   );
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_copies_agree :
-  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n) differ |=> error_r);
+  a_differ_stops_rails :
+  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n) differ |=> $stable(rail));
 
   a_alarm_sticky :
   assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n)

@@ -371,6 +371,7 @@ module tb_regs;
       .i_window_max(wdt_max),
       .i_kick      (wdt_kick),
       .i_bad_kick  (wdt_bad_kick),
+      .i_ref_in_reset(ref_in_reset),
       .o_src_wdt   (src_wdt)
   );
 
@@ -1661,7 +1662,7 @@ module tb_regs;
     // A window counter copy held at one value disagrees with the other
     @(negedge ref_clk);
     force u_clkmon.g_copy[1].window_count_r = '1;
-    ref_cycles(4);
+    ref_cycles(MARGIN);
     if (!noncode(src_clkmon)) fail("no clock monitor alarm for counter copies that differ");
     @(negedge ref_clk);
     release u_clkmon.g_copy[1].window_count_r;
@@ -1808,6 +1809,138 @@ module tb_regs;
     wdt_setup();
     expect_wdt_quiet(WDT_MAX - MARGIN, "previous the window closes");
     expect_wdt_alarm(3 * MARGIN, "a missing kick after a core reset");
+  endtask
+
+  // Reference reset alone with the monitor running at the nominal clocks
+  task automatic test_ref_reset_window();
+    int          window = int'(value_of("HWD_CLKMON_WINDOW_RESET"));
+    int          wanted = expected_count(window, NOMINAL_HALF_PS);
+    logic [31:0] data;
+    logic [31:0] last;
+    int          windows;
+    wait_ref_up();
+    write_reg(offset_of("CLKMON_CTRL"), field("CLKMON_CTRL", "ENABLE", 1));
+    ref_cycles(2 * window + MARGIN);
+    if (noncode(src_clkmon)) fail("clock monitor alarm before the reference reset");
+
+    @(negedge ref_clk);
+    ref_rst_n <= 1'b0;
+    ref_cycles(20);
+    @(negedge ref_clk);
+    ref_rst_n <= 1'b1;
+    wait_ref_up();
+
+    // Every complete window after the reset counts the nominal ratio
+    last    = '0;
+    windows = 0;
+    repeat (4 * window) begin
+      @(posedge ref_clk);
+      if (noncode(src_clkmon)) fail("clock monitor alarm after a reference reset alone");
+      if (clkmon_count != last[23:0]) begin
+        last = 32'(clkmon_count);
+        windows++;
+        if (int'(last) < wanted - 1 || int'(last) > wanted + 1) begin
+          fail($sformatf("window %0d after the reference reset counts %0d, expected %0d +/- 1",
+                         windows, last, wanted));
+        end
+      end
+    end
+    if (windows == 0) fail("no window completed after the reference reset");
+    read_reg(offset_of("CLKMON_COUNT"), data);
+    if (int'(data) < wanted - 1 || int'(data) > wanted + 1) fail("CLKMON_COUNT out of range");
+  endtask
+
+  // An alarm that a core reset of 16 cycles or more ends stays gone
+  localparam int RESET_LENGTHS[5] = '{16, 17, 19, 24, 36};
+
+  task automatic core_reset_quiet(string what);
+    repeat (300) begin
+      @(posedge ref_clk);
+      if (noncode(src_wdt)) fail({"watchdog alarm back after a core reset, ", what});
+      if (noncode(src_clkmon)) fail({"clock monitor alarm back after a core reset, ", what});
+    end
+  endtask
+
+  task automatic test_core_reset_alarm();
+    foreach (RESET_LENGTHS[index]) begin
+      int length = RESET_LENGTHS[index];
+      wait_ref_up();
+      write_reg(offset_of("WDT_WINDOW_MAX"), 30);
+      write_reg(offset_of("WDT_CTRL"), field("WDT_CTRL", "ENABLE", 1));
+      expect_wdt_alarm(4 * MARGIN, "a missing kick before a core reset");
+      ref_cycles(index);
+      core_reset(length);
+      core_reset_quiet($sformatf("watchdog, %0d cycles", length));
+
+      wait_ref_up();
+      write_reg(offset_of("CLKMON_WINDOW"), 40);
+      write_reg(offset_of("CLKMON_LOW"), 10);
+      write_reg(offset_of("CLKMON_HIGH"), 20);
+      write_reg(offset_of("CLKMON_CTRL"), field("CLKMON_CTRL", "ENABLE", 1));
+      while (!noncode(src_clkmon)) @(posedge ref_clk);
+      ref_cycles(index);
+      core_reset(length);
+      core_reset_quiet($sformatf("clock monitor, %0d cycles", length));
+    end
+  endtask
+
+  // Crossing latencies, printed for the register chapter and held to it
+  localparam int SETTINGS_BOUND = 16;
+  localparam int COUNT_LAG_BOUND = 8;
+
+  task automatic test_ref_latency();
+    int worst_clear = 0;
+    int worst_lag = 0;
+    int worst_raise = 0;
+    int least_raise = 1 << 30;
+    int cycles;
+    wait_ref_up();
+    write_reg(offset_of("WDT_WINDOW_MAX"), 30);
+    for (int round = 0; round < 24; round++) begin
+      write_reg(offset_of("WDT_CTRL"), field("WDT_CTRL", "ENABLE", 1));
+      while (!u_wdt.g_copy[0].alarm_r) @(posedge clk);
+      cycles = 0;
+      while (!noncode(src_wdt)) begin
+        @(posedge clk);
+        cycles++;
+      end
+      if (cycles > worst_raise) worst_raise = cycles;
+      if (cycles < least_raise) least_raise = cycles;
+      repeat (round % 9) @(posedge clk);
+      write_reg(offset_of("WDT_CTRL"), 32'h0);
+      cycles = 0;
+      while (noncode(src_wdt)) begin
+        @(posedge ref_clk);
+        cycles++;
+        if (cycles > 4 * SETTINGS_BOUND) fail("watchdog alarm stays after disable");
+      end
+      if (cycles > worst_clear) worst_clear = cycles;
+      ref_cycles(MARGIN);
+    end
+
+    // CLKMON_COUNT after the end of each window
+    write_reg(offset_of("CLKMON_CTRL"), field("CLKMON_CTRL", "ENABLE", 1));
+    ref_cycles(2 * int'(value_of("HWD_CLKMON_WINDOW_RESET")));
+    for (int round = 0; round < 8; round++) begin
+      logic [23:0] previous = u_clkmon.count[0];
+      while (u_clkmon.count[0] == previous) @(posedge ref_clk);
+      cycles = 0;
+      while (clkmon_count != u_clkmon.count[0]) begin
+        @(posedge ref_clk);
+        cycles++;
+      end
+      if (cycles > worst_lag) worst_lag = cycles;
+    end
+
+    $display("latency: watchdog alarm raised %0d to %0d core cycles after the alarm register",
+             least_raise, worst_raise);
+    $display("latency: watchdog alarm gone %0d reference cycles after the disabling write",
+             worst_clear);
+    $display("latency: CLKMON_COUNT follows the window end within %0d reference cycles",
+             worst_lag);
+    if (worst_clear > SETTINGS_BOUND) fail("watchdog alarm outlives the settings bound");
+    if (worst_lag > COUNT_LAG_BOUND) fail("CLKMON_COUNT lags more than its bound");
+    if (worst_raise > 75) fail("watchdog alarm later than 75 core cycles");
   endtask
 
   task automatic test_refstop();
@@ -1966,6 +2099,9 @@ module tb_regs;
       "refrst":  test_refrst();
       "corerst": test_corerst();
       "refstop": test_refstop();
+      "ref_reset_window": test_ref_reset_window();
+      "core_reset_alarm": test_core_reset_alarm();
+      "ref_latency": test_ref_latency();
       "sweep_copies": test_sweep_copies();
       "cores_pair": test_cores_pair();
       "cores_three": test_cores_three();
