@@ -12,7 +12,10 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CLOCKS = ("core_clk", "core_io", "ref_clk")
 CHECKS = ("setup", "hold")
-SECTIONS = ("slack", "tree", "nets", "size")
+SECTIONS = ("slack", "cross", "tree", "nets", "size")
+# Crossings between the core and reference clocks: both directions, then the
+# buses that the constraints bound by name
+CROSSINGS = ("core_to_ref", "ref_to_core", "gray", "clkmon_cfg", "wdt_cfg", "wdt_kick", "clkmon_count")
 TREE_CORNER = "WC"
 TREE_CLOCK = "core_clk"
 PORT_CLOCK = "core_io"
@@ -42,6 +45,8 @@ def read_final_checks(path):
             ended = True
         elif current == "slack" and words[0] == "slack" and len(words) == 5:
             sections[current][tuple(words[1:4])] = words[4]
+        elif current == "cross" and words[0] == "cross" and len(words) == 6:
+            sections[current][tuple(words[1:3])] = tuple(words[3:6])
         elif current == "tree" and words[0] == "tree" and len(words) == 5:
             sections[current][tuple(words[1:3])] = tuple(words[3:5])
         elif current in ("nets", "size") and words[0] == current and len(words) == 3:
@@ -130,6 +135,20 @@ def main():
                         raise Failure(f"{where}: not reported")
                     slack = to_number(sections["slack"][key], where)
                     rows.append((where + " ps", f"{slack:.1f}", slack >= 0))
+        for corner in CORNERS:
+            for name in CROSSINGS:
+                where = f"crossing {corner} {name}"
+                if (corner, name) not in sections["cross"]:
+                    raise Failure(f"{where}: not reported")
+                slack_text, endpoints_text, unconstrained_text = sections["cross"][(corner, name)]
+                endpoints = int(to_number(endpoints_text, f"{where} endpoints"))
+                unconstrained = int(to_number(unconstrained_text, f"{where} unconstrained"))
+                if slack_text == "none":
+                    rows.append((where + " ps", f"no constrained path, {endpoints} endpoints", False))
+                    continue
+                slack = to_number(slack_text, where)
+                rows.append((where + " ps", f"{slack:.1f}", slack >= 0))
+                rows.append((where + " unconstrained", f"{unconstrained} of {endpoints}", unconstrained == 0))
         key = (TREE_CORNER, TREE_CLOCK)
         if key not in sections["tree"]:
             raise Failure(f"tree {TREE_CORNER} {TREE_CLOCK}: not reported")

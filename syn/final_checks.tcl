@@ -1,5 +1,5 @@
 # ============================================================================
-# final_checks.tcl  Slack per corner and clock, and routed nets
+# final_checks.tcl  Slack per corner, clock and crossing, routed nets
 # ============================================================================
 
 set report_path $::env(REPORTS_DIR)/6_final_checks.rpt
@@ -24,6 +24,20 @@ foreach corner $::env(CORNERS) {
       }
       puts $report [format "slack  %-4s %-10s %-6s %s" $corner $clock_name $check $slack]
     }
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Clock crossings
+# ----------------------------------------------------------------------------
+# Per corner, both directions and each bus bounded by name. The reader fails
+# a crossing with an unconstrained endpoint, no path or negative slack.
+source [file join [file dirname [info script]] crossing_checks.tcl]
+
+puts $report "section cross"
+foreach corner $::env(CORNERS) {
+  foreach line [crossing_lines $corner] {
+    puts $report $line
   }
 }
 

@@ -26,11 +26,62 @@ create_clock -name core_io -period $core_period
 set_clock_latency -source $core_insertion [get_clocks core_io]
 set_clock_latency $core_insertion [get_clocks core_clk]
 
+# ----------------------------------------------------------------------------
+# Clock crossings
+# ----------------------------------------------------------------------------
 # The reference clock comes from an independent oscillator, and every
-# crossing goes through a synchronizer wrapper.
-set_clock_groups -asynchronous \
-  -group [get_clocks {core_clk core_io}] \
-  -group [get_clocks ref_clk]
+# crossing goes through a synchronizer wrapper or a handshake. No crossing is
+# timed against a clock edge, so hold is not checked across, and each path
+# gets a data-path bound instead of a clock group, which would leave the
+# buses below untimed. -ignore_clock_latency is the router's form of a
+# datapath-only delay.
+set core_clocks [get_clocks {core_clk core_io}]
+set ref_clocks  [get_clocks ref_clk]
+
+set_false_path -hold -from $core_clocks -to $ref_clocks
+set_false_path -hold -from $ref_clocks  -to $core_clocks
+
+# Single-bit synchronizer inputs. One core period keeps every crossing
+# endpoint constrained, and it is far below the synchronizer time.
+set_max_delay -ignore_clock_latency $core_period -from $core_clocks -to $ref_clocks
+set_max_delay -ignore_clock_latency $core_period -from $ref_clocks  -to $core_clocks
+
+# The buses are named by their registers, which exist only in the mapped
+# netlist, so synthesis leaves them to the two lines above. A pattern that
+# matches no register stops the run.
+proc crossing_cells {pattern} {
+  set cells [get_cells $pattern]
+  if {[llength $cells] == 0} {
+    error "hwd_dcls.sdc: no register matches $pattern"
+  }
+  return $cells
+}
+
+if {![info exists ::env(SDC_PRE_PLACEMENT)] || !$::env(SDC_PRE_PLACEMENT)} {
+  # Gray count of the clock monitor, core to reference. Bits that arrive
+  # within one core period of each other give a sample that is one of two
+  # neighbouring counts.
+  set_max_delay -ignore_clock_latency $core_period \
+    -from [crossing_cells u_clkmon.core_gray_r*] \
+    -to   [crossing_cells u_clkmon.u_gray_sync.stage_r*]
+
+  # Handshake data words. The word is held from the request on, and the
+  # destination takes it two of its own cycles after the request reaches
+  # its synchronizer, so one destination period leaves a period for the
+  # request path and the sampling edge.
+  set_max_delay -ignore_clock_latency $ref_period \
+    -from [crossing_cells u_clkmon.u_cfg_sync.hold_r*] \
+    -to   [crossing_cells u_clkmon.u_cfg_sync.data_r*]
+  set_max_delay -ignore_clock_latency $ref_period \
+    -from [crossing_cells u_wdt.u_cfg_sync.hold_r*] \
+    -to   [crossing_cells u_wdt.u_cfg_sync.data_r*]
+  set_max_delay -ignore_clock_latency $ref_period \
+    -from [crossing_cells u_wdt.u_kick_sync.hold_r*] \
+    -to   [crossing_cells u_wdt.u_kick_sync.event_r*]
+  set_max_delay -ignore_clock_latency $core_period \
+    -from [crossing_cells u_clkmon.u_count_sync.hold_r*] \
+    -to   [crossing_cells u_clkmon.u_count_sync.data_r*]
+}
 
 # ----------------------------------------------------------------------------
 # Port delays
