@@ -20,6 +20,7 @@ module hwd_clkmon
     output logic [ COUNT_W-1:0] o_count,
     output logic                o_ref_in_reset,
     output logic                o_ref_known,
+    output logic                o_ref_quiet,
     output tr_t                 o_src_clkmon,
     output tr_t                 o_src_ref_rst,
     output tr_t                 o_src_ref_stop
@@ -31,6 +32,7 @@ module hwd_clkmon
   localparam logic [STOP_W-1:0] STOP_LIMIT = STOP_W'(STOP_CYCLES);
   localparam int SYNC_STAGES = 2;
   localparam int SAMPLE_WAIT = SYNC_STAGES + 2;
+  localparam int STALL_CYCLES = STOP_CYCLES + 16;
 
   // --------------------------------------------------------------------------
   // Core-domain Gray counter
@@ -132,8 +134,8 @@ module hwd_clkmon
       end
     end
 
-    // The reset error reads the same flop that holds the alarm pairs off,
-    // so that flop stuck in reset shows as REF_RST.
+    // The reset and stop errors read the flops that hold the alarm pairs
+    // off, so either stuck in its alarm state shows as REF_RST or REF_STOP.
     assign ref_rst_err[copy]  = ref_seen_r && ref_in_reset_r;
     assign ref_stop_err[copy] = ref_stop_err_r;
   end
@@ -151,6 +153,7 @@ module hwd_clkmon
   // ref_in_reset_r.
   assign o_ref_in_reset = g_ref_state[0].ref_in_reset_r;
   assign o_ref_known    = known_r[2];
+  assign o_ref_quiet    = g_ref_state[0].ref_in_reset_r || g_ref_state[0].ref_stop_err_r;
   // Both copies raised must give a non-code pair, and 01 is a code word, so
   // the false rail rises only while the true rail is still high.
   assign o_src_ref_rst  = '{t: ~ref_rst_err[0], f: ref_rst_err[1] && !ref_rst_err[0]};
@@ -291,38 +294,47 @@ module hwd_clkmon
   // --------------------------------------------------------------------------
   // Results into the core domain
   // --------------------------------------------------------------------------
-  // Each copy toggles a rail of its own while its alarm is clear and the
-  // copies agree, as in the watchdog.
+  // Alarm level and heartbeat of each copy, as in the watchdog
   logic                  differ;
-  logic [NUM_COPIES-1:0] rail;
+  logic [NUM_COPIES-1:0] alarm_out;
+  logic [NUM_COPIES-1:0] beat;
   logic                  ignore;
 
   assign differ = (window_count[0] != window_count[1]) || (start[0] != start[1]) ||
                   (count[0] != count[1]) || (alarm[0] != alarm[1]);
 
   for (genvar copy = 0; copy < NUM_COPIES; copy++) begin : g_rail
+    logic healthy;
     (* keep *)
-    logic rail_r;
+    logic alarm_out_r;
+    (* keep *)
+    logic beat_r;
+
+    assign healthy = !alarm[copy] && !differ;
 
     always_ff @(posedge i_ref_clk) begin
       if (!i_ref_rst_n) begin
-        rail_r <= 1'(copy);
-      end else if (!alarm[copy] && !differ) begin
-        rail_r <= ~rail_r;
+        alarm_out_r <= 1'b0;
+        beat_r      <= 1'(copy);
+      end else begin
+        alarm_out_r <= !healthy;
+        beat_r      <= beat_r ^ healthy;
       end
     end
 
-    assign rail[copy] = rail_r;
+    assign alarm_out[copy] = alarm_out_r;
+    assign beat[copy]      = beat_r;
   end
 
-  assign ignore = !cfg_synced || o_ref_in_reset;
+  assign ignore = !cfg_synced || o_ref_quiet;
 
   hwd_refsync_alarm #(
-      .STALL_CYCLES(STOP_CYCLES)
+      .STALL_CYCLES(STALL_CYCLES)
   ) u_alarm_sync (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_rails (rail),
+      .i_alarms(alarm_out),
+      .i_beats (beat),
       .i_ignore(ignore),
       .o_alarm (o_src_clkmon)
   );
@@ -350,7 +362,9 @@ module hwd_clkmon
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_differ_stops_rails :
-  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n) differ |=> $stable(rail));
+  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n) differ |=> $stable(
+      beat
+  ) && (&alarm_out));
 
   a_gray_one_bit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -650,6 +650,7 @@ module hwd_dcls
   logic       [                     23:0] clkmon_count;
   logic                                   ref_in_reset;
   logic                                   ref_known;
+  logic                                   ref_quiet;
 
   // ==========================================================================
   // Reset stage
@@ -1614,17 +1615,17 @@ module hwd_dcls
   );
 
   hwd_wdt u_wdt (
-      .i_clk         (i_clk),
-      .i_rst_n       (block_rst_n_r),
-      .i_ref_clk     (i_ref_clk),
-      .i_ref_rst_n   (i_ref_rst_n),
-      .i_enable      (wdt_enable),
-      .i_window_min  (wdt_min),
-      .i_window_max  (wdt_max),
-      .i_kick        (wdt_kick),
-      .i_bad_kick    (wdt_bad_kick),
-      .i_ref_in_reset(ref_in_reset),
-      .o_src_wdt     (src_wdt)
+      .i_clk       (i_clk),
+      .i_rst_n     (block_rst_n_r),
+      .i_ref_clk   (i_ref_clk),
+      .i_ref_rst_n (i_ref_rst_n),
+      .i_enable    (wdt_enable),
+      .i_window_min(wdt_min),
+      .i_window_max(wdt_max),
+      .i_kick      (wdt_kick),
+      .i_bad_kick  (wdt_bad_kick),
+      .i_ref_quiet (ref_quiet),
+      .o_src_wdt   (src_wdt)
   );
 
   hwd_clkmon u_clkmon (
@@ -1639,6 +1640,7 @@ module hwd_dcls
       .o_count       (clkmon_count),
       .o_ref_in_reset(ref_in_reset),
       .o_ref_known   (ref_known),
+      .o_ref_quiet   (ref_quiet),
       .o_src_clkmon  (src_clkmon),
       .o_src_ref_rst (src_ref_rst),
       .o_src_ref_stop(src_ref_stop)

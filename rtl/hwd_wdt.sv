@@ -6,7 +6,7 @@ module hwd_wdt
   import hwd_pkg::*;
 #(
     parameter int COUNT_W      = 24,
-    parameter int STALL_CYCLES = 64
+    parameter int STALL_CYCLES = 80
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -17,7 +17,7 @@ module hwd_wdt
     input  logic [COUNT_W-1:0] i_window_max,
     input  logic               i_kick,
     input  logic               i_bad_kick,
-    input  logic               i_ref_in_reset,
+    input  logic               i_ref_quiet,
     output tr_t                o_src_wdt
 );
 
@@ -122,41 +122,53 @@ module hwd_wdt
   // --------------------------------------------------------------------------
   // Alarm into the core domain
   // --------------------------------------------------------------------------
-  // Each copy toggles a rail of its own while its alarm is clear and the
-  // copies agree, so that the pair stops alternating on an alarm or on a
-  // stuck node anywhere on either rail.
+  // Each copy drives its alarm level and a heartbeat of its own. The
+  // heartbeat toggles while the copy's alarm is clear and the copies agree,
+  // so that it also stops for a stuck node anywhere on the copy's path.
   logic                  differ;
-  logic [NUM_COPIES-1:0] rail;
+  logic [NUM_COPIES-1:0] alarm_out;
+  logic [NUM_COPIES-1:0] beat;
   logic                  ignore;
 
   assign differ = (count[0] != count[1]) || (alarm[0] != alarm[1]);
 
   for (genvar copy = 0; copy < NUM_COPIES; copy++) begin : g_rail
+    logic healthy;
     (* keep *)
-    logic rail_r;
+    logic alarm_out_r;
+    (* keep *)
+    logic beat_r;
+
+    assign healthy = !alarm[copy] && !differ;
 
     always_ff @(posedge i_ref_clk) begin
       if (!i_ref_rst_n) begin
-        rail_r <= 1'(copy);
-      end else if (!alarm[copy] && !differ) begin
-        rail_r <= ~rail_r;
+        alarm_out_r <= 1'b0;
+        beat_r      <= 1'(copy);
+      end else begin
+        alarm_out_r <= !healthy;
+        beat_r      <= beat_r ^ healthy;
       end
     end
 
-    assign rail[copy] = rail_r;
+    assign alarm_out[copy] = alarm_out_r;
+    assign beat[copy]      = beat_r;
   end
 
   // After a core-domain reset the reference side may still hold the alarm
   // for a few reference cycles, so the pair is ignored until the settings
-  // sent after the reset have been acknowledged.
-  assign ignore = !cfg_synced || i_ref_in_reset;
+  // sent after the reset have been acknowledged. It is also ignored while
+  // the reference domain is in reset or its clock has stopped, which raise
+  // sources of their own.
+  assign ignore = !cfg_synced || i_ref_quiet;
 
   hwd_refsync_alarm #(
       .STALL_CYCLES(STALL_CYCLES)
   ) u_alarm_sync (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_rails (rail),
+      .i_alarms(alarm_out),
+      .i_beats (beat),
       .i_ignore(ignore),
       .o_alarm (o_src_wdt)
   );
@@ -166,7 +178,9 @@ module hwd_wdt
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_differ_stops_rails :
-  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n) differ |=> $stable(rail));
+  assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n) differ |=> $stable(
+      beat
+  ) && (&alarm_out));
 
   a_alarm_sticky :
   assert property (@(posedge i_ref_clk) disable iff (!i_ref_rst_n)

@@ -92,6 +92,7 @@ module tb_regs;
   logic   [           23:0] clkmon_count;
   logic                     ref_in_reset;
   logic                     ref_known;
+  logic                     ref_quiet;
 
   logic                     mode = 1'b0;
   logic                     failstop = 1'b0;
@@ -371,7 +372,7 @@ module tb_regs;
       .i_window_max(wdt_max),
       .i_kick      (wdt_kick),
       .i_bad_kick  (wdt_bad_kick),
-      .i_ref_in_reset(ref_in_reset),
+      .i_ref_quiet (ref_quiet),
       .o_src_wdt   (src_wdt)
   );
 
@@ -387,6 +388,7 @@ module tb_regs;
       .o_count       (clkmon_count),
       .o_ref_in_reset(ref_in_reset),
       .o_ref_known   (ref_known),
+      .o_ref_quiet   (ref_quiet),
       .o_src_clkmon  (src_clkmon),
       .o_src_ref_rst (src_ref_rst),
       .o_src_ref_stop(src_ref_stop)
@@ -1662,7 +1664,7 @@ module tb_regs;
     // A window counter copy held at one value disagrees with the other
     @(negedge ref_clk);
     force u_clkmon.g_copy[1].window_count_r = '1;
-    ref_cycles(MARGIN);
+    ref_cycles(4);
     if (!noncode(src_clkmon)) fail("no clock monitor alarm for counter copies that differ");
     @(negedge ref_clk);
     release u_clkmon.g_copy[1].window_count_r;
@@ -1887,6 +1889,7 @@ module tb_regs;
   // Crossing latencies, printed for the register chapter and held to it
   localparam int SETTINGS_BOUND = 16;
   localparam int COUNT_LAG_BOUND = 8;
+  localparam int RAISE_BOUND = 16;
 
   task automatic test_ref_latency();
     int worst_clear = 0;
@@ -1940,7 +1943,7 @@ module tb_regs;
              worst_lag);
     if (worst_clear > SETTINGS_BOUND) fail("watchdog alarm outlives the settings bound");
     if (worst_lag > COUNT_LAG_BOUND) fail("CLKMON_COUNT lags more than its bound");
-    if (worst_raise > 75) fail("watchdog alarm later than 75 core cycles");
+    if (worst_raise > RAISE_BOUND) fail("watchdog alarm later than its bound");
   endtask
 
   task automatic test_refstop();
