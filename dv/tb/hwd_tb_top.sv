@@ -1001,6 +1001,30 @@ module hwd_tb_top
 `endif
 
   // --------------------------------------------------------------------------
+  // Reference alarm pair stuck nodes
+  // --------------------------------------------------------------------------
+  // +tb_stuck_ref_rail=N holds one node of a reference alarm path at its
+  // reset value from the same self-test window on: the heartbeat
+  // synchronizer of WDT copy 0 (0), the heartbeat flop of CLKMON copy 1 in
+  // the reference domain (1) or the REF_STOP copy 0 toggle synchronizer (2).
+  int ref_rail_point;
+
+  initial begin
+    if (!$value$plusargs("tb_stuck_ref_rail=%d", ref_rail_point)) ref_rail_point = -1;
+  end
+
+`ifdef HWD_TB_STUCK_POINTS
+  always @(*) begin
+    if (stuck_on && ref_rail_point == 0) force u_dut.u_wdt.u_alarm_sync.g_rail[0].beat_sync = 1'b0;
+    else release u_dut.u_wdt.u_alarm_sync.g_rail[0].beat_sync;
+    if (stuck_on && ref_rail_point == 1) force u_dut.u_clkmon.g_rail[1].beat_r = 1'b1;
+    else release u_dut.u_clkmon.g_rail[1].beat_r;
+    if (stuck_on && ref_rail_point == 2) force u_dut.u_clkmon.g_ref_state[0].ref_toggle_sync = 1'b0;
+    else release u_dut.u_clkmon.g_ref_state[0].ref_toggle_sync;
+  end
+`endif
+
+  // --------------------------------------------------------------------------
   // Checkpoint path faults
   // --------------------------------------------------------------------------
   // Data bits set in the mask are held inverted at one point while the force
@@ -1555,7 +1579,7 @@ module hwd_tb_top
   function automatic int tb_stuck_asked();
     return int'($test$plusargs("tb_stuck_admit") || $test$plusargs("tb_stuck_select") ||
                 $test$plusargs("tb_stuck_inject") || $test$plusargs("tb_stuck_copy") ||
-                $test$plusargs("tb_cbuf_aw_fault"));
+                $test$plusargs("tb_cbuf_aw_fault") || $test$plusargs("tb_stuck_ref_rail"));
   endfunction
 
   initial begin
