@@ -40,7 +40,8 @@ The function is split over the modules listed in the following table.
    * - ``hwd_refsync_event``
      - Four-phase handshake synchronizer for event pulses
    * - ``hwd_refsync_alarm``
-     - Two-rail alarm receiver with a two-cycle persistence filter
+     - Alarm receiver that checks the alarm level and heartbeat of each
+       counter copy and forms the two-rail pair
    * - ``hwd_sync``
      - Multi-flop synchronizer wrapper
 
@@ -189,26 +190,63 @@ accepted and ignored, and only a core-domain reset clears them.
 The watchdog and the clock monitor each take their settings through one
 ``hwd_refsync_data``. It captures the settings from the register block,
 raises a request and holds the captured word until the request is
-acknowledged. It then starts the next transfer at once. The reference
-domain therefore follows every change within a few reference cycles, and
-after its own reset it reloads the settings without any software action.
-The destination marks its copy valid only after a complete transfer, and it
-drops the copy while the core domain is in reset. A core-domain reset alone
-therefore disarms the watchdog and stops the clock monitor within three
-reference cycles, and after that reset the defaults (both disabled) are
-loaded.
+acknowledged. It then starts the next transfer at once, so the reference
+domain follows every change, and after its own reset it reloads the
+settings without any software action. The destination marks its copy
+valid only after a complete transfer, and it drops the copy while the core
+domain is in reset. A change of the settings takes effect, and an alarm
+that it ends is gone in the core domain, at most 16 reference cycles after
+the access phase of the write.
+
+A core-domain reset alone disarms the watchdog and stops the clock monitor
+within three reference cycles, and after that reset the defaults (both
+disabled) are loaded. The source side counts the acknowledges after its
+reset. The first one can belong to a transfer from before the reset, so
+only the second proves that the reference domain holds a word captured
+after it. Until then the core domain ignores the WDT and CLKMON pairs, so
+an alarm that stood before a reset of any length is not raised again.
 
 Kicks cross through ``hwd_refsync_event``. A kick takes effect in the
 reference domain within five reference cycles of the access phase of its
-write. A kick written while the previous one is still crossing (about
-six reference cycles) is merged with it. A request that is already high
-when the reference domain leaves reset belongs to a kick from before that
-reset, and it is acknowledged but not delivered, to avoid a repeated kick
-that would be taken as early.
+write. Kicks written while one crosses take effect together after it, so a
+second kick within WDT_WINDOW_MIN of the first is an early kick. A request
+that is already high when the reference domain leaves reset belongs to a
+kick from before that reset, and it is acknowledged but not delivered, to
+avoid a repeated kick that would be taken as early.
 
-Alarms cross as static two-rail pairs (t = not error, f = 0). Each rail has
-its own ``hwd_sync``, and ``hwd_refsync_alarm`` passes a non-code value on
-only after it has been seen in two consecutive core cycles.
+Each counter copy returns two signals from registers of its own: its alarm
+level, and a heartbeat that toggles on every reference cycle while the
+copy's alarm is clear and the two copies agree. ``hwd_refsync_alarm`` gives
+each copy its own synchronizer, edge detector and stall counter. A copy is
+in error while its alarm level is high or its heartbeat has not changed for
+80 core cycles. Copy 0 drives the true rail (t = not error) and copy 1 the
+false rail (f = error of copy 1 while copy 0 is not in error), so either
+copy alone gives a non-code pair and both give 00. The receiver ignores the
+pair, and holds TR_OK, while the settings crossing has not had its second
+acknowledge, while the reference domain is in reset, and while REF_STOP is
+raised. The stall limit lies above the 64 cycles of REF_STOP, so a stopped
+reference clock raises REF_STOP alone.
+
+The latencies in the following table were measured by
+``make test TESTS=unit.regs.ref_latency`` at 425 MHz and 50 MHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Latency
+   * - Alarm register set to source non-code
+     - 11 to 12 core cycles
+   * - Write that disarms to the alarm gone in the core domain
+     - at most 12 reference cycles
+   * - Window end to CLKMON_COUNT updated
+     - at most 6 reference cycles
+
+The constraints bound each crossing by a data-path delay: one core period
+on the Gray count and on every single-bit synchronizer input, one reference
+period on the settings and kick words into the reference domain, and one
+core period on the count back to the core domain.
 
 8.4 Watchdog
 ------------
@@ -219,15 +257,17 @@ effect, its count restarts at 0. The count then advances by one every
 reference cycle. The alarm is raised in the following cases:
 
 * a kick takes effect while the count is below WDT_WINDOW_MIN (early kick),
-* the count reaches WDT_WINDOW_MAX (missing kick),
+* the count reaches or passes WDT_WINDOW_MAX (missing kick),
 * a bad kick value is written.
 
-The alarm stays raised until the watchdog is disarmed by clearing
-WDT_CTRL.ENABLE, by a core-domain reset or by a reference-domain reset.
-Both counter copies compute the same state. Copy 1 stores it inverted, and
-the registers of both carry a keep attribute so that synthesis does not merge
-them. Any difference between the copies raises the alarm, and the copies
-stay apart until the watchdog is disarmed.
+Because the count is compared with "reaches or passes", lowering
+WDT_WINDOW_MAX below the running count raises the alarm as soon as the new
+value takes effect. The alarm stays raised until the watchdog is disarmed
+by clearing WDT_CTRL.ENABLE, by a core-domain reset or by a
+reference-domain reset. Both counter copies compute the same state. Copy 1
+stores it inverted, and the registers of both carry a keep attribute so
+that synthesis does not merge them. Any difference between the copies
+raises the alarm, and the copies stay apart until the watchdog is disarmed.
 
 8.5 Clock monitor
 -----------------
@@ -240,38 +280,51 @@ the number of core cycles in the window, to within one cycle. When it is
 below CLKMON_LOW or above CLKMON_HIGH, the alarm is raised, and it stays
 raised until the end of the next window whose count is in range. At the
 nominal 425 MHz and 50 MHz the default window of 500 reference cycles
-counts 4,250 core cycles, inside the default limits of 4,000 and 4,500.
+counts 4,251 +/- 1 core cycles, inside the default limits of 4,000 and
+4,500.
+
+The synchronizer and the sample register restart from 0 with a reference
+reset. The monitor therefore arms only on the fourth reference cycle after
+that reset, once the window start has been loaded from a sample taken
+after it, and every complete window after a reference reset counts its
+core cycles as above.
 
 CLKMON_COUNT shows the count of the last complete window. It is carried back
-to the core domain by a second ``hwd_refsync_data`` and lags the window end
-by up to about six reference cycles. It reads 0 until the first window
-after block reset completes. Clearing ENABLE clears the alarm and holds the
-last count. Both counter copies are compared as in the watchdog, and a
-difference also lasts until the monitor is disarmed.
+to the core domain by a second ``hwd_refsync_data``. It reads 0 after a
+reset of both domains until the first window completes. After a core-domain
+reset alone it shows the last count of the reference domain. Clearing
+ENABLE clears the alarm and holds the last count. Both counter copies are
+compared as in the watchdog, and a difference also lasts until the monitor
+is disarmed.
 
 8.6 Reference clock and reset checks
 ------------------------------------
 
-The reference domain toggles a flop on every reference clock and holds a
-second flop high while it is out of reset. Both are synchronized into the
-core domain in ``hwd_clkmon``.
+The reference domain holds two copies of a flop that toggles on every
+reference clock and of a flop that is high while the domain is out of
+reset. Each copy is synchronized into the core domain in ``hwd_clkmon`` and
+checked on its own. Copy 0 drives the true rails of ``o_src_ref_rst`` and
+``o_src_ref_stop`` and copy 1 the false rails, formed as for the alarm
+pairs in section 8.3.
 
-If no toggle is seen for 64 core cycles while the reference domain is out
-of reset, ``o_src_ref_stop`` is non-code until the next toggle is seen. A
-reference reset also stops the toggle, but it is not counted as a stopped
-clock.
+If no toggle of a copy is seen for 64 core cycles while the reference
+domain is out of reset, that copy raises REF_STOP until the next toggle is
+seen. A reference reset also stops the toggle, but it is not counted as a
+stopped clock.
 
-``o_src_ref_rst`` is non-code while the core domain sees the reference
-domain in reset, once it has seen that domain out of reset after its own
-reset. The order in which the two resets are released at start-up therefore
-raises no fault. ``o_ref_in_reset`` is high whenever the core domain has
-not seen the reference domain out of reset. This includes the first three
-core cycles after a core-domain reset, because the synchronizer restarts
-from its reset value. ``o_ref_known`` is low in those three cycles, and
-``hwd_regs`` holds an access to 0x180 to 0x1BC that starts in them, or in
-the cycle before them while only the response registers are out of reset, with
-PREADY low until it rises, so that the access is not refused for a
-reference reset that did not happen.
+A copy raises REF_RST while the core domain sees the reference domain in
+reset, once it has seen that domain out of reset after its own reset. The
+order in which the two resets are released at start-up therefore raises no
+fault. ``o_ref_in_reset`` is high whenever copy 0 has not seen the
+reference domain out of reset. This includes the first three core cycles
+after a core-domain reset, because the synchronizer restarts from its reset
+value. ``o_ref_known`` is low in those three cycles, and ``hwd_regs`` holds
+an access to 0x180 to 0x1BC that starts in them, or in the cycle before
+them while only the response registers are out of reset, with PREADY low
+until it rises, so that the access is not refused for a reference reset
+that did not happen. ``o_ref_quiet`` (copy 0 in reset or stopped) holds the
+WDT and CLKMON receivers off. Its flops are the ones that raise REF_RST and
+REF_STOP, so either stuck in its alarm state raises that source.
 
 8.7 Ports
 ---------
@@ -757,6 +810,19 @@ following table.
    * - ``unit.regs.refstop``
      - Reference clock stopped, REF_STOP after at least 64 core cycles,
        cleared on restart, not raised by a reference reset
+     - pass
+   * - ``unit.regs.ref_reset_window``
+     - Reference reset alone for 20 reference cycles with the monitor
+       enabled at the nominal clocks, no alarm and every later window
+       4,251 +/- 1
+     - pass
+   * - ``unit.regs.core_reset_alarm``
+     - Watchdog and clock-monitor alarms standing, core resets of 16, 17,
+       19, 24 and 36 cycles, no alarm for 300 reference cycles after each
+     - pass
+   * - ``unit.regs.ref_latency``
+     - Alarm latency, disarm latency and CLKMON_COUNT lag against their
+       bounds, printed for section 8.3
      - pass
    * - ``unit.regs.sweep_copies``
      - Select, check and injection lines carry the configuration, each flip

@@ -1055,18 +1055,19 @@ source 18 when the count is outside [CLKMON_LOW, CLKMON_HIGH]. A reference
 clock that stops for 64 core cycles raises source 20.
 
 Sources 17 to 20 are two-rail pairs whose rails come from two copies of
-the logic, each through registers and a synchronizer of its own. In the
-watchdog and the clock monitor each counter copy toggles its own rail on
-every reference cycle while its alarm is clear and the copies agree. The
-core domain checks each rail for alternation and drives the pair non-code
-once a rail has not changed for 64 core cycles. An alarm therefore raises
-its source 64 to 75 core cycles after the alarm register is set, and a
-node stuck at either value on the path of a rail raises the source within
-the same time without any alarm. A stopped reference clock stops both
-rails and raises sources 17, 18 and 20 together. For REF_RST and REF_STOP
-the reference domain drives two liveness flops and two toggle flops, and
-the core domain checks each copy on its own, with copy 0 on the true rail
-and copy 1 on the false rail.
+the logic, each through registers and synchronizers of its own. Copy 0
+drives the true rail and copy 1 the false rail. The false rail rises only
+while the true rail is high, so that an alarm of both copies gives 00. In
+the watchdog and the clock monitor each counter copy sends its alarm level
+and a heartbeat that toggles on every reference cycle while its alarm is
+clear and the copies agree. The core domain raises the source on the alarm
+level, or when a heartbeat has not changed for 80 core cycles, so a node
+stuck at either value on the heartbeat path of a copy raises the source
+without any alarm. The core domain ignores both pairs while the reference
+domain is in reset or REF_STOP is raised, so a stopped reference clock
+raises source 20 alone. For REF_RST and REF_STOP the reference domain drives
+two liveness flops and two toggle flops, and the core domain checks each
+copy on its own.
 
 8. Register Map
 ===============

@@ -386,6 +386,31 @@ Register block
 * An upset that lands on the edge that writes the same bits is overwritten
   by the write and never reported.
 
+Watchdog and clock monitor
+
+* The fault unit takes a static code word (10) from every source, and no
+  static pair can show both rails stuck at their healthy values. The true
+  rail of the WDT, CLKMON, REF_RST and REF_STOP pairs, on the branch from
+  the inverter of copy 0's error flop into the fault unit, stuck at 1
+  hides an alarm of both copies (the pair stays 10). Every node before that
+  branch is either seen within 80 core cycles by a heartbeat or still
+  leaves a non-code pair on a real alarm. Found by reasoning.
+* The hold-off input of each ``hwd_refsync_alarm`` (settings crossing not
+  yet confirmed, reference domain in reset or stopped) is one net. Stuck at
+  1 it silences that source, and no self-test exercises it. The flops that
+  drive it raise REF_RST or REF_STOP when stuck in their alarm state.
+* The reference alarm paths are not in the ``make stuckat`` measurement.
+  Its netlists are single-clock cones that the comparator self-test trace
+  drives, while these paths span both clocks and detect a stuck node by a
+  heartbeat that stops for 80 core cycles. Adding them needs a two-clock
+  trace and a sequential fault model with a detection window, which the
+  measurement does not have. The ``top.ref_pair`` tests hold three such
+  nodes stuck and see the source raised.
+* The crossing bounds of ``syn/hwd_dcls.sdc`` and the cross section of the
+  final checks have not been through a layout. The section was written by
+  the static timing tool on a synthesized netlist of earlier RTL, before
+  placement.
+
 System ports
 
 * The ports stop admitting on the next value of the fail-stop registers,
@@ -603,7 +628,7 @@ Layout and equivalence
   of register files. No IR drop, LVS or design rule deck beyond the
   router's own check was run, because the kit has none for the flow.
 * The equivalence check does not cover clock-domain crossings.
-* The two synchronizers of ``hwd_refsync_alarm`` are kept only by the
+* The synchronizers of ``hwd_refsync_alarm`` are kept only by the
   synthesis script's register rule, not by keep attributes in the RTL.
 
 Verification
