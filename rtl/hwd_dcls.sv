@@ -650,6 +650,7 @@ module hwd_dcls
   logic       [                     23:0] clkmon_count;
   logic                                   ref_in_reset;
   logic                                   ref_known;
+  logic                                   ref_quiet;
 
   // ==========================================================================
   // Reset stage
@@ -1623,6 +1624,7 @@ module hwd_dcls
       .i_window_max(wdt_max),
       .i_kick      (wdt_kick),
       .i_bad_kick  (wdt_bad_kick),
+      .i_ref_quiet (ref_quiet),
       .o_src_wdt   (src_wdt)
   );
 
@@ -1638,6 +1640,7 @@ module hwd_dcls
       .o_count       (clkmon_count),
       .o_ref_in_reset(ref_in_reset),
       .o_ref_known   (ref_known),
+      .o_ref_quiet   (ref_quiet),
       .o_src_clkmon  (src_clkmon),
       .o_src_ref_rst (src_ref_rst),
       .o_src_ref_stop(src_ref_stop)
