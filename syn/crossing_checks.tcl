@@ -2,8 +2,10 @@
 # crossing_checks.tcl  Slack of the clock-domain crossings
 # ============================================================================
 
-# Crossing buses and their registers, as named in the mapped netlist
-set crossing_buses {
+# Crossing buses and their registers, as named in the mapped netlist. The
+# file is sourced inside a procedure of the report step, so the list is
+# global by name.
+set ::crossing_buses {
   gray          u_clkmon.core_gray_r*           u_clkmon.u_gray_sync.stage_r*
   clkmon_cfg    u_clkmon.u_cfg_sync.hold_r*     u_clkmon.u_cfg_sync.data_r*
   wdt_cfg       u_wdt.u_cfg_sync.hold_r*        u_wdt.u_cfg_sync.data_r*
@@ -42,13 +44,12 @@ proc crossing_line {name scene from to} {
 }
 
 proc crossing_lines {scene} {
-  global crossing_buses
   set core [get_clocks {core_clk core_io}]
   set ref  [get_clocks ref_clk]
   set lines {}
   lappend lines [crossing_line core_to_ref $scene $core $ref]
   lappend lines [crossing_line ref_to_core $scene $ref $core]
-  foreach {name from to} $crossing_buses {
+  foreach {name from to} $::crossing_buses {
     set from_cells [get_cells $from]
     set to_cells   [get_cells $to]
     if {[llength $from_cells] == 0 || [llength $to_cells] == 0} {
