@@ -30,6 +30,7 @@ constexpr uint8_t BURST_INCR  = 1;
 constexpr uint8_t BURST_WRAP  = 2;
 
 constexpr uint8_t RESP_OKAY   = 0;
+constexpr uint8_t RESP_EXOKAY = 1;
 constexpr uint8_t RESP_SLVERR = 2;
 constexpr uint8_t RESP_DECERR = 3;
 

@@ -439,15 +439,23 @@ bool ReleaseChecker::identical(size_t i) const {
   return true;
 }
 
+// Lock mode gives no exclusive access, so an exclusive core access leaves
+// as a normal one and is matched to its record apart from AxLOCK.
 void ReleaseChecker::sys_aw(const AxiAx &ax, uint64_t cycle) {
+  if (ax.lock) error(cycle, "system write with AWLOCK 1 in lock mode: " + to_string(ax));
+  auto same = [&](const AxiAx &core_ax) {
+    AxiAx a = ax;
+    a.lock  = core_ax.lock;
+    return a == core_ax;
+  };
   const auto &list = writes_[0];
   size_t i         = next_write_;
   // Writes of a discarded epoch never leave, and writes made after a
   // mismatch may not. A rerun after a recovery repeats the discarded writes.
   while (i < list.size() &&
-         (list[i].discarded || (list[i].ax != ax && mismatch_seen_ && list[i].cycle + 8 >= first_mismatch_)))
+         (list[i].discarded || (!same(list[i].ax) && mismatch_seen_ && list[i].cycle + 8 >= first_mismatch_)))
     ++i;
-  if (i >= list.size() || list[i].ax != ax) {
+  if (i >= list.size() || !same(list[i].ax)) {
     error(cycle, "system write " + to_string(ax) + " matches no compared core write" +
                      (next_write_ < list.size() ? ", next is " + to_string(list[next_write_].ax) : ""));
     return;
@@ -513,10 +521,12 @@ void ReleaseChecker::sys_ar(const AxiAx &sys_ax, uint64_t cycle) {
   if (windows_busy_ >> (sys_ax.id & 7) & 1)
     error(cycle, "system read ID " + std::to_string(sys_ax.id) + " reused while its read is outstanding");
   windows_busy_ |= uint8_t(1u << (sys_ax.id & 7));
+  if (sys_ax.lock) error(cycle, "system read with ARLOCK 1 in lock mode: " + to_string(sys_ax));
   const auto &list = reads_[0];
   auto same = [&](const AxiAx &core_ax) {
     AxiAx a = sys_ax;
     a.id    = core_ax.id;
+    a.lock  = core_ax.lock;
     return a == core_ax;
   };
   size_t i = next_read_;
@@ -530,7 +540,10 @@ void ReleaseChecker::sys_ar(const AxiAx &sys_ax, uint64_t cycle) {
     if (j < list.size() && same(list[j]) && list[j] == list[i]) i = j;
   }
   AxiAx ax = sys_ax;
-  if (i < list.size()) ax.id = list[i].id;
+  if (i < list.size()) {
+    ax.id   = list[i].id;
+    ax.lock = list[i].lock;
+  }
   if (i >= list.size() || list[i] != ax) {
     error(cycle, "system read " + to_string(ax) + " matches no compared core read" +
                      (next_read_ < list.size() ? ", next is " + to_string(list[next_read_]) : ""));

@@ -76,6 +76,8 @@ void AxiSubordinate::reset() {
   w_beat_    = 0;
   w_resp_    = RESP_OKAY;
   r_current_ = b_current_ = -1;
+  reservations_.clear();
+  exclusive_pass_ = false;
   out_       = AxiRsp();
 }
 
@@ -106,6 +108,14 @@ void AxiSubordinate::apply_beat(const AxiAx &ax, int beat, const AxiW &w, uint8_
   if (beat_resp > resp) resp = beat_resp;
 }
 
+void AxiSubordinate::break_reservations(uint64_t first, uint64_t last) {
+  for (auto it = reservations_.begin(); it != reservations_.end();)
+    if (ranges_overlap(first, last, it->second.first, it->second.last))
+      it = reservations_.erase(it);
+    else
+      ++it;
+}
+
 void AxiSubordinate::step(const AxiReq &req) {
   cycle_++;
 
@@ -116,10 +126,24 @@ void AxiSubordinate::step(const AxiReq &req) {
     AxiAx ax = aw_queue_.front();
     AxiW  w  = w_queue_.front();
     w_queue_.pop_front();
-    apply_beat(ax, w_beat_, w, w_resp_);
+    bool exclusive = config_.exclusive && ax.lock;
+    if (exclusive && w_beat_ == 0) {
+      uint64_t first, last;
+      burst_range(ax, first, last);
+      auto it         = reservations_.find(ax.id);
+      exclusive_pass_ = it != reservations_.end() && it->second.first == first && it->second.last == last;
+    }
+    if (!exclusive || exclusive_pass_) apply_beat(ax, w_beat_, w, w_resp_);
     bool last = ++w_beat_ == ax.len + 1;
     if (w.last != last) error("WLAST wrong on beat " + std::to_string(w_beat_ - 1) + " of " + to_string(ax));
     if (last) {
+      if (!exclusive || exclusive_pass_) {
+        uint64_t first, end;
+        burst_range(ax, first, end);
+        break_reservations(first, end);
+      }
+      if (exclusive) reservations_.erase(ax.id);
+      if (exclusive && exclusive_pass_ && w_resp_ == RESP_OKAY) w_resp_ = RESP_EXOKAY;
       Burst b;
       b.ax   = ax;
       b.resp = w_resp_;
@@ -157,6 +181,12 @@ void AxiSubordinate::step(const AxiReq &req) {
       r.data.push_back(value);
       if (resp > r.resp) r.resp = resp;
     }
+    if (config_.exclusive && req.ar.lock && r.resp == RESP_OKAY) {
+      uint64_t first, last;
+      burst_range(req.ar, first, last);
+      reservations_[req.ar.id] = {first, last};
+      r.resp                   = RESP_EXOKAY;
+    }
     r_queue_.push_back(r);
   }
   if (out_.r_valid && req.r_ready && r_current_ >= 0) {
@@ -175,8 +205,8 @@ void AxiSubordinate::step(const AxiReq &req) {
 void AxiSubordinate::compute_out() {
   AxiRsp o;
   o.aw_ready = random_.chance(config_.ready_chance);
-  o.w_ready  = random_.chance(config_.ready_chance);
-  o.ar_ready = random_.chance(config_.ready_chance);
+  o.w_ready  = random_.chance(config_.ready_chance) && !hold_w_;
+  o.ar_ready = random_.chance(config_.ready_chance) && !hold_ar_;
 
   // Oldest due response of each ID, one burst at a time
   auto pick = [&](std::deque<Burst> &queue) -> int {

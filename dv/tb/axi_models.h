@@ -54,6 +54,10 @@ struct SubordinateConfig {
   bool   write_at_b     = false;
   // R bytes outside the lanes of a narrow beat carry random values
   bool   garble_lanes   = false;
+  // Exclusive monitor with one reservation per ID: an exclusive read
+  // answers EXOKAY, and an exclusive write to an unbroken reservation is
+  // performed and answered EXOKAY, any other is dropped with OKAY
+  bool   exclusive      = false;
   // Changes the data and response of each read beat once the space has
   // answered it, so that responses can differ from beat to beat
   std::function<void(const AxiAx &ar, int beat, uint64_t &data, uint8_t &resp)> read_beat;
@@ -67,6 +71,16 @@ class AxiSubordinate {
   void step(const AxiReq &req);
   void reset();
   bool idle() const;
+
+  // Ready held low while set, from the current cycle on
+  void hold_ar_ready(bool held) {
+    hold_ar_ = held;
+    if (held) out_.ar_ready = false;
+  }
+  void hold_w_ready(bool held) {
+    hold_w_ = held;
+    if (held) out_.w_ready = false;
+  }
 
   const std::vector<std::string> &errors() const { return errors_; }
   uint64_t writes_done() const { return writes_done_; }
@@ -111,6 +125,14 @@ class AxiSubordinate {
   int      r_current_ = -1;
   int      b_current_ = -1;
   bool     r_taken_ = false;
+  bool     hold_ar_ = false;
+  bool     hold_w_  = false;
+  struct Reservation {
+    uint64_t first, last;
+  };
+  std::map<uint8_t, Reservation> reservations_;
+  bool     exclusive_pass_ = false;
+  void break_reservations(uint64_t first, uint64_t last);
   uint64_t writes_done_ = 0, reads_done_ = 0;
   std::vector<std::string> errors_;
 };

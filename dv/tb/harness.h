@@ -191,6 +191,8 @@ class Harness {
   const SystemSpace &split_space() const { return split_space_; }
   uint64_t system_beats(int port) const { return system_beats_[port]; }
   bool system_r_waiting(int port) const;
+  // System port model, for the tests that hold its readies
+  AxiSubordinate &system_port(int port) { return *system_[port]; }
   // System port request and response of the last cycle
   const AxiReq &system_request(int port) const { return sys_req_[port]; }
   const AxiRsp &system_response(int port) const { return sys_rsp_[port]; }
