@@ -8,10 +8,28 @@ found by a probe, a review or by reasoning.
 1.1 Failing tests
 -----------------
 
-No test is known to fail at present. A test that is known to fail is
-listed in this section, in a table of the test name and its reason. The
-test runner reads that table, so a listed failure is reported but does not
-fail ``make test``.
+The tests in the table below are known to fail, each for the reason
+given. The test runner reads this table, so a listed failure is reported
+but does not fail ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``top.ports_cbuf.read_stall_s0``
+     - A read held behind a stalled system ARREADY is never issued when 33 to 63 or 97 to 112 write beats follow it.
+   * - ``top.ports_cbuf.read_stall_s3``
+     - A read held behind a stalled system ARREADY is never issued when 33 to 63 or 97 to 112 write beats follow it.
+   * - ``top.ports_cbuf.exclusive_s0``
+     - In lock mode an exclusive read is answered EXOKAY and both exclusive accesses leave system port 0 with AxLOCK 1.
+   * - ``top.ports_cbuf.exclusive_s3``
+     - In lock mode an exclusive read is answered EXOKAY and both exclusive accesses leave system port 0 with AxLOCK 1.
+   * - ``top.ports_cbuf.failstop_w_s0``
+     - At fail-stop the strobes of a W beat already presented on system port 0 fall to zero before its handshake.
+   * - ``top.ports_cbuf.failstop_w_s3``
+     - At fail-stop the strobes of a W beat already presented on system port 0 fall to zero before its handshake.
 
 1.2 Missed targets
 ------------------
