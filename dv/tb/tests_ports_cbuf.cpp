@@ -196,14 +196,25 @@ void adopt(Harness &h, Failures &failures, const std::string &prefix = "") {
   for (const auto &f : h.failures()) failures.push_back(f.rfind(prefix, 0) == 0 ? f : prefix + f);
 }
 
-std::vector<int> beat_counts(const Options &o) {
-  std::vector<int> counts;
+// Write traffic of one case: B beats in bursts of up to L beats, written
+// B or B/L in --filter
+struct StallCase {
+  int beats;
+  int burst_beats;
+};
+
+std::vector<StallCase> stall_cases(const Options &o) {
+  std::vector<StallCase> cases;
   std::stringstream list(o.filter);
   std::string word;
-  while (std::getline(list, word, ','))
-    if (!word.empty()) counts.push_back(std::atoi(word.c_str()));
-  if (counts.empty()) counts = {16, 33, 48, 63, 64, 97, 129};
-  return counts;
+  while (std::getline(list, word, ',')) {
+    if (word.empty()) continue;
+    size_t slash = word.find('/');
+    int length   = slash == std::string::npos ? 16 : std::atoi(word.c_str() + slash + 1);
+    cases.push_back({std::atoi(word.c_str()), std::max(1, std::min(length, 16))});
+  }
+  if (cases.empty()) cases = {{16, 16}, {33, 16}, {48, 16}, {63, 16}, {64, 16}, {97, 16}, {129, 16}};
+  return cases;
 }
 
 // ============================================================================
@@ -214,17 +225,21 @@ constexpr uint64_t STALL_WRITE_PAGE = MEM_BASE + 0x40000;
 constexpr uint64_t PAGE_BYTES       = 0x1000;
 constexpr uint64_t AR_RELEASE_DELAY = 100;
 
+// The writes follow the second read's address, or with writes_first start
+// with the reads, so that their W beats run on past both read addresses.
 // Returns false when the reads were not answered.
-bool read_stall_case(const Options &o, int beats, int argc, char **argv, Failures &failures) {
+bool read_stall_case(const Options &o, const StallCase &traffic, bool writes_first, int argc, char **argv,
+                     Failures &failures) {
   Script script;
+  int beats = traffic.beats;
   Random rng(o.seed * 131 + uint64_t(beats));
   int first  = script.read(burst(STALL_READ_PAGE, 3, 1));
   int second = script.read(burst(STALL_READ_PAGE + PAGE_BYTES, 3, 2));
   std::vector<int> writes;
-  for (int left = beats, k = 0; left > 0; left -= 16, ++k) {
-    AxiAx ax = burst(STALL_WRITE_PAGE + uint64_t(k) * PAGE_BYTES, uint8_t(std::min(left, 16) - 1), 5);
-    writes.push_back(k ? script.write(ax, full_beats(ax, rng))
-                       : script.write(ax, full_beats(ax, rng), second, Anchor::ADDRESS, 1));
+  for (int left = beats, k = 0; left > 0; left -= traffic.burst_beats, ++k) {
+    AxiAx ax = burst(STALL_WRITE_PAGE + uint64_t(k) * 0x100, uint8_t(std::min(left, traffic.burst_beats) - 1), 5);
+    writes.push_back(k || writes_first ? script.write(ax, full_beats(ax, rng))
+                                       : script.write(ax, full_beats(ax, rng), second, Anchor::ADDRESS, 1));
   }
 
   Harness h(o, script_program(o, script), port_system(o), argc, argv);
@@ -232,7 +247,7 @@ bool read_stall_case(const Options &o, int beats, int argc, char **argv, Failure
   h.system_port(0).hold_ar_ready(true);
   quiet_power_up(h);
   h.set_observer([&] { log.step(h); });
-  std::string name = "B=" + std::to_string(beats) + ": ";
+  std::string name = "B=" + std::to_string(beats) + "/" + std::to_string(traffic.burst_beats) + ": ";
   bool answered    = false;
 
   if (started(h)) {
@@ -290,13 +305,17 @@ bool read_stall_case(const Options &o, int beats, int argc, char **argv, Failure
   }
   script_errors(h);
   h.check_no_corruption();
-  std::printf("beats %3d  reads %s\n", beats, answered ? "answered" : "not answered");
+  std::printf("beats %3d  bursts %3zu  reads %s\n", beats, writes.size(), answered ? "answered" : "not answered");
   adopt(h, failures, name);
   return answered;
 }
 
 void test_cbuf_read_stall(const Options &o, int argc, char **argv, Failures &failures) {
-  for (int beats : beat_counts(o)) read_stall_case(o, beats, argc, argv, failures);
+  for (const auto &traffic : stall_cases(o)) read_stall_case(o, traffic, false, argc, argv, failures);
+}
+
+void test_cbuf_read_stall_ahead(const Options &o, int argc, char **argv, Failures &failures) {
+  for (const auto &traffic : stall_cases(o)) read_stall_case(o, traffic, true, argc, argv, failures);
 }
 
 // ============================================================================
@@ -523,10 +542,11 @@ void test_cbuf_failstop_w(const Options &o, int argc, char **argv, Failures &fai
 // ----------------------------------------------------------------------------
 struct PortsCbufRegistrar {
   PortsCbufRegistrar() {
-    auto &r                = test_registry();
-    r["cbuf_read_stall"]   = test_cbuf_read_stall;
-    r["cbuf_exclusive"]    = test_cbuf_exclusive;
-    r["cbuf_failstop_w"]   = test_cbuf_failstop_w;
+    auto &r                     = test_registry();
+    r["cbuf_read_stall"]        = test_cbuf_read_stall;
+    r["cbuf_read_stall_ahead"]  = test_cbuf_read_stall_ahead;
+    r["cbuf_exclusive"]         = test_cbuf_exclusive;
+    r["cbuf_failstop_w"]        = test_cbuf_failstop_w;
   }
 } ports_cbuf_registrar;
 
