@@ -22,6 +22,10 @@ but does not fail ``make test``.
      - A read held behind a stalled system ARREADY is never issued when 33 to 63 or 97 to 112 write beats follow it.
    * - ``top.ports_cbuf.read_stall_s3``
      - A read held behind a stalled system ARREADY is never issued when 33 to 63 or 97 to 112 write beats follow it.
+   * - ``top.ports_cbuf.stall_ahead_s0``
+     - A read held behind a stalled system ARREADY is never issued when 48 to 64 W beats of earlier writes arrive after it.
+   * - ``top.ports_cbuf.stall_ahead_s3``
+     - A read held behind a stalled system ARREADY is never issued when 48 to 64 W beats of earlier writes arrive after it.
    * - ``top.ports_cbuf.exclusive_s0``
      - In lock mode an exclusive read is answered EXOKAY and both exclusive accesses leave system port 0 with AxLOCK 1.
    * - ``top.ports_cbuf.exclusive_s3``
