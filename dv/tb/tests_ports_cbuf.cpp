@@ -227,8 +227,7 @@ constexpr uint64_t AR_RELEASE_DELAY = 100;
 
 // The writes follow the second read's address, or with writes_first start
 // with the reads, so that their W beats run on past both read addresses.
-// Returns false when the reads were not answered.
-bool read_stall_case(const Options &o, const StallCase &traffic, bool writes_first, int argc, char **argv,
+void read_stall_case(const Options &o, const StallCase &traffic, bool writes_first, int argc, char **argv,
                      Failures &failures) {
   Script script;
   int beats = traffic.beats;
@@ -307,7 +306,6 @@ bool read_stall_case(const Options &o, const StallCase &traffic, bool writes_fir
   h.check_no_corruption();
   std::printf("beats %3d  bursts %3zu  reads %s\n", beats, writes.size(), answered ? "answered" : "not answered");
   adopt(h, failures, name);
-  return answered;
 }
 
 void test_cbuf_read_stall(const Options &o, int argc, char **argv, Failures &failures) {
@@ -373,15 +371,7 @@ void test_cbuf_exclusive(const Options &o, int argc, char **argv, Failures &fail
                ", expected OKAY");
     }
     apply_write(expected, script.item(lock_write));
-    // The drain waits on the port, not on the release records, which never
-    // match a write that leaves with AWLOCK 1.
-    bool drained = close_epoch(h, 3000) && h.run_until(
-        [&] {
-          return log.write_of(0, LOCK_WORD) && h.system_port(0).idle() && !h.system_request(0).aw_valid &&
-                 !h.system_request(0).w_valid;
-        },
-        3000, "the release of the exclusive write");
-    if (drained) {
+    if (close_epoch(h, 3000) && drain(h)) {
       h.run(50);
       h.release().final_check();
       const auto *ar = log.read_of(0, LOCK_WORD);
