@@ -151,10 +151,15 @@ struct PortLog {
 // ----------------------------------------------------------------------------
 const ScriptEngine &engine(const Harness &h, int core) { return *h.core(core).script_engine(); }
 
-void quiet_power_up(Harness &h) {
+void quiet_power_up(Harness &h, bool ni_device = false) {
   power_up(h, [&] {
     h.apb_write(reg::EPOCH_TIMER, QUIET_TIMER);
     h.apb_write(reg::SELFTEST_PERIOD, QUIET_PERIOD);
+    if (ni_device) {
+      h.apb_write(reg::REGION_BASE, uint32_t(NIDEV_BASE >> 12));
+      h.apb_write(reg::REGION_LIMIT, uint32_t((NIDEV_BASE + NIDEV_SIZE - 1) >> 12));
+      h.apb_write(reg::REGION_EN, 1);
+    }
   });
 }
 
@@ -445,19 +450,22 @@ constexpr uint64_t STOP_PAGE  = MEM_BASE + 0x60000;
 constexpr uint64_t W_HELD     = 20;
 constexpr uint64_t STOP_DRAIN = 300;
 
+// Released writes by default, or with --filter ni one unbuffered write to
+// a non-idempotent region, which leaves without an epoch close
 void test_cbuf_failstop_w(const Options &o, int argc, char **argv, Failures &failures) {
   Script script;
   Random rng(o.seed * 7919);
+  bool ni = o.filter == "ni";
   std::vector<int> writes;
-  for (int k = 0; k < 2; ++k) {
-    AxiAx ax = burst(STOP_PAGE + uint64_t(k) * 0x100, 15, 4);
+  for (int k = 0; k < (ni ? 1 : 2); ++k) {
+    AxiAx ax = burst((ni ? NIDEV_BASE : STOP_PAGE) + uint64_t(k) * 0x100, 15, 4);
     writes.push_back(script.write(ax, full_beats(ax, rng)));
   }
 
   Harness h(o, script_program(o, script), port_system(o), argc, argv);
   PortLog log;
   h.system_port(0).hold_w_ready(true);
-  quiet_power_up(h);
+  quiet_power_up(h, ni);
 
   // Payload of the beat presented when the source is injected
   bool     armed = false, changed = false;
@@ -479,15 +487,15 @@ void test_cbuf_failstop_w(const Options &o, int argc, char **argv, Failures &fai
   });
 
   if (started(h)) {
-    bool stored = h.run_until(
+    bool stored = ni || h.run_until(
         [&] {
           for (int w : writes)
             if (engine(h, 0).records()[size_t(w)].response == NEVER) return false;
           return true;
         },
         2000, "the early B of both writes");
-    if (stored && close_epoch(h, 3000) &&
-        h.run_until([&] { return h.system_request(0).w_valid; }, 2000, "a W beat on system port 0")) {
+    if (stored && (ni || close_epoch(h, 3000)) &&
+        h.run_until([&] { return h.system_request(0).w_valid; }, 3000, "a W beat on system port 0")) {
       h.run(5);
       presented = h.system_request(0).w;
       armed     = true;
