@@ -34,6 +34,10 @@ but does not fail ``make test``.
      - At fail-stop the strobes of a W beat already presented on system port 0 fall to zero before its handshake.
    * - ``top.ports_cbuf.failstop_w_s3``
      - At fail-stop the strobes of a W beat already presented on system port 0 fall to zero before its handshake.
+   * - ``top.ports_cbuf.failstop_ni_s1``
+     - At fail-stop the strobes of a presented W beat of a non-idempotent write fall to zero before its handshake.
+   * - ``top.ports_cbuf.failstop_ni_s2``
+     - At fail-stop the strobes of a presented W beat of a non-idempotent write fall to zero before its handshake.
 
 1.2 Missed targets
 ------------------
