@@ -106,6 +106,7 @@ class AxiSubordinate {
   uint64_t jitter();
   void apply_beat(const AxiAx &ax, int beat, const AxiW &w, uint8_t &resp);
   void compute_out();
+  void break_reservations(uint64_t first, uint64_t last);
   void error(const std::string &text);
 
   std::string name_;
@@ -132,7 +133,6 @@ class AxiSubordinate {
   };
   std::map<uint8_t, Reservation> reservations_;
   bool     exclusive_pass_ = false;
-  void break_reservations(uint64_t first, uint64_t last);
   uint64_t writes_done_ = 0, reads_done_ = 0;
   std::vector<std::string> errors_;
 };
