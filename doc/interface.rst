@@ -254,10 +254,32 @@ high leaves it high, a fail-stop does not change it, and a block reset
 clears it. The bound that follows for a request raised during a recovery
 is given in section 5.7.
 
+The block keeps a low record of one bit for each interrupt line and for
+the debug request of L. A bit is set in every cycle in which its line
+(``i_cL_irq_in[k]`` or ``i_cL_dbg_req_in``) is low, and every bit is
+cleared by each commit of a checkpoint (epoch close, lock entry, lock exit
+and, with three cores, forward recovery). The cycle of the commit counts
+for the new record, so in cycle t a bit is set exactly when its line was
+low in at least one cycle from the last commit to cycle t - 1. During a
+lock entry L is the entry's source from the cycle in which the entry
+starts.
+
+In lock mode, while H is high, core 0 sees each line whose record bit is
+set as low, and core 1 sees the same S cycles later, with the rest of core
+0's lines. A line whose bit is clear keeps its source value. H is high
+from the cycle after the discard at least to the cycle of the resume
+pulse, so each restored core spends at least one cycle out of reset under
+the hold after its last restore word, and item 9 of section 4 clears the
+restored taken flag of every recorded line before H falls. A request that
+was served, dropped and raised again after the last commit is therefore
+taken again once H falls.
+
 The hold lines are low in split mode. They stay low when a recovery starts
 after the commit of a lock entry and holds the cores in reset before the
 mode changes to lock, although H is then high. From the cycle in which the
-mode changes, core 0 sees H and core 1 sees it S cycles later.
+mode changes, core 0 sees H and core 1 sees it S cycles later. The record
+changes no line in split mode, so a core in split mode always sees its own
+lines.
 
 The lock exit clears the taken flags of the core whose lines change source,
 which is the core X other than L (core 1 when L is 0, core 0 when L is 1).
@@ -283,8 +305,11 @@ cycle.
    * - W
      - 0, 0, 1 if core 0 is X
      - 0, 0, 1 if core 1 is X
+   * - lock mode, H high
+     - ``i_cL_irq_in`` and ``i_cL_dbg_req_in`` with each recorded line 0, 1
+     - core 0's three lines of S cycles earlier
    * - lock mode
-     - ``i_cL_irq_in``, ``i_cL_dbg_req_in``, H
+     - ``i_cL_irq_in``, ``i_cL_dbg_req_in``, 0
      - core 0's three lines of S cycles earlier
    * - split mode
      - ``i_c0_irq_in``, ``i_c0_dbg_req_in``, 0
@@ -444,13 +469,16 @@ follow it is not supported.
 10. The taken flags and the state of a running handler are part of the
     saved state, and a core leaves reset with every flag clear. After a
     recovery both cores resume with the flags of the last checkpoint and
-    take no request until H falls (section 3.1). A request that stays high
-    across a recovery is taken after that only if its flag was clear at the
-    checkpoint, so it is served once, as in a run without the fault. A line
-    that rises and falls while the hold is high is not taken. The lock exit
-    leaves core X with every flag clear and core L with its own (section
-    3.1). A lock entry restores the flags of core L into both cores, which
-    then see core L's lines.
+    take no request until H falls (section 3.1). A line that was low in
+    any cycle since the commit of that checkpoint is shown low while H is
+    high, so item 9 clears its restored flag, and a request on it that is
+    high when H falls is taken. A request on any other line that stays
+    high across a recovery is taken after that only if its flag was clear
+    at the checkpoint. Either way a request is served once, as in a run
+    without the fault. A line that rises and falls while the hold is high
+    is not taken. The lock exit leaves core X with every flag clear and
+    core L with its own (section 3.1). A lock entry restores the flags of
+    core L into both cores, which then see core L's lines.
 
 11. A core halts only when every coprocessor request that it made has had
     its result handshake. A request still waiting for its handshake does
@@ -758,8 +786,10 @@ after the recovery starts until the cores are resumed, or, when the replay
 slot keeps an access that awaits its repeat, until that access has been
 repeated (section 3.1). The cores therefore take no request before a
 repeated non-idempotent access, which is answered from the replay slot.
-The interrupt and debug request lines keep carrying their sources, so the
-taken flags restored from the checkpoint stay valid for them.
+The interrupt and debug request lines keep carrying their sources, except
+that a line recorded low since the last commit is shown low while H is
+high (section 3.1). The restored taken flags therefore agree with the
+lines as the cores would have seen them without the fault.
 
 An interrupt or debug request that rises during a recovery waits for H to
 fall. The latency is counted from the first cycle of the recovery (the
@@ -1654,8 +1684,9 @@ admitted before and during the forward recovery leaves the block exactly
 once, in the order of section 9, and a held write is released by the commit
 of step 7. The fence stays open and the fail-safe pins keep toggling
 throughout. The hold-off H is not raised, because no instruction is
-executed twice. A pending non-idempotent access runs after the resume as
-after any close.
+executed twice, so no line is shown low for the low record of section
+3.1, and the commit of step 7 clears the record. A pending non-idempotent
+access runs after the resume as after any close.
 
 The checkpoint rules of sections 5.3 and 5.7 hold in the forward recovery.
 A capture fault in step 6 is taken as a capture cut short by a mismatch,
@@ -1677,8 +1708,9 @@ gives it and closes both fence copies. The default reaction of these
 sources starts the recovery of section 5.7, which holds all three cores in
 reset, discards the open epoch, replays the undo log, restores the active
 checkpoint into all three cores and clears the mask. A retired core stays
-in reset. The recovery counts in the fault count with the fail-stop rule of
-section 5.7.
+in reset. While H is high, every core that is not retired sees the
+recorded lines of section 3.1 low in the same cycles as core 0. The
+recovery counts in the fault count with the fail-stop rule of section 5.7.
 
 During a forward recovery a no-majority verdict, or a recover reaction of
 any source, starts this recovery at once. Before the commit of step 7 it
