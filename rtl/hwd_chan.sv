@@ -40,6 +40,7 @@ module hwd_chan
     input  logic              i_save_req,
     input  logic              i_irq_holdoff,
     input  logic              i_flag_clear,
+    input  logic              i_commit,
     input  logic              i_quiesce,
     output logic              o_quiet,
     input  logic [ CORES-1:0] i_core_hold,
@@ -124,6 +125,31 @@ module hwd_chan
   assign core0_rst_n = i_rst_n & i_core_rst_n;
   assign save_core1  = i_split & i_save_src;
   assign line_src    = lock & i_save_src;
+
+  // ==========================================================================
+  // Request record
+  // ==========================================================================
+  // After a rollback the restored taken flags predate every fall of the lines
+  // since the last commit. Showing those lines low under the hold-off lets
+  // the cores clear the flags before they take requests again.
+  logic [NUM_IRQ-1:0] hide_irq;
+  logic               hide_dbg;
+  logic [NUM_IRQ-1:0] line_irq;
+  logic               line_dbg_req;
+
+  hwd_chan_record u_record (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_commit  (i_commit),
+      .i_hold    (lock & i_irq_holdoff),
+      .i_irq     (i_soc_irq[i_save_src]),
+      .i_dbg_req (i_soc_dbg_req[i_save_src]),
+      .o_hide_irq(hide_irq),
+      .o_hide_dbg(hide_dbg)
+  );
+
+  assign line_irq     = i_soc_irq[line_src] & ~hide_irq;
+  assign line_dbg_req = i_soc_dbg_req[line_src] & !hide_dbg;
 
   // ==========================================================================
   // TCM votes
@@ -292,8 +318,8 @@ module hwd_chan
     core0_line.axi        = i_split ? i_split_rsp[0] : port_rsp;
     core0_line.tcm_ready  = port_tcm_ready;
     core0_line.tcm_code   = i_tcm_code[0];
-    core0_line.irq        = i_soc_irq[line_src];
-    core0_line.dbg_req    = i_soc_dbg_req[line_src];
+    core0_line.irq        = line_irq;
+    core0_line.dbg_req    = line_dbg_req;
     core0_line.irq_hold   = i_irq_holdoff & !i_split;
     core0_line.halt_req   = i_halt_req;
     core0_line.resume     = i_resume;
@@ -407,8 +433,8 @@ module hwd_chan
         lock_line[c].axi        = copy_rsp[c];
         lock_line[c].tcm_ready  = copy_tcm_ready[c];
         lock_line[c].tcm_code   = i_tcm_code[0];
-        lock_line[c].irq        = i_soc_irq[line_src];
-        lock_line[c].dbg_req    = i_soc_dbg_req[line_src];
+        lock_line[c].irq        = line_irq;
+        lock_line[c].dbg_req    = line_dbg_req;
         lock_line[c].irq_hold   = i_irq_holdoff;
         lock_line[c].halt_req   = i_halt_req;
         lock_line[c].resume     = i_resume;
@@ -899,8 +925,13 @@ module hwd_chan
   // A retired core 0 is given the held line, whose requests and hold-off
   // are low
   a_core0_requests_unmasked :
-  assert property (i_rst_n && !flag_clear[0] && !core_hold[0] |->
+  assert property (i_rst_n && !flag_clear[0] && !core_hold[0] && !(lock && i_irq_holdoff) |->
       o_core_irq[0] == i_soc_irq[line_src] && o_core_dbg_req[0] == i_soc_dbg_req[line_src]);
+
+  a_core0_requests_held :
+  assert property (i_rst_n && !flag_clear[0] && !core_hold[0] && lock && i_irq_holdoff |->
+      o_core_irq[0] == (i_soc_irq[line_src] & ~hide_irq) &&
+      o_core_dbg_req[0] == (i_soc_dbg_req[line_src] & !hide_dbg));
 
   a_core0_hold :
   assert property (i_rst_n && !flag_clear[0] && !core_hold[0] |-> o_core_irq_hold[0] == (i_irq_holdoff && !i_split));

@@ -20,6 +20,7 @@ rtl/hwd_chan_tcm.sv
 rtl/hwd_chan_rest.sv
 rtl/hwd_chan_vote.sv
 rtl/hwd_chan_outstanding.sv
+rtl/hwd_chan_record.sv
 rtl/hwd_chan_port.sv
 rtl/hwd_chan_stage.sv
 rtl/hwd_cop_buf.sv

@@ -1077,6 +1077,7 @@ module hwd_dcls
       .i_save_req       (seq_save_req),
       .i_irq_holdoff    (seq_irq_holdoff),
       .i_flag_clear     (seq_flag_clear),
+      .i_commit         (seq_commit),
       .i_quiesce        (seq_quiesce),
       .o_quiet          (chan_quiet),
       .i_core_hold      (core_retired[CORES-1:0]),
