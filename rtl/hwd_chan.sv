@@ -868,25 +868,73 @@ module hwd_chan
   // In split mode each core has its own transactions, and both must be idle
   // before a mode change. Core 1's count is held at zero in lock mode, where
   // it only mirrors core 0 and a fault injected into core 1 would upset it.
-  logic idle        [NUM_CORES];
-  logic count_enable[NUM_CORES];
+  logic idle            [NUM_CORES];
+  logic count_enable    [NUM_CORES];
+  logic ar_handshake    [NUM_CORES];
+  logic r_last_handshake[NUM_CORES];
+  logic aw_handshake    [NUM_CORES];
+  logic b_handshake     [NUM_CORES];
 
-  assign count_enable[0] = core_in[0].rst_n;
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_handshake
+    assign ar_handshake[c] = i_core_out[c].axi.ar_valid & core_in[c].axi.ar_ready;
+    assign r_last_handshake[c] = core_in[c].axi.r_valid & core_in[c].axi.r.last &
+        i_core_out[c].axi.r_ready;
+    assign aw_handshake[c] = i_core_out[c].axi.aw_valid & core_in[c].axi.aw_ready;
+    assign b_handshake[c] = core_in[c].axi.b_valid & i_core_out[c].axi.b_ready;
+  end
+
   assign count_enable[1] = core_in[1].rst_n & i_split;
 
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_outstanding
-    hwd_chan_outstanding u_outstanding (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_count_en(count_enable[c]),
-        .i_ar_handshake(i_core_out[c].axi.ar_valid & core_in[c].axi.ar_ready),
-        .i_r_last_handshake(core_in[c].axi.r_valid & core_in[c].axi.r.last &
-                            i_core_out[c].axi.r_ready),
-        .i_aw_handshake(i_core_out[c].axi.aw_valid & core_in[c].axi.aw_ready),
-        .i_b_handshake(core_in[c].axi.b_valid & i_core_out[c].axi.b_ready),
-        .o_idle(idle[c])
-    );
+  // With three cores the lock-mode count follows the voted handshakes, which
+  // the commit buffer and the capture see, so that one core's differing
+  // handshake or a retired core 0 does not move it. The last flag is the
+  // majority of the port's three R presentation copies.
+  logic count_ar;
+  logic count_r_last;
+  logic count_aw;
+  logic count_b;
+
+  if (CORES == 3) begin : g_count_vote
+    logic r_last_vote;
+
+    assign r_last_vote = (copy_rsp[0].r.last & copy_rsp[1].r.last) |
+        (copy_rsp[0].r.last & copy_rsp[2].r.last) | (copy_rsp[1].r.last & copy_rsp[2].r.last);
+
+    assign count_enable[0] = i_split ? core_in[0].rst_n : i_rst_n & i_core_rst_n;
+    assign count_ar = i_split ? ar_handshake[0] : staged_out.axi.ar_valid & staged_given.ar_ready;
+    assign count_r_last = i_split ? r_last_handshake[0] :
+        staged_given.r_valid & r_last_vote & staged_out.axi.r_ready;
+    assign count_aw = i_split ? aw_handshake[0] : staged_out.axi.aw_valid & staged_given.aw_ready;
+    assign count_b = i_split ? b_handshake[0] : staged_given.b_valid & staged_out.axi.b_ready;
+  end else begin : g_count_core0
+    assign count_enable[0] = core_in[0].rst_n;
+    assign count_ar        = ar_handshake[0];
+    assign count_r_last    = r_last_handshake[0];
+    assign count_aw        = aw_handshake[0];
+    assign count_b         = b_handshake[0];
   end
+
+  hwd_chan_outstanding u_outstanding_core0 (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_count_en        (count_enable[0]),
+      .i_ar_handshake    (count_ar),
+      .i_r_last_handshake(count_r_last),
+      .i_aw_handshake    (count_aw),
+      .i_b_handshake     (count_b),
+      .o_idle            (idle[0])
+  );
+
+  hwd_chan_outstanding u_outstanding_core1 (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_count_en        (count_enable[1]),
+      .i_ar_handshake    (ar_handshake[1]),
+      .i_r_last_handshake(r_last_handshake[1]),
+      .i_aw_handshake    (aw_handshake[1]),
+      .i_b_handshake     (b_handshake[1]),
+      .o_idle            (idle[1])
+  );
 
   assign o_idle = idle[0] & (lock | idle[1]);
 
