@@ -765,9 +765,11 @@ module hwd_chan
       .o_data (staged_ni)
   );
 
-  // A masked core's halted status is left out
+  // A masked core's halted status is left out, and in split mode a retired
+  // core's, which is held in reset and never reports halted.
   if (CORES == 3) begin : g_halted_vote
     logic halted_lock;
+    logic halted_split;
 
     always_comb begin
       halted_lock = 1'b1;
@@ -776,7 +778,9 @@ module hwd_chan
       end
     end
 
-    assign halted = i_split ? i_core_out[0].halted & i_core_out[1].halted : halted_lock;
+    assign halted_split = (i_core_out[0].halted | i_core_hold[0]) &
+        (i_core_out[1].halted | i_core_hold[1]);
+    assign halted = i_split ? halted_split : halted_lock;
   end else begin : g_halted_pair
     assign halted = i_split ? i_core_out[0].halted & i_core_out[1].halted : staged_out.halted;
   end
@@ -984,9 +988,10 @@ module hwd_chan
   a_core0_hold :
   assert property (i_rst_n && !flag_clear[0] && !core_hold[0] |-> o_core_irq_hold[0] == (i_irq_holdoff && !i_split));
 
+  // A retired core keeps the held line, whose hold is low
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_flag_clear
     a_flag_clear_lines :
-    assert property (i_rst_n && flag_clear[c] |->
+    assert property (i_rst_n && flag_clear[c] && !core_hold[c] |->
         o_core_irq[c] == '0 && !o_core_dbg_req[c] && o_core_irq_hold[c]);
   end
 

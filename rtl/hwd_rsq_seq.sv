@@ -238,6 +238,12 @@ module hwd_rsq_seq
   assign reopen_done = (wait_cnt_r >= WAIT_CNT_W'(REOPEN_CYCLES - 1));
   assign release_settled = (wait_cnt_r >= WAIT_CNT_W'(RELEASE_SETTLE));
 
+  // A lock entry takes the other core of the pair when LOCK_SRC names a
+  // retired core
+  logic entry_src;
+
+  assign entry_src = i_split_src ? !o_retired[1] : o_retired[0];
+
   hwd_rsq_seq_step u_step (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -275,7 +281,7 @@ module hwd_rsq_seq
       .i_test_done       (i_test_done),
       .i_test_pass       (i_test_pass),
       .i_split_req       (i_split_req),
-      .i_split_src       (i_split_src),
+      .i_split_src       (entry_src),
       .i_recover_req     (i_recover_req || minor_fail),
       .i_failstop        (i_failstop),
       .i_ckpt_stop       (i_ckpt_stop),
@@ -781,6 +787,10 @@ module hwd_rsq_seq
   a_entry_capture_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_split && o_save_req |-> i_idle && $stable(o_save_src));
+
+  a_entry_source_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_split && o_save_req |-> !(o_save_src ? o_retired[1] : o_retired[0]));
 
   a_holdoff_from_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
