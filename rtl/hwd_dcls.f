@@ -12,6 +12,7 @@ rtl/hwd_tr_tree.sv
 rtl/hwd_refsync_data.sv
 rtl/hwd_refsync_event.sv
 rtl/hwd_refsync_alarm.sv
+rtl/hwd_alarm_filter.sv
 rtl/hwd_region.sv
 rtl/hwd_chan_skew.sv
 rtl/hwd_chan_credit.sv

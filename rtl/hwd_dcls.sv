@@ -580,6 +580,7 @@ module hwd_dcls
   tr_t                                    src_tcm_req;
   logic       [        NUM_EXT_ALARM-1:0] alarm_t_sync;
   logic       [        NUM_EXT_ALARM-1:0] alarm_f_sync;
+  tr_t                                    alarm_ext               [  NUM_EXT_ALARM];
 
   react_e                                 react                   [        NUM_SRC];
   logic       [              NUM_SRC-1:0] inject;
@@ -1436,6 +1437,16 @@ module hwd_dcls
       .o_q    ({alarm_t_sync, alarm_f_sync})
   );
 
+  hwd_alarm_filter #(
+      .PAIRS(NUM_EXT_ALARM)
+  ) u_alarm_filter (
+      .i_clk  (i_clk),
+      .i_rst_n(block_rst_n_r),
+      .i_t    (alarm_t_sync),
+      .i_f    (alarm_f_sync),
+      .o_alarm(alarm_ext)
+  );
+
   always_comb begin
     for (int source = 0; source < NUM_SRC; source++) begin
       src[source] = TR_OK;
@@ -1471,7 +1482,7 @@ module hwd_dcls
       src[SRC_RETIRE0+core] = src_retire[core];
     end
     for (int alarm = 0; alarm < NUM_EXT_ALARM; alarm++) begin
-      src[SRC_EXT0+alarm] = '{t: alarm_t_sync[alarm], f: alarm_f_sync[alarm]};
+      src[SRC_EXT0+alarm] = alarm_ext[alarm];
     end
   end
 
