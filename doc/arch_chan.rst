@@ -41,6 +41,8 @@ The unit contains the modules listed in the following table.
      - Bitwise two-of-three majority, used only with three cores
    * - ``hwd_chan_outstanding``
      - Outstanding AXI read and write count of one core
+   * - ``hwd_chan_record``
+     - Request lines seen low since the last commit (section 2.9)
    * - ``hwd_region``
      - Non-idempotent region decode of one address
    * - ``hwd_chan_cop``
@@ -208,7 +210,8 @@ reopens the fence. In split mode it is the AND of both cores' halted bits.
 ``o_idle`` is high when core 0 has no AR without its last R beat and no AW
 without its B, counted from the handshakes at the core. In split mode core
 1 must be idle as well. The counts restart from zero while the core is in
-reset.
+reset. With three cores the lock-mode count follows the voted handshakes
+instead (section 2.11).
 
 2.7 Split mode
 --------------
@@ -254,6 +257,20 @@ request hold of both cores (``o_core_irq_hold``), which stops them taking a
 request without changing the lines. The lines and the hold enter core 0's
 vector before the skew line, so in lock mode core 1 sees them S cycles
 later.
+
+After a rollback the cores restore the taken flags of the last checkpoint,
+which do not reflect a line that fell after that checkpoint. The record
+(``hwd_chan_record``) therefore keeps one bit per interrupt line and one for
+the debug request of core ``i_save_src``. A bit is set in each cycle in
+which its line is low, and ``i_commit`` restarts the record from that
+cycle's lines. While ``i_irq_holdoff`` is high in lock mode, each line with
+its bit set is driven low into core 0's vector, and core 1 sees it S cycles
+later. Item 9 of the core integration contract then clears the restored flag, and a
+request that was raised again is taken once the hold falls. The record is
+registered, so the path from a request input to ``o_core_irq`` gains only
+an AND gate. Because ``i_save_src`` is the entry source from the cycle in
+which a lock entry starts, the record after the entry's commit is that of
+the new lock-mode source.
 
 In split mode the hold of both cores is low. This includes a recovery that
 starts after the commit of a lock entry, in which ``i_irq_holdoff`` rises
@@ -392,10 +409,24 @@ equal core 0's vector and the save-source swap of section 2.7 still
 applies.
 
 In lock mode ``o_halted`` rises once every core whose ``i_mask`` bit is
-clear reports halted. Core N's reset output is low while the common reset
-is low or ``i_core_hold[N]`` is set, and while the hold is set the core's
-line is zero except for the halt request, in both modes. The outstanding-transaction counts of
-section 2.6 are kept for cores 0 and 1 only, because core 2 mirrors core 0.
+clear reports halted. In split mode it is the AND of the halted bits of
+cores 0 and 1, where a core with ``i_core_hold`` set counts as halted,
+because a retired core stays in reset and never reports halted. Core N's
+reset output is low while the common reset is low or ``i_core_hold[N]`` is
+set, and while the hold is set the core's line is zero except for the halt
+request, in both modes. The exit flag clear of a retired core is therefore
+not seen at its lines.
+
+The outstanding-transaction counts of section 2.6 are kept for cores 0 and
+1 only. In lock mode the count takes the handshakes of the system first
+majority (AR and AW valid with the AR and AW readies given, R and B valid
+given with the R and B readies) and the majority of the three R
+presentation copies for the last flag. It counts while the common core
+reset is released. A handshake that one core makes differently, or a
+retired core 0, therefore does not move the count, and the count agrees
+with the transfers that the commit buffer and the capture see. In split
+mode the count of core 0 follows core 0's own handshakes, as with two
+cores.
 
 The TCM read error of a single core is not a TCM_RD source with three
 cores. ``o_src_tcm_rd`` is raised when at least two cores' decoders report

@@ -206,7 +206,9 @@ the close that the held repeat starts and after its grant. The repeat is thus
 answered from the replay slot before any request is taken. The commit of a
 lock exit also ends the hold-off, because split mode never repeats the
 access. A recovery that starts while the hold-off is high leaves it high,
-and a fail-stop leaves it as it is. A recovery that starts during a capture
+and a fail-stop leaves it as it is. ``o_commit`` also restarts the
+channel's record of the request lines that were low, which the channel
+shows to the cores while the hold-off is high (section 2.9). A recovery that starts during a capture
 or a restore pulses ``o_abort``. A recovery that starts while an earlier
 replay is still running waits for that replay instead of starting another.
 
@@ -583,7 +585,10 @@ still halted. A recovery or fail-stop clears the flag.
 
 A minority that would bring the count of its core to ``i_fault_limit``
 retires the core, sets the count to the limit and starts no sequence. The
-retirement bit reaches ``o_core_hold`` one cycle after the name. Any other
+retirement bit reaches ``o_core_hold`` one cycle after the name. A lock
+entry whose ``i_split_src`` names a retired core takes the other core of
+the pair as its source (``o_save_src``), because the retired core stays in
+reset in split mode. Any other
 minority adds one to the count, sets the mask and starts a forward
 recovery (sequence ``SEQ_RESYNC``). The count clears once
 ``i_clear_epochs`` commits have followed, without the commit of the

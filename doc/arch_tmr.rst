@@ -234,7 +234,10 @@ A minority that would make the count of core M reach ``i_fault_limit``
 sets the retirement bit of core M and starts no sequence. Core M's reset
 output is low while either copy holds the core in reset or has retired it,
 so it falls two cycles after the sequencer sees the name. The retirement
-bits are cleared only by block reset.
+bits are cleared only by block reset. A retired core is left out of every
+wait of a mode change: the split-mode halted status counts it as halted,
+its outstanding count is held at zero, and a lock entry whose
+``i_split_src`` names it takes the other core of the pair as the source.
 
 The control outputs with three cores are combined from the copies as in
 section 6.3. The masks, the counts and the retirement bits are compared
@@ -356,9 +359,10 @@ The sequencer's single ``o_core_rst_n`` stays the common reset of the
 channel. The channel drives core N's reset low while the common reset is
 low or ``o_core_hold[N]`` is set, and then gives core N a line that is zero
 except for the halt request, so a retired core sees no valid or ready in
-either mode. Core 2's halt request, reset and
-request lines are held in split mode as section 11.7 of the interface
-specification states.
+either mode. Core 2's halt request, reset and request lines are held in
+split mode as section 11.7 of the interface specification states. The
+lock-mode outstanding count behind ``o_idle`` follows the system first
+majority of the handshakes, not core 0's own (section 2.11).
 
 In lock mode each core's input line is built in the channel from its own
 copy of the port's B, R and restore presentation registers and of the AW,
