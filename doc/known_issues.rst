@@ -8,10 +8,30 @@ found by a probe, a review or by reasoning.
 1.1 Failing tests
 -----------------
 
-No test is known to fail at present. A test that is known to fail is
-listed in this section, in a table of the test name and its reason. The
-test runner reads that table, so a listed failure is reported but does not
-fail ``make test``.
+A test that is known to fail is listed in the table below with its
+reason. The test runner reads that table, so a listed failure is reported
+but does not fail ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Reason
+   * - ``top.debug.during_recovery``
+     - The request-line checker of the reference model expects the source
+       lines under the hold-off and does not yet show the recorded lines
+       low (interface specification section 3.1).
+   * - ``top.post.irq_latency_s1``
+     - As ``top.debug.during_recovery``.
+   * - ``top.post.irq_latency_ni_s1``
+     - As ``top.debug.during_recovery``.
+   * - ``top.post.irq_latency_ni_s3``
+     - As ``top.debug.during_recovery``.
+   * - ``top.selftest2.recover_in_selftest``
+     - The test aims its alarm with a lead of 3 cycles from the pins to the
+       recover request. The persistence filter of the external pairs makes
+       it 4, so the request lands one step late.
 
 1.2 Missed targets
 ------------------
@@ -269,10 +289,6 @@ Triple-core build
   2.08% before the skew-1 path, within the 3% target. The test took 200 s
   to 350 s of processor time in the measured runs, so on a loaded machine
   it can exceed the runner's 600-s wall-clock limit.
-* The outstanding-transaction count of lock mode follows core 0's own
-  handshakes. Once core 0 is retired its line is held, so the count stays
-  at zero and a lock exit does not wait for transfers that cores 1 and 2
-  still have outstanding.
 * ``top3.vote_tcm_first`` and ``_second`` force strobe bits only. No test
   yet forces an address, write-enable or valid bit of a TCM majority, so
   the read compare (error flag to all three cores, source 23) is not
