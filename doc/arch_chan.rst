@@ -265,10 +265,10 @@ the debug request of core ``i_save_src``. A bit is set in each cycle in
 which its line is low, and ``i_commit`` restarts the record from that
 cycle's lines. While ``i_irq_holdoff`` is high in lock mode, each line with
 its bit set is driven low into core 0's vector, and core 1 sees it S cycles
-later. Item 9 of the core integration contract then clears the restored flag, and a
-request that was raised again is taken once the hold falls. The record is
-registered, so the path from a request input to ``o_core_irq`` gains only
-an AND gate. Because ``i_save_src`` is the entry source from the cycle in
+later. Item 9 of the core integration contract then clears the restored
+flag, and a request that was raised again is taken once the hold falls.
+The record is registered, so the path from a request input to
+``o_core_irq`` gains only an AND gate. Because ``i_save_src`` is the entry source from the cycle in
 which a lock entry starts, the record after the entry's commit is that of
 the new lock-mode source.
 
