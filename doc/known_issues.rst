@@ -278,6 +278,15 @@ Triple-core build
   three per-core lines as one net each. A stuck net there reaches all
   three cores alike. The code word is corrected in each core's decoder,
   and the sequencer lines are the merged outputs of its two copies.
+* The record of request lines seen low (``hwd_chan_record``) is a single
+  copy, and its bits are not compared. A flipped bit while the recovery
+  hold-off is high can clear a restored taken flag whose line never fell,
+  so that request is served a second time, or leave a flag set, so that a
+  request raised again is not served.
+* The persistence filter of the external alarm pairs
+  (``hwd_alarm_filter``) holds one register per pair. That register stuck
+  at 0 replaces every non-code value of its pair with a code word, so the
+  pair's alarms are lost, and no self-test or sweep reaches it.
 * The control compare of the two system majorities raises source 11,
   which is fail-stop by default, so a transient in a majority gate stops
   the block where a rollback would do. No source of its own is assigned.
