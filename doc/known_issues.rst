@@ -8,36 +8,10 @@ found by a probe, a review or by reasoning.
 1.1 Failing tests
 -----------------
 
-The tests in the table below are known to fail, each for the reason
-given. The test runner reads this table, so a listed failure is reported
-but does not fail ``make test``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``top.ports_cbuf.read_stall_s0``
-     - A read held behind a stalled system ARREADY is never issued when 33 to 63 or 97 to 112 write beats follow it.
-   * - ``top.ports_cbuf.read_stall_s3``
-     - A read held behind a stalled system ARREADY is never issued when 33 to 63 or 97 to 112 write beats follow it.
-   * - ``top.ports_cbuf.stall_ahead_s0``
-     - A read held behind a stalled system ARREADY is never issued when 48 to 64 W beats of earlier writes arrive after it.
-   * - ``top.ports_cbuf.stall_ahead_s3``
-     - A read held behind a stalled system ARREADY is never issued when 48 to 64 W beats of earlier writes arrive after it.
-   * - ``top.ports_cbuf.exclusive_s0``
-     - In lock mode an exclusive read is answered EXOKAY and both exclusive accesses leave system port 0 with AxLOCK 1.
-   * - ``top.ports_cbuf.exclusive_s3``
-     - In lock mode an exclusive read is answered EXOKAY and both exclusive accesses leave system port 0 with AxLOCK 1.
-   * - ``top.ports_cbuf.failstop_w_s0``
-     - At fail-stop the strobes of a W beat already presented on system port 0 fall to zero before its handshake.
-   * - ``top.ports_cbuf.failstop_w_s3``
-     - At fail-stop the strobes of a W beat already presented on system port 0 fall to zero before its handshake.
-   * - ``top.ports_cbuf.failstop_ni_s1``
-     - At fail-stop the strobes of a presented W beat of a non-idempotent write fall to zero before its handshake.
-   * - ``top.ports_cbuf.failstop_ni_s2``
-     - At fail-stop the strobes of a presented W beat of a non-idempotent write fall to zero before its handshake.
+No test is known to fail at present. A test that is known to fail is
+listed in this section, in a table of the test name and its reason. The
+test runner reads that table, so a listed failure is reported but does not
+fail ``make test``.
 
 1.2 Missed targets
 ------------------
@@ -284,6 +258,15 @@ Triple-core build
   three per-core lines as one net each. A stuck net there reaches all
   three cores alike. The code word is corrected in each core's decoder,
   and the sequencer lines are the merged outputs of its two copies.
+* The record of request lines seen low (``hwd_chan_record``) is a single
+  copy, and its bits are not compared. A flipped bit while the recovery
+  hold-off is high can clear a restored taken flag whose line never fell,
+  so that request is served a second time, or leave a flag set, so that a
+  request raised again is not served.
+* The persistence filter of the external alarm pairs
+  (``hwd_alarm_filter``) holds one register per pair. That register stuck
+  at 0 replaces every non-code value of its pair with a code word, so the
+  pair's alarms are lost, and no self-test or sweep reaches it.
 * The control compare of the two system majorities raises source 11,
   which is fail-stop by default, so a transient in a majority gate stops
   the block where a rollback would do. No source of its own is assigned.
@@ -295,10 +278,6 @@ Triple-core build
   2.08% before the skew-1 path, within the 3% target. The test took 200 s
   to 350 s of processor time in the measured runs, so on a loaded machine
   it can exceed the runner's 600-s wall-clock limit.
-* The outstanding-transaction count of lock mode follows core 0's own
-  handshakes. Once core 0 is retired its line is held, so the count stays
-  at zero and a lock exit does not wait for transfers that cores 1 and 2
-  still have outstanding.
 * ``top3.vote_tcm_first`` and ``_second`` force strobe bits only. No test
   yet forces an address, write-enable or valid bit of a TCM majority, so
   the read compare (error flag to all three cores, source 23) is not

@@ -40,6 +40,7 @@ module hwd_chan
     input  logic              i_save_req,
     input  logic              i_irq_holdoff,
     input  logic              i_flag_clear,
+    input  logic              i_commit,
     input  logic              i_quiesce,
     output logic              o_quiet,
     input  logic [ CORES-1:0] i_core_hold,
@@ -124,6 +125,31 @@ module hwd_chan
   assign core0_rst_n = i_rst_n & i_core_rst_n;
   assign save_core1  = i_split & i_save_src;
   assign line_src    = lock & i_save_src;
+
+  // ==========================================================================
+  // Request record
+  // ==========================================================================
+  // After a rollback the restored taken flags predate every fall of the lines
+  // since the last commit. Showing those lines low under the hold-off lets
+  // the cores clear the flags before they take requests again.
+  logic [NUM_IRQ-1:0] hide_irq;
+  logic               hide_dbg;
+  logic [NUM_IRQ-1:0] line_irq;
+  logic               line_dbg_req;
+
+  hwd_chan_record u_record (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_commit  (i_commit),
+      .i_hold    (lock & i_irq_holdoff),
+      .i_irq     (i_soc_irq[i_save_src]),
+      .i_dbg_req (i_soc_dbg_req[i_save_src]),
+      .o_hide_irq(hide_irq),
+      .o_hide_dbg(hide_dbg)
+  );
+
+  assign line_irq     = i_soc_irq[line_src] & ~hide_irq;
+  assign line_dbg_req = i_soc_dbg_req[line_src] & !hide_dbg;
 
   // ==========================================================================
   // TCM votes
@@ -292,8 +318,8 @@ module hwd_chan
     core0_line.axi        = i_split ? i_split_rsp[0] : port_rsp;
     core0_line.tcm_ready  = port_tcm_ready;
     core0_line.tcm_code   = i_tcm_code[0];
-    core0_line.irq        = i_soc_irq[line_src];
-    core0_line.dbg_req    = i_soc_dbg_req[line_src];
+    core0_line.irq        = line_irq;
+    core0_line.dbg_req    = line_dbg_req;
     core0_line.irq_hold   = i_irq_holdoff & !i_split;
     core0_line.halt_req   = i_halt_req;
     core0_line.resume     = i_resume;
@@ -407,8 +433,8 @@ module hwd_chan
         lock_line[c].axi        = copy_rsp[c];
         lock_line[c].tcm_ready  = copy_tcm_ready[c];
         lock_line[c].tcm_code   = i_tcm_code[0];
-        lock_line[c].irq        = i_soc_irq[line_src];
-        lock_line[c].dbg_req    = i_soc_dbg_req[line_src];
+        lock_line[c].irq        = line_irq;
+        lock_line[c].dbg_req    = line_dbg_req;
         lock_line[c].irq_hold   = i_irq_holdoff;
         lock_line[c].halt_req   = i_halt_req;
         lock_line[c].resume     = i_resume;
@@ -739,9 +765,11 @@ module hwd_chan
       .o_data (staged_ni)
   );
 
-  // A masked core's halted status is left out
+  // A masked core's halted status is left out, and in split mode a retired
+  // core's, which is held in reset and never reports halted.
   if (CORES == 3) begin : g_halted_vote
     logic halted_lock;
+    logic halted_split;
 
     always_comb begin
       halted_lock = 1'b1;
@@ -750,7 +778,9 @@ module hwd_chan
       end
     end
 
-    assign halted = i_split ? i_core_out[0].halted & i_core_out[1].halted : halted_lock;
+    assign halted_split = (i_core_out[0].halted | i_core_hold[0]) &
+        (i_core_out[1].halted | i_core_hold[1]);
+    assign halted = i_split ? halted_split : halted_lock;
   end else begin : g_halted_pair
     assign halted = i_split ? i_core_out[0].halted & i_core_out[1].halted : staged_out.halted;
   end
@@ -842,25 +872,73 @@ module hwd_chan
   // In split mode each core has its own transactions, and both must be idle
   // before a mode change. Core 1's count is held at zero in lock mode, where
   // it only mirrors core 0 and a fault injected into core 1 would upset it.
-  logic idle        [NUM_CORES];
-  logic count_enable[NUM_CORES];
+  logic idle            [NUM_CORES];
+  logic count_enable    [NUM_CORES];
+  logic ar_handshake    [NUM_CORES];
+  logic r_last_handshake[NUM_CORES];
+  logic aw_handshake    [NUM_CORES];
+  logic b_handshake     [NUM_CORES];
 
-  assign count_enable[0] = core_in[0].rst_n;
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_handshake
+    assign ar_handshake[c] = i_core_out[c].axi.ar_valid & core_in[c].axi.ar_ready;
+    assign r_last_handshake[c] = core_in[c].axi.r_valid & core_in[c].axi.r.last &
+        i_core_out[c].axi.r_ready;
+    assign aw_handshake[c] = i_core_out[c].axi.aw_valid & core_in[c].axi.aw_ready;
+    assign b_handshake[c] = core_in[c].axi.b_valid & i_core_out[c].axi.b_ready;
+  end
+
   assign count_enable[1] = core_in[1].rst_n & i_split;
 
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_outstanding
-    hwd_chan_outstanding u_outstanding (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_count_en(count_enable[c]),
-        .i_ar_handshake(i_core_out[c].axi.ar_valid & core_in[c].axi.ar_ready),
-        .i_r_last_handshake(core_in[c].axi.r_valid & core_in[c].axi.r.last &
-                            i_core_out[c].axi.r_ready),
-        .i_aw_handshake(i_core_out[c].axi.aw_valid & core_in[c].axi.aw_ready),
-        .i_b_handshake(core_in[c].axi.b_valid & i_core_out[c].axi.b_ready),
-        .o_idle(idle[c])
-    );
+  // With three cores the lock-mode count follows the voted handshakes, which
+  // the commit buffer and the capture see, so that one core's differing
+  // handshake or a retired core 0 does not move it. The last flag is the
+  // majority of the port's three R presentation copies.
+  logic count_ar;
+  logic count_r_last;
+  logic count_aw;
+  logic count_b;
+
+  if (CORES == 3) begin : g_count_vote
+    logic r_last_vote;
+
+    assign r_last_vote = (copy_rsp[0].r.last & copy_rsp[1].r.last) |
+        (copy_rsp[0].r.last & copy_rsp[2].r.last) | (copy_rsp[1].r.last & copy_rsp[2].r.last);
+
+    assign count_enable[0] = i_split ? core_in[0].rst_n : i_rst_n & i_core_rst_n;
+    assign count_ar = i_split ? ar_handshake[0] : staged_out.axi.ar_valid & staged_given.ar_ready;
+    assign count_r_last = i_split ? r_last_handshake[0] :
+        staged_given.r_valid & r_last_vote & staged_out.axi.r_ready;
+    assign count_aw = i_split ? aw_handshake[0] : staged_out.axi.aw_valid & staged_given.aw_ready;
+    assign count_b = i_split ? b_handshake[0] : staged_given.b_valid & staged_out.axi.b_ready;
+  end else begin : g_count_core0
+    assign count_enable[0] = core_in[0].rst_n;
+    assign count_ar        = ar_handshake[0];
+    assign count_r_last    = r_last_handshake[0];
+    assign count_aw        = aw_handshake[0];
+    assign count_b         = b_handshake[0];
   end
+
+  hwd_chan_outstanding u_outstanding_core0 (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_count_en        (count_enable[0]),
+      .i_ar_handshake    (count_ar),
+      .i_r_last_handshake(count_r_last),
+      .i_aw_handshake    (count_aw),
+      .i_b_handshake     (count_b),
+      .o_idle            (idle[0])
+  );
+
+  hwd_chan_outstanding u_outstanding_core1 (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_count_en        (count_enable[1]),
+      .i_ar_handshake    (ar_handshake[1]),
+      .i_r_last_handshake(r_last_handshake[1]),
+      .i_aw_handshake    (aw_handshake[1]),
+      .i_b_handshake     (b_handshake[1]),
+      .o_idle            (idle[1])
+  );
 
   assign o_idle = idle[0] & (lock | idle[1]);
 
@@ -899,15 +977,21 @@ module hwd_chan
   // A retired core 0 is given the held line, whose requests and hold-off
   // are low
   a_core0_requests_unmasked :
-  assert property (i_rst_n && !flag_clear[0] && !core_hold[0] |->
+  assert property (i_rst_n && !flag_clear[0] && !core_hold[0] && !(lock && i_irq_holdoff) |->
       o_core_irq[0] == i_soc_irq[line_src] && o_core_dbg_req[0] == i_soc_dbg_req[line_src]);
+
+  a_core0_requests_held :
+  assert property (i_rst_n && !flag_clear[0] && !core_hold[0] && lock && i_irq_holdoff |->
+      o_core_irq[0] == (i_soc_irq[line_src] & ~hide_irq) &&
+      o_core_dbg_req[0] == (i_soc_dbg_req[line_src] & !hide_dbg));
 
   a_core0_hold :
   assert property (i_rst_n && !flag_clear[0] && !core_hold[0] |-> o_core_irq_hold[0] == (i_irq_holdoff && !i_split));
 
+  // A retired core keeps the held line, whose hold is low
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_flag_clear
     a_flag_clear_lines :
-    assert property (i_rst_n && flag_clear[c] |->
+    assert property (i_rst_n && flag_clear[c] && !core_hold[c] |->
         o_core_irq[c] == '0 && !o_core_dbg_req[c] && o_core_irq_hold[c]);
   end
 

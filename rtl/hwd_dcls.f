@@ -12,6 +12,7 @@ rtl/hwd_tr_tree.sv
 rtl/hwd_refsync_data.sv
 rtl/hwd_refsync_event.sv
 rtl/hwd_refsync_alarm.sv
+rtl/hwd_alarm_filter.sv
 rtl/hwd_region.sv
 rtl/hwd_chan_skew.sv
 rtl/hwd_chan_credit.sv
@@ -20,6 +21,7 @@ rtl/hwd_chan_tcm.sv
 rtl/hwd_chan_rest.sv
 rtl/hwd_chan_vote.sv
 rtl/hwd_chan_outstanding.sv
+rtl/hwd_chan_record.sv
 rtl/hwd_chan_port.sv
 rtl/hwd_chan_stage.sv
 rtl/hwd_cop_buf.sv

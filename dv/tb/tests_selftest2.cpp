@@ -53,10 +53,10 @@ void set_reaction(Harness &h, int source, Reaction reaction) {
 // reaches the comparator in the given test step. The request must end the
 // test without a verdict, start exactly one recovery, and stop the pins from
 // the close until the sequencer reopens the fence after the recovery's own
-// test. The pair reaches the request three cycles after the pins change
-// (two synchronizer stages and the request register).
+// test. The pair reaches the request four cycles after the pins change
+// (two synchronizer stages, the persistence filter and the request register).
 constexpr int PAIR         = 5;
-constexpr int REQUEST_LEAD = 3;
+constexpr int REQUEST_LEAD = 4;
 
 void recover_at_step(Harness &h, int step) {
   uint32_t before = read_reg(h, reg::RECOVERY_COUNT);
