@@ -652,9 +652,25 @@ void LineChecker::sample(const LineSample &s, uint64_t cycle) {
     source_      = 0;
     core0_.clear();
     core0_.push_back(RequestLines());
+    fallen_irq_ = 0;
+    fallen_dbg_ = false;
+    recent_irq_ = 0;
+    recent_dbg_ = false;
     return;
   }
   since_reset_++;
+
+  // Lines low since the last commit
+  uint64_t low_irq = ~s.irq_in[source_];
+  bool     low_dbg = !s.dbg_in[source_];
+  if (s.commit) {
+    fallen_irq_ = recent_irq_;
+    fallen_dbg_ = recent_dbg_;
+  }
+  fallen_irq_ |= low_irq;
+  fallen_dbg_ = fallen_dbg_ || low_dbg;
+  recent_irq_ = low_irq;
+  recent_dbg_ = low_dbg;
 
   hold_step(s, cycle);
 
@@ -698,6 +714,12 @@ void LineChecker::sample(const LineSample &s, uint64_t cycle) {
   }
 
   RequestLines lock_row{s.irq_in[source_], s.dbg_in[source_], holdoff_};
+  // While the hold-off is high a line that was low since the last commit may
+  // be shown low, so that the restored cores clear its taken flag.
+  if (holdoff_) {
+    lock_row.irq &= ~(fallen_irq_ & ~seen[0].irq);
+    if (fallen_dbg_ && !seen[0].dbg) lock_row.dbg = false;
+  }
   std::array<RequestLines, 2> split_row;
   for (int c = 0; c < 2; ++c) split_row[c] = {s.irq_in[c], s.dbg_in[c], false};
 

@@ -124,6 +124,7 @@ void Harness::cycle() {
   top_->i_clk = 0;
   drive();
   top_->eval();
+  if (late_hook_) late_outputs();
   if (payload_probe_) probe_payload_step();
   sample_and_step();
   advance_ref(time_ps_ + CORE_PERIOD_PS - 1);
@@ -497,6 +498,29 @@ void Harness::probe_payload_step() {
   DRIVE_PAYLOAD(c1, core_driven_[1])
   if (core_count_ == 3) {
     DRIVE_PAYLOAD(c2, core_driven_[2])
+  }
+  top_->eval();
+}
+
+// ----------------------------------------------------------------------------
+// Outputs changed against the block's outputs of the same cycle
+// ----------------------------------------------------------------------------
+void Harness::late_outputs() {
+  std::array<CoreIn, 3> now;
+  SAMPLE_CORE(c0, now[0])
+  SAMPLE_CORE(c1, now[1])
+  if (core_count_ == 3) {
+    SAMPLE_CORE(c2, now[2])
+  }
+  std::array<CoreOut, 3> late = core_driven_;
+  bool changed = false;
+  for (int c = 0; c < core_count_; ++c)
+    if (late_hook_(c, late[size_t(c)], now[size_t(c)])) changed = true;
+  if (!changed) return;
+  DRIVE_CORE(c0, late[0], irq_driven_[0], debug_driven_[0])
+  DRIVE_CORE(c1, late[1], irq_driven_[1], debug_driven_[1])
+  if (core_count_ == 3) {
+    DRIVE_CORE(c2, late[2], irq_driven_[2], debug_driven_[2])
   }
   top_->eval();
 }

@@ -132,6 +132,11 @@ class Harness {
   void set_tcm_driver(const TcmDriver &driver) { tcm_driver_ = driver; }
   // Changes what one core drives, after every other stimulus of the cycle
   void set_output_hook(const TcmDriver &hook) { output_hook_ = hook; }
+  // Changes what one core drives to the block alone, once the block's
+  // outputs of the cycle are known (given as now). The core models, the
+  // monitors and the records keep the model's outputs. True when changed.
+  using LateHook = std::function<bool(int core, CoreOut &out, const CoreIn &now)>;
+  void set_late_hook(const LateHook &hook) { late_hook_ = hook; }
   // Fence latency of a flip that a hook made, measured as for flip_output
   void measure_flip(int core, uint64_t cycle, const std::string &field) {
     Injection inj;
@@ -302,6 +307,8 @@ class Harness {
   std::function<void()> observer_;
   TcmDriver tcm_driver_;
   TcmDriver output_hook_;
+  LateHook  late_hook_;
+  void late_outputs();
   std::array<std::unique_ptr<CopModel>, 3> cop_;
   std::array<CopPortReq, 3> cop_port_;
   std::array<CopPortRsp, 3> cop_driven_;
