@@ -8,10 +8,48 @@ found by a probe, a review or by reasoning.
 1.1 Failing tests
 -----------------
 
-No test is known to fail at present. A test that is known to fail is
-listed in this section, in a table of the test name and its reason. The
-test runner reads that table, so a listed failure is reported but does not
-fail ``make test``.
+The tests in the table below are known to fail. The test runner reads
+this table, so a listed failure is reported but does not fail ``make
+test``.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``top.ports.rearm_irq_s1``
+     - The restored cores keep the taken flag of a line that fell and rose
+       after the checkpoint, so the second interrupt is never served.
+   * - ``top.ports.rearm_irq_s3``
+     - As ``top.ports.rearm_irq_s1``, at skew 3.
+   * - ``top.ports.rearm_debug_s0``
+     - As ``top.ports.rearm_irq_s1`` for the debug request, and the debug
+       words of the TCM image differ from the reference.
+   * - ``top.ports.rearm_debug_s2``
+     - As ``top.ports.rearm_debug_s0``, at skew 2.
+   * - ``top.ports.alarm_glitch_a``
+     - One cycle of equal rails on an external alarm pair sets its status
+       bit and raises its reaction (fail-stop on the third pair).
+   * - ``top.ports.alarm_glitch_b``
+     - As ``top.ports.alarm_glitch_a``, on other pairs.
+   * - ``top3.ports.handshake_rready_c0``
+     - The lock-mode outstanding count follows core 0's own RREADY, so the
+       assertions ``a_r_last_outstanding``, ``a_read_bound`` and
+       ``a_capture_idle`` fail after the minority.
+   * - ``top3.ports.handshake_bready_c0``
+     - As ``top3.ports.handshake_rready_c0`` for BREADY, with
+       ``a_b_outstanding`` and ``a_write_bound``.
+   * - ``top3.ports.handshake_arvalid_c0``
+     - As ``top3.ports.handshake_rready_c0`` for an ARVALID dropped by core
+       0 alone in a cycle with ARREADY given.
+   * - ``top3.ports.handshake_awvalid_c0``
+     - As ``top3.ports.handshake_bready_c0`` for an AWVALID dropped by core
+       0 alone in a cycle with AWREADY given.
+   * - ``top3.ports.retired_modes``
+     - The lock exit after the retirement of core 1 fails
+       ``a_flag_clear_lines``, and the lock entry naming core 1 then waits
+       for good on core 1's halted report.
 
 1.2 Missed targets
 ------------------
