@@ -2,6 +2,7 @@
 // tests_ports_chan.cpp  Request lines, voted handshakes and alarm pairs
 // ============================================================================
 
+#include <array>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -182,7 +183,16 @@ void test_ports_rearm(const Options &o, int argc, char **argv, Failures &failure
     ok = h.run_until([&] { return h.discards() > discards || h.failstop(); }, 3000, "the discard of the recovery") &&
          !h.failstop();
   }
+  // Line shown low to each core out of reset under the hold
+  std::array<uint64_t, 2> shown_low{0, 0};
   if (ok) {
+    h.set_observer([&] {
+      for (int c = 0; c < 2; ++c) {
+        const CoreIn &in = h.core_in(c);
+        bool line        = debug ? in.dbg_req : bool(in.irq >> REARM_LINE & 1);
+        if (in.rst_n && in.irq_hold && !line) shown_low[size_t(c)]++;
+      }
+    });
     ok = h.run_until([&] { return h.core(0).in_reset() || h.failstop(); }, 100, "the reset of the recovery");
     ok = ok && h.run_until([&] { return (!h.core(0).in_reset() && !h.core(0).halted()) || h.failstop(); }, 4000,
                            "core 0 resumed after the recovery");
@@ -196,6 +206,12 @@ void test_ports_rearm(const Options &o, int argc, char **argv, Failures &failure
                             (unsigned long long)(h.now() - resumed));
     else std::printf("after the recovery: core 0 count %llu, flag %d, line high\n",
                      (unsigned long long)count(0), int(flag(0)));
+    h.set_observer({});
+    std::printf("line shown low under the hold for %llu cycles to core 0, %llu to core 1\n",
+                (unsigned long long)shown_low[0], (unsigned long long)shown_low[1]);
+    for (int c = 0; c < 2; ++c)
+      if (!shown_low[size_t(c)])
+        h.fail("core " + std::to_string(c) + " never saw the line low out of reset under the hold");
     h.finish(expected, false);
     uint32_t recoveries = read_reg(h, reg::RECOVERY_COUNT);
     if (recoveries != 1) h.fail("RECOVERY_COUNT " + std::to_string(recoveries) + ", expected 1");
