@@ -660,15 +660,20 @@ void LineChecker::sample(const LineSample &s, uint64_t cycle) {
   }
   since_reset_++;
 
-  // Lines low since the last commit
-  uint64_t low_irq = ~s.irq_in[source_];
-  bool     low_dbg = !s.dbg_in[source_];
+  // Lines low since the last commit. The commit cycle still shows the old
+  // record and starts the new one, and each record is widened by a cycle at
+  // either end.
+  uint64_t low_irq   = ~s.irq_in[source_];
+  bool     low_dbg   = !s.dbg_in[source_];
+  uint64_t shown_irq = fallen_irq_ | low_irq;
+  bool     shown_dbg = fallen_dbg_ || low_dbg;
   if (s.commit) {
-    fallen_irq_ = recent_irq_;
-    fallen_dbg_ = recent_dbg_;
+    fallen_irq_ = recent_irq_ | low_irq;
+    fallen_dbg_ = recent_dbg_ || low_dbg;
+  } else {
+    fallen_irq_ = shown_irq;
+    fallen_dbg_ = shown_dbg;
   }
-  fallen_irq_ |= low_irq;
-  fallen_dbg_ = fallen_dbg_ || low_dbg;
   recent_irq_ = low_irq;
   recent_dbg_ = low_dbg;
 
@@ -717,8 +722,8 @@ void LineChecker::sample(const LineSample &s, uint64_t cycle) {
   // While the hold-off is high a line that was low since the last commit may
   // be shown low, so that the restored cores clear its taken flag.
   if (holdoff_) {
-    lock_row.irq &= ~(fallen_irq_ & ~seen[0].irq);
-    if (fallen_dbg_ && !seen[0].dbg) lock_row.dbg = false;
+    lock_row.irq &= ~(shown_irq & ~seen[0].irq);
+    if (shown_dbg && !seen[0].dbg) lock_row.dbg = false;
   }
   std::array<RequestLines, 2> split_row;
   for (int c = 0; c < 2; ++c) split_row[c] = {s.irq_in[c], s.dbg_in[c], false};

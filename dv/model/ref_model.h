@@ -322,8 +322,7 @@ class LineChecker {
   uint64_t last_commit_ = 0;
   uint64_t clear_start_ = 0;
   uint64_t clear_windows_ = 0;
-  // Lock-source lines low in any cycle since the last commit, and in the
-  // cycle before it
+  // Lock-source lines low in any cycle since the last commit
   uint64_t fallen_irq_ = 0;
   bool     fallen_dbg_ = false;
   uint64_t recent_irq_ = 0;
