@@ -1062,6 +1062,22 @@ option ``--test`` selects the test.
        enter the handler after the fall and within 4,000 cycles of it.
        ``ni`` starts the recovery after a non-idempotent access was sent, so
        the re-executed epoch repeats it from the replay slot.
+   * - ``ports_rearm``
+     - Core 0's interrupt line 11 (``--filter irq``) or debug request
+       (``debug``) is served and a software close commits its taken flag.
+       The line falls until both cores have cleared the flag and rises
+       again, and once core 0 has taken it a core 1 output flip rolls back
+       to that checkpoint. Each core must see the line low, out of reset
+       with its hold high, in at least one cycle, core 0 must serve the
+       request again within 6,000 cycles of the resume, and the run must
+       end with both cores' counts (2) and the images of the reference run.
+       The lines are checked every cycle (``dv/tests/cases/top_ports_chan.list``).
+   * - ``ports_alarm_glitch``
+     - Three external alarm pairs chosen by the seed, the third with the
+       fail-stop reaction. Each pair switches between its code words, then
+       is driven 00 and 11 for exactly one core cycle, which must give no
+       status bit, no ``o_irq``, no fail-stop and toggling pins. Two and
+       three cycles must set the status bit and give the reaction.
 
 The checkpoint store tests of ``tests_ckpt_faults.cpp`` follow the
 capture core's save stream into the buffer model of ``ckpt_model.h`` and
@@ -1380,6 +1396,23 @@ below.
        assertions off. The program must run to its end with the reference
        images and RESYNC_COUNT 0, and core 0 must take B responses during
        the hold (triple-core architecture, section 9.7).
+   * - ``ports_handshake3``
+     - Core ``--source`` alone drives one handshake differently for one
+       cycle: RREADY high on a last R beat or BREADY high on a B that the
+       other cores leave waiting, or ARVALID or AWVALID low in a cycle with
+       the ready given. The change is made after the block's outputs of
+       the cycle are evaluated, and the core model keeps its own outputs.
+       The core must be masked alone with no rollback, MINOR of that core
+       must be set without CMP0 or CMP1, RESYNC_COUNT must read 1 and the
+       run must end with the reference images
+       (``dv/tests/cases/top_ports_chan.list``).
+   * - ``ports_retired_modes``
+     - Core 1's AR address bit 36 stuck at 1 with FAULT_POLICY.FAIL_COUNT 2,
+       so one forward recovery and then the retirement of core 1. A lock
+       exit must reach split mode with core 1 in reset and system port 1
+       idle, and a lock entry with CTRL.LOCK_SRC 1 must restore cores 0 and
+       2 from core 0 and resume them. The run must end with the reference
+       images, no rollback and core 1 in reset throughout.
 
 The sequencer unit testbench (``dv/unit/rsq``, ``unit_rsq.list``) runs one
 sequencer block with ``CORES`` set to 3. Its test ``retire_copy`` counts
