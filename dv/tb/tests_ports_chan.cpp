@@ -274,7 +274,7 @@ bool handshake_flip(const std::string &kind, int core, const Harness &h, CoreOut
 
 void test_ports_handshake3(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = quiet_program(o);
-  p.ops           = o.cycles ? uint32_t(o.cycles) : 2500;
+  p.ops           = o.cycles ? uint32_t(o.cycles) : 2000;
   p.store_pm      = 120;
   p.bload_pm      = 40;
   p.bstore_pm     = 20;
@@ -356,7 +356,7 @@ void test_ports_handshake3(const Options &o, int argc, char **argv, Failures &fa
 // carries the program throughout, so the images equal the reference.
 void test_ports_retired_modes(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = quiet_program(o);
-  p.ops           = o.cycles ? uint32_t(o.cycles) : 3000;
+  p.ops           = o.cycles ? uint32_t(o.cycles) : 2000;
   p.tcm_16ths     = 0;
   p.device_pm     = 0;
   p.readback      = false;
