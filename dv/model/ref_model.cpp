@@ -665,9 +665,30 @@ void LineChecker::sample(const LineSample &s, uint64_t cycle) {
     source_      = 0;
     core0_.clear();
     core0_.push_back(RequestLines());
+    fallen_irq_ = 0;
+    fallen_dbg_ = false;
+    recent_irq_ = 0;
+    recent_dbg_ = false;
     return;
   }
   since_reset_++;
+
+  // Lines low since the last commit. The commit cycle still shows the old
+  // record and starts the new one, and each record is widened by a cycle at
+  // either end.
+  uint64_t low_irq   = ~s.irq_in[source_];
+  bool     low_dbg   = !s.dbg_in[source_];
+  uint64_t shown_irq = fallen_irq_ | low_irq;
+  bool     shown_dbg = fallen_dbg_ || low_dbg;
+  if (s.commit) {
+    fallen_irq_ = recent_irq_ | low_irq;
+    fallen_dbg_ = recent_dbg_ || low_dbg;
+  } else {
+    fallen_irq_ = shown_irq;
+    fallen_dbg_ = shown_dbg;
+  }
+  recent_irq_ = low_irq;
+  recent_dbg_ = low_dbg;
 
   hold_step(s, cycle);
 
@@ -711,6 +732,12 @@ void LineChecker::sample(const LineSample &s, uint64_t cycle) {
   }
 
   RequestLines lock_row{s.irq_in[source_], s.dbg_in[source_], holdoff_};
+  // While the hold-off is high a line that was low since the last commit may
+  // be shown low, so that the restored cores clear its taken flag.
+  if (holdoff_) {
+    lock_row.irq &= ~(shown_irq & ~seen[0].irq);
+    if (shown_dbg && !seen[0].dbg) lock_row.dbg = false;
+  }
   std::array<RequestLines, 2> split_row;
   for (int c = 0; c < 2; ++c) split_row[c] = {s.irq_in[c], s.dbg_in[c], false};
 
