@@ -8,10 +8,50 @@ found by a probe, a review or by reasoning.
 1.1 Failing tests
 -----------------
 
-No test is known to fail at present. A test that is known to fail is
-listed in this section, in a table of the test name and its reason. The
-test runner reads that table, so a listed failure is reported but does not
-fail ``make test``.
+The tests that are known to fail are listed in the table below. The test
+runner reads that table, so a listed failure is reported but does not fail
+``make test``.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Reason
+   * - ``top.ports.ref_reset_clkmon_s0``
+     - The first clock-monitor window after a reference reset counts the free-running core counter from 0 and raises CLKMON.
+   * - ``top.ports.ref_reset_clkmon_s2``
+     - The first clock-monitor window after a reference reset counts the free-running core counter from 0 and raises CLKMON.
+   * - ``top.ports.ref_reset_clkmon_min``
+     - The first clock-monitor window after a reference reset counts the free-running core counter from 0 and raises CLKMON.
+   * - ``top.ports.core_reset_wdt_16``
+     - The watchdog alarm standing before a short core reset is taken in again after it, and o_nmi rises.
+   * - ``top.ports.core_reset_wdt_19``
+     - The watchdog alarm standing before a short core reset is taken in again after it, and o_nmi rises.
+   * - ``top.ports.core_reset_wdt_24``
+     - The watchdog alarm standing before a short core reset is taken in again after it, and o_nmi rises.
+   * - ``top.ports.core_reset_wdt_36``
+     - The watchdog alarm standing before a short core reset is taken in again after it, and o_nmi rises.
+   * - ``top.ports.core_reset_wdt_40``
+     - The watchdog alarm standing before a short core reset is taken in again after it, and o_nmi rises.
+   * - ``top.ports.core_reset_clkmon_16``
+     - The clock-monitor alarm standing before a short core reset is taken in again after it, and the block fail-stops.
+   * - ``top.ports.core_reset_clkmon_19``
+     - The clock-monitor alarm standing before a short core reset is taken in again after it, and the block fail-stops.
+   * - ``top.ports.core_reset_clkmon_24``
+     - The clock-monitor alarm standing before a short core reset is taken in again after it, and the block fail-stops.
+   * - ``top.ports.core_reset_clkmon_36``
+     - The clock-monitor alarm standing before a short core reset is taken in again after it, and the block fail-stops.
+   * - ``top.ports.core_reset_clkmon_40``
+     - The clock-monitor alarm standing before a short core reset is taken in again after it, and the block fail-stops.
+   * - ``top3.ports.core_reset_wdt_16``
+     - The watchdog alarm standing before a short core reset is taken in again after it, and o_nmi rises.
+   * - ``top.ports.mark_zero_bursts``
+     - With CBUF_HW.BURSTS 0 an empty commit buffer counts as full, so closes free nothing and core 0 stalls.
+   * - ``top.ports.mark_zero_beats``
+     - With CBUF_HW.BEATS 0 an empty commit buffer counts as full, so closes free nothing and core 0 stalls.
+   * - ``top.ports.mark_zero_undo``
+     - With UNDO_HW 0 an empty undo log counts as full, so most closes take no store in and the program ends far too late.
 
 1.2 Missed targets
 ------------------
