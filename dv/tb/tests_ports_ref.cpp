@@ -17,10 +17,10 @@ namespace {
 
 using Failures = std::vector<std::string>;
 
-// Clock monitor at its defaults: 500 reference cycles of 20 ns over a core
-// period of 2,353 ps, with the sampling offset
-constexpr uint32_t COUNT_LOW  = 4250;
-constexpr uint32_t COUNT_HIGH = 4252;
+// Default clock-monitor window of 500 reference cycles. It holds 4,249.9
+// periods of the harness's 2,353 ps core clock, so a count is 4,250 +/- 1.
+constexpr uint32_t COUNT_LOW  = 4249;
+constexpr uint32_t COUNT_HIGH = 4251;
 constexpr uint64_t WINDOW_REF = 500;
 
 constexpr uint64_t QUIET_REF_CYCLES = 300;
@@ -151,7 +151,6 @@ void test_ref_reset_clkmon(const Options &o, int argc, char **argv, Failures &fa
   Harness h(o, program, system_config(o), argc, argv);
   int length = parse_number(h, o.filter, 20);
   PinWatch pins;
-  watch_pins(h, pins);
   start(h, [&] { h.apb_write(reg::CLKMON_CTRL, 1); });
 
   uint64_t reset_end = 0;
@@ -189,6 +188,7 @@ void test_ref_reset_clkmon(const Options &o, int argc, char **argv, Failures &fa
     h.run(64 + o.seed * 977 % 4250);
     if (h.core(0).finished()) h.fail("the program ended before the reference reset, lengthen it");
 
+    watch_pins(h, pins);
     ref_reset(h, uint64_t(length));
     reset_end = h.now();
 
