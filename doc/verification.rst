@@ -553,6 +553,25 @@ option ``--test`` selects the test.
    * - ``reset_ref``
      - Reference-domain reset alone in mid-traffic, PSLVERR during it,
        REF_RST and ``o_irq``, configuration reloaded.
+   * - ``ref_reset_clkmon``
+     - Reference-domain reset of 16 or 20 reference cycles in mid-traffic
+       with the clock monitor enabled at its defaults
+       (``dv/tests/cases/top_ports_ref.list``). CLKMON_COUNT and FCU_STATUS
+       are read in the first cycle after the reset and every 64 cycles for
+       three windows. Every window count must be 4,249 to 4,251, the
+       default window at the harness's clocks, REF_RST must be the only
+       source, and the program must end with the images of the ideal run.
+   * - ``core_reset_alarm``
+     - Watchdog or clock-monitor alarm with reaction log, then a core-domain
+       reset of 16 to 40 cycles that starts 7 cycles after a reference edge.
+       For 300 reference cycles after it FCU_STATUS must read 0, STATUS.FAILSTOP
+       must stay clear and ``o_irq``, ``o_nmi`` and fail-stop must stay low.
+       The program then runs to its end with no source raised.
+   * - ``mark_zero``
+     - CBUF_HW.BURSTS, CBUF_HW.BEATS or UNDO_HW written with 0 while the
+       cores make system and TCM stores. The program must end with the
+       images of the ideal run within 12 times the ideal run's cycles plus
+       10,000, as it does at a mark of 1.
    * - ``regs``
      - Reset values, read and write patterns, W1S, RO, unmapped and partial
        strobe PSLVERR, both locks, WO1.
