@@ -570,7 +570,7 @@ option ``--test`` selects the test.
    * - ``mark_zero``
      - CBUF_HW.BURSTS, CBUF_HW.BEATS or UNDO_HW written with 0 while the
        cores make system and TCM stores. The program must end with the
-       images of the ideal run within 12 times the ideal run's cycles plus
+       images of the ideal run by cycle 12 times the ideal run's cycles plus
        10,000, as it does at a mark of 1.
    * - ``regs``
      - Reset values, read and write patterns, W1S, RO, unmapped and partial
