@@ -423,7 +423,10 @@ stuckat:
 # ----------------------------------------------------------------------------
 FORMAL_DIR   := $(BUILD)/formal
 FORMAL_SBY   := $(wildcard dv/formal/*.sby)
-FORMAL_TASKS := $(foreach job,$(FORMAL_SBY),$(addprefix $(basename $(notdir $(job)))/,$(shell sby --dumptasks $(job) 2> /dev/null)))
+# Listing the tasks costs about a second of processor time in every make
+# run, which the mutant copies pay twice each, so only the formal goals do it.
+FORMAL_GOALS := $(filter formal formal-%,$(MAKECMDGOALS))
+FORMAL_TASKS := $(if $(FORMAL_GOALS),$(foreach job,$(FORMAL_SBY),$(addprefix $(basename $(notdir $(job)))/,$(shell sby --dumptasks $(job) 2> /dev/null))))
 EQY_DIR      := $(BUILD)/eqy
 EQY_JOBS     := $(basename $(notdir $(wildcard dv/eqy/*.eqy)))
 
