@@ -134,6 +134,12 @@ COV_OPTIONS := dv/coverage/split.vlt --coverage-line --coverage-user --assert --
 	+define+HWD_COVERAGE_BUILD
 COV_SKIP    ?= dv/coverage/skip.txt
 
+# The tests of the selection file run, and so does every test that it does
+# not list. COV_ALL=1 runs every test instead and ranks them again, which
+# rewrites that file (outside CI).
+COV_SELECTION := dv/coverage/selection.txt
+COV_ALL       ?=
+
 # Constructors and initial code run once, so they are compiled without
 # optimization, which takes most of the build time off the longest file. The
 # evaluation code keeps -O1, and Verilator's data-flow pass stays on. At -O0
@@ -245,7 +251,10 @@ coverage:
 	  --unit-build '$(HARNESS_CACHE) $(COV_UNIT_BUILD)' --unit-run '$(COV_UNIT_RUN)' \
 	  --rtl $(RTL_F) $(addprefix --rtl ,$(MACROS_LIST)) --shipped $(RTL_F) \
 	  --exclusions dv/coverage/exclusions.txt $(if $(wildcard $(COV_SKIP)),--skip $(COV_SKIP)) \
-	  $(COV_ARGS) $(TESTS)
+	  $(if $(COV_ALL),,$(addprefix --selection ,$(wildcard $(COV_SELECTION)))) $(COV_ARGS) $(TESTS)
+	$(if $(COV_ALL),$(if $(TESTS),,$(PYTHON) dv/scripts/rank_coverage.py --data $(COV_DIR)/data \
+	  --times $(COV_DIR)/times.tsv --shipped $(RTL_F) --exclusions dv/coverage/exclusions.txt \
+	  --out $(COV_SELECTION)))
 
 # ----------------------------------------------------------------------------
 # Synthesis and layout

@@ -62,6 +62,19 @@ def read_database(path):
     return points
 
 
+def read_selection(path):
+    """Test name to run or skip, as rank_coverage.py writes them."""
+    ranked = {}
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) != 2 or words[0] not in ("run", "skip"):
+            raise ValueError(f"{path}:{number}: expected run or skip and a test name")
+        ranked[words[1]] = words[0]
+    return ranked
+
+
 def read_file_list(paths):
     files = []
     for path in paths:
@@ -318,6 +331,7 @@ def main():
     parser.add_argument("--known-issues", default="doc/known_issues.rst")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--skip", default="", help="file of top test names left out of the run")
+    parser.add_argument("--selection", default="", help="ranking of rank_coverage.py, every test when empty")
     parser.add_argument("--times", default="dv/tests/cases/times.tsv",
                         help="CPU seconds of each test, longest run first")
     parser.add_argument("--build-times", default="dv/coverage/build_times.tsv",
@@ -367,6 +381,8 @@ def main():
                 skipped.add(word)
     names = options.names or sorted(tests)
     selected = [tests[name] for name in names if name in tests and name not in skipped]
+    ranked = read_selection(options.selection) if options.selection and not options.names else {}
+    selected = [test for test in selected if ranked.get(test.name) != "skip"]
     problems += [f"{name} is in no list" for name in names if name not in tests]
     known = run_tests.read_known_issues(options.known_issues)
 
@@ -463,8 +479,16 @@ def main():
     cpu = sum(test.cpu for test in selected)
     report.append(f"{len(selected) - len(failed)} of {len(selected)} tests passed, "
                   f"{seconds:.0f} s of test time, {cpu:.0f} s CPU")
+    if ranked:
+        unseen = sum(1 for test in selected if test.name not in ranked)
+        report.append(f"selection {options.selection}: {len(selected)} of {len(tests)} tests run, "
+                      f"{unseen} of them not yet ranked, so every figure below is of the selection")
     if skipped:
         report.append("left out: " + " ".join(sorted(skipped)))
+
+    # Times of a full run, for the next ranking
+    if not ranked and not options.names:
+        (out_dir / "times.tsv").write_text("".join(f"{test.name} {test.cpu:.1f}\n" for test in selected))
 
     # Merge
     databases = sorted(str(path) for path in data_dir.rglob("*.dat"))
