@@ -143,8 +143,12 @@ COV_ALL       ?=
 # Constructors and initial code run once, so they are compiled without
 # optimization, which takes most of the build time off the longest file. The
 # evaluation code keeps -O1, and Verilator's data-flow pass stays on. At -O0
-# a harness builds in 30% less processor time, and without that pass in 6 to
-# 15% less, but the top tests then take seven and 1.7 times as long.
+# a harness builds in 30% less processor time, but the top tests then take
+# seven times as long. For the ranked selection that is about 140 s less
+# build time against about 190 s more test time. Without the data-flow pass
+# the 2-core harness once built in 6 to 15% less, and its tests took 1.7
+# times as long. A later build without the pass took 238 s of processor
+# time against 207 s and 212 s with it, so the pass stays on.
 COV_TB_BUILD = verilator --cc --exe --build -j $(JOBS) $(COV_OPTIONS) $(TB_STUCK_POINTS) --output-groups 0 \
 	--top-module $(TB_TOP) --Mdir $(COV_TB_DIR) -o $(notdir $(COV_TB_BIN)) \
 	-CFLAGS "$(addprefix -I,$(abspath $(TB_INCLUDES)))" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
