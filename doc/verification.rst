@@ -1833,16 +1833,29 @@ hold results to a core stable.
 Line and branch coverage are counted by Verilator, because the simulator
 counts none. ``make coverage`` builds the top harness with Verilator's
 ``--coverage-line --coverage-user``, ``--assert`` and the harness's other
-options, and runs every top test on that build, with its list seed and a
-random initial state. ``make test`` runs the same top tests on the
-simulator's harness, so each top test runs twice in CI. ``make coverage``
-also builds every unit testbench with ``verilator --binary --timing`` and
-the same coverage options, runs every unit row of the lists on these builds
-and merges all databases with ``verilator_coverage``. A unit row with
-``-G`` overrides gets a build of its own. The script is
+options, and runs top tests on that build, each with its list seed and a
+random initial state. It also builds the unit testbenches with
+``verilator --binary --timing`` and the same coverage options, runs unit
+rows of the lists on these builds and merges all databases with
+``verilator_coverage``. A unit row with ``-G`` overrides gets a build of its
+own, and a testbench is built only when one of its rows runs. The script is
 ``dv/scripts/coverage.py``,
 and it writes the report, the merged database and an lcov file to
 ``build/coverage``.
+
+Every test already runs in ``make test``, so ``make coverage`` runs only the
+tests marked ``run`` in ``dv/coverage/selection.txt`` and every test that
+the file does not list. ``make coverage COV_ALL=1`` runs every row of the
+lists instead, and ``dv/scripts/rank_coverage.py`` then rewrites the
+selection from the databases of that run. It picks the test that adds the
+most points until every line, branch and cover point that the full run hit
+is hit, and every point that it counted is counted, and then drops each
+picked test whose points the others also give, the longest first. The
+figures of the selection are therefore those of the full run on the commit
+named in the file's header. The report gives the number of tests run and
+marks its figures as those of the selection. A change of the RTL or of a
+selected test can leave a point unhit, and the target then fails until the
+ranking is made again.
 
 A harness run can build several models in turn. Each model writes its own
 database from a ``final`` block (``dv/coverage/hwd_cover_dump.sv``), so no
@@ -2255,8 +2268,9 @@ module that is not in its sources, is not run and counts as failed. The
 simulator options are in ``tools/``.
 
 Coverage is measured by ``make coverage`` (section 5). The simulator builds
-no coverage counters, so that target runs the same lists and seeds again on
-Verilator builds, with the top tests of ``dv/coverage/skip.txt`` left out.
+no coverage counters, so that target runs the ranked selection of the same
+rows with the same seeds again on Verilator builds, with the top tests of
+``dv/coverage/skip.txt`` left out.
 
 Tests start longest first, by the processor seconds of each test in
 ``dv/tests/cases/times.tsv``, and a test with no entry starts before all
@@ -2728,9 +2742,60 @@ cheaper tests that kill them (section 8.1), and the four linter runs of
 given in the ``Makefile`` beside the coverage builds. The largest parts
 left are the 272 block resets of the ``src_failstop`` rows that still start
 a program, each followed by the TCM initialization of 2,048 cycles, the 66
-tests of ``top3.list``, the second run of every top test in
-``make coverage``, and the two Verilator builds of the top harness (402 s
-and 488 s of processor time on one core).
+tests of ``top3.list``, and the two Verilator builds of the top harness
+(402 s and 488 s of processor time on one core), which are now most of
+``make coverage``.
+
+``make coverage`` now runs the ranked selection of section 5 instead of
+every test. The runs in the table below were made by ``make coverage`` with
+``JOBS=3``, each in a fresh build folder, on the 8-core machine while other
+work kept its load average at 4 to 13. The full run is ``make coverage
+COV_ALL=1`` on the RTL and tests of ``8007d4b``, and the selection of 27
+tests was ranked from it. Both passed, and every file had the same line and
+branch counts in both, as did the 51 cover points. The 3-core harness build
+differs by the load alone, as its command did not change.
+
+.. list-table:: Processor time of ``make coverage``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Part
+     - Every test
+     - Ranked selection
+   * - Harness builds, 2 and 3 cores
+     - 212 s, 254 s
+     - 207 s, 303 s
+   * - Unit testbench builds
+     - 483 s (13 builds)
+     - 141 s (4 builds)
+   * - Tests
+     - 1,029 s (624 tests)
+     - 34 s (27 tests)
+   * - Whole target
+     - 2,003 s (478 s of wall time)
+     - 687 s (290 s of wall time)
+
+The selection saved 1,316 s of processor time, two thirds of the target.
+Scaled by the ratio of the 2-core clean-clone run of ``3857e55`` to the
+full run here (3,545 s against 2,003 s), it would take about 1,220 s of
+processor time there, or about 610 s on two cores, and its share of
+1,000 s was set from that estimate. It has not been run on two cores.
+
+Make listed the tasks of every proof job with ``sby --dumptasks`` each time
+it read the ``Makefile``, which took 1.1 s of processor time. Only the
+formal goals list them now, and any other make run reads the ``Makefile``
+in 0.02 s. ``make mutants`` starts 75 make runs in its copies (two for each
+of the 21 rows of top tests, one for each of the 33 rows of unit tests), so
+this saves it about 85 s.
+
+The proof jobs were checked for tasks that prove a property twice or deeper
+than ``doc/formal.rst`` states. Every depth is the one stated there. The
+only overlap found is the cover of ``c_limit_failstop``, which
+``cut_limit`` reaches with copy 1 free and ``cover_limit`` with copy 1 tied
+to copy 0. The tied environment only adds an assumption, so its trace is
+also one of the free environment, but the task is kept because it takes
+12 s and is listed in that document. The longest top tests of
+``times.tsv`` were not shortened.
 
 8.3 Run time of the top tests
 -----------------------------

@@ -107,25 +107,30 @@ is listed in `doc/known_issues.rst` is reported but does not fail CI.
 use the testbench's stuck-fault force points on a 2-core harness of their
 own, because those points slow every test compiled with them by about a
 third (`doc/verification.rst`, section 8). The simulator builds no coverage
-counters, so `make coverage` runs them again on
-Verilator builds of its own, one for each build, and merges the counts.
+counters, so `make coverage` runs tests again on Verilator builds of its
+own, one for each build, and merges the counts. It runs only the tests of
+the ranked selection in `dv/coverage/selection.txt`, which hit every point
+that the full run hits, and every test that the selection does not list
+yet. `make coverage COV_ALL=1` runs every test and ranks them again.
 
 One CI run may take 7,200 s, and it must fit on a machine with two cores.
 Each check therefore has a share of that limit, given in the table below,
 and `.ci/run` fails a check that runs longer than its share, even when the
-check itself passed. The shares add up to 7,050 s. They were set from the
+check itself passed. The shares add up to 6,800 s. They were set from the
 clean-clone run of `3857e55` on two cores in `doc/verification.rst`
-(section 8.2), with room above each measured time. The run ends
+(section 8.2), with room above each measured time. The coverage share
+holds the estimate of that section for the ranked selection, and the test
+share leaves room for new tests. The run ends
 with a line for each check and a line `N passed, N failed` that counts the
 checks.
 
 | Check | Share of the CI limit |
 | --- | --- |
 | `make lint` | 240 s |
-| `make test` | 2,750 s |
+| `make test` | 3,600 s |
 | `make elab` | 20 s |
 | `make mutants` | 800 s |
-| `make coverage` | 2,100 s |
+| `make coverage` | 1,000 s |
 | `make formal` | 900 s |
 | `make stuckat` | 240 s |
 
@@ -156,7 +161,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Unit and top-level tests, 2-core build | all pass | 555 of 555 passed (152 unit, 403 top) in the clean-clone run of commit `54c1ba8`, with the 69 3-core tests beside them (624 of 624) | `make test` |
 | Top-level tests, 3-core build | all pass | 69 of 69 passed | `make test` (`dv/tests/cases/top3.list`, the `top3` rows of `top_cop.list`) |
 | Planted test bugs (54 one-line mutants, 18 of them in the 3-core logic and 6 in the coprocessor port) | every one killed, at most two waived | first 30 rows: 28 killed, 2 waived as proved equivalent; 3-core rows: 18 killed; coprocessor rows: 6 killed | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
-| Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,381 of 1,382), branches 99.6% (1,056 of 1,060), 51 of 51 cover points hit, 624 of 624 tests of both builds, on the RTL and tests of commit `54c1ba8` | `make coverage` |
+| Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,381 of 1,382), branches 99.6% (1,056 of 1,060), 51 of 51 cover points hit by the ranked selection of 27 tests, the same counts as all 624 tests of both builds (`make coverage COV_ALL=1`), every test passing, on the RTL and tests of commit `8007d4b` | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
 | Interrupt hold after a recovery, no access to repeat | 1,500 cycles plus drain (the specification's bound) | 102 cycles at skew 1, 81 at skew 3 | `make test` (`top.chan.irq_after_recovery_s1`, `_s3`) |
