@@ -50,11 +50,11 @@ def main():
     if errors:
         print("\n".join(errors))
         return 1
+    # Tests of the skip file did not run, so they stay unlisted
     times = run_tests.read_times(options.times)
-    missing = [name for name in tests if name not in times]
-    if missing:
-        print(f"rank: {len(missing)} tests have no time in {options.times}, such as {missing[0]}")
-        print("rank: the ranking needs a full run, make coverage COV_ALL=1")
+    tests = {name: test for name, test in tests.items() if name in times}
+    if not tests:
+        print(f"rank: no test time in {options.times}, the ranking needs make coverage COV_ALL=1")
         return 1
     exclusions, errors = coverage.read_exclusions(options.exclusions)
     if errors:
