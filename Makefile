@@ -155,10 +155,11 @@ COV_TB_BUILD = verilator --cc --exe --build -j $(JOBS) $(COV_OPTIONS) $(TB_STUCK
 	-f $(RTL_F) $(addprefix -f ,$(MACROS_LIST)) $(TB_SOURCES) $(COV_SOURCES)
 COV_TB_RUN   = $(COV_TB_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{seed}
 
-# The 3-core harness, counted into the same figures
+# The 3-core harness, counted into the same figures. No 3-core test uses
+# the stuck-fault force points, so it is built without them.
 COV_TB3_DIR   := $(COV_DIR)/tb3
 COV_TB3_BIN   := $(COV_TB3_DIR)/V$(TB_TOP)
-COV_TB3_BUILD = $(subst $(COV_TB_DIR),$(COV_TB3_DIR),$(COV_TB_BUILD)) -GCORES=3
+COV_TB3_BUILD = $(subst $(TB_STUCK_POINTS) ,,$(subst $(COV_TB_DIR),$(COV_TB3_DIR),$(COV_TB_BUILD))) -GCORES=3
 COV_TB3_RUN   = $(COV_TB3_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{seed}
 
 # A harness that fails to build is reported, and the runner then fails every

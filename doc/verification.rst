@@ -1889,7 +1889,8 @@ reason for each. Each of them needs a force that Verilator refuses, so the
 coverage build leaves that force out. They still run in ``make test``.
 
 The tests of ``top3.list`` run on a Verilator build of the 3-core harness,
-made with the same options and ``-GCORES=3``, and are counted into the same
+made with the same options and ``-GCORES=3`` but without the stuck-fault
+force points, which no 3-core test uses, and are counted into the same
 figures.
 
 The unit testbenches run under Verilator's timing support. The commit
@@ -2370,8 +2371,8 @@ A ``tops`` row run on a harness without the points fails at once. The
 harness asks the testbench whether the points are built before it applies a
 force or takes a stuck-point plusarg, and ends the test with a FAIL line
 when they are not. The testbench also stops such a run with ``$fatal``.
-``make coverage`` defines ``HWD_TB_STUCK_POINTS`` in both of its harness
-builds and runs the ``tops`` rows on its 2-core one, and a mutant whose test
+``make coverage`` defines ``HWD_TB_STUCK_POINTS`` in its 2-core harness
+build and runs the ``tops`` rows there, and a mutant whose test
 is a ``tops`` row builds the stuck-point harness in its copy.
 
 8.1 Planted test bugs
@@ -2749,9 +2750,11 @@ tests of ``top3.list``, and the two Verilator builds of the top harness
 ``make coverage`` now runs the ranked selection of section 5 instead of
 every test. The runs in the table below were made by ``make coverage`` with
 ``JOBS=3``, each in a fresh build folder, on the 8-core machine while other
-work kept its load average at 4 to 13. The full run is ``make coverage
-COV_ALL=1`` on the RTL and tests of ``8007d4b``, and the selection of 27
-tests was ranked from it. Both passed, and every file had the same line and
+work kept its load average at 4 to 13. That machine has no compiler cache,
+which ``.ci/run`` installs, so the second harness build compiled the
+testbench objects again. The full run is ``make coverage COV_ALL=1`` on the
+RTL and tests of ``8007d4b``, and the selection of 27 tests was ranked from
+it. Both passed, and every file had the same line and
 branch counts in both, as did the 51 cover points. The 3-core harness build
 differs by the load alone, as its command did not change.
 
@@ -2781,12 +2784,22 @@ full run here (3,545 s against 2,003 s), it would take about 1,220 s of
 processor time there, or about 610 s on two cores, and its share of
 1,000 s was set from that estimate. It has not been run on two cores.
 
+The 3-core harness of ``make coverage`` is now built without the
+stuck-fault force points. Built with one job each, side by side, it took
+278 s of processor time without them and 307 s with them, and its two
+selected tests took 8.6 s and 9.2 s. A second run of the selection with
+this build gave the same counts as the full run in every file and the same
+51 cover points, in 768 s of processor time at a higher load, where the
+harness builds alone took 247 s and 343 s.
+
 Make listed the tasks of every proof job with ``sby --dumptasks`` each time
 it read the ``Makefile``, which took 1.1 s of processor time. Only the
 formal goals list them now, and any other make run reads the ``Makefile``
 in 0.02 s. ``make mutants`` starts 75 make runs in its copies (two for each
 of the 21 rows of top tests, one for each of the 33 rows of unit tests), so
-this saves it about 85 s.
+this saves it about 85 s. ``make mutants`` with ``JOBS=3`` then killed 52
+rows, and the two others are the waived ones. Without the compiler cache it
+took 2,523 s of processor time, which is no measure of the CI run.
 
 The proof jobs were checked for tasks that prove a property twice or deeper
 than ``doc/formal.rst`` states. Every depth is the one stated there. The
