@@ -134,21 +134,32 @@ COV_OPTIONS := dv/coverage/split.vlt --coverage-line --coverage-user --assert --
 	+define+HWD_COVERAGE_BUILD
 COV_SKIP    ?= dv/coverage/skip.txt
 
+# The tests of the selection file run, and so does every test that it does
+# not list. COV_ALL=1 runs every test instead and ranks them again, which
+# rewrites that file (outside CI).
+COV_SELECTION := dv/coverage/selection.txt
+COV_ALL       ?=
+
 # Constructors and initial code run once, so they are compiled without
 # optimization, which takes most of the build time off the longest file. The
 # evaluation code keeps -O1, and Verilator's data-flow pass stays on. At -O0
-# a harness builds in 30% less processor time, and without that pass in 6 to
-# 15% less, but the top tests then take seven and 1.7 times as long.
+# a harness builds in 30% less processor time, but the top tests then take
+# seven times as long. For the ranked selection that is about 140 s less
+# build time against about 190 s more test time. Without the data-flow pass
+# the 2-core harness once built in 6 to 15% less, and its tests took 1.7
+# times as long. A later build without the pass took 238 s of processor
+# time against 207 s and 212 s with it, so the pass stays on.
 COV_TB_BUILD = verilator --cc --exe --build -j $(JOBS) $(COV_OPTIONS) $(TB_STUCK_POINTS) --output-groups 0 \
 	--top-module $(TB_TOP) --Mdir $(COV_TB_DIR) -o $(notdir $(COV_TB_BIN)) \
 	-CFLAGS "$(addprefix -I,$(abspath $(TB_INCLUDES)))" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
 	-f $(RTL_F) $(addprefix -f ,$(MACROS_LIST)) $(TB_SOURCES) $(COV_SOURCES)
 COV_TB_RUN   = $(COV_TB_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{seed}
 
-# The 3-core harness, counted into the same figures
+# The 3-core harness, counted into the same figures. No 3-core test uses
+# the stuck-fault force points, so it is built without them.
 COV_TB3_DIR   := $(COV_DIR)/tb3
 COV_TB3_BIN   := $(COV_TB3_DIR)/V$(TB_TOP)
-COV_TB3_BUILD = $(subst $(COV_TB_DIR),$(COV_TB3_DIR),$(COV_TB_BUILD)) -GCORES=3
+COV_TB3_BUILD = $(subst $(TB_STUCK_POINTS) ,,$(subst $(COV_TB_DIR),$(COV_TB3_DIR),$(COV_TB_BUILD))) -GCORES=3
 COV_TB3_RUN   = $(COV_TB3_BIN) {args} +verilator+rand+reset+2 +verilator+seed+{seed}
 
 # A harness that fails to build is reported, and the runner then fails every
@@ -245,7 +256,10 @@ coverage:
 	  --unit-build '$(HARNESS_CACHE) $(COV_UNIT_BUILD)' --unit-run '$(COV_UNIT_RUN)' \
 	  --rtl $(RTL_F) $(addprefix --rtl ,$(MACROS_LIST)) --shipped $(RTL_F) \
 	  --exclusions dv/coverage/exclusions.txt $(if $(wildcard $(COV_SKIP)),--skip $(COV_SKIP)) \
-	  $(COV_ARGS) $(TESTS)
+	  $(if $(COV_ALL),,$(addprefix --selection ,$(wildcard $(COV_SELECTION)))) $(COV_ARGS) $(TESTS)
+	$(if $(COV_ALL),$(if $(TESTS),,$(PYTHON) dv/scripts/rank_coverage.py --data $(COV_DIR)/data \
+	  --times $(COV_DIR)/times.tsv --shipped $(RTL_F) --exclusions dv/coverage/exclusions.txt \
+	  --out $(COV_SELECTION)))
 
 # ----------------------------------------------------------------------------
 # Synthesis and layout
@@ -423,7 +437,10 @@ stuckat:
 # ----------------------------------------------------------------------------
 FORMAL_DIR   := $(BUILD)/formal
 FORMAL_SBY   := $(wildcard dv/formal/*.sby)
-FORMAL_TASKS := $(foreach job,$(FORMAL_SBY),$(addprefix $(basename $(notdir $(job)))/,$(shell sby --dumptasks $(job) 2> /dev/null)))
+# Listing the tasks costs about a second of processor time in every make
+# run, which the mutant copies pay twice each, so only the formal goals do it.
+FORMAL_GOALS := $(filter formal formal-%,$(MAKECMDGOALS))
+FORMAL_TASKS := $(if $(FORMAL_GOALS),$(foreach job,$(FORMAL_SBY),$(addprefix $(basename $(notdir $(job)))/,$(shell sby --dumptasks $(job) 2> /dev/null))))
 EQY_DIR      := $(BUILD)/eqy
 EQY_JOBS     := $(basename $(notdir $(wildcard dv/eqy/*.eqy)))
 
