@@ -284,7 +284,7 @@ the number of core cycles in the window, to within one cycle. When it is
 below CLKMON_LOW or above CLKMON_HIGH, the alarm is raised, and it stays
 raised until the end of the next window whose count is in range. At the
 nominal 425 MHz and 50 MHz the default window of 500 reference cycles
-counts 4,251 +/- 1 core cycles, inside the default limits of 4,000 and
+counts 4,250 +/- 1 core cycles, inside the default limits of 4,000 and
 4,500.
 
 The synchronizer and the sample register restart from 0 with a reference

@@ -121,7 +121,7 @@ ends, the reference domain reloads its configuration from the core-domain
 registers, which are the master copy. The clock monitor arms only once its
 sample of the core count was taken after the reset, so the first window
 after the reset, like every later complete window, counts the core cycles
-of that window to within one (4,251 +/- 1 for the default window of 500 at
+of that window to within one (4,250 +/- 1 for the default window of 500 at
 the nominal clocks).
 
 2.3 Start-up
