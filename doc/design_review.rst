@@ -12,8 +12,8 @@ the changes listed in section 1.3, and a fourth time after release 1.0
 concrete failing case. The table gives the case, its severity, the fix now
 in the design or the specification, and the test or run that covers it.
 Section 1.6 lists the restructurings that change no behaviour, section
-1.7 the findings of the layouts, and section 1.8 the review of the
-coprocessor port.
+1.7 the findings of the layouts, section 1.8 the review of the
+coprocessor port, and section 1.9 the faults later seen at the ports.
 
 1.1 First review
 ----------------
@@ -484,3 +484,80 @@ first plan and how the present plan meets it.
      - low
      - Every event that resets the core resets its coprocessor and empties both buffers (section 12.5).
      - ``top.cop.mode_change``, ``top.cop.reset``, ``top.cop.split``
+
+1.9 Faults seen at the ports
+----------------------------
+
+The faults in the table below were reproduced in simulation of the RTL at
+the block's ports, after the layouts of section 1.7. Each test named fails
+on the RTL before its fix.
+
+.. list-table:: Faults seen at the ports
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PT-01
+     - A read accepted behind a stalled system AR is never issued when 33 to 63 W beats arrive after it, because its 6-bit count of earlier beats wraps, and the core cannot halt for the next close.
+     - high
+     - Each queued read counts down the beats owed ahead of it and then counts the bursts stored after it, and both counts stop at their ends (section 5.4).
+     - ``top.ports_cbuf.read_stall_s0``, ``_s3``, ``top.ports_cbuf.stall_ahead_s0``, ``_s3``, ``unit.cbuf.read_behind_stalled_ar``, ``unit.cbuf.read_behind_full_buffer``
+   * - PT-02
+     - A request served, dropped and raised again after the last checkpoint is never served after a rollback, because the restored taken flag is cleared only by a low line.
+     - high
+     - The block records per request line whether it was low since the last commit and shows the recorded lines low while H is high after a recovery (sections 3.1 and 4).
+     - ``top.ports.rearm_irq_s1``, ``_s3``, ``top.ports.rearm_debug_s0``, ``_s2``
+   * - PT-03
+     - With three cores, core 0 alone giving a different handshake for one cycle stops the block on an assertion, because the lock-mode outstanding count follows core 0's own handshakes.
+     - high
+     - The 3-core lock-mode count follows the voted handshakes (section 11.2).
+     - ``top3.ports.handshake_rready_c0``, ``_bready_c0``, ``_arvalid_c0``, ``_awvalid_c0``, ``_rready_c1``, ``_rready_c2``
+   * - PT-04
+     - With three cores, a lock exit after a retirement trips ``a_flag_clear_lines``, and the following lock entry waits for good on the retired core's halt.
+     - high
+     - The split-mode waits leave out a retired core, and a LOCK_SRC that names a retired core takes the other core of the pair (section 11.7).
+     - ``top3.ports.retired_modes``
+   * - PT-05
+     - In lock mode an exclusive read gets the system's EXOKAY while the exclusive write gets an early OKAY and is performed at release, so the core sees a failed exclusive that updated memory.
+     - high
+     - Lock mode gives no exclusive support. Exclusive accesses leave system port 0 as normal ones, and split mode passes AxLOCK and the responses unchanged (sections 3.1 and 3.2).
+     - ``top.ports_cbuf.exclusive_s0``, ``_s3``, ``unit.cbuf.exclusive_as_normal``
+   * - PT-06
+     - A reference-domain reset alone makes the first window of the clock monitor count the free-running core counter, which raises CLKMON and fail-stops by default.
+     - high
+     - The monitor arms only once its window start was sampled after the reset (section 2.2).
+     - ``top.ports.ref_reset_clkmon_s0``, ``_s2``, ``_min``, ``unit.regs.ref_reset_window``
+   * - PT-07
+     - A core-domain reset of 16 to 40 cycles brings back a watchdog or clock-monitor alarm that the reset disarmed, because the core side takes in the alarm still standing in the reference domain.
+     - high
+     - The core side ignores the pairs until the reference domain has confirmed the settings sent after the reset (section 2.1).
+     - ``top.ports.core_reset_wdt_16`` to ``_40``, ``top.ports.core_reset_clkmon_16`` to ``_40``, ``top3.ports.core_reset_wdt_16``, ``unit.regs.core_reset_alarm``
+   * - PT-08
+     - One cycle of equal rails on an external alarm pair raises the alarm, against the two-cycle rule of section 3.3.
+     - medium
+     - A persistence filter after the synchronizers passes the first non-code cycle as a code word.
+     - ``top.ports.alarm_glitch_a``, ``_b``
+   * - PT-09
+     - A high-water mark of 0 closes an epoch for an empty buffer or log, so a held store never enters and the program stops.
+     - medium
+     - A mark of 0 acts as 1 (section 8).
+     - ``top.ports.mark_zero_bursts``, ``_beats``, ``_undo``, ``unit.cbuf.hw_mark_zero``
+   * - PT-10
+     - At fail-stop the strobes of a W beat already presented on a system port fall to zero before its handshake, which breaks AXI4.
+     - medium
+     - Fail-stop zeroes the strobes from the next beat on (section 5.8).
+     - ``top.ports_cbuf.failstop_w_s0``, ``_s3``, ``top.ports_cbuf.failstop_ni_s1``, ``_s2``, ``unit.cbuf.failstop_presented_beat``, ``unit.cbuf.ni_failstop_presented_beat``
+   * - PT-11
+     - Both watchdog and clock-monitor counter copies meet in one register, and the pair has a constant false rail, so a single stuck node silences every later alarm.
+     - high
+     - Each copy drives a rail of its own with an alarm level and a heartbeat, and the core side flags a copy whose heartbeat stops (section 7.3). The static true rail at the fault unit and the shared hold-off net are listed in ``doc/known_issues.rst``.
+     - ``top.ref_pair.wdt_rail_stuck``, ``top.ref_pair.clkmon_rail_stuck``, ``top.ref_pair.ref_toggle_stuck``
+   * - PT-12
+     - The Gray count and the handshake data words crossing between the clocks have no delay bound, so the layout does not time them.
+     - medium
+     - Every crossing has a data-path bound in the constraints, and the layout check reads the crossing slack and fails on an unconstrained endpoint.
+     - ``make pnr``, ``make pnr-check`` (section ``cross`` of the final checks report)
