@@ -1007,6 +1007,8 @@ module hwd_tb_top
   // reset value from the same self-test window on: the heartbeat
   // synchronizer of WDT copy 0 (0), the heartbeat flop of CLKMON copy 1 in
   // the reference domain (1) or the REF_STOP copy 0 toggle synchronizer (2).
+  // The coverage build refuses a force of a register written with
+  // non-blocking assignments, so it leaves point 1 out.
   int ref_rail_point;
 
   initial begin
@@ -1017,8 +1019,10 @@ module hwd_tb_top
   always @(*) begin
     if (stuck_on && ref_rail_point == 0) force u_dut.u_wdt.u_alarm_sync.g_rail[0].beat_sync = 1'b0;
     else release u_dut.u_wdt.u_alarm_sync.g_rail[0].beat_sync;
+`ifndef HWD_COVERAGE_BUILD
     if (stuck_on && ref_rail_point == 1) force u_dut.u_clkmon.g_rail[1].beat_r = 1'b1;
     else release u_dut.u_clkmon.g_rail[1].beat_r;
+`endif
     if (stuck_on && ref_rail_point == 2) force u_dut.u_clkmon.g_ref_state[0].ref_toggle_sync = 1'b0;
     else release u_dut.u_clkmon.g_ref_state[0].ref_toggle_sync;
   end
