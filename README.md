@@ -70,14 +70,23 @@ measurement, and its figures stand beside the 2-core ones below.
   are compared with the core's other outputs, so a fault in one coprocessor
   is a mismatch (`doc/interface.rst`, section 12).
 - Split-lock mode changes at run time.
+- Exclusive accesses answered as normal ones in lock mode, where the block
+  gives no exclusive support, and passed through unchanged in split mode.
 - Fault unit with 64 two-rail sources, per-source reaction and injection.
+  External alarm pairs are filtered, so that only two or more consecutive
+  non-code cycles are an alarm.
 - Interrupt and debug request lines carried to both cores through the skew
   line, with a hold line that ends at the resume after a recovery, or once
-  a held non-idempotent access has been repeated.
+  a held non-idempotent access has been repeated. A line that fell since
+  the last commit is shown low under that hold, so that a request raised
+  again in a discarded epoch is served after the rollback.
 - Core readies that depend only on credit and registered state.
 - APB4 register block with double-stored safety fields, a parity per copy
   that lets an upset copy be reloaded from the good one, and a write-once
-  lock, and a reference-clock watchdog and clock monitor.
+  lock, and a reference-clock watchdog and clock monitor. Each of their
+  duplicated counters drives a rail of its own alarm pair, with a
+  heartbeat that the core side checks, and every crossing between the two
+  clocks has a delay bound in the constraints that the layout check reads.
 
 ## Running
 
