@@ -122,6 +122,18 @@ the fast corner (+272.3 ps in the layout of release 1.0) covers it. The
 first layout, with port delays against an ideal clock, left every input
 path 537 ps short of hold at the fast corner behind a tree of 373 ps to
 685 ps. ``core_clk`` and ``core_io`` are asynchronous to ``ref_clk``.
+No crossing between them is timed against a clock edge, so hold is not
+checked across, and every crossing path has a data-path bound instead
+(``set_max_delay -ignore_clock_latency``). Each path between the two
+domains is bounded by one core period. The Gray count of the clock monitor
+is bounded by one core period between its bits, the settings words of the
+watchdog and clock monitor and the kick word by one reference period, and
+the count word back to the core clock by one core period, because each
+word is held from the request on and taken two destination cycles after
+the request reaches its synchronizer. The final checks report the worst
+slack and the number of unconstrained endpoints of each crossing at each
+corner, and ``syn/check_layout.py`` fails a crossing with a negative
+slack, no path or an unconstrained endpoint.
 
 Every port has a minimum and a maximum delay, as given in the following
 table. Each is a share of the period of its clock.
@@ -1582,6 +1594,56 @@ latency alone, and none of these runs depends on that latency.
      - pass
      - ``gls-top GLS_NETLIST=build/pnr3/results/asap7/hwd_dcls/base/6_final.v``
 
+1.4.8 Layouts with the crossing bounds
+--------------------------------------
+
+Both builds of the RTL of commit ``92e8b6a`` were synthesized with 3
+threads, laid out with 3 threads and checked, with the crossing bounds of
+section 1.2 in the constraints. The table below gives the figures that
+``syn/check_layout.py`` read from the reports (``make pnr``, ``make pnr
+CORES=3``). Each layout took about 8 minutes. Both ``core_clk`` trees at
+WC contain the ``core_io`` latency of 387 ps (355.9 ps to 450.1 ps for two
+cores, 385.8 ps to 461.8 ps for three), so the layout check passes for both
+builds.
+
+.. list-table:: Layouts of ``92e8b6a``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - 2-core build
+     - 3-core build
+   * - ``core_clk`` setup at WC, hold at BC
+     - +144.1 ps, +54.9 ps
+     - +208.0 ps, +50.4 ps
+   * - outputs (``core_io``) setup at WC, hold at BC
+     - +180.9 ps, +35.3 ps
+     - +202.7 ps, +36.3 ps
+   * - ``ref_clk`` setup at WC, hold at BC
+     - +13,494.6 ps, +77.7 ps
+     - +13,509.5 ps, +78.5 ps
+   * - worst crossing slack, unconstrained crossing endpoints
+     - +2,108.2 ps (reference to core at WC), 0
+     - +2,042.9 ps (count word at WC), 0
+   * - synthesis slack before buffer repair, cells
+     - -49.9 ps, 199,234
+     - -52.5 ps, 212,760
+   * - cells after layout, macros
+     - 289,578, 56
+     - 297,107, 56
+   * - nets routed, unrouted, router DRC violations
+     - 295,934, 0, 0
+     - 303,513, 0, 0
+
+The synthesized and the routed netlist of each build were proved equal to
+the RTL with registers matched freely (``make eq``, ``make eq CORES=3``,
+with ``EQ_NETLIST`` naming the synthesized netlist for the second proof).
+On all four netlists the reset run leaves every control output known
+(``make gls``), and ``top.lock.smoke_s1`` and ``top3.smoke`` pass on the
+netlists of their builds (``make gls-top``). The lock bit of the
+non-idempotent address and the shown flags of the coprocessor request
+buffers, which nothing reads, are listed in ``syn/unread_registers.txt``.
+
 1.5 Not run
 -----------
 
@@ -1608,11 +1670,6 @@ RTL only. The tests of ``gls-top`` leave the ports idle, so the coprocessor
 buffers of the netlists are checked by the equivalence proofs and the reset
 run alone.
 
-The commits after ``9f08fd8`` change the coprocessor buffer, which keeps a
-result that it has presented through a self-test quiesce, and the quiet
-condition before the self-test, which waits until no result is presented.
-That RTL adds one register and a few gates to each buffer and was not
-synthesized, laid out or proved equal to a netlist.
 
 1.6 Known issues
 ----------------
