@@ -167,10 +167,10 @@ the specification's target are also listed in `doc/known_issues.rst`.
 
 | Item | Specification's target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests, 2-core build | all pass | 555 of 555 passed (152 unit, 403 top) in the clean-clone run of commit `54c1ba8`, with the 69 3-core tests beside them (624 of 624) | `make test` |
-| Top-level tests, 3-core build | all pass | 69 of 69 passed | `make test` (`dv/tests/cases/top3.list`, the `top3` rows of `top_cop.list`) |
-| Planted test bugs (54 one-line mutants, 18 of them in the 3-core logic and 6 in the coprocessor port) | every one killed, at most two waived | first 30 rows: 28 killed, 2 waived as proved equivalent; 3-core rows: 18 killed; coprocessor rows: 6 killed | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
-| Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,381 of 1,382), branches 99.6% (1,056 of 1,060), 51 of 51 cover points hit by the ranked selection of 27 tests, the same counts as all 624 tests of both builds (`make coverage COV_ALL=1`), every test passing, on the RTL and tests of commit `8007d4b` | `make coverage` |
+| Unit and top-level tests, 2-core build | all pass | 599 of 599 passed (161 unit, 438 top) on commit `c1017c4`, with the 77 3-core tests beside them (676 of 676) | `make test` |
+| Top-level tests, 3-core build | all pass | 77 of 77 passed on commit `c1017c4` | `make test` (`dv/tests/cases/top3.list` and the `top3` rows of the other lists) |
+| Planted test bugs (54 one-line mutants, 18 of them in the 3-core logic and 6 in the coprocessor port) | every one killed, at most two waived | 52 killed, 2 waived as proved equivalent (M23, M31), on commit `d475435` | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
+| Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,417 of 1,418), branches 99.6% (1,094 of 1,098), 51 of 51 cover points hit by all 675 tests of both builds on commit `2804185` (`make coverage COV_ALL=1`); the ranked selection of 26 tests that `make coverage` runs was chosen to hit the same points | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
 | Interrupt hold after a recovery, no access to repeat | 1,500 cycles plus drain (the specification's bound) | 102 cycles at skew 1, 81 at skew 3 | `make test` (`top.chan.irq_after_recovery_s1`, `_s3`) |
@@ -180,30 +180,25 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.10% of 47,920 with 591 compared bits, met with 46 faults to spare (99.05% of 41,056 at 380 bits before) | `make stuckat` |
 | Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | 99.40% of 66,904 in the comparator trees and majority, the verdict stage and the fence of copy 0, with 591 compared bits per core and the 38-cycle 3-core self-test (99.37% of 43,144 at 380 bits before) | `make stuckat CORES=3` |
 | Formal proofs | every proof decided | every task passes, the coprocessor buffer's order, gating, hold and throughput by a full proof; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
-| Core clock, RTL of commit `cb77a17`, 3-core build | 425 MHz (2,353 ps) | +37.8 ps before buffer repair, outputs +81.7 ps, reference clock +18,057.1 ps; 195,355 cells, 89,321 um2; not laid out | `make synth CORES=3` (3 threads) |
-| Core clock, RTL of commit `9f08fd8`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +137.6 ps (WC), hold +39.6 ps (BC); outputs +142.4 ps setup (WC), +45.9 ps hold (BC); layout check failed, the `core_io` latency (387 ps) lies 26.4 ps below the extracted tree (413.4 ps to 493.4 ps at WC), missed (+48.4 ps setup on `97a5056` before, failed on the same check); +27.1 ps before buffer repair in synthesis, 212,399 cells | `make synth CORES=3` (3 threads), `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Reference clock, RTL of commit `9f08fd8`, 3-core build, after layout | 50 MHz | setup +13,669.4 ps, hold +78.6 ps | `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Layout, RTL of commit `9f08fd8`, 3-core build | every net routed, no router DRC violation | 312,133 nets routed, none unrouted, 0 DRC violations, 305,720 cells and 56 macros | `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Equivalence of the netlists with the RTL, RTL of commit `9f08fd8`, 3-core build | proved | synthesized netlist proved in 252 s and routed netlist in 243 s on 2 threads, 1,961 outputs and 4,812 macro pins each; registers matched freely | `make eq CORES=3` |
-| Gate level, RTL of commit `9f08fd8`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized netlist and on the routed netlist, and on both netlists every control output, the coprocessor ports included, is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
-| Core clock, RTL of commit `9f08fd8`, 2-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +201.5 ps (WC), hold +47.9 ps (BC); outputs +224.4 ps setup (WC), +24.1 ps hold (BC); -41.1 ps before buffer repair in synthesis, 198,545 cells | `make synth` (3 threads), `make pnr`, `make pnr-check` |
-| Reference clock, RTL of commit `9f08fd8`, 2-core build, after layout | 50 MHz | setup +13,759.2 ps, hold +76.9 ps | `make pnr`, `make pnr-check` |
-| Layout, RTL of commit `9f08fd8`, 2-core build | every net routed, no router DRC violation | 291,829 nets routed, none unrouted, 0 DRC violations, 285,488 cells and 56 macros | `make pnr`, `make pnr-check` |
-| Equivalence of the netlists with the RTL, RTL of commit `9f08fd8`, 2-core build | proved | synthesized netlist proved in 418 s and routed netlist in 329 s on 2 threads, 1,961 outputs and 4,812 macro pins each; registers matched freely | `make eq` |
-| Gate level, RTL of commit `9f08fd8`, 2-core build | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output, those of core 2 and the coprocessor ports included, is known after reset from unknown values | `make gls-top`, `make gls` |
+| Core clock, RTL of commit `92e8b6a`, 2-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +144.1 ps (WC), hold +54.9 ps (BC); outputs +180.9 ps setup (WC), +35.3 ps hold (BC); -49.9 ps before buffer repair in synthesis, 199,234 cells | `make synth` (3 threads), `make pnr`, `make pnr-check` |
+| Reference clock and crossings, RTL of commit `92e8b6a`, 2-core build, after layout | 50 MHz, every crossing bounded | setup +13,494.6 ps, hold +77.7 ps; worst crossing slack +2,108.2 ps, no unconstrained crossing endpoint | `make pnr`, `make pnr-check` |
+| Layout, RTL of commit `92e8b6a`, 2-core build | every net routed, no router DRC violation | 295,934 nets routed, none unrouted, 0 DRC violations, 289,578 cells and 56 macros | `make pnr`, `make pnr-check` |
+| Equivalence of the netlists with the RTL, RTL of commit `92e8b6a`, 2-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq` |
+| Gate level, RTL of commit `92e8b6a`, 2-core build | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top`, `make gls` |
+| Core clock, RTL of commit `92e8b6a`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +208.0 ps (WC), hold +50.4 ps (BC); outputs +202.7 ps setup (WC), +36.3 ps hold (BC); -52.5 ps before buffer repair in synthesis, 212,760 cells | `make synth CORES=3` (3 threads), `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Reference clock and crossings, RTL of commit `92e8b6a`, 3-core build, after layout | 50 MHz, every crossing bounded | setup +13,509.5 ps, hold +78.5 ps; worst crossing slack +2,042.9 ps, no unconstrained crossing endpoint | `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Layout, RTL of commit `92e8b6a`, 3-core build | every net routed, no router DRC violation | 303,513 nets routed, none unrouted, 0 DRC violations, 297,107 cells and 56 macros | `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Equivalence of the netlists with the RTL, RTL of commit `92e8b6a`, 3-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq CORES=3` |
+| Gate level, RTL of commit `92e8b6a`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
 | CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | not measured on this commit, the machine has six cores; an earlier commit took 43 min 0 s, missed; 4 cores of commit `f53bce4`: 58 min 36 s, every check passed; 4 cores of `fbccb28`: 47 min 45 s, every check passed; 3 cores of `54c1ba8`, with the coprocessor port: 76 min 59 s, every check passed, with other work on the other three cores | `bash .ci/run` |
 | CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 95 min 50 s on commit `3857e55` (clean clone, `taskset -c 0,1`), within the limit, 90 minutes missed for the third time; every check passed, and lint and mutants ran 39 s and 5 s past the shares then in force, which were raised from that run (section 8.2 of `doc/verification.rst`); 95 min 59 s on `6476dce` before the coprocessor port | `bash .ci/run` under `taskset -c 0,1` |
 
-Both builds of commit `9f08fd8`, which adds the coprocessor ports, were
-laid out, proved equal to their synthesized and routed netlists and run at
-gate level, in the rows that name it. The later commits change only the
-coprocessor buffer, which keeps a presented result through a self-test
-quiesce, and the quiet condition before the self-test, and they were not
-laid out. The 3-core layout check still fails on the `core_io` latency of
-the constraints, and no one latency inside both extracted trees meets
-output hold in the 2-core layout (`doc/physical.rst` section 1.4.7). The
-targets still missed and every known weakness are listed in
-`doc/known_issues.rst`.
+Both builds of commit `92e8b6a` were laid out, proved equal to their
+synthesized and routed netlists and run at gate level, in the rows that
+name it, and both pass the layout check, the `core_io` latency and the
+crossing section included (`doc/physical.rst` section 1.4.8). The later
+commits change no RTL. The targets still missed and every known weakness
+are listed in `doc/known_issues.rst`.
 
 The synthesis slack before buffer repair moves with the thread count and
 with small RTL edits (an earlier run of the corrections alone gave
