@@ -43,35 +43,6 @@ figure and the make target that measured it.
        483 s and the beat data task 1,608 s of its 1,800-s limit.
        ``doc/formal.rst`` gives the depth and run time of each task and what
        it covers.
-   * - Core clock of 425 MHz with no negative setup slack at WC, 3-core
-       build after layout
-     - +137.6 ps at WC on the RTL of ``9f08fd8``, with ``make pnr-check
-       CORES=3`` failed on the ``core_io`` latency (``make pnr CORES=3``,
-       ``make pnr-check CORES=3``). +48.4 ps on ``97a5056``, failed on the
-       same check, and -51.8 ps on ``9fea8ec``.
-     - In the layout of ``9fea8ec`` three input paths failed, to
-       ``u_chan.u_port.ar_hit_r``, ``aw_hit_r`` and ``read_forward_r`` of
-       TCM bank 5, because the hold repair had placed 15 to 18 buffers on
-       their inputs for the comparator's capture registers. Commit
-       ``97a5056`` decodes each core's page in its own region check and
-       votes the hits, and in its layout those paths meet with 152.8 ps or
-       more and every slack is above zero. Its extracted ``core_clk`` tree
-       at WC (428.7 ps to 502.3 ps) starts 41.7 ps above the ``core_io``
-       latency of the constraints, so the layout check fails and the input
-       paths are read with that much in hand. With the latency at the
-       start of that tree (428.7 ps), which the 2-core tree at WC (328.6 ps
-       to 498.1 ps) also contains, a timing report run by hand gives
-       +6.7 ps worst setup at WC and +17.9 ps output hold at BC. At the
-       middle of the tree it gives -30.1 ps on the path from
-       ``i_c0_tcm_req`` to TCM bank 4 and -18.9 ps output hold at BC
-       (``doc/physical.rst`` section 1.4.5). The constraints were not
-       changed, because the 2-core layout was made with 387 ps. In the
-       layouts of ``9f08fd8`` the 3-core tree at WC (413.4 ps to 493.4 ps)
-       starts 26.4 ps above the latency, and the 2-core tree (361.2 ps to
-       421.3 ps) contains it. With the latency anywhere from 413.4 ps to
-       421.3 ps, which both trees contain, the 2-core layout misses output
-       hold at BC on ``o_failsafe[0]`` by 2.3 ps to 10.2 ps
-       (``doc/physical.rst`` section 1.4.7).
 
 1.3 Features not yet complete
 -----------------------------
@@ -102,7 +73,7 @@ The following parts are built only in part.
   ``dv/tests/cases/top3.list`` run on it. The 3-core build of commit
   ``9fea8ec`` was laid out and proved equal to its synthesized and routed
   netlists (``make pnr CORES=3``, ``make eq CORES=3``, ``doc/physical.rst``
-  section 1.4.2), but its layout misses setup at WC (1.2).
+  section 1.4.8).
 * A minority taken during a lock exit, before its commit, now joins the
   exit as a forward recovery (interface section 11.7). Only the unit test
   ``unit.rsq.exit_minor`` covers it, and no 3-core top-level test makes a
@@ -411,13 +382,13 @@ Watchdog and clock monitor
   trace and a sequential fault model with a detection window, which the
   measurement does not have. The ``top.ref_pair`` tests hold three such
   nodes stuck and see the source raised.
-* The crossing bounds of ``syn/hwd_dcls.sdc`` and the cross section of the
-  final checks have not been through a layout. The section was written by
-  the static timing tool on a synthesized netlist of earlier RTL, before
-  placement.
 
 System ports
 
+* In split mode a W beat that waits in the spare entry of a port's register
+  slice when fail-stop starts leaves with its own strobes, where section 5.8
+  gives zero strobes for the beats of a started burst that are not yet
+  presented. Found by reading, not tested.
 * The ports stop admitting on the next value of the fail-stop registers,
   which adds a path from the fault unit's detection registers and the
   sequencer's fail-stop request to AWREADY, WREADY and ARREADY of both
