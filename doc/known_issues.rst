@@ -529,10 +529,6 @@ Lines to the cores
 
 Coprocessor port
 
-* The coprocessor port made the CI checks dearer in processor time, through
-  its tests, its mutant rows and the wider compared vector. The clean-clone
-  run of ``3857e55`` on two cores, after the cuts of ``doc/verification.rst``
-  section 8.2, took 95 min 50 s.
 * A coprocessor that never answers holds its core at the operation, and the
   core then cannot halt for an epoch close (interface specification section
   4, item 11). When both coprocessors of a lock-mode pair stop alike, no
@@ -609,16 +605,12 @@ Layout and equivalence
 
 Verification
 
-* CI on two cores misses the 90 minutes aimed at. The clean-clone run of
-  commit ``3857e55`` pinned to two cores took 95 min 50 s, within the
-  7,200-s limit of one run, the third measured miss after 95 min 59 s on
-  ``6476dce`` and 110 min 40 s on ``4c5ffca`` (``doc/verification.rst``,
-  section 8.2). Lint and mutants ran past their shares then in force, which
-  were raised from that run. The top tests on
-  the simulator take more than half of the run, and ``make coverage`` runs
-  them again on Verilator. The 30 minutes aimed at on eight cores were not
-  measured, because this machine has six. A 4-core run of commit
-  ``f53bce4`` took 58 min 36 s, with every check passed.
+* ``make coverage`` runs the ranked selection of
+  ``dv/coverage/selection.txt`` and every test that it does not list, so a
+  fault that shows only in the coverage build in a test outside the
+  selection is not seen in CI. An RTL change that leaves a cover point
+  unhit in the selection fails the check until ``make coverage COV_ALL=1``
+  ranks the tests again.
 * Verilator gives continuous assignments no line points, so the line figure
   overstates how much of files such as ``hwd_dcls.sv`` is exercised. Toggle
   and expression coverage are not measured.

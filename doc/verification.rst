@@ -2862,6 +2862,48 @@ also one of the free environment, but the task is kept because it takes
 12 s and is listed in that document. The longest top tests of
 ``times.tsv`` were not shortened.
 
+Commit ``b31d976``, which holds the mends of the port faults of
+``doc/design_review.rst`` section 1.9 with their 52 new tests and the
+ranked coverage selection, was run from two clean clones at once on an
+8-core machine, with an empty HOME: one pinned to cores 0 and 1, the other
+to cores 2 to 7. The table below gives the wall time of each check with its
+processor time in parentheses. Every check passed in both runs. This
+machine is not the one of the runs above, and its top tests took about half
+the processor time per simulated cycle, so the figures are not a measure of
+the cuts alone. The coverage check ran 26 of 676 tests.
+
+.. list-table:: Clean-clone runs of ``b31d976``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Check
+     - 2 cores
+     - 6 cores
+   * - ``lint``
+     - 74 s (111 s)
+     - 59 s (112 s)
+   * - ``test``
+     - 1,203 s (2,356 s)
+     - 432 s (2,470 s)
+   * - ``elab``
+     - 1 s (1 s)
+     - 1 s (1 s)
+   * - ``mutants``
+     - 188 s (366 s)
+     - 67 s (367 s)
+   * - ``coverage``
+     - 296 s (575 s)
+     - 128 s (599 s)
+   * - ``formal``
+     - 339 s (673 s)
+     - 145 s (722 s)
+   * - ``stuckat``
+     - 66 s (82 s)
+     - 54 s (82 s)
+   * - Whole run
+     - 36 min 7 s
+     - 14 min 46 s
+
 8.3 Run time of the top tests
 -----------------------------
 

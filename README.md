@@ -129,7 +129,8 @@ check itself passed. The shares add up to 6,800 s. They were set from the
 clean-clone run of `3857e55` on two cores in `doc/verification.rst`
 (section 8.2), with room above each measured time. The coverage share
 holds the estimate of that section for the ranked selection, and the test
-share leaves room for new tests. The run ends
+share leaves room for new tests. The clean-clone run of `b31d976` on two
+cores took 2,167 s in all, with every check well within its share. The run ends
 with a line for each check and a line `N passed, N failed` that counts the
 checks.
 
@@ -190,8 +191,8 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Layout, RTL of commit `92e8b6a`, 3-core build | every net routed, no router DRC violation | 303,513 nets routed, none unrouted, 0 DRC violations, 297,107 cells and 56 macros | `make pnr CORES=3`, `make pnr-check CORES=3` |
 | Equivalence of the netlists with the RTL, RTL of commit `92e8b6a`, 3-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq CORES=3` |
 | Gate level, RTL of commit `92e8b6a`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
-| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | not measured on this commit, the machine has six cores; an earlier commit took 43 min 0 s, missed; 4 cores of commit `f53bce4`: 58 min 36 s, every check passed; 4 cores of `fbccb28`: 47 min 45 s, every check passed; 3 cores of `54c1ba8`, with the coprocessor port: 76 min 59 s, every check passed, with other work on the other three cores | `bash .ci/run` |
-| CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 95 min 50 s on commit `3857e55` (clean clone, `taskset -c 0,1`), within the limit, 90 minutes missed for the third time; every check passed, and lint and mutants ran 39 s and 5 s past the shares then in force, which were raised from that run (section 8.2 of `doc/verification.rst`); 95 min 59 s on `6476dce` before the coprocessor port | `bash .ci/run` under `taskset -c 0,1` |
+| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | 14 min 46 s on 6 cores (`taskset -c 2-7`) of commit `b31d976`, every check passed, with the 2-core run below on the other two cores; not measured on 8 cores, the machine has eight and two of them ran the 2-core run | `bash .ci/run` |
+| CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 36 min 7 s (2,167 s, 4,164 s of processor time) on commit `b31d976` (clean clone, `taskset -c 0,1`), every check passed, each within its share; 95 min 50 s on `3857e55` on an earlier machine before the ranked coverage selection (section 8.2 of `doc/verification.rst`) | `bash .ci/run` under `taskset -c 0,1` |
 
 Both builds of commit `92e8b6a` were laid out, proved equal to their
 synthesized and routed netlists and run at gate level, in the rows that
