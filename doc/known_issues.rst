@@ -55,27 +55,12 @@ The following parts are built only in part.
   carries the same name on both sides, so the proof itself does not show
   that each duplicated copy survives and computes what its RTL register
   computes. Every unit but the commit buffer was proved with paired
-  registers when synthesized alone, by hand, which covers those separate
-  netlists and not the block's own.
+  registers when synthesized alone, by hand on the RTL of ``968e49a``,
+  which covers those separate netlists and not the block's own.
 * Only fault-free smoke tests run on a netlist, because the fault campaign
   forces nets inside the units.
-* The triple-core configuration (interface specification section 11) is
-  built in part. The top has the parameter ``CORES`` and the ports of core
-  2, which the 2-core build ties as section 11.1 gives them. With three
-  cores the channel forms the TCM and system majorities, one lock-mode
-  input line per core with its own presentation registers and ready gates,
-  the per-core TCM and restore decoders and the per-core reset hold. The
-  TCM second majority is registered and compared with the first in the
-  next cycle, and the control fields of the two system majorities are
-  compared in every cycle. The comparator gives the verdicts, and the
-  sequencer and the register block keep the masks, counts and retirement.
-  The build lints and elaborates, and the top-level tests of
-  ``dv/tests/cases/top3.list`` run on it. The 3-core build of commit
-  ``9fea8ec`` was laid out and proved equal to its synthesized and routed
-  netlists (``make pnr CORES=3``, ``make eq CORES=3``, ``doc/physical.rst``
-  section 1.4.8).
-* A minority taken during a lock exit, before its commit, now joins the
-  exit as a forward recovery (interface section 11.7). Only the unit test
+* A minority taken during a lock exit, before its commit, joins the exit
+  as a forward recovery (interface section 11.7). Only the unit test
   ``unit.rsq.exit_minor`` covers it, and no 3-core top-level test makes a
   minority during a lock exit.
 * The 3-core proofs (``rsq_tmr.sby``, ``rsq_fwd.sby``, ``vote.sby``) hold
@@ -139,35 +124,18 @@ Tests of the corrections after release 1.0
 
 Triple-core build
 
-* ``make synth CORES=3`` with 3 threads on the RTL of commit ``cb77a17``
-  (per-core input lines and the registered TCM second majority) gave a
-  core clock slack of +37.8 ps before buffer repair at 425 MHz, +81.7 ps at
-  the outputs and +18,057.1 ps on the reference clock, with 195,355 cells
-  and 89,320.6 um2. On the RTL of ``a11dfef``, before those changes, the
-  same run missed by 24.5 ps at registers of TCM banks 6 and 2 behind the
-  first TCM majority. The later change that compares the payloads of the
-  two system majorities has not been synthesized there.
-* On the RTL of ``64c2906`` the same run gave -43.6 ps before buffer
-  repair, from ``i_c2_tcm_addr[1]`` through the first TCM majority and the
-  port decode to the pending write register of TCM bank 0, with 195,815
-  cells. After placement the estimate of the path from
-  ``i_c0_tcm_addr[1]`` to the address of a bank 0 macro was -909.2 ps, and
-  only the timing repair of the clock tree step closed it. The layout met
-  every check (``make pnr CORES=3``, worst setup +155.4 ps at WC), but the
-  TCM address inputs through the majority to the banks and to
-  ``o_c2_tcm_ready`` remain the paths that depend most on buffer repair.
-* On the RTL of ``9fea8ec`` synthesis met the core clock with +66.1 ps
-  before buffer repair (``make synth CORES=3``, 196,460 cells), and the
-  layout missed the clock at WC on three input paths behind the majorities
-  (1.2). The clock tree step stopped its hold repair at its limit of
-  49,407 buffers, with hold still short on estimated wires, and only the
-  repair of the global route step closed hold.
-* In the 3-core layout of ``9fea8ec`` the extracted ``core_clk`` tree at
-  WC spans 370.1 ps to 657.0 ps, so the ``core_io`` latency of 387 ps lies
-  16.9 ps inside its lower end (``make pnr-check CORES=3``). The tree
-  spread over 286.9 ps, against 68.3 ps in the layout of ``64c2906``. A
-  later layout whose tree starts later fails ``pnr-check`` until the
-  figure is moved.
+* ``make synth CORES=3`` with 3 threads on the RTL of ``92e8b6a`` gave
+  -52.5 ps on the core clock before buffer repair, and the timing repair
+  of the layout closed it (``make pnr CORES=3``, worst setup +208.0 ps at
+  WC). In the earlier 3-core runs the paths that depended most on buffer
+  repair ran from the TCM address inputs through the majority to the banks
+  and to ``o_c2_tcm_ready``, and in the layout of ``9fea8ec`` the hold
+  repair of the clock tree step stopped at its limit of 49,407 buffers.
+* In the 3-core layout of ``92e8b6a`` the extracted ``core_clk`` tree at
+  WC spans 385.8 ps to 461.8 ps, so the ``core_io`` latency of 387 ps lies
+  only 1.2 ps inside its lower end (``make pnr-check CORES=3``). A later
+  layout whose tree starts later fails ``pnr-check`` until the figure is
+  moved, as the 3-core layouts of ``97a5056`` and ``9f08fd8`` did.
 * The 3-core TCM runs lock-mode writes at a lag of one cycle, so the write
   queue stages for skews 2 and 3 are never selected. Synthesis drops their
   data and the accept line (``syn/unread_registers3.txt``), but keeps their
@@ -188,8 +156,9 @@ Triple-core build
 * The 3-core proof tasks took 122.9 s of processor time together at a
   load average of 16 to 31, of which the two vote inductions took 113.0 s.
   Neither induction closes at depth 3, and the vote job has no cover task
-  for that reason. Whether ``make formal`` as a whole still fits its CI
-  budget with them has not been measured.
+  for that reason. ``make formal`` with them took 339 s of its 900-s share
+  in the 2-core clean-clone run of ``b31d976`` (``doc/verification.rst``,
+  section 8.2).
 * The mask model of the vote proofs lets each copy take a named core in
   any cycle. The sequencer also checks the state and the count before it
   takes one, which the model leaves out, so the model allows more than
@@ -243,12 +212,10 @@ Triple-core build
   the block where a rollback would do. No source of its own is assigned.
 * With three cores the TCM controller runs lock-mode requests on its
   skew-1 path, so a write holds the merge slot of its bank in the cycle
-  after the request, as a 2-core write does at skew 1. The stall workload
-  of ``top3.stall`` gave STALL_CYCLES of 8,672 in 346,669 cycles (2.50%)
-  with the 38-cycle self-test, against 2.23% with the 27-cycle test and
-  2.08% before the skew-1 path, within the 3% target. The test took 200 s
-  to 350 s of processor time in the measured runs, so on a loaded machine
-  it can exceed the runner's 600-s wall-clock limit.
+  after the request, as a 2-core write does at skew 1. ``top3.stall``
+  gives a stall of 2.48% in 208,049 cycles of 60,000 operations with the
+  38-cycle self-test, within the 3% target. The runs of 100,000 operations
+  gave 2.50%, and 2.08% before the skew-1 path.
 * ``top3.vote_tcm_first`` and ``_second`` force strobe bits only. No test
   yet forces an address, write-enable or valid bit of a TCM majority, so
   the read compare (error flag to all three cores, source 23) is not
@@ -343,18 +310,18 @@ Register block
 * The parity trees (up to 225 inputs for REGION_BASE and REGION_LIMIT), the
   comparison of the copies and the multiplexer that gives the
   configuration outputs the other copy before a repair sit between the
-  configuration registers and every consumer of the configuration. Only
-  ``hwd_regs`` alone was synthesized at the slow corner, before its APB
-  part moved to ``hwd_regs_apb`` and the hold-off was added, with a constraint file that gives the
-  clock and 30% of the period to every input and output as the block's
-  own constraints do. It met 425 MHz with +99.1 ps before buffer repair,
-  the worst path running from ``i_psel`` through the write enable into the
-  parity of the written field, and it took 22,864 cells and 2,817 um2.
+  configuration registers and every consumer of the configuration.
+  ``hwd_regs`` synthesized alone, before its APB part moved to
+  ``hwd_regs_apb`` and the hold-off was added, met 425 MHz with +99.1 ps
+  before buffer repair, the worst path running from ``i_psel`` through the
+  write enable into the parity of the written field, with 22,864 cells and
+  2,817 um2. The block with these trees met the clock in the layouts of
+  ``92e8b6a`` (``doc/physical.rst``, section 1.4.8).
 * The parity trees no longer lie on the path from the select and injection
   copies through the fault unit's trees into its column check. They feed
   only the reloads and the hold-off flip-flops, whose pair reaches the
-  fault unit's fail-stop registers through two gate levels. The block has
-  not been synthesized since this change, so these paths are not timed.
+  fault unit's fail-stop registers through two gate levels. These paths
+  met the clock in the layouts of ``92e8b6a``.
 * Parity covers a whole field, so upsets in two elements of one array
   field, one in each copy, fail both parities and stay on REG until both
   elements are written, although each element alone could have been
@@ -541,61 +508,33 @@ Coprocessor port
 
 Layout and equivalence
 
-* ``make synth`` of the 2-core build with 3 threads on commit ``cb77a17``
-  gave +0.8 ps on the core clock (the sequencer's epoch timer) and -39.7 ps
-  at the outputs before buffer repair, from ``block_rst_n_r`` through the
-  port gates to ``o_c1_tcm_err``, with 190,658 cells and 88,958.5 um2. That
-  register drives every port gate. In the layout of commit ``99e4942`` the
-  worst output path, from ``u_tcm.read_bank_r[0][2]`` to ``o_c1_tcm_err``,
-  met setup at WC with +229.6 ps (``make pnr-check``).
-* Synthesis leaves the resets untimed. A layout of the RTL before the last
-  retiming missed output setup by 316.4 ps on ``i_rst_n`` to
-  ``o_c1_tcm_err``, because synthesis had moved the port gate to the start
-  of the TCM read decoder. The layouts of release 1.0 and of commit
-  ``99e4942`` meet every output path (+75.1 ps and +229.6 ps), but that
-  depends on how synthesis places the gate. A run that times the reset
-  paths to the ports in synthesis met the clock there (+93.5 ps at the
-  outputs), but was not laid out.
-* The synthesis slack of the core clock changes with the number of threads
-  and with small RTL edits. The RTL of the last layout gives +8.2 ps with 4
-  threads and -64.8 ps with 2, on the descriptor write of the commit buffer
-  (``make synth``). Only the layout figures are signed off.
-* The corrections made after release 1.0 (per-path TCM decoders, request
-  check, read write-back, raw undo entries, check-bit compare self-test,
-  per-core restore decoders, register copies with parity, registered region
-  decode) and the 3-core logic were synthesized in the 2-core build with 4
-  threads (``make synth``). The core clock gives +26.1 ps before buffer
-  repair, and the estimate of the layout meets it with 78 ps to spare, its
-  latest path running from a TCM bank's read forward register to
-  ``o_c0_tcm_err``. The block has 190,492 cells and 88,949 um2. An earlier
-  run of the corrections alone gave -105.2 ps on the descriptor write of the
-  commit buffer. The RTL of commit ``99e4942``, which holds these
-  corrections, was laid out with no negative slack and no router DRC
-  violation, and proved equal to its synthesized and routed netlists
-  (``make pnr``, ``make eq``, ``doc/physical.rst`` section 1.4.1).
-* The checkpoint store's folded buffer and index, its duplicated control,
-  the capture-fault handling and the restore stop were synthesized once in
-  the 2-core build with 3 threads (``make synth``). The core clock gives
-  -51.4 ps before buffer repair, and the estimate of the layout meets it
-  with 40 ps to spare. The worst path runs from ``running_r`` through the
-  32-bit epoch timer decrement of sequencer copy 0 to ``timer_r[30]``,
-  which the change does not touch, and every other endpoint in the report
-  has at least +16.0 ps, none of them in the checkpoint store or the
-  channel's stage. The block has 191,338 cells and 89,025 um2, 846 cells
-  and 76 um2 more than the run with 4 threads listed above. The runs differ
-  in thread count, so the slack difference is not a measured cost of the
-  change.
+* Synthesis leaves the resets untimed, and the block reset register
+  ``block_rst_n_r`` drives every port gate. A layout of ``968e49a``, before
+  the block reset was registered, missed output setup by 316.4 ps on
+  ``i_rst_n`` to ``o_c1_tcm_err``, because synthesis had moved the port
+  gate to the start of the TCM read decoder. The layouts of ``92e8b6a``
+  meet every output path (+180.9 ps with two cores and +202.7 ps with
+  three at WC, ``make pnr-check``), but that depends on how synthesis
+  places the gate. A run that times the reset paths to the ports in
+  synthesis met the clock there (+93.5 ps at the outputs), but was not
+  laid out.
+* The synthesis slack of the core clock before buffer repair changes with
+  the number of threads and with small RTL edits. The RTL of release 1.0
+  gave +8.2 ps with 4 threads and -64.8 ps with 2, an earlier run of the
+  corrections after release 1.0 alone gave -105.2 ps, and the RTL of
+  ``92e8b6a`` gives -49.9 ps with 3 threads (``make synth``). Only the
+  layout figures are signed off.
 * Hold is repaired on estimated wires with an 80 ps margin, because the
-  extracted paths come out faster. The margin adds 43,452 hold buffers,
-  about a quarter of the cells. The stock flow has no hold repair on the
-  extracted layout.
+  extracted paths come out faster. In the layout of ``968e49a`` the
+  margin added 43,452 hold buffers, about a quarter of the cells. The
+  stock flow has no hold repair on the extracted layout.
 * The layout routes clean only with the macros at the positions of
   ``syn/macro_place.tcl`` on the fixed die. Moving the columns clear of the
   core power straps left 2,282 violations, for a reason not found.
 * One insertion figure (387 ps) serves both corners. At the fast corner the
   modelled SoC clock is about 155 ps later than the block's own tree, so
   output hold is pessimistic and input hold optimistic by that much. The
-  worst input hold slack there is +272.3 ps.
+  worst input hold slack there was +272.3 ps in the layout of release 1.0.
 * The power grid step reports 20 missing M5 to M6 vias near the lower edges
   of register files. No IR drop, LVS or design rule deck beyond the
   router's own check was run, because the kit has none for the flow.
