@@ -1656,7 +1656,7 @@ defaults of the reference's unique cases, was not found.
 
 Every unit of the top but the commit buffer was synthesized alone and
 proved equal to its RTL module with paired registers, each in under 40 s.
-These runs were made by hand on the RTL of the layout. They cover netlists
+These runs were made by hand on the RTL of ``968e49a``. They cover netlists
 of their own, not the block's flat netlist. The commit buffer was not tried
 alone, and a proof of the block's own netlist unit by unit, which needs
 synthesis to keep the hierarchy of the units, was not set up.
@@ -1685,32 +1685,19 @@ path to 80 ps on estimated wires. At the clock tree step this inserted
 output 7.3 ps short, and 4,257 with none. A hold repair on the extracted
 layout would need far fewer buffers, but the stock flow has no such step.
 
-In the 3-core layout of ``9fea8ec`` the padding reached the inputs. The
-capture registers of the comparator take the core outputs almost straight
-from the ports, and with their clock at up to 644 ps at WC the repair put
-up to 18 hold buffers on input nets ahead of the input buffer, where the
-region decodes and the TCM majority also read them. After extraction these
-chains hold some 350 ps more than hold needs, and three input paths miss
-setup by up to 51.8 ps (1.4.3). The clock tree step also reached its limit
-of hold buffers there (49,407).
+In the 3-core build the padding reached the inputs. The capture registers
+of the comparator take the core outputs almost straight from the ports, and
+in the layout of ``9fea8ec`` the repair put up to 18 hold buffers on input
+nets that the region decodes and the TCM majority also read, so three
+input paths missed setup by up to 51.8 ps (1.4.3). With the region hits
+voted after the decode (``97a5056``, 1.4.5) those paths meet setup.
 
-With the region hits voted after the decode (``97a5056``, 1.4.5) all three
-paths meet with 152.8 ps or more, and every slack of that layout is above
-zero. Its extracted tree of ``core_clk`` at WC starts 41.7 ps above the
-``core_io`` latency, so ``pnr-check`` fails. With the latency at the middle
-of that tree the input path from ``i_c0_tcm_req`` to the write data
-registers of TCM bank 4 would miss setup by 30.1 ps, and the output hold of
-``o_c0_rest_data`` at BC by 18.9 ps. The latency is shared by both builds,
-and a figure that suits both trees has not been chosen.
-
-In the layouts of ``9f08fd8`` (1.4.7) the extracted trees of ``core_clk`` at
-WC span 361.2 ps to 421.3 ps in the 2-core build and 413.4 ps to 493.4 ps
-in the 3-core build, so the 3-core layout fails ``pnr-check`` again, by
-26.4 ps. Within the range that both trees contain, the output hold of
-``o_failsafe[0]`` at BC in the 2-core layout misses by 2.3 ps to 10.2 ps,
-while the 3-core layout keeps +19.5 ps or more. The hold repair of the clock
-tree step stopped at its buffer limit in both builds, and the global route
-step then closed the margin on estimated wires.
+One ``core_io`` latency serves both builds. In the layouts of ``92e8b6a``
+the extracted trees of ``core_clk`` at WC span 355.9 ps to 450.1 ps with
+two cores and 385.8 ps to 461.8 ps with three, so the latency of 387 ps
+lies only 1.2 ps inside the 3-core tree. The 3-core layouts of
+``97a5056`` and ``9f08fd8`` failed ``pnr-check`` on this figure, with
+trees that started 41.7 ps and 26.4 ps above it.
 
 The extracted tree of ``core_clk`` at the slow corner spread over
 143.8 ps in the layout of release 1.0, where the tree step reported skews of
@@ -1722,7 +1709,7 @@ must be checked after every layout, which ``pnr-check`` does.
 The router closes the layout only at the macro positions of the fixed die.
 With each spine moved by up to 2.7 um, so that its seam and pin edges kept
 clear of the core M5 straps, the router left 2,282 violations (189 shorts)
-on the newest netlist, nearly all within 20 um of the pin edges of the undo
+on the netlist of ``b32bb85``, nearly all within 20 um of the pin edges of the undo
 filter spine and the east column of the ring, and the final extraction
 stopped. On the netlist of ``474043f``, whose smaller area moved the
 spines by about 0.6 um, the power grid step left out M4 to M5 vias at the seam of
