@@ -360,7 +360,8 @@ System ports
   which adds a path from the fault unit's detection registers and the
   sequencer's fail-stop request to AWREADY, WREADY and ARREADY of both
   cores in split mode and to the commit buffer's issue terms. It met the
-  clock in the last layout, but it is one of the longer control paths.
+  clock in the layouts of ``92e8b6a``, but it is one of the longer control
+  paths.
 * While any non-idempotent region is enabled, every AW and AR of core 0
   takes at least two cycles, because the region decode is registered and a
   ready is given only to a request that already waited. Back-to-back
@@ -422,7 +423,8 @@ TCM
   only the core clock constrained. The estimate of the layout leaves 21 ps
   of the 2,353-ps period against 54 ps before these changes, on the merge
   path from the forward select to the stored check bits, and the block
-  grows by 3,792 cells and 134 registers.
+  grows by 3,792 cells and 134 registers. The whole block met the clock
+  with these paths in the layouts of ``92e8b6a``.
 * The self-test select in front of the TCM check-bit compare adds one
   multiplexer to the merge-cycle path of every bank, and the undo entry
   decoder now corrects 86 bits in the cycle after the log read.
