@@ -1,11 +1,14 @@
 // ============================================================================
-// test_common.h  Start-up steps shared by the top-level tests
+// test_common.h  Set-up shared by the top-level tests
 // ============================================================================
 #pragma once
 
 #include <cstdint>
 #include <functional>
+#include <string>
+#include <vector>
 
+#include "direct_rig.h"
 #include "harness.h"
 
 namespace hwd {
@@ -23,6 +26,28 @@ inline void power_up(Harness &h, const std::function<void()> &configure = {}) {
   h.clear_checkpoint();
   if (h.options.skew) h.apb_write(reg::SKEW, uint32_t(h.options.skew));
   if (configure) configure();
+}
+
+// System ports that stall with the test's backpressure
+inline SubordinateConfig default_system(const Options &o) {
+  SubordinateConfig s;
+  s.seed         = o.seed;
+  s.ready_chance = 1.0 - o.backpressure;
+  s.valid_chance = 1.0 - o.backpressure / 2;
+  return s;
+}
+
+// Run of the program on the direct rig, with no block between
+inline Expected reference_run(const ProgramConfig &program, std::vector<std::string> &failures) {
+  RigConfig r;
+  r.program               = program;
+  r.system.memory_latency = 1;
+  r.system.device_latency = 1;
+  r.system.write_latency  = 1;
+  DirectRig rig(r);
+  std::string error = rig.run();
+  if (!error.empty()) failures.push_back("reference run: " + error);
+  return rig.expected();
 }
 
 }  // namespace hwd

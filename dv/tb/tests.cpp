@@ -48,14 +48,6 @@ ProgramConfig workload(const Options &o) {
   return p;
 }
 
-SubordinateConfig system_config(const Options &o) {
-  SubordinateConfig s;
-  s.seed         = o.seed;
-  s.ready_chance = 1.0 - o.backpressure;
-  s.valid_chance = 1.0 - o.backpressure / 2;
-  return s;
-}
-
 // Interrupt lines raised at fixed fractions of the ideal run and held, so
 // that both runs take every line, also after a recovery holds them off.
 std::vector<IrqPulse> default_irqs(const ProgramConfig &program) {
@@ -276,7 +268,7 @@ void test_model_selftest(const Options &o, int, char **, Failures &failures) {
 // Fault-free runs
 // ----------------------------------------------------------------------------
 void test_smoke(const Options &o, int argc, char **argv, Failures &failures) {
-  lockstep_run(o, argc, argv, failures, workload(o), system_config(o));
+  lockstep_run(o, argc, argv, failures, workload(o), default_system(o));
 }
 
 void test_random(const Options &o, int argc, char **argv, Failures &failures) {
@@ -287,7 +279,7 @@ void test_random(const Options &o, int argc, char **argv, Failures &failures) {
   p.backpressure  = true;
   if (o.errors) p.error_pm = 4;
   // Released writes to the error region raise SYS_WERR, so the run is not clean.
-  lockstep_run(o, argc, argv, failures, p, system_config(o), {},
+  lockstep_run(o, argc, argv, failures, p, default_system(o), {},
                [&](Harness &h) {
                  if (!o.errors) return;
                  h.run_until([&] { return h.core(0).finished(); }, 40 * 20000 + 400000, "the end of the program");
@@ -306,7 +298,7 @@ void test_reset_core(const Options &o, int argc, char **argv, Failures &failures
   ProgramConfig program = workload(o);
   std::vector<IrqPulse> irqs;
   Expected expected = reference_run(program, irqs, failures);
-  Harness h(o, program, system_config(o), argc, argv);
+  Harness h(o, program, default_system(o), argc, argv);
   power_up(h);
   if (wait_running(h)) {
     h.run(2000 + o.seed * 731 % 3000);
@@ -331,7 +323,7 @@ void test_reset_core(const Options &o, int argc, char **argv, Failures &failures
 }
 
 void test_reset_ref(const Options &o, int argc, char **argv, Failures &failures) {
-  lockstep_run(o, argc, argv, failures, workload(o), system_config(o), {},
+  lockstep_run(o, argc, argv, failures, workload(o), default_system(o), {},
                [&](Harness &h) {
                  h.apb_write(reg::WDT_WINDOW_MAX, 0x123456);
                  h.run(3000);
@@ -363,7 +355,7 @@ void test_reset_ref(const Options &o, int argc, char **argv, Failures &failures)
 void test_regs(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o);
   p.ops           = 3000;
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   power_up(h);
   wait_running(h);
 
@@ -468,7 +460,7 @@ void transient_run(const Options &o, int argc, char **argv, Failures &failures, 
   if (recoveries_expected < 0) recoveries_expected = flips;
   std::vector<IrqPulse> irqs = default_irqs(program);
   Expected expected          = reference_run(program, irqs, failures);
-  Harness h(o, program, system ? *system : system_config(o), argc, argv);
+  Harness h(o, program, system ? *system : default_system(o), argc, argv);
   for (const auto &p : irqs) h.add_irq({p.cycle + 400, p.line, p.length});
   power_up(h, [&] {
     if (configure) configure(h);
@@ -535,7 +527,7 @@ void test_state_flip(const Options &o, int argc, char **argv, Failures &failures
 
 void test_repeated(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   power_up(h);
   if (wait_running(h)) {
     Random random(o.seed);
@@ -573,7 +565,7 @@ void expect_failstop(Harness &h, int source, uint64_t limit) {
 }
 
 void test_rsq_stuck(const Options &o, int argc, char **argv, Failures &failures) {
-  Harness h(o, workload(o), system_config(o), argc, argv);
+  Harness h(o, workload(o), default_system(o), argc, argv);
   h.force_seq_reset(int(o.seed % 2), true, (o.seed / 2) % 2);
   power_up(h);
   expect_failstop(h, SRC_RSQ, 2000);
@@ -582,7 +574,7 @@ void test_rsq_stuck(const Options &o, int argc, char **argv, Failures &failures)
 }
 
 void test_fence_stuck_open(const Options &o, int argc, char **argv, Failures &failures) {
-  Harness h(o, workload(o), system_config(o), argc, argv);
+  Harness h(o, workload(o), default_system(o), argc, argv);
   power_up(h);
   if (wait_running(h)) {
     h.run(500);
@@ -593,7 +585,7 @@ void test_fence_stuck_open(const Options &o, int argc, char **argv, Failures &fa
 }
 
 void test_cmp_stuck_equal(const Options &o, int argc, char **argv, Failures &failures) {
-  Harness h(o, workload(o), system_config(o), argc, argv);
+  Harness h(o, workload(o), default_system(o), argc, argv);
   power_up(h);
   if (wait_running(h)) {
     h.run(500);
@@ -605,7 +597,7 @@ void test_cmp_stuck_equal(const Options &o, int argc, char **argv, Failures &fai
 
 void test_ext_alarm(const Options &o, int argc, char **argv, Failures &failures) {
   for (int level = 0; level < 2; ++level) {
-    Harness h(o, workload(o), system_config(o), argc, argv);
+    Harness h(o, workload(o), default_system(o), argc, argv);
     power_up(h);
     if (wait_running(h)) {
       int pair = int(o.seed % 32);
@@ -641,7 +633,7 @@ void test_ext_alarm(const Options &o, int argc, char **argv, Failures &failures)
 void test_fcu_inject(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o);
   p.ops           = 4000;
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   int first = o.source >= 0 ? o.source : 0, last = o.source >= 0 ? o.source : NUM_SRC - 1;
   // A source under log, interrupt or NMI is cleared by W1C and the next
   // one follows without a reset, which saves a TCM initialization.
@@ -737,7 +729,7 @@ ProgramConfig overlap_program(const Options &o) {
 }
 
 void test_overlap(const Options &o, int argc, char **argv, Failures &failures) {
-  lockstep_run(o, argc, argv, failures, overlap_program(o), system_config(o));
+  lockstep_run(o, argc, argv, failures, overlap_program(o), default_system(o));
 }
 
 void set_ni_region(Harness &h, uint64_t base, uint64_t limit) {
@@ -752,7 +744,7 @@ void test_ni_full(const Options &o, int argc, char **argv, Failures &failures) {
   p.store_pm      = 400;
   p.load_pm       = 50;
   p.ni_pm         = 2;
-  lockstep_run(o, argc, argv, failures, p, system_config(o), [](Harness &h) {
+  lockstep_run(o, argc, argv, failures, p, default_system(o), [](Harness &h) {
     set_ni_region(h, NIDEV_BASE, NIDEV_BASE + NIDEV_SIZE - 1);
     h.apb_write(reg::EPOCH_TIMER, 200000);
   }, [](Harness &h) {
@@ -778,7 +770,7 @@ void test_dr01(const Options &o, int argc, char **argv, Failures &failures) {
   p.tcm_16ths     = 16;
   p.bstore_pm     = 1;
   p.store_pm      = 300;
-  lockstep_run(o, argc, argv, failures, p, system_config(o));
+  lockstep_run(o, argc, argv, failures, p, default_system(o));
 }
 
 void test_dr02(const Options &o, int argc, char **argv, Failures &failures) {
@@ -801,7 +793,7 @@ void test_dr03(const Options &o, int argc, char **argv, Failures &failures) {
   p.error_pm      = 10;
   p.ni_pm         = 5;
   p.tcm_16ths     = 8;
-  lockstep_run(o, argc, argv, failures, p, system_config(o), [](Harness &h) {
+  lockstep_run(o, argc, argv, failures, p, default_system(o), [](Harness &h) {
     set_ni_region(h, ERR_BASE, ERR_BASE + ERR_SIZE - 1);
     h.apb_write(reg::REGION_BASE + 4, uint32_t(NIDEV_BASE >> 12));
     h.apb_write(reg::REGION_LIMIT + 4, uint32_t(NIDEV_BASE >> 12));
@@ -812,7 +804,7 @@ void test_dr03(const Options &o, int argc, char **argv, Failures &failures) {
 void test_dr04(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = overlap_program(o);
   p.bload_pm      = 60;
-  lockstep_run(o, argc, argv, failures, p, system_config(o));
+  lockstep_run(o, argc, argv, failures, p, default_system(o));
 }
 
 // The same program with every access under one ID
@@ -820,7 +812,7 @@ void test_dr04_single_id(const Options &o, int argc, char **argv, Failures &fail
   ProgramConfig p = overlap_program(o);
   p.bload_pm      = 60;
   p.single_id     = true;
-  lockstep_run(o, argc, argv, failures, p, system_config(o));
+  lockstep_run(o, argc, argv, failures, p, default_system(o));
 }
 
 void test_dr05(const Options &o, int argc, char **argv, Failures &failures) {
@@ -828,7 +820,7 @@ void test_dr05(const Options &o, int argc, char **argv, Failures &failures) {
   p.hot_16ths     = 0;
   p.cold_words    = 4000;
   p.store_pm      = 350;
-  SubordinateConfig slow = system_config(o);
+  SubordinateConfig slow = default_system(o);
   slow.memory_latency    = 200;
   transient_run(o, argc, argv, failures, p, 1, 2000, [](Harness &h) { h.apb_write(reg::UNDO_HW, 300); },
                 [](Harness &h, int) {
@@ -892,7 +884,7 @@ void test_dr09(const Options &o, int argc, char **argv, Failures &failures) {
 }
 
 void test_dr10(const Options &o, int argc, char **argv, Failures &failures) {
-  lockstep_run(o, argc, argv, failures, workload(o), system_config(o), {}, [](Harness &h) {
+  lockstep_run(o, argc, argv, failures, workload(o), default_system(o), {}, [](Harness &h) {
     h.apb_write(reg::WDT_WINDOW_MAX, 400);
     h.apb_write(reg::WDT_CTRL, 1);
     // 400 reference cycles are about 3,400 core cycles.
@@ -921,7 +913,7 @@ void test_dr10(const Options &o, int argc, char **argv, Failures &failures) {
 }
 
 void test_dr14(const Options &o, int argc, char **argv, Failures &failures) {
-  lockstep_run(o, argc, argv, failures, workload(o), system_config(o), {}, [](Harness &h) {
+  lockstep_run(o, argc, argv, failures, workload(o), default_system(o), {}, [](Harness &h) {
     uint64_t selftests = read_reg(h, reg::SELFTEST_COUNT);
     for (int k = 0; k < 40; ++k) {
       h.run(500);
@@ -936,7 +928,7 @@ void test_dr14(const Options &o, int argc, char **argv, Failures &failures) {
 
 // A flip of core 0's RREADY inside a self-test window, with a read in flight
 void test_dr18(const Options &o, int argc, char **argv, Failures &failures) {
-  lockstep_run(o, argc, argv, failures, workload(o), system_config(o), {}, [](Harness &h) {
+  lockstep_run(o, argc, argv, failures, workload(o), default_system(o), {}, [](Harness &h) {
     int  bit       = output_bit("axi.r_ready");
     bool placed    = false;
     bool presented = false;
@@ -1029,7 +1021,7 @@ void test_split_backpressure(const Options &o, int argc, char **argv, Failures &
   p.bload_pm      = 15;
   p.bstore_pm     = 15;
   Expected expected = reference_run(p, {}, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   power_up(h);
   if (wait_running(h)) {
     h.run(1500);
@@ -1062,7 +1054,7 @@ void test_split_backpressure(const Options &o, int argc, char **argv, Failures &
 void test_dr19(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = split_program(o);
   p.ops           = 8000;
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   int source = SRC_TCM_UE;
   power_up(h, [&] {
     uint32_t addr  = reg::FCU_REACT + 4 * uint32_t(source / 8);
@@ -1095,7 +1087,7 @@ void test_dr19(const Options &o, int argc, char **argv, Failures &failures) {
 void test_dr21(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o);
   p.ops           = 12000;
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   auto configure = [&] {
     // Core 1 reads words of its own half that it never wrote.
     RegisterModel defaults;
@@ -1209,7 +1201,7 @@ void test_dr21(const Options &o, int argc, char **argv, Failures &failures) {
 void close_trigger(const Options &o, int argc, char **argv, Failures &failures, int cause, ProgramConfig p,
                    const std::function<void(Harness &)> &configure,
                    const std::function<void(Harness &)> &during = {}) {
-  lockstep_run(o, argc, argv, failures, p, system_config(o), configure, [&](Harness &h) {
+  lockstep_run(o, argc, argv, failures, p, default_system(o), configure, [&](Harness &h) {
     if (during) during(h);
     h.run(20000);
     if (h.core(0).finished()) h.fail("the program ended inside the 20,000 cycles of the close count, lengthen it");
@@ -1237,7 +1229,7 @@ void test_epoch_undo(const Options &o, int argc, char **argv, Failures &failures
 }
 
 void test_epoch_sw(const Options &o, int argc, char **argv, Failures &failures) {
-  lockstep_run(o, argc, argv, failures, workload(o), system_config(o), {}, [](Harness &h) {
+  lockstep_run(o, argc, argv, failures, workload(o), default_system(o), {}, [](Harness &h) {
     uint64_t before = h.commits();
     for (int k = 0; k < 5; ++k) {
       h.run(1500);
@@ -1256,7 +1248,7 @@ void test_epoch_ni(const Options &o, int argc, char **argv, Failures &failures) 
   std::vector<IrqPulse> irqs = default_irqs(p);
   Failures scratch;
   Expected expected = reference_run(p, irqs, scratch);
-  lockstep_run(o, argc, argv, failures, p, system_config(o),
+  lockstep_run(o, argc, argv, failures, p, default_system(o),
                [](Harness &h) { set_ni_region(h, NIDEV_BASE, NIDEV_BASE + NIDEV_SIZE - 1); },
                [&](Harness &h) {
                  h.run_until([&] { return h.core(0).finished(); }, 400000, "the end of the program");
@@ -1277,7 +1269,7 @@ void test_stall(const Options &o, int argc, char **argv, Failures &failures) {
   p.readback      = false;
   // The TCM reads as zero after reset, and the workload has no set-up phase.
   p.init_tcm      = false;
-  lockstep_run(o, argc, argv, failures, p, system_config(o), {}, [&](Harness &h) {
+  lockstep_run(o, argc, argv, failures, p, default_system(o), {}, [&](Harness &h) {
     uint64_t start  = h.now();
     uint64_t stall0 = read_reg(h, reg::STALL_CYCLES);
     uint64_t seen0  = h.observed_stall();
@@ -1304,7 +1296,7 @@ void test_stall(const Options &o, int argc, char **argv, Failures &failures) {
 void test_fence(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o);
   p.cold_words    = LARGE_FOOTPRINT;
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   Random random(o.seed * 977);
   int count = o.injections ? o.injections : 12;
   std::vector<bool> reacted;

@@ -29,18 +29,6 @@ ProgramConfig check_workload(const Options &o) {
   return p;
 }
 
-Expected ideal_run(const ProgramConfig &program, Failures &failures) {
-  RigConfig r;
-  r.program               = program;
-  r.system.memory_latency = 1;
-  r.system.device_latency = 1;
-  r.system.write_latency  = 1;
-  DirectRig rig(r);
-  std::string error = rig.run();
-  if (!error.empty()) failures.push_back("reference run: " + error);
-  return rig.expected();
-}
-
 // CBUF_UE is source 11, field 3 of the second reaction register.
 void react_cbuf_ue(Harness &h, uint32_t reaction) {
   uint32_t addr  = reg::FCU_REACT + 4 * (SRC_CBUF_UE / 8);
@@ -107,7 +95,7 @@ void test_cbuf_aw_fault_failstop(const Options &o, int argc, char **argv, Failur
 // held B can leave, and the run ends with the images of the fault-free run.
 void test_cbuf_aw_fault_recover(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = check_workload(o);
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   SubordinateConfig system;
   system.seed = o.seed;
   std::vector<std::string> words = fault_words(argc, argv);

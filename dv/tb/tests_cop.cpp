@@ -30,14 +30,6 @@ ProgramConfig cop_program(const Options &o, uint32_t cop_pm = 120) {
   return p;
 }
 
-SubordinateConfig system_config(const Options &o) {
-  SubordinateConfig s;
-  s.seed         = o.seed;
-  s.ready_chance = 1.0 - o.backpressure;
-  s.valid_chance = 1.0 - o.backpressure / 2;
-  return s;
-}
-
 CopConfig cop_config(const Options &o, bool out_of_order = true, int max_latency = 12) {
   CopConfig c;
   c.seed         = o.seed;
@@ -277,7 +269,7 @@ void test_cop_lock(const Options &o, int argc, char **argv, Failures &failures) 
   ProgramConfig p = cop_program(o, 150);
   p.backpressure  = o.backpressure > 0;
   Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   h.configure_cop(cop_config(o, true, 16));
   power_up(h);
   if (wait_running(h)) {
@@ -299,7 +291,7 @@ void test_cop_split(const Options &o, int argc, char **argv, Failures &failures)
   p.init_tcm      = false;
   p.readback      = false;
   Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   h.configure_cop(cop_config(o, true, 16));
   power_up(h);
   if (wait_running(h)) {
@@ -349,7 +341,7 @@ void cop_transient(const Options &o, int argc, char **argv, Failures &failures, 
   ProgramConfig p = cop_program(o, 150);
   p.ops           = o.cycles ? uint32_t(o.cycles) : 5000;
   Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   h.configure_cop(cop_config(o, true, 16));
   Random random(o.seed * 31 + 5);
   bool wire  = result && o.filter == "wire";
@@ -450,7 +442,7 @@ void cop_owed_run(const Options &o, int argc, char **argv, Failures &failures, b
   ProgramConfig p = cop_program(o, 200);
   p.ops           = o.cycles ? uint32_t(o.cycles) : 4000;
   Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   h.configure_cop(cop_config(o, true, silent ? 24 : 200));
   uint64_t discard = 0, release = 0;
   bool     in_recovery = false, held = false, cop_held = false, watching = false;
@@ -528,7 +520,7 @@ void test_cop_halt(const Options &o, int argc, char **argv, Failures &failures) 
   ProgramConfig p = cop_program(o, 350);
   p.ops           = o.cycles ? uint32_t(o.cycles) : 5000;
   Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   h.configure_cop(cop_config(o, true, 24));
   bool       halt_before = false, waiting = false, halted_with = false, resumed = false;
   CopRequest held;
@@ -586,7 +578,7 @@ void test_cop_halt(const Options &o, int argc, char **argv, Failures &failures) 
 // on either side.
 void test_cop_failstop(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = cop_program(o, 250);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   CopConfig c = cop_config(o, true, 40);
   c.ready_chance = 0.08;
   h.configure_cop(c);
@@ -631,7 +623,7 @@ void test_cop_mode(const Options &o, int argc, char **argv, Failures &failures) 
   p.init_tcm      = false;
   p.readback      = false;
   Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   h.configure_cop(cop_config(o, true, 150));
   power_up(h);
   if (wait_running(h)) {
@@ -671,7 +663,7 @@ void test_cop_mode(const Options &o, int argc, char **argv, Failures &failures) 
 void test_cop_reset(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = cop_program(o, 200);
   Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   h.configure_cop(cop_config(o, true, 60));
   power_up(h);
   if (wait_running(h)) {
@@ -726,7 +718,7 @@ void cop3_run(const Options &o, int argc, char **argv, Failures &failures, int f
   ProgramConfig p = cop_program(o, 150);
   p.ops           = o.cycles ? uint32_t(o.cycles) : 4000;
   Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   h.configure_cop(cop_config(o, true, 16));
   Random random(o.seed * 23 + 11);
   int  first = int(random.below(3)), second = (first + 1 + int(random.below(2))) % 3;

@@ -267,18 +267,6 @@ ProgramConfig short_program(const Options &o, uint32_t footprint) {
   return p;
 }
 
-Expected ideal_run(const ProgramConfig &program, Failures &failures) {
-  RigConfig r;
-  r.program               = program;
-  r.system.memory_latency = 1;
-  r.system.device_latency = 1;
-  r.system.write_latency  = 1;
-  DirectRig rig(r);
-  std::string error = rig.run();
-  if (!error.empty()) failures.push_back("reference run: " + error);
-  return rig.expected();
-}
-
 uint32_t read_reg(Harness &h, uint32_t addr) { return h.apb_read(addr, false).data; }
 
 uint32_t fault_count(Harness &h) { return read_reg(h, reg::STATUS) >> FAULT_COUNT_SHIFT & FAULT_COUNT_MASK; }
@@ -358,7 +346,7 @@ void fault_run(const Options &o, int argc, char **argv, Failures &failures,
                const std::function<void(Scene &)> &body, bool assertions = true,
                uint32_t footprint = LARGE_FOOTPRINT) {
   ProgramConfig program = short_program(o, footprint);
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   SubordinateConfig system;
   system.seed = o.seed;
   Harness h(o, program, system, argc, argv);

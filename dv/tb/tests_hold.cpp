@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "harness.h"
+#include "test_common.h"
 
 using namespace hwd;
 
@@ -22,14 +23,6 @@ constexpr int      CORE1_LINE = 9;
 // ----------------------------------------------------------------------------
 // Set-up
 // ----------------------------------------------------------------------------
-SubordinateConfig system_config(const Options &o) {
-  SubordinateConfig s;
-  s.seed         = o.seed;
-  s.ready_chance = 1.0 - o.backpressure;
-  s.valid_chance = 1.0 - o.backpressure / 2;
-  return s;
-}
-
 ProgramConfig hold_program(const Options &o) {
   ProgramConfig p;
   p.seed        = o.seed;
@@ -122,7 +115,7 @@ void held_request_run(const Options &o, int argc, char **argv, Failures &failure
   uint64_t want_irqs  = ideal.core().state(CoreModel::IRQ_COUNT);
   Expected expected   = ideal.expected();
 
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   for (const auto &q : shared) h.add_irq({q.cycle + 400, q.line, q.length});
   h.check_lines(true);
   power_up(h, 4000);
@@ -223,7 +216,7 @@ void test_mode_change_flags(const Options &o, int argc, char **argv, Failures &f
   p.device_pm     = 0;
   p.init_tcm      = false;
   p.readback      = false;
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   h.check_lines(true);
   power_up(h, 0);
   auto counts = [&](uint64_t want0, uint64_t want1, const std::string &when) {

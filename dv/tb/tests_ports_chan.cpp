@@ -25,14 +25,6 @@ constexpr uint64_t STUCK_AR_BIT  = 1ull << 36;
 // ----------------------------------------------------------------------------
 // Set-up
 // ----------------------------------------------------------------------------
-SubordinateConfig system_config(const Options &o) {
-  SubordinateConfig s;
-  s.seed         = o.seed;
-  s.ready_chance = 1.0 - o.backpressure;
-  s.valid_chance = 1.0 - o.backpressure / 2;
-  return s;
-}
-
 // Few stores and no TCM fill, so that no high-water close falls between
 // the test's own closes and a request can be taken at once.
 ProgramConfig quiet_program(const Options &o) {
@@ -117,7 +109,7 @@ void test_ports_rearm(const Options &o, int argc, char **argv, Failures &failure
   if (want != 2) failures.push_back("reference run served the request " + std::to_string(want) + " times, not 2");
   Expected expected = ideal.expected();
 
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   h.check_lines(true);
   auto drive = [&](bool level) {
     if (debug)
@@ -291,7 +283,7 @@ void test_ports_handshake3(const Options &o, int argc, char **argv, Failures &fa
   if (!error.empty()) failures.push_back("reference run: " + error);
   Expected expected = ideal.expected();
 
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   FlipWatch w;
   h.set_late_hook([&](int c, CoreOut &out, const CoreIn &now) {
     if (!w.armed || w.flipped || c != core || h.in_selftest()) return false;
@@ -366,7 +358,7 @@ void test_ports_retired_modes(const Options &o, int argc, char **argv, Failures 
   if (!error.empty()) failures.push_back("reference run: " + error);
   Expected expected = ideal.expected();
 
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   constexpr int RETIRED = 1;
   bool ok            = start(h, 3);
   uint64_t discards  = h.discards();
@@ -463,7 +455,7 @@ void set_reaction(Harness &h, int source, uint32_t reaction) {
 void test_ports_alarm_glitch(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = quiet_program(o);
   p.ops           = o.cycles ? uint32_t(o.cycles) : 4000;
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   int pairs[3] = {int(o.seed % 32), int((o.seed * 7 + 11) % 32), int((o.seed * 13 + 5) % 32)};
   if (pairs[1] == pairs[0]) pairs[1] = (pairs[1] + 1) % 32;
   while (pairs[2] == pairs[0] || pairs[2] == pairs[1]) pairs[2] = (pairs[2] + 1) % 32;

@@ -36,26 +36,6 @@ ProgramConfig workload(const Options &o, uint32_t ops) {
   return p;
 }
 
-SubordinateConfig system_config(const Options &o) {
-  SubordinateConfig s;
-  s.seed         = o.seed;
-  s.ready_chance = 1.0 - o.backpressure;
-  s.valid_chance = 1.0 - o.backpressure / 2;
-  return s;
-}
-
-Expected ideal_run(const ProgramConfig &program, Failures &failures) {
-  RigConfig r;
-  r.program               = program;
-  r.system.memory_latency = 1;
-  r.system.device_latency = 1;
-  r.system.write_latency  = 1;
-  DirectRig rig(r);
-  std::string error = rig.run();
-  if (!error.empty()) failures.push_back("reference run: " + error);
-  return rig.expected();
-}
-
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
@@ -147,8 +127,8 @@ int parse_number(Harness &h, const std::string &text, int fallback) {
 // first window after the reset completes.
 void test_ref_reset_clkmon(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = workload(o, 5000);
-  Expected expected     = ideal_run(program, failures);
-  Harness h(o, program, system_config(o), argc, argv);
+  Expected expected     = reference_run(program, failures);
+  Harness h(o, program, default_system(o), argc, argv);
   int length = parse_number(h, o.filter, 20);
   PinWatch pins;
   start(h, [&] { h.apb_write(reg::CLKMON_CTRL, 1); });
@@ -244,8 +224,8 @@ void test_ref_reset_clkmon(const Options &o, int argc, char **argv, Failures &fa
 // follow for 300 reference cycles, nor while the program runs again.
 void test_core_reset_alarm(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = workload(o, 1500);
-  Expected expected     = ideal_run(program, failures);
-  Harness h(o, program, system_config(o), argc, argv);
+  Expected expected     = reference_run(program, failures);
+  Harness h(o, program, default_system(o), argc, argv);
   size_t colon     = o.filter.find(':');
   size_t second    = colon == std::string::npos ? colon : o.filter.find(':', colon + 1);
   std::string unit = o.filter.substr(0, colon);
@@ -346,8 +326,8 @@ void test_mark_zero(const Options &o, int argc, char **argv, Failures &failures)
   std::string field     = o.filter.substr(0, colon);
   ProgramConfig program = workload(o, 600);
   if (field != "undo") program.tcm_16ths = 8;
-  Expected expected = ideal_run(program, failures);
-  Harness h(o, program, system_config(o), argc, argv);
+  Expected expected = reference_run(program, failures);
+  Harness h(o, program, default_system(o), argc, argv);
   uint32_t mark  = colon == std::string::npos ? 0 : uint32_t(parse_number(h, o.filter.substr(colon + 1), 0));
   uint32_t marks = h.regs().value(reg::CBUF_HW);
   uint32_t addr  = reg::CBUF_HW, value = mark;

@@ -30,18 +30,6 @@ ProgramConfig tcm_workload(const Options &o, bool partial) {
   return p;
 }
 
-Expected ideal_run(const ProgramConfig &program, Failures &failures) {
-  RigConfig r;
-  r.program               = program;
-  r.system.memory_latency = 1;
-  r.system.device_latency = 1;
-  r.system.write_latency  = 1;
-  DirectRig rig(r);
-  std::string error = rig.run();
-  if (!error.empty()) failures.push_back("reference run: " + error);
-  return rig.expected();
-}
-
 void start(Harness &h) { power_up(h); }
 
 bool running(Harness &h) {
@@ -58,7 +46,7 @@ bool running(Harness &h) {
 // the TCM read-back and the system images of the fault-free run.
 void tcm_stuck_run(const Options &o, int argc, char **argv, Failures &failures, int path, bool partial) {
   ProgramConfig program = tcm_workload(o, partial);
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   SubordinateConfig system;
   system.seed = o.seed;
   Harness h(o, program, system, argc, argv);

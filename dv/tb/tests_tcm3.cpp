@@ -252,18 +252,6 @@ Access read_access(uint16_t word) { return {false, word, 0, 0}; }
 // ----------------------------------------------------------------------------
 // Run frame
 // ----------------------------------------------------------------------------
-Expected ideal_run(const ProgramConfig &program, Failures &failures) {
-  RigConfig r;
-  r.program               = program;
-  r.system.memory_latency = 1;
-  r.system.device_latency = 1;
-  r.system.write_latency  = 1;
-  DirectRig rig(r);
-  std::string error = rig.run();
-  if (!error.empty()) failures.push_back("reference run: " + error);
-  return rig.expected();
-}
-
 uint32_t read_reg(Harness &h, uint32_t addr) { return h.apb_read(addr, false).data; }
 
 void clear_status(Harness &h) {
@@ -354,7 +342,7 @@ void fault_run(const Options &o, int argc, char **argv, Failures &failures,
   program.seed          = o.seed;
   program.ops           = o.cycles ? uint32_t(o.cycles) : 1500;
   program.cold_words    = LARGE_FOOTPRINT;
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   SubordinateConfig system;
   system.seed = o.seed;
   Harness h(o, program, system, argc, argv);

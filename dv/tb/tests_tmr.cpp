@@ -10,6 +10,7 @@
 #include "axi_models.h"
 #include "direct_rig.h"
 #include "harness.h"
+#include "test_common.h"
 #include "tmr_model.h"
 
 using namespace hwd;
@@ -269,18 +270,6 @@ Expected TripleRig::expected(int core) const {
   e.ni_accesses = space_.ni_log.size();
   e.cycles      = cores_[size_t(core)]->cycles();
   return e;
-}
-
-Expected ideal_run(const ProgramConfig &program, Failures &failures) {
-  RigConfig r;
-  r.program               = program;
-  r.system.memory_latency = 1;
-  r.system.device_latency = 1;
-  r.system.write_latency  = 1;
-  DirectRig rig(r);
-  std::string error = rig.run();
-  if (!error.empty()) failures.push_back("reference run: " + error);
-  return rig.expected();
 }
 
 std::string image_differences(const Expected &got, const Expected &ideal) {
@@ -575,7 +564,7 @@ void check_runs(const Options &o, Failures &failures) {
   p.ops       = 4000;
   p.bstore_pm = 20;
   p.bload_pm  = 20;
-  Expected ideal = ideal_run(p, failures);
+  Expected ideal = reference_run(p, failures);
 
   std::vector<RunCase> cases;
   cases.push_back({"fault-free", {}, TmrAction::NONE, false, {}, -1});

@@ -56,18 +56,6 @@ SubordinateConfig triple_system(const Options &o) {
   return s;
 }
 
-Expected ideal_run(const ProgramConfig &program, Failures &failures) {
-  RigConfig r;
-  r.program               = program;
-  r.system.memory_latency = 1;
-  r.system.device_latency = 1;
-  r.system.write_latency  = 1;
-  DirectRig rig(r);
-  std::string error = rig.run();
-  if (!error.empty()) failures.push_back("reference run: " + error);
-  return rig.expected();
-}
-
 uint32_t read_register(Harness &h, uint32_t addr) { return h.apb_read(addr, false).data; }
 
 int output_bit(const std::string &name) {
@@ -280,7 +268,7 @@ void check_together(Harness &h, const Watch &watch, uint64_t until) {
 void test_tmr3_smoke(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = triple_workload(o);
   program.backpressure  = o.backpressure > 0;
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   Harness h(o, program, triple_system(o), argc, argv);
   Watch watch;
   watch_cycles(h, watch);
@@ -341,7 +329,7 @@ void check_after_forward(Harness &h, int core, uint64_t commits_after) {
 void test_tmr3_transient(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = triple_workload(o);
   program.bstore_pm     = 20;
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   Harness h(o, program, triple_system(o), argc, argv);
   int core = o.source < 0 ? 0 : o.source % 3;
   Watch watch;
@@ -385,7 +373,7 @@ void test_tmr3_transient(const Options &o, int argc, char **argv, Failures &fail
 // ----------------------------------------------------------------------------
 void test_tmr3_double(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = triple_workload(o);
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   Harness h(o, program, triple_system(o), argc, argv);
   int first = o.source < 0 ? 0 : o.source % 3;
   int other = (first + 1) % 3;
@@ -437,7 +425,7 @@ void test_tmr3_vote_force(const Options &o, int argc, char **argv, Failures &fai
   ProgramConfig program = triple_workload(o);
   program.ops           = o.cycles ? uint32_t(o.cycles) : 6000;
   program.bstore_pm     = 20;
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   Harness h(o, program, triple_system(o), argc, argv);
   int point = o.source < 0 ? 0 : o.source;
   Watch watch;
@@ -561,7 +549,7 @@ bool wait_forward_state(Harness &h, int target) {
 void test_tmr3_forward_step(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = triple_workload(o);
   program.ops           = o.cycles ? uint32_t(o.cycles) : 6000;
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   Harness h(o, program, triple_system(o), argc, argv);
   int first  = o.source < 0 ? 0 : o.source % 3;
   int second = (first + 1) % 3;
@@ -810,7 +798,7 @@ void test_tmr3_cmp_stuck(const Options &o, int argc, char **argv, Failures &fail
 void test_tmr3_tcm_decoder(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = triple_workload(o);
   program.ops           = o.cycles ? uint32_t(o.cycles) : 8000;
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   Harness h(o, program, triple_system(o), argc, argv);
   int core = o.source < 0 ? 1 : o.source % 3;
   Watch watch;
@@ -859,7 +847,7 @@ void test_tmr3_tcm_decoder(const Options &o, int argc, char **argv, Failures &fa
 void test_tmr3_capture_minority(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = triple_workload(o);
   program.ops           = o.cycles ? uint32_t(o.cycles) : 8000;
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   Harness h(o, program, triple_system(o), argc, argv);
   int core = o.source < 0 ? 0 : o.source % 3;
   Watch watch;
@@ -894,7 +882,7 @@ void test_tmr3_capture_minority(const Options &o, int argc, char **argv, Failure
 void test_tmr3_recovery_second(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = triple_workload(o);
   program.ops           = o.cycles ? uint32_t(o.cycles) : 8000;
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   Harness h(o, program, triple_system(o), argc, argv);
   int first = o.source < 0 ? 0 : o.source % 3;
   int third = (first + 2) % 3;
@@ -952,7 +940,7 @@ void test_tmr3_split(const Options &o, int argc, char **argv, Failures &failures
   program.device_pm     = 0;
   program.init_tcm      = false;
   program.readback      = false;
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   Harness h(o, program, triple_system(o), argc, argv);
   int source = o.source == 1 ? 1 : 0;
   Watch watch;
@@ -1116,7 +1104,7 @@ void test_tmr3_reset_path(const Options &o, int argc, char **argv, Failures &fai
 // during the hold.
 void test_tmr3_copy_ready(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = triple_workload(o);
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   Harness h(o, program, triple_system(o), argc, argv);
   int      copy      = o.source == 2 ? 2 : 1;
   uint64_t responses = 0;

@@ -47,18 +47,6 @@ SubordinateConfig window_system(const Options &o) {
   return s;
 }
 
-Expected ideal_run(const ProgramConfig &program, Failures &failures) {
-  RigConfig r;
-  r.program               = program;
-  r.system.memory_latency = 1;
-  r.system.device_latency = 1;
-  r.system.write_latency  = 1;
-  DirectRig rig(r);
-  std::string error = rig.run();
-  if (!error.empty()) failures.push_back("reference run: " + error);
-  return rig.expected();
-}
-
 uint32_t read_register(Harness &h, uint32_t addr) { return h.apb_read(addr, false).data; }
 
 int output_bit(const std::string &name) {
@@ -336,7 +324,7 @@ void flip_compared(Harness &h, WindowWatch &w, ModelTrack &track, int core) {
 // ----------------------------------------------------------------------------
 void test_tmr3_selftest_window(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig program = window_workload(o);
-  Expected expected     = ideal_run(program, failures);
+  Expected expected     = reference_run(program, failures);
   Harness h(o, program, window_system(o), argc, argv);
   WindowWatch w;
   ModelTrack  track;

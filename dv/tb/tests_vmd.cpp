@@ -48,26 +48,6 @@ ProgramConfig split_program(const Options &o, uint32_t ops) {
   return p;
 }
 
-SubordinateConfig system_config(const Options &o) {
-  SubordinateConfig s;
-  s.seed         = o.seed;
-  s.ready_chance = 1.0 - o.backpressure;
-  s.valid_chance = 1.0 - o.backpressure / 2;
-  return s;
-}
-
-Expected ideal_run(const ProgramConfig &program, Failures &failures) {
-  RigConfig r;
-  r.program               = program;
-  r.system.memory_latency = 1;
-  r.system.device_latency = 1;
-  r.system.write_latency  = 1;
-  DirectRig rig(r);
-  std::string error = rig.run();
-  if (!error.empty()) failures.push_back("reference run: " + error);
-  return rig.expected();
-}
-
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
@@ -194,7 +174,7 @@ void sweep_reset_values(Harness &h) {
 
 void test_vmd_regmap(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o, 6000);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   RegisterModel defaults;
   power_up(h);
   if (!wait_running(h)) return adopt(h, failures);
@@ -376,7 +356,7 @@ void test_vmd_regmap(const Options &o, int argc, char **argv, Failures &failures
 // Log, interrupt and NMI for all 64 sources in one run
 void test_vmd_react_levels(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o, 4000);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   RegisterModel defaults;
   power_up(h);
   if (!wait_running(h)) return adopt(h, failures);
@@ -445,7 +425,7 @@ void test_vmd_react_levels(const Options &o, int argc, char **argv, Failures &fa
 // Fail-stop codes 4 to 7 on sources picked by the seed
 void test_vmd_react_failstop(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o, 4000);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   Random random(o.seed * 977 + 5);
   for (uint32_t code = 4; code < 8; ++code) {
     int s = o.source >= 0 ? o.source : int(random.below(NUM_SRC));
@@ -474,8 +454,8 @@ void test_vmd_react_failstop(const Options &o, int argc, char **argv, Failures &
 // Recover on sources picked by the seed, one after another, then the images
 void test_vmd_react_recover(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p  = workload(o, 7000);
-  Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Expected expected = reference_run(p, failures);
+  Harness h(o, p, default_system(o), argc, argv);
   Random random(o.seed * 613 + 1);
   std::vector<int> sources;
   sources.push_back(o.source >= 0 ? o.source : SRC_EXT0 + int(random.below(32)));
@@ -519,7 +499,7 @@ void test_vmd_react_recover(const Options &o, int argc, char **argv, Failures &f
 // rule of the specification, with every commit the harness sees.
 void test_vmd_fault_count(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p = workload(o, 30000);
-  Harness h(o, p, system_config(o), argc, argv);
+  Harness h(o, p, default_system(o), argc, argv);
   uint32_t limit = o.injections > 0 ? uint32_t(o.injections) : 1 + uint32_t(o.seed % 4);
   uint32_t clear = 2 + uint32_t(o.seed / 4 % 3);
   power_up(h, [&] { h.apb_write(reg::FAULT_POLICY, clear << 8 | limit); });
@@ -611,8 +591,8 @@ void test_vmd_fault_count(const Options &o, int argc, char **argv, Failures &fai
 // The filter picks the point: capture, reset, restore, rtest, again.
 void test_vmd_recover_point(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p  = workload(o, 6000);
-  Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Expected expected = reference_run(p, failures);
+  Harness h(o, p, default_system(o), argc, argv);
   power_up(h, [&] { h.apb_write(reg::FAULT_POLICY, 0xff07); });
   h.check_lines(true);
   if (!wait_running(h)) return adopt(h, failures);
@@ -708,8 +688,8 @@ void test_vmd_split(const Options &o, int argc, char **argv, Failures &failures)
   ProgramConfig p  = split_program(o, 2000);
   p.bload_pm        = 10;
   p.bstore_pm       = 10;
-  Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Expected expected = reference_run(p, failures);
+  Harness h(o, p, default_system(o), argc, argv);
   Random random(o.seed * 37 + 11);
   power_up(h);
   h.check_lines(true);
@@ -834,8 +814,8 @@ void test_vmd_split(const Options &o, int argc, char **argv, Failures &failures)
 // the resume.
 void test_vmd_recover_commit(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p  = workload(o, 6000);
-  Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Expected expected = reference_run(p, failures);
+  Harness h(o, p, default_system(o), argc, argv);
   power_up(h, [&] { h.apb_write(reg::FAULT_POLICY, 0xff07); });
   h.check_lines(true);
   if (!wait_running(h)) return adopt(h, failures);
@@ -870,8 +850,8 @@ void test_vmd_recover_commit(const Options &o, int argc, char **argv, Failures &
 // A new SKEW is taken at the restart of the next recovery
 void test_vmd_skew_change(const Options &o, int argc, char **argv, Failures &failures) {
   ProgramConfig p  = workload(o, 6000);
-  Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Expected expected = reference_run(p, failures);
+  Harness h(o, p, default_system(o), argc, argv);
   power_up(h);
   if (!wait_running(h)) return adopt(h, failures);
   if (h.measured_skew() != h.options.skew) h.fail("skew " + std::to_string(h.measured_skew()) + " at start-up");
@@ -910,8 +890,8 @@ void test_vmd_undo_full(const Options &o, int argc, char **argv, Failures &failu
   p.store_pm        = 450;
   p.load_pm         = 150;
   p.device_pm       = 0;
-  Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Expected expected = reference_run(p, failures);
+  Harness h(o, p, default_system(o), argc, argv);
   power_up(h, [&] {
     h.apb_write(reg::UNDO_HW, 1023);
     h.apb_write(reg::EPOCH_TIMER, 6000);
@@ -941,8 +921,8 @@ void test_vmd_stress(const Options &o, int argc, char **argv, Failures &failures
   ProgramConfig p  = workload(o, 1500);
   p.bstore_pm       = 20;
   p.bload_pm        = 10;
-  Expected expected = ideal_run(p, failures);
-  Harness h(o, p, system_config(o), argc, argv);
+  Expected expected = reference_run(p, failures);
+  Harness h(o, p, default_system(o), argc, argv);
   Random random(o.seed * 131 + 17);
   static const uint32_t periods[] = {0, 84, 150, 700};
   uint32_t timer  = 250 + random.below(400);
@@ -988,7 +968,7 @@ void test_vmd_wdt_limits(const Options &o, int argc, char **argv, Failures &fail
   ProgramConfig p = workload(o, 30000);
   Options nominal = o;
   nominal.ref_period = NOMINAL_REF_PS;
-  Harness h(nominal, p, system_config(o), argc, argv);
+  Harness h(nominal, p, default_system(o), argc, argv);
   power_up(h);
   h.run(100);
   if (!wait_running(h)) return adopt(h, failures);
@@ -1062,7 +1042,7 @@ void test_vmd_clkmon_limits(const Options &o, int argc, char **argv, Failures &f
   ProgramConfig p = workload(o, 30000);
   Options nominal = o;
   nominal.ref_period = NOMINAL_REF_PS;
-  Harness h(nominal, p, system_config(o), argc, argv);
+  Harness h(nominal, p, default_system(o), argc, argv);
   power_up(h);
   h.run(100);
   if (!wait_running(h)) return adopt(h, failures);
