@@ -2904,6 +2904,13 @@ the cuts alone. The coverage check ran 26 of 676 tests.
      - 36 min 7 s
      - 14 min 46 s
 
+The final commit ``b677029``, which moves the shared set-up of the top
+tests into ``test_common.h``, was run from a clean clone on all eight
+cores of the same machine, with an empty HOME. Every check passed in
+12 min 24 s and 4,327 s of processor time: lint 62 s, test 327 s
+(2,467 s), elab 2 s, mutants 63 s (447 s), coverage 104 s (574 s), formal
+121 s (616 s) and stuck-at 65 s (112 s).
+
 8.3 Run time of the top tests
 -----------------------------
 

@@ -191,7 +191,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Layout, RTL of commit `92e8b6a`, 3-core build | every net routed, no router DRC violation | 303,513 nets routed, none unrouted, 0 DRC violations, 297,107 cells and 56 macros | `make pnr CORES=3`, `make pnr-check CORES=3` |
 | Equivalence of the netlists with the RTL, RTL of commit `92e8b6a`, 3-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq CORES=3` |
 | Gate level, RTL of commit `92e8b6a`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
-| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | 14 min 46 s on 6 cores (`taskset -c 2-7`) of commit `b31d976`, every check passed, with the 2-core run below on the other two cores; not measured on 8 cores, the machine has eight and two of them ran the 2-core run | `bash .ci/run` |
+| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | 12 min 24 s on commit `b677029` (empty HOME, 4,327 s of processor time), every check passed, 676 of 676 tests; 14 min 46 s on 6 cores (`taskset -c 2-7`) of `b31d976` beside the 2-core run below | `bash .ci/run` |
 | CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 36 min 7 s (2,167 s, 4,164 s of processor time) on commit `b31d976` (clean clone, `taskset -c 0,1`), every check passed, each within its share; 95 min 50 s on `3857e55` on an earlier machine before the ranked coverage selection (section 8.2 of `doc/verification.rst`) | `bash .ci/run` under `taskset -c 0,1` |
 
 Both builds of commit `92e8b6a` were laid out, proved equal to their
