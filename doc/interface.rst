@@ -909,7 +909,13 @@ Nothing new is admitted or released on either system port. From the first
 cycle of fail-stop no AW or AR valid rises on either port, and a W burst
 starts only for an AW that the block accepted before. A burst already started on a
 system port completes with zero strobes, except that a W beat presented when
-fail-stop starts keeps its strobes until its handshake.
+fail-stop starts keeps its strobes until its handshake. This holds for a beat
+that the block took from a core before fail-stop and had not yet presented.
+
+In split mode a port can hold one AW and one AR behind those it presents.
+The AW still leaves after the presented one, because W beats of its burst
+can have left ahead of it, and its burst completes with zero strobes. The AR
+is dropped, so an AR handshake in fail-stop is the last one on that port.
 
 6. Split Mode and Mode Changes
 ==============================

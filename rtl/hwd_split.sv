@@ -167,71 +167,102 @@ module hwd_split
     // ------------------------------------------------------------------------
     // Register slices
     // ------------------------------------------------------------------------
-
+    // An AR waiting in the second entry of its slice when fail-stop starts
+    // is dropped, because nothing new may leave. An AW there still leaves,
+    // because W beats of its burst can have gone ahead of it.
     hwd_split_slice #(
         .WIDTH(AX_W)
     ) u_aw (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(aw_in_valid),
-        .i_data (req.aw),
-        .o_ready(aw_slice_ready),
-        .o_valid(aw_out_valid),
-        .o_data (aw_out),
-        .i_ready(sys_rsp.aw_ready)
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_drop_skid(1'b0),
+        .i_valid    (aw_in_valid),
+        .i_data     (req.aw),
+        .o_ready    (aw_slice_ready),
+        .o_valid    (aw_out_valid),
+        .o_data     (aw_out),
+        .i_ready    (sys_rsp.aw_ready)
     );
 
     hwd_split_slice #(
         .WIDTH(W_W)
     ) u_w (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(w_in_valid),
-        .i_data (w_in),
-        .o_ready(w_slice_ready),
-        .o_valid(w_out_valid),
-        .o_data (w_out),
-        .i_ready(sys_rsp.w_ready)
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_drop_skid(1'b0),
+        .i_valid    (w_in_valid),
+        .i_data     (w_in),
+        .o_ready    (w_slice_ready),
+        .o_valid    (w_out_valid),
+        .o_data     (w_out),
+        .i_ready    (sys_rsp.w_ready)
     );
 
     hwd_split_slice #(
         .WIDTH(AX_W)
     ) u_ar (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(ar_in_valid),
-        .i_data (req.ar),
-        .o_ready(ar_slice_ready),
-        .o_valid(ar_out_valid),
-        .o_data (ar_out),
-        .i_ready(sys_rsp.ar_ready)
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_drop_skid(i_failstop),
+        .i_valid    (ar_in_valid),
+        .i_data     (req.ar),
+        .o_ready    (ar_slice_ready),
+        .o_valid    (ar_out_valid),
+        .o_data     (ar_out),
+        .i_ready    (sys_rsp.ar_ready)
     );
 
     hwd_split_slice #(
         .WIDTH(B_W)
     ) u_b (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(sys_rsp.b_valid && !i_failstop),
-        .i_data (sys_rsp.b),
-        .o_ready(b_slice_ready),
-        .o_valid(b_out_valid),
-        .o_data (b_out),
-        .i_ready(req.b_ready)
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_drop_skid(1'b0),
+        .i_valid    (sys_rsp.b_valid && !i_failstop),
+        .i_data     (sys_rsp.b),
+        .o_ready    (b_slice_ready),
+        .o_valid    (b_out_valid),
+        .o_data     (b_out),
+        .i_ready    (req.b_ready)
     );
 
     hwd_split_slice #(
         .WIDTH(R_W)
     ) u_r (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(sys_rsp.r_valid && !i_failstop),
-        .i_data (sys_rsp.r),
-        .o_ready(r_slice_ready),
-        .o_valid(r_out_valid),
-        .o_data (r_out),
-        .i_ready(req.r_ready)
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_drop_skid(1'b0),
+        .i_valid    (sys_rsp.r_valid && !i_failstop),
+        .i_data     (sys_rsp.r),
+        .o_ready    (r_slice_ready),
+        .o_valid    (r_out_valid),
+        .o_data     (r_out),
+        .i_ready    (req.r_ready)
     );
+
+    // ------------------------------------------------------------------------
+    // Strobe cut at fail-stop
+    // ------------------------------------------------------------------------
+    // Only the beat presented in the first fail-stop cycle keeps its strobes,
+    // up to its handshake. A beat already taken into the second slice entry
+    // leaves with zero strobes like the generated ones.
+    logic   strobe_cut_r;
+    axi_w_t w_port;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        strobe_cut_r <= 1'b0;
+      end else begin
+        strobe_cut_r <= i_failstop && (strobe_cut_r || !w_out_valid || sys_rsp.w_ready);
+      end
+    end
+
+    always_comb begin
+      w_port = axi_w_t'(w_out);
+      if (strobe_cut_r) begin
+        w_port.strb = '0;
+      end
+    end
 
     // ------------------------------------------------------------------------
     // Port signals
@@ -240,7 +271,7 @@ module hwd_split
       slice_req[c]          = '0;
       slice_req[c].aw       = axi_ax_t'(aw_out);
       slice_req[c].aw_valid = aw_out_valid;
-      slice_req[c].w        = axi_w_t'(w_out);
+      slice_req[c].w        = w_port;
       slice_req[c].w_valid  = w_out_valid;
       slice_req[c].b_ready  = b_slice_ready || i_failstop;
       slice_req[c].ar       = axi_ax_t'(ar_out);
@@ -327,6 +358,10 @@ module hwd_split
                      o_sys_req[1].b_ready || o_sys_req[1].r_ready));
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_port_check
+    logic w_stalled;
+
+    assign w_stalled = o_sys_req[c].w_valid && !i_sys_rsp[c].w_ready;
+
     a_aw_held :
     assert property (disable iff (!i_rst_n || !i_split)
         o_sys_req[c].aw_valid && !i_sys_rsp[c].aw_ready |=>
@@ -363,6 +398,14 @@ module hwd_split
     a_failstop_zero_strobes :
     assert property (disable iff (!i_rst_n)
         i_failstop && g_port[c].w_take |-> g_port[c].w_in.strb == '0);
+
+    a_failstop_strobes_cut :
+    assert property (disable iff (!i_rst_n)
+        i_failstop && !w_stalled |=> !o_sys_req[c].w_valid || o_sys_req[c].w.strb == '0);
+
+    a_failstop_no_second_read :
+    assert property (disable iff (!i_rst_n || !i_split)
+        i_failstop && o_sys_req[c].ar_valid && i_sys_rsp[c].ar_ready |=> !o_sys_req[c].ar_valid);
 
     a_w_after_aw :
     assert property (disable iff (!i_rst_n) g_port[c].w_take |-> g_port[c].owed);

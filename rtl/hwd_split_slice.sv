@@ -7,6 +7,7 @@ module hwd_split_slice #(
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_drop_skid,
 
     // Upstream
     input  logic             i_valid,
@@ -24,6 +25,7 @@ module hwd_split_slice #(
   // --------------------------------------------------------------------------
   // The ready toward the source is the empty skid entry, so neither side
   // sees a combinational path through the slice. It is low in reset.
+  // A dropped skid entry never reaches the output.
   logic             out_valid_r;
   logic [WIDTH-1:0] out_data_r;
   logic             skid_valid_r;
@@ -41,10 +43,12 @@ module hwd_split_slice #(
       out_valid_r  <= 1'b0;
       skid_valid_r <= 1'b0;
     end else if (out_free) begin
-      out_valid_r  <= skid_valid_r || take;
+      out_valid_r  <= (skid_valid_r && !i_drop_skid) || take;
       skid_valid_r <= 1'b0;
     end else if (take) begin
       skid_valid_r <= 1'b1;
+    end else if (i_drop_skid) begin
+      skid_valid_r <= 1'b0;
     end
   end
 
