@@ -126,13 +126,22 @@ While ``i_failstop`` or ``i_failstop_next`` is high, AWREADY, WREADY and
 ARREADY toward both cores are low, so nothing new is admitted. Admission
 stops in the cycle before fail-stop because an output stage presents a
 request one cycle after it takes it. A request taken in that cycle would
-otherwise rise on the system port in the first fail-stop cycle. Beats
-already in an output stage are sent, because a presented valid is never
+otherwise rise on the system port in the first fail-stop cycle. A request
+presented in an output register is sent, because a presented valid is never
 withdrawn. For every write burst whose AW was admitted, the port generates
 the missing W beats itself with zero strobes and zero data, ending with
 WLAST at the burst's length, so the system never waits for write data. B and R beats
 from the system are taken at once and dropped, because no core will take
 them before block reset.
+
+The skid registers can hold a request taken before fail-stop. An AR there
+is dropped (``i_drop_skid`` of the AR slice), so the port sends no read
+that it had not presented. An AW there is sent after the presented one,
+because W beats of its burst can have left ahead of it. A W beat there
+leaves with zero strobes. A strobe-cut register is set in fail-stop once
+the W output register is empty or its beat has its handshake, and from
+then on every W beat on the port has its strobes forced to zero. Only the
+beat presented in the first fail-stop cycle keeps its strobes.
 
 The commit buffer's port applies its own fail-stop rule in lock mode.
 ``hwd_dcls`` holds the buffer's admission inputs low while the fault unit's
@@ -159,14 +168,17 @@ reset. The controller asserts the following conditions at the end of
 * in fail-stop and in the cycle before it no AW, AR or core W beat is
   admitted, no AW or AR valid rises toward the system in fail-stop, and
   every W beat admitted in fail-stop has zero strobes,
+* in fail-stop a W beat on a system port has nonzero strobes only if it was
+  presented without a handshake in the cycle before, and in split mode no
+  AR follows an AR handshake made in fail-stop,
 * a W beat is admitted only while a burst is owed beats, WLAST matches the
   AW length, and the length queue never overflows.
 
 7.6 Reset and timing
 --------------------
 
-The valid bits of the slices, the owed queue pointers and the beat counts
-are reset by ``i_rst_n``. Payload registers are not reset. Every ready that
+The valid bits of the slices, the owed queue pointers, the beat counts and
+the strobe-cut registers are reset by ``i_rst_n``. Payload registers are not reset. Every ready that
 a slice gives is low while ``i_rst_n`` is low, and ``i_split`` is low after
 reset, so neither system port presents or accepts a transfer in reset. The
 longest paths are the length compare of the owed queue and the routing

@@ -352,10 +352,6 @@ Watchdog and clock monitor
 
 System ports
 
-* In split mode a W beat that waits in the spare entry of a port's register
-  slice when fail-stop starts leaves with its own strobes, where section 5.8
-  gives zero strobes for the beats of a started burst that are not yet
-  presented. Found by reading, not tested.
 * The ports stop admitting on the next value of the fail-stop registers,
   which adds a path from the fault unit's detection registers and the
   sequencer's fail-stop request to AWREADY, WREADY and ARREADY of both
