@@ -107,21 +107,27 @@ The clocks are listed in the following table.
 
 The registers beyond the ports are taken to hang on the SoC's tree of the
 core clock, with the same insertion delay as the block's own tree.
-``core_io`` therefore carries 387 ps of source latency, the middle of the
-extracted tree of ``core_clk`` at the slow corner in an earlier layout
-made with 426 ps here (351 ps to 423 ps), and until the clock tree is built
-``core_clk`` carries the same figure as ideal latency. The tree step
+``core_io`` therefore carries 387 ps of source latency. That figure is
+the middle of the extracted tree of ``core_clk`` at the slow corner
+(351 ps to 423 ps) in the 2-core layout of ``968e49a`` that was made with
+426 ps here (section 1.4.1, ``make pnr-check``). Until the clock tree is
+built, ``core_clk`` carries the same figure as ideal latency. The tree step
 lengthens the tree partly towards this figure and the tree moves from run
 to run, so ``pnr-check`` fails when the figure lies outside the extracted
-tree at the slow corner. One figure serves both corners. At the fast corner
-the block's tree was 194 ps to 269 ps in the layout of release 1.0 and
-201 ps to 292 ps in the last layout, so there the SoC clock of the model
-comes some 140 ps to 155 ps late. This makes output hold pessimistic and
-input hold optimistic by that amount, and the worst input hold slack at
-the fast corner (+272.3 ps in the layout of release 1.0) covers it. The
-first layout, with port delays against an ideal clock, left every input
-path 537 ps short of hold at the fast corner behind a tree of 373 ps to
-685 ps. ``core_clk`` and ``core_io`` are asynchronous to ``ref_clk``.
+tree at the slow corner.
+
+One figure serves both corners. At the fast corner the extracted tree of
+``core_clk`` spanned 194.0 ps to 269.3 ps in the layout of release 1.0
+(``b32bb85``, ``make pnr``), so the SoC clock of the model came some
+155 ps later than the middle of the block's own tree. In the 2-core layout
+of ``99e4942`` it came some 140 ps later (section 1.4.1). This makes output
+hold pessimistic and input hold optimistic by that amount. In the layout of
+release 1.0 the worst input hold slack at the fast corner was +272.3 ps,
+which covers it. The first layout of the block, made before the macro
+spines with port delays against an ideal clock, left every input path
+537 ps short of hold at the fast corner behind a tree of 373 ps to 685 ps.
+
+``core_clk`` and ``core_io`` are asynchronous to ``ref_clk``.
 No crossing between them is timed against a clock edge, so hold is not
 checked across, and every crossing path has a data-path bound instead
 (``set_max_delay -ignore_clock_latency``). Each path between the two
@@ -188,7 +194,8 @@ outputs is committed.
        final report, then ``pnr-check``. ``make -o synth pnr`` lays out the
        netlist already in ``build/synth``.
    * - ``pnr-check``
-     - ``syn/check_layout.py`` on the reports of the last layout.
+     - ``syn/check_layout.py`` on the reports of the layout in
+       ``build/pnr``.
    * - ``eq``
      - The lookup of every RTL register bit in the netlist, then the
        equivalence of the netlist (the routed one by default, or
@@ -463,8 +470,8 @@ spines of 1.3.1, each by ``make synth`` and ``make -o synth pnr`` on the
 main branch commit named in the row, and read by ``make pnr-check``. Each
 row keeps the settings of the row above and changes those named. Run time
 is the flow's own total on 4 threads of a shared machine, except in the
-last row, which had 2 threads at the lowest priority beside other work
-(load average 4 to 25).
+row of ``99e4942``, which had 2 threads at the lowest priority beside other
+work (load average 4 to 25).
 
 .. list-table:: Layouts
    :header-rows: 1
@@ -520,25 +527,25 @@ them. The layout on
 ``474043f`` was stopped in detailed routing to lay out the newer RTL.
 The row of ``b32bb85`` is the layout of release 1.0, which met every check
 with a worst setup slack of +179.7 ps (WC ``core_clk``) and a worst hold
-slack of +30.2 ps (BC ``core_io``). The last row is the last layout, made on
-the RTL of commit ``99e4942`` by ``make synth``, ``make -o synth pnr`` and
-``make pnr-check`` with ``JOBS=2``, and its results are in ``build/pnr``.
+slack of +30.2 ps (BC ``core_io``). The last row is the 2-core layout of
+``99e4942``, made by ``make synth``, ``make -o synth pnr`` and
+``make pnr-check`` with ``JOBS=2``.
 
-Synthesis gave -4.7 ps on the core clock before buffer repair, from the
-one-hot read pointer of the AW queue (``u_cbuf.u_aw_fifo.rd_hot_r[3]``) to
-bit 141 of the descriptor registers (``u_cbuf.u_write.desc_r``), +31.5 ps
-at the outputs and +18,071.6 ps on the reference clock, with 33,501
-register bits in 88,827.1 um2. At the clock tree step ``repair_timing``
-started from -333.7 ps at 81 endpoints, the worst at the address of a TCM
-bank 0 macro, and ended at +48.5 ps. ``CTS-0901`` gave 372.2 ps to
+Synthesis of ``99e4942`` gave -4.7 ps on the core clock before buffer
+repair, from the one-hot read pointer of the AW queue
+(``u_cbuf.u_aw_fifo.rd_hot_r[3]``) to bit 141 of the descriptor registers
+(``u_cbuf.u_write.desc_r``), +31.5 ps at the outputs and +18,071.6 ps on
+the reference clock, with 33,501 register bits in 88,827.1 um2. At the
+clock tree step ``repair_timing`` started from -333.7 ps at 81 endpoints,
+the worst at the address of a TCM bank 0 macro, and ended at +48.5 ps. ``CTS-0901`` gave 372.2 ps to
 510.1 ps for ``core_clk``. ``RSZ-0032`` counted 47,439 hold buffers at the
 clock tree step and 17,633 at global route, the detailed router ended with
 ``[INFO DRT-0199] Number of violations = 0.``, and the power grid step
 printed ``PDN-0110`` 20 times, as in the earlier layouts.
 
-The figures of the last layout are given in the following table.
+The figures of the layout of ``99e4942`` are given in the following table.
 
-.. list-table:: Last layout
+.. list-table:: Layout of ``99e4942``, 2-core build
    :header-rows: 1
    :widths: 40 24 16 20
 
@@ -565,7 +572,7 @@ The figures of the last layout are given in the following table.
    * - Tree of ``core_clk``, extracted, BC
      - 201.2 ps to 291.5 ps
      -
-     - ``pnr-check``
+     - ``pnr``
    * - Layout check
      - passed
      - pass
@@ -575,7 +582,7 @@ The following table gives the worst slack of each corner, clock and check
 in the final report of that layout, with extracted wires. Paths to the
 outputs are counted under ``core_io``.
 
-.. list-table:: Slack of the last layout (ps)
+.. list-table:: Slack of the 2-core layout of ``99e4942`` (ps)
    :header-rows: 1
    :widths: 28 18 18 18 18
 
@@ -685,17 +692,17 @@ A run of ``gls`` with both resets held high from power-up was seen to fail on
 the synthesized netlist, with ``o_c0_wready`` the first unknown output.
 
 The second routed netlist comes from a later layout of the same synthesized
-netlist. It was checked after the worktree had moved to the current RTL, so
+netlist. It was checked when the harness already followed a later RTL, so
 the reference, stages and job of the first routed run were used again by
-hand, and ``top.lock.smoke_s1`` was not run on it, because the harness now
-follows the current RTL.
+hand, and ``top.lock.smoke_s1`` was not run on it.
 
 The following table gives the same runs on the RTL of release 1.0, whose
 netlist holds 170,939 cells and 32,964 register bits (``make synth``). Its
-routed netlist is that of the layout of ``b32bb85``, the last layout before
-the release. The RTL between the two, with the registered block
-reset but before the retimed commit buffer, was also proved equal to its
-netlist (828 s on a loaded machine) and passed ``gls`` and ``gls-top``.
+routed netlist is that of the layout of ``b32bb85`` with the spines at the
+positions of the first rows (section 1.4.1). The RTL between the two, with
+the registered block reset but before the retimed commit buffer, was also
+proved equal to its netlist (828 s on a loaded machine) and passed ``gls``
+and ``gls-top``.
 
 .. list-table:: Equivalence and gate-level runs, release 1.0 RTL
    :header-rows: 1
@@ -721,26 +728,26 @@ netlist (828 s on a loaded machine) and passed ``gls`` and ``gls-top``.
      - passed, 25.9 s run, 48 s with the build
      - pass
      - ``gls-top``
-   * - Routed netlist of the last layout, register bits of the RTL found
-       by name
+   * - Routed netlist, register bits of the RTL found by name
      - 32,919 of 33,065, the 146 absent ones listed as unread
      - every read bit
      - ``eq EQ_NETLIST=...``
-   * - Routed netlist of the last layout, equivalence with free registers
+   * - Routed netlist, equivalence with free registers
      - proved in 152 s, 56 macros compared at their pins
      - proof
      - ``eq EQ_NETLIST=...``
-   * - Routed netlist of the last layout, reset from unknown values
+   * - Routed netlist, reset from unknown values
      - every control output known for 256 cycles
      - pass
      - ``gls GLS_NETLIST=...``
-   * - Routed netlist of the last layout, ``top.lock.smoke_s1``
+   * - Routed netlist, ``top.lock.smoke_s1``
      - passed, 36.9 s run
      - pass
      - ``gls-top GLS_NETLIST=...``
 
 The equivalence and gate-level runs of the RTL of commit ``99e4942`` are
-given in the following table. The routed netlist is that of the last layout.
+given in the following table. The routed netlist is that of the layout of
+``99e4942`` above.
 Since the ports of core 2 were added, the 2-core netlist compares 1,325
 outputs, as the 3-core one does. Both ``eq`` runs had ``EQ_THREADS=2`` and
 ``EQ_BUDGET_S=4800``, and every run had two cores at the lowest priority
@@ -960,7 +967,7 @@ commit, in which all three paths meet setup.
 The equivalence and gate-level runs of the 3-core build are given in the
 following table. Each make call also set ``CORES=3``, ``JOBS=2``,
 ``EQ_THREADS=2`` for ``eq`` and ``EQ_BUDGET_S=4800``. The routed netlist is
-that of the failing layout above.
+that of the layout of ``9fea8ec`` (section 1.4.2), which fails setup.
 
 .. list-table:: Equivalence and gate-level runs, 3-core build
    :header-rows: 1
@@ -1070,7 +1077,7 @@ The figures of the layout are given in the following table.
    * - Tree of ``core_clk``, extracted, BC
      - 256.9 ps to 303.4 ps
      -
-     - ``pnr-check CORES=3``
+     - ``pnr CORES=3``
    * - Layout check
      - failed, on the ``core_io`` latency alone
      - pass
@@ -1320,7 +1327,7 @@ The figures of the layout are given in the following table.
    * - Tree of ``core_clk``, extracted, BC
      - 205.8 ps to 252.1 ps
      -
-     - ``pnr-check``
+     - ``pnr``
    * - Layout check
      - passed
      - pass
@@ -1460,7 +1467,7 @@ The figures of the layout are given in the following table.
    * - Tree of ``core_clk``, extracted, BC
      - 243.0 ps to 308.5 ps
      -
-     - ``pnr-check CORES=3``
+     - ``pnr CORES=3``
    * - Layout check
      - failed, on the ``core_io`` latency alone
      - pass
@@ -1548,8 +1555,9 @@ The equivalence and gate-level runs of the 3-core build are given in the
 following table. Each make call also set ``CORES=3``, and ``eq`` set
 ``EQ_THREADS=2`` and ``EQ_BUDGET_S=4800``. The run on the synthesized
 netlist wrote to ``build/eq3_synth`` (``EQ_DIR``). The routed netlist is
-that of the layout above, which fails the layout check on the ``core_io``
-latency alone, and none of these runs depends on that latency.
+that of the 3-core layout of ``9f08fd8`` above, which fails the layout
+check on the ``core_io`` latency alone, and none of these runs depends on
+that latency.
 
 .. list-table:: Equivalence and gate-level runs, 3-core build of ``9f08fd8``
    :header-rows: 1
@@ -1595,54 +1603,73 @@ latency alone, and none of these runs depends on that latency.
      - ``gls-top GLS_NETLIST=build/pnr3/results/asap7/hwd_dcls/base/6_final.v``
 
 1.4.8 Layouts with the crossing bounds
---------------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Both builds of the RTL of commit ``92e8b6a`` were synthesized with 3
 threads, laid out with 3 threads and checked, with the crossing bounds of
-section 1.2 in the constraints. The table below gives the figures that
-``syn/check_layout.py`` read from the reports (``make pnr``, ``make pnr
-CORES=3``). Each layout took about 8 minutes. Both ``core_clk`` trees at
-WC contain the ``core_io`` latency of 387 ps (355.9 ps to 450.1 ps for two
-cores, 385.8 ps to 461.8 ps for three), so the layout check passes for both
-builds.
+section 1.2 in the constraints. Every target of the 3-core build was run
+with ``CORES=3``. Each layout took about 8 minutes.
+
+The figures of both layouts are given in the following table. The layout
+figures are those that ``syn/check_layout.py`` read from the reports at the
+end of ``make pnr``.
 
 .. list-table:: Layouts of ``92e8b6a``
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 30 24 24 22
 
    * - Figure
      - 2-core build
      - 3-core build
+     - Make target
+   * - Synthesis slack before buffer repair, cells
+     - -49.9 ps, 199,234
+     - -52.5 ps, 212,760
+     - ``synth``
    * - ``core_clk`` setup at WC, hold at BC
      - +144.1 ps, +54.9 ps
      - +208.0 ps, +50.4 ps
-   * - outputs (``core_io``) setup at WC, hold at BC
+     - ``pnr``
+   * - Outputs (``core_io``) setup at WC, hold at BC
      - +180.9 ps, +35.3 ps
      - +202.7 ps, +36.3 ps
+     - ``pnr``
    * - ``ref_clk`` setup at WC, hold at BC
      - +13,494.6 ps, +77.7 ps
      - +13,509.5 ps, +78.5 ps
-   * - worst crossing slack, unconstrained crossing endpoints
+     - ``pnr``
+   * - Worst crossing slack, unconstrained crossing endpoints
      - +2,108.2 ps (reference to core at WC), 0
      - +2,042.9 ps (count word at WC), 0
-   * - synthesis slack before buffer repair, cells
-     - -49.9 ps, 199,234
-     - -52.5 ps, 212,760
-   * - cells after layout, macros
+     - ``pnr``
+   * - Cells after layout, macros
      - 289,578, 56
      - 297,107, 56
-   * - nets routed, unrouted, router DRC violations
+     - ``pnr``
+   * - Nets routed, unrouted, router DRC violations
      - 295,934, 0, 0
      - 303,513, 0, 0
+     - ``pnr``
+   * - Tree of ``core_clk``, extracted, WC
+     - 355.9 ps to 450.1 ps
+     - 385.8 ps to 461.8 ps
+     - ``pnr-check``
+   * - Layout check
+     - passed
+     - passed
+     - ``pnr-check``
+
+Both trees at WC contain the ``core_io`` latency of 387 ps, so the layout
+check passes for both builds.
 
 The synthesized and the routed netlist of each build were proved equal to
-the RTL with registers matched freely (``make eq``, ``make eq CORES=3``,
-with ``EQ_NETLIST`` naming the synthesized netlist for the second proof).
-On all four netlists the reset run leaves every control output known
-(``make gls``), and ``top.lock.smoke_s1`` and ``top3.smoke`` pass on the
-netlists of their builds (``make gls-top``). The lock bit of the
-non-idempotent address and the shown flags of the coprocessor request
-buffers, which nothing reads, are listed in ``syn/unread_registers.txt``.
+the RTL with registers matched freely (``make eq``, with ``EQ_NETLIST``
+naming the synthesized netlist for its proof). On all four netlists the
+reset run leaves every control output known (``make gls``), and
+``top.lock.smoke_s1`` and ``top3.smoke`` pass on the netlists of their
+builds (``make gls-top``). The lock bit of the non-idempotent address and
+the shown flags of the coprocessor request buffers, which nothing reads,
+are listed in ``syn/unread_registers.txt``.
 
 1.5 Not run
 -----------
@@ -1670,14 +1697,14 @@ RTL only. The tests of ``gls-top`` leave the ports idle, so the coprocessor
 buffers of the netlists are checked by the equivalence proofs and the reset
 run alone.
 
-
 1.6 Known issues
 ----------------
 
 Hold is repaired on wires estimated from the placement and the global
-route, and the extracted layout comes out faster. With no margin, the
-fastest outputs (``o_c0_rdata``) missed hold at the fast corner by 40.4 ps
-after extraction. On ``o_prdata[17]`` the estimate put the launch clock at
+route, and the extracted layout comes out faster. In the first layout of
+``968e49a`` (section 1.4.1), which had no margin, the fastest outputs
+(``o_c0_rdata``) missed hold at the fast corner by 40.4 ps after
+extraction. On ``o_prdata[17]`` the estimate put the launch clock at
 244.8 ps and the path behind it at 113.6 ps, and extraction at 215.2 ps
 and 85.9 ps, 57 ps earlier in all. The repair therefore pads every hold
 path to 80 ps on estimated wires. At the clock tree step this inserted
@@ -1692,28 +1719,29 @@ nets that the region decodes and the TCM majority also read, so three
 input paths missed setup by up to 51.8 ps (1.4.3). With the region hits
 voted after the decode (``97a5056``, 1.4.5) those paths meet setup.
 
-One ``core_io`` latency serves both builds. In the layouts of ``92e8b6a``
-the extracted trees of ``core_clk`` at WC span 355.9 ps to 450.1 ps with
-two cores and 385.8 ps to 461.8 ps with three, so the latency of 387 ps
-lies only 1.2 ps inside the 3-core tree. The 3-core layouts of
-``97a5056`` and ``9f08fd8`` failed ``pnr-check`` on this figure, with
-trees that started 41.7 ps and 26.4 ps above it.
+One ``core_io`` latency serves both builds. In the 3-core layout of
+``92e8b6a`` the latency of 387 ps lies only 1.2 ps above the lower end of
+the extracted tree of ``core_clk`` at WC (section 1.4.8). The 3-core layouts of
+``97a5056`` and ``9f08fd8`` failed ``pnr-check`` on this figure, because
+their trees started above it (sections 1.4.5 and 1.4.7).
 
 The extracted tree of ``core_clk`` at the slow corner spread over
 143.8 ps in the layout of release 1.0, where the tree step reported skews of
 15 ps to 100 ps on estimated wires, and over 169.5 ps in the layout of
-``99e4942``, where it reported 137.8 ps. Between layouts of one netlist its range moved by up to 43 ps, also
-where the ``core_io`` latency was lowered, so the figure in the constraints
-must be checked after every layout, which ``pnr-check`` does.
+``99e4942``, where it reported 137.8 ps. Between layouts of one netlist
+its range moved by up to 43 ps, also where the ``core_io`` latency was
+lowered, so the figure in the constraints must be checked after every
+layout, which ``pnr-check`` does.
 
 The router closes the layout only at the macro positions of the fixed die.
 With each spine moved by up to 2.7 um, so that its seam and pin edges kept
 clear of the core M5 straps, the router left 2,282 violations (189 shorts)
-on the netlist of ``b32bb85``, nearly all within 20 um of the pin edges of the undo
-filter spine and the east column of the ring, and the final extraction
-stopped. On the netlist of ``474043f``, whose smaller area moved the
-spines by about 0.6 um, the power grid step left out M4 to M5 vias at the seam of
-two TCM banks 868 times, and that layout was stopped before detailed routing ended.
+on the netlist of ``b32bb85``, nearly all within 20 um of the pin edges of
+the undo filter spine and the east column of the ring, and the final
+extraction stopped. On the netlist of ``474043f``, whose smaller area moved
+the spines by about 0.6 um, the power grid step left out M4 to M5 vias at
+the seam of two TCM banks 868 times, and that layout was stopped before
+detailed routing ended.
 The cause of the violations at the moved positions was not found, so a
 change of die or macro positions must be routed before it is kept.
 
@@ -1724,4 +1752,5 @@ is crossed by other M6 straps, but no IR drop analysis was run.
 
 The TCM banks span the width of the lower band, so the TCM's logic reaches
 tiles up to some 340 um apart. Every register-to-register path met the
-clock in these layouts, but a tighter spine pitch was not tried.
+clock in the layouts of ``92e8b6a``, but a tighter spine pitch was not
+tried.
