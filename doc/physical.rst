@@ -536,12 +536,12 @@ repair, from the one-hot read pointer of the AW queue
 (``u_cbuf.u_aw_fifo.rd_hot_r[3]``) to bit 141 of the descriptor registers
 (``u_cbuf.u_write.desc_r``), +31.5 ps at the outputs and +18,071.6 ps on
 the reference clock, with 33,501 register bits in 88,827.1 um2. At the
-clock tree step ``repair_timing`` started from -333.7 ps at 81 endpoints,
-the worst at the address of a TCM bank 0 macro, and ended at +48.5 ps. ``CTS-0901`` gave 372.2 ps to
-510.1 ps for ``core_clk``. ``RSZ-0032`` counted 47,439 hold buffers at the
-clock tree step and 17,633 at global route, the detailed router ended with
-``[INFO DRT-0199] Number of violations = 0.``, and the power grid step
-printed ``PDN-0110`` 20 times, as in the earlier layouts.
+clock tree step the timing repair started from -333.7 ps at 81 endpoints,
+the worst at the address of a TCM bank 0 macro, and ended at +48.5 ps. The
+tree gave 372.2 ps to 510.1 ps for ``core_clk``. Hold repair placed 47,439
+buffers at the clock tree step and 17,633 at global route, the detailed
+router reported no violation, and the power grid step gave the same 20
+warnings as the earlier layouts.
 
 The figures of the layout of ``99e4942`` are given in the following table.
 

@@ -17,7 +17,7 @@ create_clock -name ref_clk  -period $ref_period  [get_ports i_ref_clk]
 # is taken to have the insertion delay of this block's own tree, so core_io
 # carries it as source latency. Until the tree is built, core_clk carries the
 # same figure as ideal latency. The value is the middle of the extracted tree
-# at the slow corner of the last layout (351 ps to 423 ps). The tree step
+# at the slow corner of the layout of 968e49a (351 ps to 423 ps). The tree step
 # partly aims at this latency, so the value must be checked after each layout.
 # One figure serves both corners, so at the fast corner, where the tree is
 # near 250 ps, output hold is checked against a later SoC clock than the
