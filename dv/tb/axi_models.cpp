@@ -204,7 +204,7 @@ void AxiSubordinate::step(const AxiReq &req) {
 
 void AxiSubordinate::compute_out() {
   AxiRsp o;
-  o.aw_ready = random_.chance(config_.ready_chance);
+  o.aw_ready = random_.chance(config_.ready_chance) && !hold_aw_;
   o.w_ready  = random_.chance(config_.ready_chance) && !hold_w_;
   o.ar_ready = random_.chance(config_.ready_chance) && !hold_ar_;
 

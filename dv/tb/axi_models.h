@@ -73,6 +73,10 @@ class AxiSubordinate {
   bool idle() const;
 
   // Ready held low while set, from the current cycle on
+  void hold_aw_ready(bool held) {
+    hold_aw_ = held;
+    if (held) out_.aw_ready = false;
+  }
   void hold_ar_ready(bool held) {
     hold_ar_ = held;
     if (held) out_.ar_ready = false;
@@ -126,6 +130,7 @@ class AxiSubordinate {
   int      r_current_ = -1;
   int      b_current_ = -1;
   bool     r_taken_ = false;
+  bool     hold_aw_ = false;
   bool     hold_ar_ = false;
   bool     hold_w_  = false;
   struct Reservation {
