@@ -81,6 +81,8 @@ class AxiSubordinate {
     hold_w_ = held;
     if (held) out_.w_ready = false;
   }
+  // AWREADY low in the next cycle only, so a longer stall calls it every cycle
+  void drop_aw_ready() { out_.aw_ready = false; }
 
   const std::vector<std::string> &errors() const { return errors_; }
   uint64_t writes_done() const { return writes_done_; }
