@@ -52,6 +52,10 @@ synchronous to ``i_clk``.
      - in
      - logic
      - fail-stop in the next cycle (``o_failstop_next`` of the fault unit)
+   * - ``i_core_rst_n[N]``
+     - in
+     - logic
+     - core N held in reset when low, as given to the core in split mode
    * - ``i_cbuf_req``, ``o_cbuf_rsp``
      - in, out
      - ``axi_req_t``, ``axi_rsp_t``
@@ -143,6 +147,14 @@ the W output register is empty or its beat has its handshake, and from
 then on every W beat on the port has its strobes forced to zero. Only the
 beat presented in the first fail-stop cycle keeps its strobes.
 
+The B and R slices of a port empty while their core is held in reset
+(``i_core_rst_n``), and their valids toward the core are gated by that
+reset in the same cycle. A response that waited for a core's BREADY or
+RREADY when fail-stop put the core into reset is therefore dropped, as is
+one that the system returns later. ``hwd_dcls`` forms ``i_core_rst_n`` from
+the sequencer's core reset and, in the 3-core build, the retired flags,
+as the channel does for the cores in split mode.
+
 The commit buffer's port applies its own fail-stop rule in lock mode.
 ``hwd_dcls`` holds the buffer's admission inputs low while the fault unit's
 ``o_failstop_next`` is high, so the buffer also issues no request in the
@@ -171,6 +183,7 @@ reset. The controller asserts the following conditions at the end of
 * in fail-stop a W beat on a system port has nonzero strobes only if it was
   presented without a handshake in the cycle before, and in split mode no
   AR follows an AR handshake made in fail-stop,
+* a core held in reset is shown no B or R valid,
 * a W beat is admitted only while a burst is owed beats, WLAST matches the
   AW length, and the length queue never overflows.
 

@@ -1408,12 +1408,22 @@ module hwd_dcls
   // System port routing
   // ==========================================================================
 
+  // Reset of each core as the channel gives it in split mode. It is formed
+  // here from its sources, because the channel's own reset outputs share a
+  // structure with the responses that the split ports return.
+  logic split_core_rst_n[NUM_CORES];
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_split_reset
+    assign split_core_rst_n[c] = seq_core_rst_n && !(CORES == 3 && core_retired[c]);
+  end
+
   hwd_split u_split (
       .i_clk          (i_clk),
       .i_rst_n        (block_rst_n_r),
       .i_split        (split),
       .i_failstop     (failstop_any),
       .i_failstop_next(failstop_next),
+      .i_core_rst_n   (split_core_rst_n),
       .i_cbuf_req     (cbuf_sys_req),
       .o_cbuf_rsp     (cbuf_sys_rsp),
       .i_split_req    (split_req),
@@ -1732,6 +1742,13 @@ module hwd_dcls
     a_failstop_no_new_write :
     assert property (@(posedge i_clk) disable iff (!block_rst_n_r)
         failstop_any && w_first |-> bursts_owed_q + int'(aw_taken) > 0);
+  end
+
+  // A core held in reset in split mode sees no response valid
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_split_reset_check
+    a_split_no_response_in_reset :
+    assert property (@(posedge i_clk) disable iff (!block_rst_n_r)
+        split && !core_rst_n[c] |-> !core_rsp[c].b_valid && !core_rsp[c].r_valid);
   end
 
   // The pair build names no minority and never sets a core aside

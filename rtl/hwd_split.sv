@@ -12,6 +12,7 @@ module hwd_split
     input logic i_split,
     input logic i_failstop,
     input logic i_failstop_next,
+    input logic i_core_rst_n[NUM_CORES],
 
     // Commit buffer, lock mode
     input  axi_req_t i_cbuf_req,
@@ -169,13 +170,16 @@ module hwd_split
     // ------------------------------------------------------------------------
     // An AR waiting in the second entry of its slice when fail-stop starts
     // is dropped, because nothing new may leave. An AW there still leaves,
-    // because W beats of its burst can have gone ahead of it.
+    // because W beats of its burst can have gone ahead of it. The B and R
+    // slices empty while their core is in reset, because a core in reset
+    // must see no response valid.
     hwd_split_slice #(
         .WIDTH(AX_W)
     ) u_aw (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_drop_skid(1'b0),
+        .i_flush    (1'b0),
         .i_valid    (aw_in_valid),
         .i_data     (req.aw),
         .o_ready    (aw_slice_ready),
@@ -190,6 +194,7 @@ module hwd_split
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_drop_skid(1'b0),
+        .i_flush    (1'b0),
         .i_valid    (w_in_valid),
         .i_data     (w_in),
         .o_ready    (w_slice_ready),
@@ -204,6 +209,7 @@ module hwd_split
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_drop_skid(i_failstop),
+        .i_flush    (1'b0),
         .i_valid    (ar_in_valid),
         .i_data     (req.ar),
         .o_ready    (ar_slice_ready),
@@ -218,6 +224,7 @@ module hwd_split
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_drop_skid(1'b0),
+        .i_flush    (!i_core_rst_n[c]),
         .i_valid    (sys_rsp.b_valid && !i_failstop),
         .i_data     (sys_rsp.b),
         .o_ready    (b_slice_ready),
@@ -232,6 +239,7 @@ module hwd_split
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_drop_skid(1'b0),
+        .i_flush    (!i_core_rst_n[c]),
         .i_valid    (sys_rsp.r_valid && !i_failstop),
         .i_data     (sys_rsp.r),
         .o_ready    (r_slice_ready),
@@ -284,10 +292,10 @@ module hwd_split
       slice_rsp[c].aw_ready = aw_slice_ready && !stop && aw_room;
       slice_rsp[c].w_ready  = w_slice_ready && !stop && owed;
       slice_rsp[c].b        = axi_b_t'(b_out);
-      slice_rsp[c].b_valid  = b_out_valid;
+      slice_rsp[c].b_valid  = b_out_valid && i_core_rst_n[c];
       slice_rsp[c].ar_ready = ar_slice_ready && !stop;
       slice_rsp[c].r        = axi_r_t'(r_out);
-      slice_rsp[c].r_valid  = r_out_valid;
+      slice_rsp[c].r_valid  = r_out_valid && i_core_rst_n[c];
     end
 
     assign port_idle[c] = !owed && !aw_out_valid && !w_out_valid && !ar_out_valid &&
@@ -406,6 +414,10 @@ module hwd_split
     a_failstop_no_second_read :
     assert property (disable iff (!i_rst_n || !i_split)
         i_failstop && o_sys_req[c].ar_valid && i_sys_rsp[c].ar_ready |=> !o_sys_req[c].ar_valid);
+
+    a_no_response_in_reset :
+    assert property (disable iff (!i_rst_n)
+        !i_core_rst_n[c] |-> !o_split_rsp[c].b_valid && !o_split_rsp[c].r_valid);
 
     a_w_after_aw :
     assert property (disable iff (!i_rst_n) g_port[c].w_take |-> g_port[c].owed);

@@ -8,6 +8,7 @@ module hwd_split_slice #(
     input logic i_clk,
     input logic i_rst_n,
     input logic i_drop_skid,
+    input logic i_flush,
 
     // Upstream
     input  logic             i_valid,
@@ -25,7 +26,8 @@ module hwd_split_slice #(
   // --------------------------------------------------------------------------
   // The ready toward the source is the empty skid entry, so neither side
   // sees a combinational path through the slice. It is low in reset.
-  // A dropped skid entry never reaches the output.
+  // A dropped skid entry never reaches the output, and a flush empties
+  // both entries.
   logic             out_valid_r;
   logic [WIDTH-1:0] out_data_r;
   logic             skid_valid_r;
@@ -39,7 +41,7 @@ module hwd_split_slice #(
   assign out_free = !out_valid_r || i_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       out_valid_r  <= 1'b0;
       skid_valid_r <= 1'b0;
     end else if (out_free) begin

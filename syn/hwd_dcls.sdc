@@ -7,7 +7,7 @@
 # ----------------------------------------------------------------------------
 set core_period    2353
 set ref_period     20000
-set core_insertion 400
+set core_insertion 387
 
 create_clock -name core_clk -period $core_period [get_ports i_clk]
 create_clock -name ref_clk  -period $ref_period  [get_ports i_ref_clk]
@@ -16,10 +16,9 @@ create_clock -name ref_clk  -period $ref_period  [get_ports i_ref_clk]
 # The registers beyond the ports hang on the SoC's tree of that clock, which
 # is taken to have the insertion delay of this block's own tree, so core_io
 # carries it as source latency. Until the tree is built, core_clk carries the
-# same figure as ideal latency. The value lies inside the extracted trees of
-# both builds at the slow corner (2-core 376.8 ps to 437.9 ps, 3-core
-# 389.6 ps to 460.9 ps in the layouts of a846b93). The tree step partly aims
-# at this latency, so the value must be checked after each layout.
+# same figure as ideal latency. The value is the middle of the extracted tree
+# at the slow corner of the layout of 968e49a (351 ps to 423 ps). The tree step
+# partly aims at this latency, so the value must be checked after each layout.
 # One figure serves both corners, so at the fast corner, where the tree is
 # near 250 ps, output hold is checked against a later SoC clock than the
 # block's own.
