@@ -257,6 +257,12 @@ Self-test and fault unit
   hold-off two more in the register block and two in the fault unit.
 * The fence term joins are measured in a wrapper that repeats the joins of
   ``hwd_dcls``, not in a netlist of ``hwd_dcls`` itself.
+* A recovery that the sequencer starts for a capture fault discards the
+  epoch without a recover request of the fault unit, and the fence close
+  and the fail-safe pin stop are wired to that request alone. The fence
+  may then stay open and the pins keep toggling through such a recovery,
+  where interface specification section 3.3 stops them from its close
+  until the fence reopens. Found by reading, not simulated.
 * A recover request that lands in the self-test window aborts the test
   without a verdict. A second abort in every following window would leave
   the comparator untested until a window passes undisturbed.
@@ -288,6 +294,11 @@ Comparator with three cores
   so that mask bit is a constant register in the layout of ``97a5056``
   (``doc/physical.rst``), and the set-aside term of copy 1 never sees
   core 2 through the test mask.
+* In split mode a retired core 0 or 1 is held in reset, but its AXI
+  outputs still reach its system port and its TCM requests still reach its
+  TCM half, where interface specification section 11.7 keeps both idle. A
+  permanent output fault of the retired core (AWVALID stuck high, say)
+  then sends requests after a lock exit. Found by reading, not tested.
 * ``hwd_cmp.sv`` holds about 620 lines that are neither blank nor comment,
   near the split mark of about 600 lines of logic. About 90 of them are the
   two self-test schedule tables.
