@@ -1097,6 +1097,48 @@ option ``--test`` selects the test.
        is driven 00 and 11 for exactly one core cycle, which must give no
        status bit, no ``o_irq``, no fail-stop and toggling pins. Two and
        three cycles must set the status bit and give the reaction.
+   * - ``split_failstop_w``
+     - Split mode, core N (``--source``) writing 16-beat bursts with a W beat
+       in every cycle. System port N holds WREADY low on beat k of a burst,
+       so the port takes beat k+1 behind it, and source 24 with the
+       fail-stop reaction is injected. WREADY rises 20 cycles into
+       fail-stop. Beat k must leave unchanged, every later beat with zero
+       strobes and WLAST at the burst length, and no AW or AR valid may rise
+       (``dv/tests/cases/top_ports_split.list``).
+   * - ``split_failstop_ar``, ``split_failstop_aw``
+     - The same with ARREADY or AWREADY held and a second request taken
+       behind the presented one. Only the presented AR may take a
+       handshake. Both AWs must leave, and each burst must complete with
+       zero strobes on every beat but the one presented at fail-stop.
+   * - ``split_failstop_responses``
+     - Split mode with BREADY and RREADY of both cores held low until a
+       response waits at core 0, then CBUF_UE (fail-stop). No B or R valid
+       may be shown to a core while its ``o_cN_rst_n`` is low.
+   * - ``failstop_ports``
+     - Four rounds per seed in lock or split mode (``--filter``), each from
+       a block reset, with random stalls on every system channel and late B
+       and R beats. Fail-stop comes from a random source and code, mostly
+       while a W, AW or AR is stalled or a burst is owed beats. From the
+       first cycle of ``o_nmi`` a monitor of both ports checks section 5.8
+       of the interface specification: no AW or AR valid rises, only
+       addresses presented then or held behind them in split mode leave,
+       every burst ends at its length, only the presented W beat keeps its
+       strobes, the ports are empty within 208 cycles of the readies
+       rising, and the cores see no B or R valid in reset
+       (``dv/tests/cases/top_failstop_ports.list``).
+   * - ``failstop_reset_split``, ``failstop_reset_lock``
+     - Fail-stop with W beats held at both ports (split) or with released
+       and non-idempotent writes held (lock, ``ni``), then a core-domain
+       reset while a port still presents a W beat. Every port valid and
+       ready must be low in the first reset cycle, and a write and a read
+       issued in the first cycle after the start-up must leave with their
+       own strobes and data. A later split-mode write on each port must
+       keep its strobes (``dv/tests/cases/top_failstop_reset.list``).
+   * - ``failstop_ref_reset``
+     - A reference-domain reset alone during fail-stop, in lock or split
+       mode. It must raise REF_RST only, fail-stop must stay until the
+       core-domain reset that follows, and the held bursts must drain with
+       zero strobes.
 
 The checkpoint store tests of ``tests_ckpt_faults.cpp`` follow the
 capture core's save stream into the buffer model of ``ckpt_model.h`` and
