@@ -565,7 +565,7 @@ on the RTL before its fix.
      - In split mode a W beat that a system port took from the core behind the beat it presents leaves with its own strobes after fail-stop, and an AR held behind the presented one is still sent.
      - high
      - Each split port cuts the strobes of every W beat after the one presented when fail-stop starts, and drops an AR waiting in its slice. An AW held there still leaves, because W beats of its burst can have gone ahead of it.
-     - ``top.ports_split.failstop_w_*``, ``failstop_ar_*``, ``failstop_aw_*``, ``top3.ports_split.*``, ``top.failstop_ports.*``
+     - ``top.ports_split.failstop_w_*``, ``failstop_ar_*``, ``failstop_aw_*``, ``top3.ports_split.*``
    * - PT-14
      - In split mode a B or R beat waiting at a core that does not take it when fail-stop starts stays valid toward the core after the core is put into reset, until block reset.
      - medium
