@@ -73,7 +73,9 @@ module hwd_split_slice #(
   endclocking
 
   a_valid_held :
-  assert property (disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(o_data));
+  assert property (disable iff (!i_rst_n) o_valid && !i_ready && !i_flush |=> o_valid && $stable(
+      o_data
+  ));
 
   a_skid_only_when_stalled :
   assert property (disable iff (!i_rst_n) skid_valid_r |-> out_valid_r);

@@ -1149,14 +1149,22 @@ module hwd_tb_top
         o_s1_arid, o_s1_araddr, o_s1_arlen, o_s1_arsize, o_s1_arburst, o_s1_arcache
       })
   ));
+  // A reset of the core ends its transfers, so its responses may fall then
+  property p_hold_core(logic valid, logic ready, logic [127:0] payload);
+    @(posedge i_clk) disable iff (!i_rst_n) (valid && !ready && o_c0_rst_n) |=> !o_c0_rst_n ||
+        (valid && $stable(
+        payload
+    ));
+  endproperty
+
   a_c0_b :
-  assert property (p_hold(o_c0_bvalid, i_c0_bready, 128'({o_c0_bid, o_c0_bresp})));
+  assert property (p_hold_core(o_c0_bvalid, i_c0_bready, 128'({o_c0_bid, o_c0_bresp})));
   a_c0_r :
-  assert property (p_hold(
+  assert property (p_hold_core(
       o_c0_rvalid, i_c0_rready, 128'({o_c0_rid, o_c0_rdata, o_c0_rresp, o_c0_rlast})
   ));
   a_c0_rest :
-  assert property (p_hold(
+  assert property (p_hold_core(
       o_c0_rest_valid, i_c0_rest_ready, 128'({o_c0_rest_data, o_c0_rest_last})
   ));
 
