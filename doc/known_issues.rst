@@ -124,18 +124,21 @@ Tests of the corrections after release 1.0
 
 Triple-core build
 
-* ``make synth CORES=3`` with 3 threads on the RTL of ``92e8b6a`` gave
-  -52.5 ps on the core clock before buffer repair, and the timing repair
-  of the layout closed it (``make pnr CORES=3``, worst setup +208.0 ps at
-  WC). In the earlier 3-core runs the paths that depended most on buffer
-  repair ran from the TCM address inputs through the majority to the banks
-  and to ``o_c2_tcm_ready``, and in the layout of ``9fea8ec`` the hold
-  repair of the clock tree step stopped at its limit of 49,407 buffers.
-* In the 3-core layout of ``92e8b6a`` the extracted ``core_clk`` tree at
-  WC spans 385.8 ps to 461.8 ps, so the ``core_io`` latency of 387 ps lies
-  only 1.2 ps inside its lower end (``make pnr-check CORES=3``). A later
-  layout whose tree starts later fails ``pnr-check`` until the figure is
-  moved, as the 3-core layouts of ``97a5056`` and ``9f08fd8`` did.
+* ``make synth CORES=3`` with 3 threads gave -52.5 ps on the core clock
+  before buffer repair on the RTL of ``92e8b6a`` and +15.6 ps on that of
+  ``58f6849``, and the layouts closed it (``make pnr CORES=3``). In the
+  earlier 3-core runs the paths that depended most on buffer repair ran
+  from the TCM address inputs through the majority to the banks and to
+  ``o_c2_tcm_ready``, and in the layout of ``9fea8ec`` the hold repair of
+  the clock tree step stopped at its limit of 49,407 buffers.
+* The 3-core layout of ``58f6849`` fails ``make pnr-check CORES=3`` on the
+  ``core_io`` latency alone. Its extracted ``core_clk`` tree at WC spans
+  403.8 ps to 479.1 ps, 16.8 ps above the latency of 387 ps, while every
+  slack at both corners is above zero (``doc/physical.rst``, section
+  1.4.9). The best figure of the recent layouts is 2.6 ps short, in the
+  3-core layout of ``a846b93``. A layout with 400 ps moved both trees above
+  that figure, so one latency inside both trees was not found in two
+  tries. The slack with the latency at the 3-core tree was not read.
 * The 3-core TCM runs lock-mode writes at a lag of one cycle, so the write
   queue stages for skews 2 and 3 are never selected. Synthesis drops their
   data and the accept line (``syn/unread_registers3.txt``), but keeps their
@@ -327,12 +330,12 @@ Register block
   before buffer repair, the worst path running from ``i_psel`` through the
   write enable into the parity of the written field, with 22,864 cells and
   2,817 um2. The block with these trees met the clock in the layouts of
-  ``92e8b6a`` (``doc/physical.rst``, section 1.4.8).
+  ``58f6849`` (``doc/physical.rst``, section 1.4.9).
 * The parity trees no longer lie on the path from the select and injection
   copies through the fault unit's trees into its column check. They feed
   only the reloads and the hold-off flip-flops, whose pair reaches the
   fault unit's fail-stop registers through two gate levels. These paths
-  met the clock in the layouts of ``92e8b6a``.
+  met the clock in the layouts of ``58f6849``.
 * Parity covers a whole field, so upsets in two elements of one array
   field, one in each copy, fail both parities and stay on REG until both
   elements are written, although each element alone could have been
@@ -367,7 +370,7 @@ System ports
   which adds a path from the fault unit's detection registers and the
   sequencer's fail-stop request to AWREADY, WREADY and ARREADY of both
   cores in split mode and to the commit buffer's issue terms. It met the
-  clock in the layouts of ``92e8b6a``, but it is one of the longer control
+  clock in the layouts of ``58f6849``, but it is one of the longer control
   paths.
 * While any non-idempotent region is enabled, every AW and AR of core 0
   takes at least two cycles, because the region decode is registered and a
@@ -431,7 +434,7 @@ TCM
   of the 2,353-ps period against 54 ps before these changes, on the merge
   path from the forward select to the stored check bits, and the block
   grows by 3,792 cells and 134 registers. The whole block met the clock
-  with these paths in the layouts of ``92e8b6a``.
+  with these paths in the layouts of ``58f6849``.
 * The self-test select in front of the TCM check-bit compare adds one
   multiplexer to the merge-cycle path of every bank, and the undo entry
   decoder now corrects 86 bits in the cycle after the log read.
@@ -521,9 +524,9 @@ Layout and equivalence
   ``block_rst_n_r`` drives every port gate. A layout of ``968e49a``, before
   the block reset was registered, missed output setup by 316.4 ps on
   ``i_rst_n`` to ``o_c1_tcm_err``, because synthesis had moved the port
-  gate to the start of the TCM read decoder. The layouts of ``92e8b6a``
-  meet every output path (+180.9 ps with two cores and +202.7 ps with
-  three at WC, ``make pnr-check``), but that depends on how synthesis
+  gate to the start of the TCM read decoder. The layouts of ``58f6849``
+  meet every output path (+183.0 ps with two cores and +111.1 ps with
+  three at WC, ``make pnr``), but that depends on how synthesis
   places the gate. A run that times the reset paths to the ports in
   synthesis met the clock there (+93.5 ps at the outputs), but was not
   laid out.
@@ -531,7 +534,7 @@ Layout and equivalence
   the number of threads and with small RTL edits. The RTL of release 1.0
   gave +8.2 ps with 4 threads and -64.8 ps with 2, an earlier run of the
   corrections after release 1.0 alone gave -105.2 ps, and the RTL of
-  ``92e8b6a`` gives -49.9 ps with 3 threads (``make synth``). Only the
+  ``58f6849`` gives -49.3 ps with 3 threads (``make synth``). Only the
   layout figures are signed off.
 * Hold is repaired on estimated wires with an 80 ps margin, because the
   extracted paths come out faster. In the layout of ``968e49a`` the

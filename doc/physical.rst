@@ -1671,6 +1671,105 @@ builds (``make gls-top``). The lock bit of the non-idempotent address and
 the shown flags of the coprocessor request buffers, which nothing reads,
 are listed in ``syn/unread_registers.txt``.
 
+1.4.9 Layouts with the split-port fail-stop fixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both builds of the RTL of commit ``58f6849`` were synthesized with 3
+threads, laid out with 3 threads and checked. This RTL adds the strobe cut,
+the dropped AR and the response flush of the split ports (interface
+specification sections 3.1 and 5.8). Later commits change only assertions,
+the testbench and documents. Every target of the 3-core build was run with
+``CORES=3``, and each layout took about 15 minutes with two running side by
+side.
+
+The figures of both layouts are given in the following table.
+
+.. list-table:: Layouts of ``58f6849``
+   :header-rows: 1
+   :widths: 30 24 24 22
+
+   * - Figure
+     - 2-core build
+     - 3-core build
+     - Make target
+   * - Synthesis slack before buffer repair, cells
+     - -49.3 ps, 199,495
+     - +15.6 ps, 213,491
+     - ``synth``
+   * - ``core_clk`` setup at WC, hold at BC
+     - +163.2 ps, +45.3 ps
+     - +130.8 ps, +52.0 ps
+     - ``pnr``
+   * - Outputs (``core_io``) setup at WC, hold at BC
+     - +183.0 ps, +34.3 ps
+     - +111.1 ps, +39.8 ps
+     - ``pnr``
+   * - ``ref_clk`` setup at WC, hold at BC
+     - +13,379.5 ps, +76.8 ps
+     - +13,415.0 ps, +78.6 ps
+     - ``pnr``
+   * - Worst crossing slack, unconstrained crossing endpoints
+     - +2,106.9 ps (reference to core at WC), 0
+     - +2,078.6 ps (reference to core at WC), 0
+     - ``pnr``
+   * - Cells after layout, macros
+     - 288,663, 56
+     - 305,014, 56
+     - ``pnr``
+   * - Nets routed, unrouted, router DRC violations
+     - 295,018, 0, 0
+     - 311,417, 0, 0
+     - ``pnr``
+   * - Tree of ``core_clk``, extracted, WC
+     - 380.2 ps to 456.2 ps
+     - 403.8 ps to 479.1 ps
+     - ``pnr``
+   * - Tree of ``core_clk``, extracted, BC
+     - 235.4 ps to 283.5 ps
+     - 239.7 ps to 296.7 ps
+     - ``pnr``
+   * - Layout check
+     - passed
+     - failed, on the ``core_io`` latency alone
+     - ``pnr-check``
+
+Every slack of both builds is above zero at both corners. The 3-core
+layout fails ``pnr-check`` only because its tree of ``core_clk`` at WC
+starts 16.8 ps above the ``core_io`` latency of 387 ps. Two other layouts
+were made for this figure, and their trees at WC are given in the
+following table. With 400 ps both trees moved above the latency, so the
+constraints keep 387 ps. The slack with the latency moved into the 3-core
+tree was not read for these layouts.
+
+.. list-table:: Tree of ``core_clk`` at WC against the ``core_io`` latency
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Layout
+     - Latency
+     - 2-core tree
+     - 3-core tree
+   * - RTL of ``a846b93`` (strobe cut and dropped AR only)
+     - 387 ps
+     - 376.8 ps to 437.9 ps
+     - 389.6 ps to 460.9 ps
+   * - RTL of ``a846b93``
+     - 400 ps
+     - 421.5 ps to 483.0 ps
+     - 409.7 ps to 477.2 ps
+   * - RTL of ``58f6849``
+     - 387 ps
+     - 380.2 ps to 456.2 ps
+     - 403.8 ps to 479.1 ps
+
+The synthesized and the routed netlist of each build of ``58f6849`` were
+proved equal to the RTL with registers matched freely (``make eq``, with
+``EQ_NETLIST`` naming the synthesized netlist for its proof). On all four
+netlists the reset run leaves every control output known (``make gls``),
+and ``top.lock.smoke_s1`` and ``top3.smoke`` pass on the netlists of their
+builds (``make gls-top``). No register was added to
+``syn/unread_registers.txt``.
+
 1.5 Not run
 -----------
 
@@ -1720,10 +1819,12 @@ input paths missed setup by up to 51.8 ps (1.4.3). With the region hits
 voted after the decode (``97a5056``, 1.4.5) those paths meet setup.
 
 One ``core_io`` latency serves both builds. In the 3-core layout of
-``92e8b6a`` the latency of 387 ps lies only 1.2 ps above the lower end of
-the extracted tree of ``core_clk`` at WC (section 1.4.8). The 3-core layouts of
-``97a5056`` and ``9f08fd8`` failed ``pnr-check`` on this figure, because
-their trees started above it (sections 1.4.5 and 1.4.7).
+``58f6849`` the extracted tree of ``core_clk`` at WC starts 16.8 ps above
+the latency of 387 ps, so ``pnr-check`` fails for that build alone
+(section 1.4.9). The 3-core layout of ``92e8b6a`` held the latency 1.2 ps
+above the lower end of its tree (section 1.4.8), and the 3-core layouts of
+``97a5056`` and ``9f08fd8`` failed on this figure (sections 1.4.5 and
+1.4.7). Raising the latency to 400 ps moved both trees above it.
 
 The extracted tree of ``core_clk`` at the slow corner spread over
 143.8 ps in the layout of release 1.0, where the tree step reported skews of

@@ -181,24 +181,26 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.10% of 47,920 with 591 compared bits, met with 46 faults to spare (99.05% of 41,056 at 380 bits before) | `make stuckat` |
 | Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | 99.40% of 66,904 in the comparator trees and majority, the verdict stage and the fence of copy 0, with 591 compared bits per core and the 38-cycle 3-core self-test (99.37% of 43,144 at 380 bits before) | `make stuckat CORES=3` |
 | Formal proofs | every proof decided | every task passes, the coprocessor buffer's order, gating, hold and throughput by a full proof; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
-| Core clock, RTL of commit `92e8b6a`, 2-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +144.1 ps (WC), hold +54.9 ps (BC); outputs +180.9 ps setup (WC), +35.3 ps hold (BC); -49.9 ps before buffer repair in synthesis, 199,234 cells | `make synth` (3 threads), `make pnr`, `make pnr-check` |
-| Reference clock and crossings, RTL of commit `92e8b6a`, 2-core build, after layout | 50 MHz, every crossing bounded | setup +13,494.6 ps, hold +77.7 ps; worst crossing slack +2,108.2 ps, no unconstrained crossing endpoint | `make pnr`, `make pnr-check` |
-| Layout, RTL of commit `92e8b6a`, 2-core build | every net routed, no router DRC violation | 295,934 nets routed, none unrouted, 0 DRC violations, 289,578 cells and 56 macros | `make pnr`, `make pnr-check` |
-| Equivalence of the netlists with the RTL, RTL of commit `92e8b6a`, 2-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq` |
-| Gate level, RTL of commit `92e8b6a`, 2-core build | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top`, `make gls` |
-| Core clock, RTL of commit `92e8b6a`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +208.0 ps (WC), hold +50.4 ps (BC); outputs +202.7 ps setup (WC), +36.3 ps hold (BC); -52.5 ps before buffer repair in synthesis, 212,760 cells | `make synth CORES=3` (3 threads), `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Reference clock and crossings, RTL of commit `92e8b6a`, 3-core build, after layout | 50 MHz, every crossing bounded | setup +13,509.5 ps, hold +78.5 ps; worst crossing slack +2,042.9 ps, no unconstrained crossing endpoint | `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Layout, RTL of commit `92e8b6a`, 3-core build | every net routed, no router DRC violation | 303,513 nets routed, none unrouted, 0 DRC violations, 297,107 cells and 56 macros | `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Equivalence of the netlists with the RTL, RTL of commit `92e8b6a`, 3-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq CORES=3` |
-| Gate level, RTL of commit `92e8b6a`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
+| Core clock, RTL of commit `58f6849`, 2-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +163.2 ps (WC), hold +45.3 ps (BC); outputs +183.0 ps setup (WC), +34.3 ps hold (BC); -49.3 ps before buffer repair in synthesis, 199,495 cells | `make synth` (3 threads), `make pnr`, `make pnr-check` |
+| Reference clock and crossings, RTL of commit `58f6849`, 2-core build, after layout | 50 MHz, every crossing bounded | setup +13,379.5 ps, hold +76.8 ps; worst crossing slack +2,106.9 ps, no unconstrained crossing endpoint | `make pnr`, `make pnr-check` |
+| Layout, RTL of commit `58f6849`, 2-core build | every net routed, no router DRC violation | 295,018 nets routed, none unrouted, 0 DRC violations, 288,663 cells and 56 macros; layout check passed | `make pnr`, `make pnr-check` |
+| Equivalence of the netlists with the RTL, RTL of commit `58f6849`, 2-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq` |
+| Gate level, RTL of commit `58f6849`, 2-core build | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top`, `make gls` |
+| Core clock, RTL of commit `58f6849`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +130.8 ps (WC), hold +52.0 ps (BC); outputs +111.1 ps setup (WC), +39.8 ps hold (BC); +15.6 ps before buffer repair in synthesis, 213,491 cells | `make synth CORES=3` (3 threads), `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Reference clock and crossings, RTL of commit `58f6849`, 3-core build, after layout | 50 MHz, every crossing bounded | setup +13,415.0 ps, hold +78.6 ps; worst crossing slack +2,078.6 ps, no unconstrained crossing endpoint | `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Layout, RTL of commit `58f6849`, 3-core build | every net routed, no router DRC violation | 311,417 nets routed, none unrouted, 0 DRC violations, 305,014 cells and 56 macros; layout check failed on the `core_io` latency alone (tree at WC 403.8 ps to 479.1 ps, latency 387 ps), missed | `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Equivalence of the netlists with the RTL, RTL of commit `58f6849`, 3-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq CORES=3` |
+| Gate level, RTL of commit `58f6849`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
 | CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | 12 min 24 s on commit `b677029` (empty HOME, 4,327 s of processor time), every check passed, 676 of 676 tests; 14 min 46 s on 6 cores (`taskset -c 2-7`) of `b31d976` beside the 2-core run below | `bash .ci/run` |
 | CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 36 min 7 s (2,167 s, 4,164 s of processor time) on commit `b31d976` (clean clone, `taskset -c 0,1`), every check passed, each within its share; 95 min 50 s on `3857e55` on an earlier machine before the ranked coverage selection (section 8.2 of `doc/verification.rst`) | `bash .ci/run` under `taskset -c 0,1` |
 
-Both builds of commit `92e8b6a` were laid out, proved equal to their
+Both builds of commit `58f6849` were laid out, proved equal to their
 synthesized and routed netlists and run at gate level, in the rows that
-name it, and both pass the layout check, the `core_io` latency and the
-crossing section included (`doc/physical.rst` section 1.4.8). The later
-commits change no RTL. The targets still missed and every known weakness
+name it (`doc/physical.rst` section 1.4.9). Every slack of both builds is
+positive at both corners. The 2-core build passes the layout check, and the
+3-core build fails it on the `core_io` latency alone, which lies below its
+extracted clock tree. The later commits change only assertions, the
+testbench and documents. The targets still missed and every known weakness
 are listed in `doc/known_issues.rst`.
 
 The synthesis slack before buffer repair moves with the thread count and
