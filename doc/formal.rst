@@ -35,8 +35,8 @@ changes are not covered, because the split request is held low.
 
 The proofs use the ``smtbmc`` engine with Yices, except the bounded commit
 buffer tasks, which run faster on the ``abc bmc3`` engine, and the commit
-buffer order and data tasks, the fence induction and the 3-core vote
-inductions, which use Bitwuzla, and the coprocessor buffer proof, which
+buffer order and data tasks, the fence induction, the 3-core vote
+inductions and the split port induction, which use Bitwuzla, and the coprocessor buffer proof, which
 uses ``abc pdr`` (section 5.3).
 The beat data task reached its 1,800 s timeout on ``abc bmc3`` at a load
 average of 25 to 31, after about 240 s of processor time, and Bitwuzla
@@ -323,7 +323,7 @@ the one that the invariant needs.
 The job has no cover task. A completed forward recovery lies more than
 100 steps from reset, and Yices had not decided the cover at step 140
 after 58 s of processor time, more than the other 3-core tasks take
-together. The simulation testbench of section 9
+together. The simulation testbench of section 10
 fails unless forward recoveries run to their resume, and the bound itself
 is not shown tight by any trace.
 
@@ -562,7 +562,7 @@ The job has no cover task. A trial cover of an admission with a core set
 aside and two cores that differ was reached at step 6, in 44.6 s of
 processor time with Bitwuzla (Yices had not found it after 54 s), which
 was more than the job could add to ``make formal``. The simulation
-testbench of section 9 fails unless that case and the admission of a
+testbench of section 10 fails unless that case and the admission of a
 minority are reached.
 
 4. Commit Buffer
@@ -753,7 +753,7 @@ through the same logic. With 2 descriptors the buffer never holds more than
 2 bursts, so states in which 3 or more bursts are issued and unanswered, or
 wait on each other for overlap, are not reached. Those states change when a
 burst leaves, not which transfer leaves or whether it was committed, and the
-simulation testbench checks the invariants with 4 descriptors (section 9).
+simulation testbench checks the invariants with 4 descriptors (section 10).
 The same induction at 4 descriptors and a 16-beat ring had not finished its
 induction step after 15 minutes on a loaded machine and was stopped.
 
@@ -1009,7 +1009,282 @@ happen, because the ready of a full buffer is low (``p_take_full``), so no
 cover asks for it. The nearest case is ``c_full_pass``, in which a full
 buffer gives an entry and then takes and gives one in the next cycle.
 
-6. Requirements
+6. Split Ports
+==============
+
+6.1 Model
+---------
+
+The ``split.sby`` job builds ``hwd_split`` in the wrapper ``fv_split`` at
+the widths of ``hwd_pkg``, because the unit has no size parameters. Both
+system ports are checked, and the mode may change between lock and split
+mode. Every trace starts with one reset cycle. The inputs follow the rules
+in the following table, which are those that ``hwd_dcls`` and the cores
+give.
+
+.. list-table:: Split unit inputs
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Input
+     - Rule
+   * - ``i_failstop``
+     - equals ``i_failstop_next`` of the cycle before, is low in the first
+       cycle after reset and is high only with ``i_failstop_next``, so it
+       stays set until reset (``a_failstop_next`` and ``a_failstop_sticky``
+       of ``hwd_fcu``).
+   * - ``i_split``
+     - low in the first cycle after reset. It changes only in a cycle with
+       ``o_idle`` high and no commit buffer valid, and it falls only after
+       a cycle with no split-mode valid (``a_switch_idle`` and
+       ``a_entry_no_request``).
+   * - ``i_split_req[N]``
+     - zero in lock mode, as ``hwd_chan`` drives it. An AW admitted from a
+       core has an AWLEN below 16, and a W beat admitted from a core has
+       WLAST exactly on the last beat of its burst, in AW order.
+   * - ``i_cbuf_req``
+     - no valid in split mode. In lock mode a W beat has zero strobes in
+       the cycle after a fail-stop cycle in which no beat was stalled on
+       port 0, which is the commit buffer's own strobe cut.
+   * - ``i_sys_rsp[N]``
+     - BVALID and RVALID stay high until their handshake. The readies and
+       every payload are free.
+
+Apart from these rules the cores' valids and payloads are free. A core is
+reset in fail-stop and at lock entry, and it then drops a request without
+its handshake, so the wrapper does not assume the AXI4 hold rule at the
+core side. No property needs it. Because of the rule on ``i_cbuf_req``, the
+lock-mode half of ``p_failstop_strobes_cut`` on port 0 is assumed here and
+not proved.
+
+6.2 Reference Model
+-------------------
+
+For each port the wrapper keeps a queue of burst lengths with 16 entries.
+An AW handshake at the core side (``i_split_req[N].aw_valid`` with
+``o_split_rsp[N].aw_ready``) adds its AWLEN. A W handshake on the system
+port in split mode counts a beat of the oldest burst, and the beat that
+reaches its length ends the burst and removes it from the queue. The core
+side walks the same queue with a burst pointer and a beat count of its own,
+and these give the WLAST that a core must present. The port holds at most 8
+owed bursts and 2 beats in its W slice, so the queue never holds more than
+10 bursts.
+
+The wrapper also counts the AWs admitted and not yet handshaken on the
+system port, and the fail-stop cycles in which AWREADY, WREADY and ARREADY
+of the port are all high.
+
+6.3 Results
+-----------
+
+The split port properties and their results are listed in the following
+table. All run in the prove task, for each port. The first eight restate
+the assertions at the end of ``hwd_split`` that carry the same name with
+``a_`` in place of ``p_``.
+
+.. list-table:: Split port properties
+   :header-rows: 1
+   :widths: 26 54 10 10
+
+   * - Property
+     - Statement
+     - Proof
+     - Result
+   * - ``p_failstop_admits_nothing``
+     - while ``i_failstop`` or ``i_failstop_next`` is high, no AW, AR or
+       core W beat is admitted
+     - full, 2
+     - pass
+   * - ``p_failstop_no_new_address``
+     - in fail-stop no AW or AR valid rises at the output of its slice
+     - full, 2
+     - pass
+   * - ``p_failstop_zero_strobes``
+     - every W beat admitted in fail-stop has zero strobes
+     - full, 2
+     - pass
+   * - ``p_failstop_strobes_cut``
+     - in the cycle after a fail-stop cycle with no stalled W beat, a W
+       beat on the system port has zero strobes
+     - full, 2
+     - pass
+   * - ``p_failstop_no_second_read``
+     - in split mode no AR valid follows an AR handshake made in fail-stop
+     - full, 2
+     - pass
+   * - ``p_w_after_aw``
+     - a W beat is admitted only while a burst is owed beats
+     - full, 2
+     - pass
+   * - ``p_owed_no_overflow``
+     - the owed queue never overflows
+     - full, 2
+     - pass
+   * - ``p_w_last_at_length``
+     - an admitted W beat has WLAST exactly when its beat count equals the
+       AWLEN of the oldest owed burst
+     - full, 2
+     - pass
+   * - ``p_w_owed``
+     - a W beat leaves on the system port only while the model holds a
+       burst
+     - full, 2
+     - pass
+   * - ``p_w_last``
+     - a W beat on the system port has WLAST exactly when it is the last
+       beat of the model's oldest burst
+     - full, 2
+     - pass
+   * - ``p_aw_owed``
+     - an AW leaves on the system port only while an admitted AW has not
+       been sent
+     - full, 2
+     - pass
+   * - ``p_drain``
+     - after 130 fail-stop cycles with the three request readies of the
+       port high, the model holds no burst and no unsent AW, and the port
+       presents no AW, W or AR valid
+     - full, 2
+     - pass
+
+Together ``p_w_owed`` and ``p_w_last`` state that the beats of the admitted
+AWs leave in AW order, with WLAST on beat AWLEN + 1 of each burst and on no
+other beat, in fail-stop as well. ``p_drain`` adds that in fail-stop every
+owed beat and every admitted AW leaves, so with ``p_aw_owed`` each admitted
+AW leaves exactly once and each of its bursts gets exactly AWLEN + 1 beats.
+The bound of 130 cycles is the 2 beats that the W slice can hold plus 8
+owed bursts of 16 beats. The counted cycles need not follow each other,
+because a fail-stop cycle with a ready low adds no work. The bound is not
+shown tight by a trace, since a full queue of 16-beat bursts lies more than
+140 steps from reset.
+
+The B and R slices toward the cores are not part of ``p_drain``. ``o_idle``
+also needs them empty, and a core held in reset need not take a response,
+so ``o_idle`` can stay low in fail-stop while a response waits in one of
+them.
+
+6.4 Helper Invariants
+---------------------
+
+The helper invariants of the split job are listed in the following table.
+They name the owed queue and beat count of ``hwd_split`` and the valid,
+payload and skid registers of its slices, so they must follow any change
+to them.
+
+.. list-table:: Split port helper invariants
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Invariant
+     - Statement
+   * - ``h_failstop_held``
+     - fail-stop stays set once seen
+   * - ``h_slices``
+     - the skid register of every slice is full only while its output
+       register is full
+   * - ``h_owed``
+     - the owed count is at most 8, the tail is the head plus the count,
+       and the beat count is zero with no owed burst and at most the head
+       length otherwise
+   * - ``h_model``
+     - the model's beat count is zero with no burst and at most the head
+       length otherwise, and the unsent AW count equals the entries of the
+       AW slice
+   * - ``h_stream``
+     - the beats in the W slice continue the model's stream from its head
+       burst with WLAST where the model expects it, and the owed queue and
+       beat count continue the stream after them, entry by entry
+   * - ``h_core``
+     - until fail-stop the core side's burst pointer and beat count point at
+       the oldest owed burst and its beat count
+   * - ``h_lock``
+     - in lock mode the port is idle and the model holds no burst
+   * - ``h_drain``
+     - in fail-stop the counted cycles plus the cycles that each of the W,
+       AW and AR paths still needs stay within 130, and outside fail-stop
+       the count is zero
+
+In ``h_drain`` the W path needs one cycle for each beat in its slice, 16
+cycles for each owed burst less the beats already taken from it, and one
+cycle more while its output register is empty. Because every owed burst
+counts at full length, the figure falls by at least one in every counted
+cycle without a sum over the queue. With the exact number of owed beats, a
+sum over the queue entries, the induction took 174 s of processor time.
+
+``h_slices`` restates ``a_skid_only_when_stalled`` of ``hwd_split_slice``,
+and ``h_owed`` and ``h_lock`` restate ``a_owed_queue`` and
+``a_idle_in_lock`` of ``hwd_split`` for the unit's part. The other helpers
+name the wrapper's model and are checked by the proof only.
+
+6.5 Proof and Covers
+--------------------
+
+The prove task is a k-induction at depth 2 on Bitwuzla. The covers are
+removed before the model is built, so the W data, the addresses, the IDs
+and the response payloads leave the model, and of the payloads only the
+strobes, WLAST and AWLEN remain. Yices had not closed the induction after
+200 s of processor time. ``abc pdr`` had not converged after 15 minutes on
+the wrapper without helper invariants and with the covers kept.
+
+Each change in the following table, made to a copy of the unit, fails the
+job, which shows that the properties are not vacuous.
+
+.. list-table:: Changes that fail the split job
+   :header-rows: 1
+   :widths: 50 26 24
+
+   * - Change
+     - Failing property
+     - Check
+   * - strobe-cut register never set
+     - ``p_failstop_strobes_cut``
+     - bounded, 12
+   * - AR slice keeps its skid entry in fail-stop
+     - ``p_failstop_no_second_read``
+     - bounded, 12
+   * - generated beat also has WLAST at beat count 2
+     - ``p_w_last_at_length``
+     - bounded, 12
+   * - slice loses its skid entry when the output frees
+     - ``h_model``, and ``p_w_last`` with the helpers removed
+     - bounded, 12
+   * - generated beats stop at beat count 1
+     - ``h_drain``
+     - induction step
+
+The cover task runs ``smtbmc`` with Yices to depth 12. Every cover is
+reached on both ports at the step given in the following table.
+
+.. list-table:: Split port covers
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Cover
+     - Trace
+     - Result
+   * - ``c_skid_cut``
+     - a W beat with strobes waits in the W skid register when fail-stop
+       starts, and then leaves on the system port with zero strobes and
+       its own data
+     - reached at step 8
+   * - ``c_ar_dropped``
+     - an AR waits in the AR skid register when fail-stop starts
+     - reached at step 6
+   * - ``c_generated``
+     - a generated beat with WLAST is admitted in fail-stop after earlier
+       beats of its burst
+     - reached at step 6
+
+The wrapper has no testbench and holds no concurrent forms. Each property
+restates an assertion at the end of ``hwd_split`` (``p_drain`` as
+``a_failstop_drain``), which runs in every top test.
+Of the top tests named in section 7, only ``top.src.split_recover_0`` and
+``top.src.split_recover_1`` reach fail-stop in split mode. With the drain
+bound of ``a_failstop_drain`` set to 0 in a trial copy, both still passed,
+so in these tests no work is left on either port when fail-stop starts, and
+the strobe cut and the generated beats are checked by the proof alone.
+
+7. Requirements
 ===============
 
 The requirements that the formal proofs answer, the properties that prove
@@ -1083,17 +1358,39 @@ concurrent assertions are listed in the following table.
      - every property of section 5.2
      - ``cop`` prove
      - ``unit.fv.cop_1``, ``unit.fv.cop_2``
+   * - A split port sends nothing new in fail-stop, and only the W beat
+       presented when fail-stop starts keeps its strobes
+     - ``p_failstop_admits_nothing``, ``p_failstop_no_new_address``,
+       ``p_failstop_zero_strobes``, ``p_failstop_strobes_cut``,
+       ``p_failstop_no_second_read``
+     - ``split`` prove
+     - ``top.src.split_recover_0``, ``top.src.split_recover_1``, through
+       the assertions of ``hwd_split``
+   * - Every write burst admitted on a split port gets exactly its beats,
+       with WLAST on the last, in fail-stop as well
+     - ``p_w_after_aw``, ``p_owed_no_overflow``, ``p_w_last_at_length``,
+       ``p_w_owed``, ``p_w_last``, ``p_aw_owed``, ``p_drain``
+     - ``split`` prove
+     - ``top.split.backpressure``, ``top.vcb.split_in_flight``, through the
+       assertions of ``hwd_split``
+   * - A split port empties within a stated bound after fail-stop
+     - ``p_drain`` (130 cycles with the readies high, induction depth 2)
+     - ``split`` prove
+     - ``top.src.split_recover_0``, ``top.src.split_recover_1``, through
+       the assertions of ``hwd_split``
 
 The concurrent form of each property has the same name with ``a_`` in
 place of ``p_`` (``a_release_bound`` is split into ``a_w_release_bound`` and
-``a_aw_release_bound``), and the commit buffer helper invariants have
-theirs with ``a_`` in place of ``h_``. ``p_code_word`` has no simulation
+``a_aw_release_bound``, and ``p_drain`` of the split job is
+``a_failstop_drain``), and the commit buffer helper invariants have
+theirs with ``a_`` in place of ``h_``. The concurrent forms of the split
+job are the assertions of ``hwd_split`` (section 6.5). ``p_code_word`` has no simulation
 test of its own, and the helper invariants of sections 2.4, 2.5 and 3.2
 are checked by the proofs only. Where a property is stated for both copies
 or all cores at once, its concurrent form is split per copy or per core. The concurrent forms use no ``or``, ``within`` or
 goto repetition, which the simulator does not check.
 
-7. Mutant Equivalence
+8. Mutant Equivalence
 =====================
 
 Two rows of the mutant table are waived as equivalent, because the
@@ -1179,7 +1476,7 @@ on the shared 8-core machine.
      - 94
      - 63.4 s
 
-8. Running
+9. Running
 ==========
 
 ``make formal`` runs every task of every ``.sby`` file in ``dv/formal`` and
@@ -1208,7 +1505,7 @@ check has run. On the changed write side every commit buffer task and
 pass (data_w in 759 seconds at a load average of about 20). The
 ``fence_prove``, ``cbuf_data_w`` and ``cbuf_data_aw`` times are from later
 runs with Bitwuzla, at a load average of 25 to 31. The two equivalence rows
-give the processor time of the runs with Yices in section 7.
+give the processor time of the runs with Yices in section 8.
 
 The 3-core tasks ``rsq_tmr_prove``, ``rsq_fwd_bound``, ``vote_one_free``
 and ``vote_two_free`` were timed on their own by the ``formal-task`` rule
@@ -1229,6 +1526,11 @@ The coprocessor buffer tasks were timed on their own by
 6-core machine at a load average of about 8. Both pass, with 0.9 s and
 0.8 s of processor time, most of it in the frontend. ``make formal`` was
 not run with them.
+
+The split port tasks were timed on their own by
+``make formal-task/split/prove formal-task/split/cover JOBS=2`` on the
+shared 8-core machine at a load average of 8 to 12. Both pass, with 12.5 s
+and 4.5 s of processor time. ``make formal`` was not run with them.
 
 .. list-table:: Tasks
    :header-rows: 1
@@ -1359,6 +1661,16 @@ not run with them.
      - abc pdr
      - full
      - 2 s each
+   * - ``split_prove``
+     - prove
+     - smtbmc Bitwuzla
+     - 2
+     - 12.5 s
+   * - ``split_cover``
+     - cover
+     - smtbmc Yices
+     - 12
+     - 4.5 s
    * - ``eqy m23``
      - equivalence
      - abc pdr per partition
@@ -1370,8 +1682,8 @@ not run with them.
      - full
      - 63.4 s
 
-9. Simulation
-=============
+10. Simulation
+==============
 
 The concurrent forms run in the simulator from seven testbenches, which
 drive the wrappers within their assumptions and print ``PASS`` at the end.
