@@ -1158,10 +1158,9 @@ because a fail-stop cycle with a ready low adds no work. The bound is not
 shown tight by a trace, since a full queue of 16-beat bursts lies more than
 140 steps from reset.
 
-The B and R slices toward the cores are not part of ``p_drain``. ``o_idle``
-also needs them empty, and a core held in reset need not take a response,
-so ``o_idle`` can stay low in fail-stop while a response waits in one of
-them.
+The B and R slices toward the cores are not part of ``p_drain``. They empty
+while their core is held in reset, and ``i_core_rst_n`` is a free input of
+the wrapper, so ``o_idle`` after fail-stop is not proved.
 
 6.4 Helper Invariants
 ---------------------

@@ -343,6 +343,10 @@ module hwd_split
   default clocking @(posedge i_clk);
   endclocking
 
+  // Fail-stop cycles with the request readies high that empty a port: the
+  // two beats of the W slice and a full owed queue of 16-beat bursts
+  localparam int FAILSTOP_DRAIN = 2 + OWED_BURSTS * AXI_MAX_BEATS;
+
   logic cbuf_valid;
   logic split_valid;
 
@@ -429,6 +433,71 @@ module hwd_split
     a_w_last_at_length :
     assert property (disable iff (!i_rst_n)
         g_port[c].w_take |-> g_port[c].w_in.last == (g_port[c].beat_r == g_port[c].head_len));
+
+    // Write bursts owed at the system port, and the drain after fail-stop
+    logic [AXI_LEN_W-1:0] burst_len_q   [16];
+    logic [          3:0] burst_head_q;
+    logic [          4:0] burst_count_q;
+    logic [AXI_LEN_W-1:0] burst_sent_q;
+    logic [          2:0] aw_pending_q;
+    int                   drain_q;
+    logic                 aw_admit;
+    logic                 aw_leave;
+    logic                 w_leave;
+    logic                 burst_end;
+
+    assign aw_admit  = i_split_req[c].aw_valid && o_split_rsp[c].aw_ready;
+    assign aw_leave  = i_split && o_sys_req[c].aw_valid && i_sys_rsp[c].aw_ready;
+    assign w_leave   = i_split && o_sys_req[c].w_valid && i_sys_rsp[c].w_ready;
+    assign burst_end = (burst_sent_q == burst_len_q[burst_head_q]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        burst_head_q  <= '0;
+        burst_count_q <= '0;
+        burst_sent_q  <= '0;
+        aw_pending_q  <= '0;
+        drain_q       <= 0;
+      end else begin
+        if (aw_admit) begin
+          burst_len_q[burst_head_q+burst_count_q[3:0]] <= i_split_req[c].aw.len;
+        end
+        if (w_leave) begin
+          burst_sent_q <= burst_end ? '0 : burst_sent_q + 1'b1;
+          burst_head_q <= burst_head_q + 4'(burst_end);
+        end
+        burst_count_q <= burst_count_q + 5'(aw_admit) - 5'(w_leave && burst_end);
+        aw_pending_q  <= aw_pending_q + 3'(aw_admit) - 3'(aw_leave);
+        if (i_failstop && i_sys_rsp[c].aw_ready && i_sys_rsp[c].w_ready &&
+            i_sys_rsp[c].ar_ready && drain_q < FAILSTOP_DRAIN) begin
+          drain_q <= drain_q + 1;
+        end
+      end
+    end
+
+    a_w_owed :
+    assert property (disable iff (!i_rst_n) w_leave |-> burst_count_q != '0);
+
+    a_w_last :
+    assert property (disable iff (!i_rst_n) w_leave |-> o_sys_req[c].w.last == burst_end);
+
+    a_aw_owed :
+    assert property (disable iff (!i_rst_n) aw_leave |-> aw_pending_q != '0);
+
+    a_failstop_drain :
+    assert property (disable iff (!i_rst_n)
+        i_failstop && drain_q == FAILSTOP_DRAIN |-> burst_count_q == '0 && aw_pending_q == '0 &&
+        !(i_split && (o_sys_req[c].aw_valid || o_sys_req[c].w_valid || o_sys_req[c].ar_valid)));
+
+    a_owed_queue :
+    assert property (disable iff (!i_rst_n)
+        g_port[c].owed_count_r <= OWED_FULL &&
+        g_port[c].owed_tail_r == g_port[c].owed_head_r + OWED_PTR_W'(g_port[c].owed_count_r) &&
+        (g_port[c].owed || g_port[c].beat_r == '0) &&
+        (!g_port[c].owed || g_port[c].beat_r <= g_port[c].head_len));
+
+    a_idle_in_lock :
+    assert property (disable iff (!i_rst_n) !i_split |-> port_idle[c]);
   end
 `endif
 

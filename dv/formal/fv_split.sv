@@ -12,6 +12,7 @@ module fv_split
     input logic     i_split,
     input logic     i_failstop,
     input logic     i_failstop_next,
+    input logic     i_core_rst_n   [NUM_CORES],
     input axi_req_t i_cbuf_req,
     input axi_req_t i_split_req    [NUM_CORES],
     input axi_rsp_t i_sys_rsp      [NUM_CORES]
@@ -37,6 +38,7 @@ module fv_split
       .i_split        (i_split),
       .i_failstop     (i_failstop),
       .i_failstop_next(i_failstop_next),
+      .i_core_rst_n   (i_core_rst_n),
       .i_cbuf_req     (i_cbuf_req),
       .o_cbuf_rsp     (cbuf_rsp),
       .i_split_req    (i_split_req),

@@ -180,7 +180,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Commit-buffer throughput (W ingress, release, R) | one beat per cycle | 1.00, 1.00, 1.00 beats per cycle | `make test` (`unit.cbuf.throughput`) |
 | Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.10% of 47,920 with 591 compared bits, met with 46 faults to spare (99.05% of 41,056 at 380 bits before) | `make stuckat` |
 | Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | 99.40% of 66,904 in the comparator trees and majority, the verdict stage and the fence of copy 0, with 591 compared bits per core and the 38-cycle 3-core self-test (99.37% of 43,144 at 380 bits before) | `make stuckat CORES=3` |
-| Formal proofs | every proof decided | every task passes, the coprocessor buffer's order, gating, hold and throughput by a full proof; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
+| Formal proofs | every proof decided | every task passes, the coprocessor buffer's order, gating, hold and throughput by a full proof, and the split ports' fail-stop strobe cut, dropped AR, burst lengths and drain bound by induction; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
 | Core clock, RTL of commit `58f6849`, 2-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +163.2 ps (WC), hold +45.3 ps (BC); outputs +183.0 ps setup (WC), +34.3 ps hold (BC); -49.3 ps before buffer repair in synthesis, 199,495 cells | `make synth` (3 threads), `make pnr`, `make pnr-check` |
 | Reference clock and crossings, RTL of commit `58f6849`, 2-core build, after layout | 50 MHz, every crossing bounded | setup +13,379.5 ps, hold +76.8 ps; worst crossing slack +2,106.9 ps, no unconstrained crossing endpoint | `make pnr`, `make pnr-check` |
 | Layout, RTL of commit `58f6849`, 2-core build | every net routed, no router DRC violation | 295,018 nets routed, none unrouted, 0 DRC violations, 288,663 cells and 56 macros; layout check passed | `make pnr`, `make pnr-check` |
