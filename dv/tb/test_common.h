@@ -5,7 +5,9 @@
 
 #include <cstdint>
 #include <functional>
+#include <memory>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "direct_rig.h"
@@ -26,6 +28,20 @@ inline void power_up(Harness &h, const std::function<void()> &configure = {}) {
   h.clear_checkpoint();
   if (h.options.skew) h.apb_write(reg::SKEW, uint32_t(h.options.skew));
   if (configure) configure();
+}
+
+// Program that runs the given bus script alone
+inline ProgramConfig script_program(const Options &o, std::shared_ptr<const BusScript> script) {
+  ProgramConfig p;
+  p.seed      = o.seed;
+  p.ops       = 1u << 30;
+  p.load_pm   = 0;
+  p.store_pm  = 0;
+  p.device_pm = 0;
+  p.init_tcm  = false;
+  p.readback  = false;
+  p.script    = std::move(script);
+  return p;
 }
 
 // System ports that stall with the test's backpressure

@@ -92,19 +92,6 @@ struct Script {
   void release(int index) { bus->items[size_t(index)].delay = 0; }
 };
 
-ProgramConfig script_program(const Options &o, const Script &script) {
-  ProgramConfig p;
-  p.seed      = o.seed;
-  p.ops       = 1u << 30;
-  p.load_pm   = 0;
-  p.store_pm  = 0;
-  p.device_pm = 0;
-  p.init_tcm  = false;
-  p.readback  = false;
-  p.script    = script.bus;
-  return p;
-}
-
 SubordinateConfig port_system(const Options &o) {
   SubordinateConfig s;
   s.seed = o.seed;
@@ -529,7 +516,7 @@ void test_failstop_reset_split(const Options &o, int argc, char **argv, Failures
   int again       = later.write(again_ax, sparse_beats(again_ax, rng), HELD);
   const ScriptItem lead = script.item(bursts[0]);
 
-  Harness h(o, script_program(o, script), port_system(o), argc, argv);
+  Harness h(o, script_program(o, script.bus), port_system(o), argc, argv);
   Watch watch;
   h.system_port(0).hold_w_ready(true);
   h.system_port(1).hold_w_ready(true);
@@ -717,7 +704,7 @@ void test_failstop_reset_lock(const Options &o, int argc, char **argv, Failures 
   const ScriptItem first  = script.item(traffic.first);
   const ScriptItem second = script.item(traffic.second);
 
-  Harness h(o, script_program(o, script), port_system(o), argc, argv);
+  Harness h(o, script_program(o, script.bus), port_system(o), argc, argv);
   Watch watch;
   h.system_port(0).hold_w_ready(true);
   power_up(h, [&] { configure(h, true); });
@@ -794,7 +781,7 @@ void test_failstop_ref_reset(const Options &o, int argc, char **argv, Failures &
   std::vector<int> ports = split ? std::vector<int>{0, 1} : std::vector<int>{0};
   const ScriptItem lead  = script.item(split ? bursts[0] : traffic.first);
 
-  Harness h(o, script_program(o, script), port_system(o), argc, argv);
+  Harness h(o, script_program(o, script.bus), port_system(o), argc, argv);
   Watch watch;
   for (int port : ports) h.system_port(port).hold_w_ready(true);
   // The region is set before the script's first write, and the reference

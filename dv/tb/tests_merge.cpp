@@ -128,19 +128,6 @@ struct Builder {
   }
 };
 
-ProgramConfig script_program(const Options &o, const std::shared_ptr<BusScript> &script) {
-  ProgramConfig p;
-  p.seed      = o.seed;
-  p.ops       = 1u << 30;
-  p.load_pm   = 0;
-  p.store_pm  = 0;
-  p.device_pm = 0;
-  p.init_tcm  = false;
-  p.readback  = false;
-  p.script    = script;
-  return p;
-}
-
 // ----------------------------------------------------------------------------
 // System port 0 watcher
 // ----------------------------------------------------------------------------

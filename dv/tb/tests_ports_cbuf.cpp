@@ -78,19 +78,6 @@ struct Script {
   const ScriptItem &item(int index) const { return bus->items[size_t(index)]; }
 };
 
-ProgramConfig script_program(const Options &o, const Script &script) {
-  ProgramConfig p;
-  p.seed      = o.seed;
-  p.ops       = 1u << 30;
-  p.load_pm   = 0;
-  p.store_pm  = 0;
-  p.device_pm = 0;
-  p.init_tcm  = false;
-  p.readback  = false;
-  p.script    = script.bus;
-  return p;
-}
-
 SubordinateConfig port_system(const Options &o) {
   SubordinateConfig s;
   s.seed      = o.seed;
@@ -246,7 +233,7 @@ void read_stall_case(const Options &o, const StallCase &traffic, bool writes_fir
                                        : script.write(ax, full_beats(ax, rng), second, Anchor::ADDRESS, 1));
   }
 
-  Harness h(o, script_program(o, script), port_system(o), argc, argv);
+  Harness h(o, script_program(o, script.bus), port_system(o), argc, argv);
   PortLog log;
   h.system_port(0).hold_ar_ready(true);
   quiet_power_up(h);
@@ -350,7 +337,7 @@ void test_cbuf_exclusive(const Options &o, int argc, char **argv, Failures &fail
   int plain_write = script.write(plain_ax, full_beats(plain_ax, rng), lost_read, Anchor::LAST_R, 2);
   int lost_write  = script.write(lost_ax, full_beats(lost_ax, rng), plain_write, Anchor::RESPONSE, 2);
 
-  Harness h(o, script_program(o, script), port_system(o), argc, argv);
+  Harness h(o, script_program(o, script.bus), port_system(o), argc, argv);
   PortLog log;
   quiet_power_up(h);
   h.set_observer([&] { log.step(h); });
@@ -462,7 +449,7 @@ void test_cbuf_failstop_w(const Options &o, int argc, char **argv, Failures &fai
     writes.push_back(script.write(ax, full_beats(ax, rng)));
   }
 
-  Harness h(o, script_program(o, script), port_system(o), argc, argv);
+  Harness h(o, script_program(o, script.bus), port_system(o), argc, argv);
   PortLog log;
   h.system_port(0).hold_w_ready(true);
   quiet_power_up(h, ni);

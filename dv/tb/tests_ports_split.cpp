@@ -77,19 +77,6 @@ struct Script {
   }
 };
 
-ProgramConfig script_program(const Options &o, const Script &script) {
-  ProgramConfig p;
-  p.seed      = o.seed;
-  p.ops       = 1u << 30;
-  p.load_pm   = 0;
-  p.store_pm  = 0;
-  p.device_pm = 0;
-  p.init_tcm  = false;
-  p.readback  = false;
-  p.script    = script.bus;
-  return p;
-}
-
 SubordinateConfig port_system(const Options &o) {
   SubordinateConfig s;
   s.seed = o.seed;
@@ -119,7 +106,7 @@ struct Handshake {
 class SplitRig {
  public:
   SplitRig(const Options &o, const Script &script, int argc, char **argv)
-      : h(o, script_program(o, script), port_system(o), argc, argv), port(o.source == 1 ? 1 : 0) {
+      : h(o, script_program(o, script.bus), port_system(o), argc, argv), port(o.source == 1 ? 1 : 0) {
     h.set_observer([this] { observe(); });
   }
 
