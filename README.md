@@ -168,8 +168,8 @@ the specification's target are also listed in `doc/known_issues.rst`.
 
 | Item | Specification's target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests, 2-core build | all pass | 599 of 599 passed (161 unit, 438 top) on commit `c1017c4`, with the 77 3-core tests beside them (676 of 676) | `make test` |
-| Top-level tests, 3-core build | all pass | 77 of 77 passed on commit `c1017c4` | `make test` (`dv/tests/cases/top3.list` and the `top3` rows of the other lists) |
+| Unit and top-level tests, 2-core build | all pass | 638 of 638 passed (161 unit, 477 top) on commit `b187d60`, with the 85 3-core tests beside them (723 of 723), in a clean-clone CI run on 6 cores | `make test` |
+| Top-level tests, 3-core build | all pass | 85 of 85 passed on commit `b187d60` | `make test` (`dv/tests/cases/top3.list` and the `top3` rows of the other lists) |
 | Planted test bugs (54 one-line mutants, 18 of them in the 3-core logic and 6 in the coprocessor port) | every one killed, at most two waived | 52 killed, 2 waived as proved equivalent (M23, M31), on commit `d475435` | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
 | Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,417 of 1,418), branches 99.6% (1,094 of 1,098), 51 of 51 cover points hit by all 675 tests of both builds on commit `2804185` (`make coverage COV_ALL=1`); the ranked selection of 26 tests that `make coverage` runs was chosen to hit the same points | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
