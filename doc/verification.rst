@@ -2953,6 +2953,19 @@ cores of the same machine, with an empty HOME. Every check passed in
 (2,467 s), elab 2 s, mutants 63 s (447 s), coverage 104 s (574 s), formal
 121 s (616 s) and stuck-at 65 s (112 s).
 
+Commit ``a7d0463``, which adds the split-port fail-stop tests, was run from
+a clean clone on all eight cores with an empty HOME. Every check passed in
+23 min 3 s and 8,753 s of processor time: lint 95 s (200 s), test 731 s
+(5,579 s, 723 tests), elab 2 s, mutants 106 s (766 s), coverage 171 s
+(982 s), formal 204 s (1,075 s) and stuck-at 74 s (149 s). Lint, which
+simulates nothing, took 1.8 times the processor time of the run of
+``b677029``, and the tests about 2.3 times, of which the 47 new tests add
+about 200 s, so most of the rise comes from the machine. A 2-core run of
+this commit was started beside a 6-core run and stopped during ``make
+test``, so no 2-core figure was measured for it. Scaled from the 8-core
+processor times, ``make test`` would need about 2,800 s on 2 cores, within
+its share of 3,600 s, and the whole run about 80 minutes.
+
 8.3 Run time of the top tests
 -----------------------------
 

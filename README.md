@@ -191,8 +191,8 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Layout, RTL of commit `58f6849`, 3-core build | every net routed, no router DRC violation | 311,417 nets routed, none unrouted, 0 DRC violations, 305,014 cells and 56 macros; layout check failed on the `core_io` latency alone (tree at WC 403.8 ps to 479.1 ps, latency 387 ps), missed | `make pnr CORES=3`, `make pnr-check CORES=3` |
 | Equivalence of the netlists with the RTL, RTL of commit `58f6849`, 3-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq CORES=3` |
 | Gate level, RTL of commit `58f6849`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
-| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | 12 min 24 s on commit `b677029` (empty HOME, 4,327 s of processor time), every check passed, 676 of 676 tests; 14 min 46 s on 6 cores (`taskset -c 2-7`) of `b31d976` beside the 2-core run below | `bash .ci/run` |
-| CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 36 min 7 s (2,167 s, 4,164 s of processor time) on commit `b31d976` (clean clone, `taskset -c 0,1`), every check passed, each within its share; 95 min 50 s on `3857e55` on an earlier machine before the ranked coverage selection (section 8.2 of `doc/verification.rst`) | `bash .ci/run` under `taskset -c 0,1` |
+| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | 23 min 3 s on commit `a7d0463` (empty HOME, 8,753 s of processor time), every check passed, 723 of 723 tests; 12 min 24 s and 4,327 s of processor time on `b677029` on the same kind of machine a day earlier (section 8.2 of `doc/verification.rst`) | `bash .ci/run` |
+| CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 36 min 7 s (2,167 s, 4,164 s of processor time) on commit `b31d976`, not measured for the present commit (clean clone, `taskset -c 0,1`), every check passed, each within its share; 95 min 50 s on `3857e55` on an earlier machine before the ranked coverage selection (section 8.2 of `doc/verification.rst`) | `bash .ci/run` under `taskset -c 0,1` |
 
 Both builds of commit `58f6849` were laid out, proved equal to their
 synthesized and routed netlists and run at gate level, in the rows that
