@@ -367,9 +367,9 @@ Watchdog and clock monitor
 System ports
 
 * Section 5.8 of the interface specification gives no latency from the
-  first fail-stop cycle to the reset of the cores. The cores are reset two
-  cycles later, so a core can still take a handshake or be shown a
-  response in the first fail-stop cycle. The fence admits nothing taken
+  first fail-stop cycle to the reset of the cores. A core is still out of
+  reset in the first fail-stop cycle, so it can take a handshake or be
+  shown a response there. The fence admits nothing taken
   then, and the fail-stop tests allow that cycle.
 * The ports stop admitting on the next value of the fail-stop registers,
   which adds a path from the fault unit's detection registers and the
