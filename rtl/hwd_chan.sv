@@ -126,6 +126,18 @@ module hwd_chan
   assign save_core1  = i_split & i_save_src;
   assign line_src    = lock & i_save_src;
 
+  logic core_hold[CORES];
+
+  // A retired core is held in reset beyond the common reset. In split mode
+  // its requests are dropped before its system port and TCM half.
+  for (genvar c = 0; c < CORES; c++) begin : g_hold
+    if (CORES == 3) begin : g_retire
+      assign core_hold[c] = i_core_hold[c];
+    end else begin : g_none
+      assign core_hold[c] = 1'b0;
+    end
+  end
+
   // ==========================================================================
   // Request record
   // ==========================================================================
@@ -198,7 +210,7 @@ module hwd_chan
       end
     end
 
-    assign port_view  = i_split ? i_core_out[0] : port_vote;
+    assign port_view  = !i_split ? port_vote : core_hold[0] ? '0 : i_core_out[0];
     assign o_tcm_copy = tcm_second_r;
   end else begin : g_tcm_copy
     assign port_view  = i_core_out[0];
@@ -361,7 +373,7 @@ module hwd_chan
   // In split mode core 1 has its own system port and TCM port. It sends its
   // save stream when it is the lock-entry source, and the restore stream
   // reaches it only in lock mode.
-  assign core1_tcm_allow = i_rst_n & i_core_rst_n & !i_quiesce &
+  assign core1_tcm_allow = i_rst_n & i_core_rst_n & !i_quiesce & !core_hold[1] &
       !(i_core_out[1].tcm.we & !i_fence_open);
 
   always_comb begin
@@ -590,17 +602,6 @@ module hwd_chan
   // ==========================================================================
   // Core outputs
   // ==========================================================================
-  logic core_hold[CORES];
-
-  // A retired core is held in reset beyond the common reset
-  for (genvar c = 0; c < CORES; c++) begin : g_hold
-    if (CORES == 3) begin : g_retire
-      assign core_hold[c] = i_core_hold[c];
-    end else begin : g_none
-      assign core_hold[c] = 1'b0;
-    end
-  end
-
   for (genvar c = 0; c < CORES; c++) begin : g_core
     assign o_core_rsp[c] = core_in[c].axi;
     assign o_core_tcm[c] = '{
@@ -620,7 +621,7 @@ module hwd_chan
   end
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_split_port
-    assign o_split_req[c] = i_split ? i_core_out[c].axi : '0;
+    assign o_split_req[c] = i_split && !core_hold[c] ? i_core_out[c].axi : '0;
   end
 
   // ==========================================================================
@@ -1030,6 +1031,13 @@ module hwd_chan
       a_retired_core_no_valid :
       assert property (i_core_hold[c] |-> !o_core_rest[c].valid && !o_core_rsp[c].b_valid &&
                        !o_core_rsp[c].r_valid && !o_core_tcm[c].ready);
+    end
+
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_retired_split
+      a_retired_port_idle :
+      assert property (i_split && i_core_hold[c] |->
+                       !(o_split_req[c].aw_valid || o_split_req[c].w_valid ||
+                         o_split_req[c].ar_valid || o_tcm_req[c].req));
     end
 
     a_core2_held_in_split :
