@@ -415,7 +415,11 @@ because a retired core stays in reset and never reports halted. Core N's
 reset output is low while the common reset is low or ``i_core_hold[N]`` is
 set, and while the hold is set the core's line is zero except for the halt
 request, in both modes. The exit flag clear of a retired core is therefore
-not seen at its lines.
+not seen at its lines. In split mode the requests of a core with
+``i_core_hold`` set are dropped before its system port and its TCM half:
+``o_split_req`` of core 0 or 1 is zero, core 1's TCM request is gated, and
+the port unit sees a zero view of core 0. A stuck output of a retired core
+therefore reaches neither the system nor the TCM.
 
 The outstanding-transaction counts of section 2.6 are kept for cores 0 and
 1 only. In lock mode the count takes the handshakes of the system first

@@ -571,3 +571,8 @@ on the RTL before its fix.
      - medium
      - The B and R slices of a split port empty while their core is in reset, and their valids are gated by that reset.
      - ``top.ports_split.failstop_rsp_*``
+   * - PT-15
+     - With three cores in split mode a retired core 0 or 1 with a stuck output (AWVALID, WVALID and ARVALID high, say) sends its requests on its system port, and its TCM requests reach its TCM half.
+     - high
+     - The channel drops the split-port requests and the TCM requests of a core whose retirement hold is set.
+     - ``top3.retire_split.*``

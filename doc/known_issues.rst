@@ -297,11 +297,6 @@ Comparator with three cores
   so that mask bit is a constant register in the layout of ``97a5056``
   (``doc/physical.rst``), and the set-aside term of copy 1 never sees
   core 2 through the test mask.
-* In split mode a retired core 0 or 1 is held in reset, but its AXI
-  outputs still reach its system port and its TCM requests still reach its
-  TCM half, where interface specification section 11.7 keeps both idle. A
-  permanent output fault of the retired core (AWVALID stuck high, say)
-  then sends requests after a lock exit. Found by reading, not tested.
 * ``hwd_cmp.sv`` holds about 620 lines that are neither blank nor comment,
   near the split mark of about 600 lines of logic. About 90 of them are the
   two self-test schedule tables.
