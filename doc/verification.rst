@@ -1114,6 +1114,21 @@ option ``--test`` selects the test.
      - Split mode with BREADY and RREADY of both cores held low until a
        response waits at core 0, then CBUF_UE (fail-stop). No B or R valid
        may be shown to a core while its ``o_cN_rst_n`` is low.
+   * - ``failstop_hold_w``
+     - Split mode, core N (``--source``) writing one 16-beat burst, and
+       system port N holding WREADY low from beat k on. The other core's
+       copy of the burst has completed, so its port is idle. Source 24 with
+       the fail-stop reaction is injected, and WREADY rises 20 cycles into
+       fail-stop. Beat k must stay presented and leave with its strobes,
+       every later beat with zero strobes, and the idle port must present
+       no valid (``dv/tests/cases/top_failstop_hold.list``).
+   * - ``failstop_hold_ar``, ``failstop_hold_aw``
+     - The same with two reads or two writes against a held ARREADY or
+       AWREADY, the second taken behind the presented one. The presented
+       AR must be the only AR handshake and ARVALID must stay low after it.
+       Both AWs must leave in order, and every W beat after the first
+       fail-stop cycle but one presented then must have zero strobes.
+       ``w`` also holds WREADY once a seeded number of beats has left.
    * - ``failstop_ports``
      - Four rounds per seed in lock or split mode (``--filter``), each from
        a block reset, with random stalls on every system channel and late B
