@@ -370,8 +370,8 @@ cycle and the test ends with ``FAIL``.
      - Antiphase toggling while both fence copies are open (assertion), still
        toggling at the end of every clean run.
    * - Progress
-     - A test fails when core 0 makes no progress for 20,000 cycles outside
-       fail-stop.
+     - A test fails when the reference core (core 0 unless the test names
+       another) makes no progress for 20,000 cycles outside fail-stop.
    * - Lines
      - In the debug tests and in the recovery-point, mode-change,
        recover-at-commit and stress tests of ``tests_vmd.cpp`` and in

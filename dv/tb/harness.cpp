@@ -585,7 +585,10 @@ void Harness::sample_and_step() {
   // memory as soon as core 1 resumes in split mode, before STATUS can be
   // polled. The first request on port 1 marks split mode.
   if (split_entry_ && !split_) {
-    bool halted = cores_[0]->halted() && cores_[1]->halted();
+    // A retired core stays in reset, so only the cores that run are waited for.
+    bool halted = true;
+    for (int c = 0; c < 2; ++c)
+      if (!(core_hold_ >> c & 1)) halted = halted && cores_[c]->halted();
     if (entry_halted_ && !halted) split_space_ = space_;
     entry_halted_ = halted;
     if (sys[1].aw_valid || sys[1].w_valid || sys[1].ar_valid) {
@@ -768,17 +771,18 @@ void Harness::sample_and_step() {
   if (!in_reset) reset_reported_ = false;
 
   // Progress
-  if (cores_[0]->pc() != last_pc_ || (sys[0].aw_valid && system_[0]->out().aw_ready) || in_reset ||
+  const CoreModel &progress = *cores_[reference_core_];
+  if (progress.pc() != last_pc_ || (sys[0].aw_valid && system_[0]->out().aw_ready) || in_reset ||
       failstop()) {
-    last_pc_       = cores_[0]->pc();
+    last_pc_       = progress.pc();
     last_progress_ = cycle_;
   }
-  if (cores_[0]->finished()) last_progress_ = cycle_;
+  if (progress.finished()) last_progress_ = cycle_;
   // A stalled run ends here, so that a hang costs the watchdog's cycles and
   // never the wall-clock limit of the runner.
   if (cycle_ - last_progress_ == options.watchdog) {
-    fail("no progress for " + std::to_string(options.watchdog) + " cycles (core 0 at pc " +
-         std::to_string(cores_[0]->pc()) + ")");
+    fail("no progress for " + std::to_string(options.watchdog) + " cycles (core " + std::to_string(reference_core_) +
+         " at pc " + std::to_string(progress.pc()) + ")");
     std::printf("FAIL %s\n", failures_.back().c_str());
     std::fflush(stdout);
     std::exit(1);

@@ -194,6 +194,8 @@ class Harness {
   // Core whose save stream forms the checkpoint, core 1 for lock entry from core 1
   void set_capture_core(int core) { capture_core_ = core; }
   const SystemSpace &split_space() const { return split_space_; }
+  // Port 0's memory takes port 1's, after a split mode in which core 1 ran alone
+  void take_split_space() { space_ = split_space_; }
   uint64_t system_beats(int port) const { return system_beats_[port]; }
   bool system_r_waiting(int port) const;
   // System port model, for the tests that hold its readies
@@ -263,8 +265,8 @@ class Harness {
 
   // End of test: close the last epoch, drain, compare with the expected run
   void finish(const Expected &expected, bool expect_clean);
-  // Core whose program, loads and write responses finish() checks, core 0
-  // unless a test faults it
+  // Core whose program, loads and write responses finish() checks and whose
+  // progress the watchdog follows, core 0 unless a test faults it
   void set_reference_core(int core) { reference_core_ = core; }
   void check_no_corruption();
 
