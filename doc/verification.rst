@@ -1474,6 +1474,39 @@ below.
        idle, and a lock entry with CTRL.LOCK_SRC 1 must restore cores 0 and
        2 from core 0 and resume them. The run must end with the reference
        images, no rollback and core 1 in reset throughout.
+   * - ``retire_split_axi``
+     - Core ``--source`` (0 or 1) retired by ARADDR bit 36 inverted on every
+       AR, with FAULT_POLICY.FAIL_COUNT 2 and CLEAR_EPOCHS 255, and then a
+       lock exit. From t0, 200 cycles after the other core resumes in split
+       mode, the retired core holds AWVALID, WVALID and ARVALID high for 800
+       cycles, with a one-beat write of WSTRB 0xFF to system memory. Its
+       system port must present no AW, W or AR valid, the memory behind that
+       port must not change, and the core must stay in reset with no B, R or
+       restore valid. The retired core's TCM half must not change, and the
+       running core's half only in the words that it writes. A lock entry
+       with CTRL.LOCK_SRC naming the retired or the running core
+       (``--filter``) must restore the running core and core 2 from the
+       running core. The two must then run together, and the run must end
+       with the reference images, no rollback, RESYNC_COUNT 1 and the core
+       still retired. With core 0 retired the program has no TCM
+       operations, because core 1's half holds none of its words in split
+       mode. Core 1 then writes and reads eight words of its half in split
+       mode, words 5 and 6 among them, in place of the program, and after
+       the lock entry the pair must read them back at the same addresses.
+   * - ``retire_split_tcm``
+     - As ``retire_split_axi``, with a stuck TCM write of word 5 for 400
+       cycles and then a stuck read of word 6, which holds one bad data bit,
+       with CTRL.SCRUB_EN clear. TCM_CE must stay clear, and the retired
+       core may take no TCM ready for its requests.
+   * - ``retire_split_random``
+     - As ``retire_split_axi``, with the permanent fault drawn from the seed
+       (ARADDR, AWADDR, a WDATA bit or, with core 1 retired, a TCM write data
+       bit). From t0 to the end of the run each channel of the retired core
+       (AW, W, BREADY, AR, RREADY, TCM, coprocessor, save stream, halted and
+       restore ready) is idle, stuck at a random payload or random in every
+       cycle, chosen again every 32 to 255 cycles. The checks of both tests
+       above and the coprocessor port checks of the harness apply
+       (``dv/tests/cases/top3_retire_split.list``).
 
 The sequencer unit testbench (``dv/unit/rsq``, ``unit_rsq.list``) runs one
 sequencer block with ``CORES`` set to 3. Its test ``retire_copy`` counts
