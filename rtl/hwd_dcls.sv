@@ -1697,12 +1697,15 @@ module hwd_dcls
   a_failstop_holds_cores :
   assert property (@(posedge i_clk) disable iff (!block_rst_n_r) failstop_any |-> ##2 !seq_core_rst_n);
 
+  // The system port valids are gathered into vectors, because Verilator
+  // takes the history of a net declared in a loop from another instance.
+  logic [NUM_CORES-1:0] stop_aw_valid;
+  logic [NUM_CORES-1:0] stop_ar_valid;
+
   // Nothing new leaves a system port in fail-stop. A W burst may still start
   // there for an AW that was taken into the port before, because that burst
   // must complete with zero strobes.
   for (genvar port = 0; port < NUM_CORES; port++) begin : g_stop_check
-    logic aw_valid;
-    logic ar_valid;
     logic aw_taken;
     logic w_first;
     logic w_held_q;
@@ -1710,8 +1713,8 @@ module hwd_dcls
     logic w_inside_q;
     int   bursts_owed_q;
 
-    assign aw_valid = sys_req[port].aw_valid;
-    assign ar_valid = sys_req[port].ar_valid;
+    assign stop_aw_valid[port] = sys_req[port].aw_valid;
+    assign stop_ar_valid[port] = sys_req[port].ar_valid;
     assign aw_taken = split ? split_req[port].aw_valid && split_rsp[port].aw_ready
                             : sys_req[port].aw_valid && !aw_held_q;
     assign w_first = sys_req[port].w_valid && !w_inside_q && !w_held_q;
@@ -1734,9 +1737,9 @@ module hwd_dcls
 
     a_failstop_no_new_request :
     assert property (@(posedge i_clk) disable iff (!block_rst_n_r) failstop_any |-> !$rose(
-        aw_valid
+        stop_aw_valid[port]
     ) && !$rose(
-        ar_valid
+        stop_ar_valid[port]
     ));
 
     a_failstop_no_new_write :

@@ -370,10 +370,6 @@ module hwd_split
                      o_sys_req[1].b_ready || o_sys_req[1].r_ready));
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_port_check
-    logic w_stalled;
-
-    assign w_stalled = o_sys_req[c].w_valid && !i_sys_rsp[c].w_ready;
-
     a_aw_held :
     assert property (disable iff (!i_rst_n || !i_split)
         o_sys_req[c].aw_valid && !i_sys_rsp[c].aw_ready |=>
@@ -411,9 +407,12 @@ module hwd_split
     assert property (disable iff (!i_rst_n)
         i_failstop && g_port[c].w_take |-> g_port[c].w_in.strb == '0);
 
+    // The stalled W beat is written out here, because Verilator takes the
+    // history of a net declared in this loop from another instance of it.
     a_failstop_strobes_cut :
     assert property (disable iff (!i_rst_n)
-        i_failstop && !w_stalled |=> !o_sys_req[c].w_valid || o_sys_req[c].w.strb == '0);
+        i_failstop && !(o_sys_req[c].w_valid && !i_sys_rsp[c].w_ready) |=>
+        !o_sys_req[c].w_valid || o_sys_req[c].w.strb == '0);
 
     a_failstop_no_second_read :
     assert property (disable iff (!i_rst_n || !i_split)
