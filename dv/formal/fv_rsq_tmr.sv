@@ -252,6 +252,16 @@ module fv_rsq_tmr
 
     assign aside = mask | retired;
 
+    // Previous values are kept in registers in place of $past. For a net
+    // declared in this loop, Verilator takes that history from the other copy.
+    logic [MAX_CORES-1:0] retired_r;
+    logic [MAX_CORES-1:0] aside_r;
+
+    always_ff @(posedge i_clk) begin
+      retired_r <= retired;
+      aside_r   <= aside;
+    end
+
     p_one_aside :
     assert property (@(posedge i_clk) !i_rst_n || ((aside & (aside - 1'b1)) == '0));
 
@@ -260,13 +270,11 @@ module fv_rsq_tmr
 
     // A retired core stays retired until reset
     p_retired_kept :
-    assert property (@(posedge i_clk)
-        !i_rst_n || !run_r || ((retired & $past(retired)) == $past(retired)));
+    assert property (@(posedge i_clk) !i_rst_n || !run_r || ((retired & retired_r) == retired_r));
 
     // A core is set aside only after the comparator named it
     p_aside_named :
-    assert property (@(posedge i_clk)
-        !i_rst_n || !run_r || ((aside & ~$past(aside) & ~minor_r) == '0));
+    assert property (@(posedge i_clk) !i_rst_n || !run_r || ((aside & ~aside_r & ~minor_r) == '0));
 
     // Each count stays within the limit
     for (genvar n = 0; n < MAX_CORES; n++) begin : g_core
