@@ -576,3 +576,8 @@ on the RTL before its fix.
      - high
      - The channel drops the split-port requests and the TCM requests of a core whose retirement hold is set.
      - ``top3.retire_split.*``
+   * - PT-16
+     - In the coverage build the fail-stop assertions ``a_failstop_strobes_cut`` of ``hwd_split`` and ``a_failstop_no_new_request`` of ``hwd_dcls`` fail for system port 1 while the port follows interface specification section 5.8, because Verilator takes the history of a name declared in a generate loop from another instance of the loop.
+     - low
+     - No assertion takes history (``|=>``, ``$past``, ``$rose``, ``$fell``, ``$stable``) of a name declared in a generate block. The two assertions read port signals and module-level vectors, and two properties of the 3-core sequencer proof keep their previous values in registers.
+     - ``top.failstop_hold.*_p1_*`` and ``top3.failstop_hold.*`` in ``make coverage``

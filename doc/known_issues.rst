@@ -556,15 +556,6 @@ Layout and equivalence
 
 Verification
 
-* 21 split-mode fail-stop tests that use port 1 are left out of the
-  coverage run (``dv/coverage/skip.txt``). In the coverage build the
-  assertions ``a_failstop_strobes_cut`` of ``hwd_split`` and
-  ``a_failstop_no_new_request`` of ``hwd_dcls`` fail for port 1 from the
-  second fail-stop cycle on, while the tests' own port monitors see that
-  port idle or with zero strobes and the simulator's build passes every
-  assertion of the same tests. The cause of the difference was not found,
-  so the split-port fail-stop logic of port 1 adds nothing to the coverage
-  figures.
 * ``make coverage`` runs the ranked selection of
   ``dv/coverage/selection.txt`` and every test that it does not list, so a
   fault that shows only in the coverage build in a test outside the

@@ -2030,6 +2030,14 @@ out of the coverage run, and the report lists them. The file gives the
 reason for each. Each of them needs a force that Verilator refuses, so the
 coverage build leaves that force out. They still run in ``make test``.
 
+The design's assertions run in the coverage builds as well, and a failed
+one fails its test there. Verilator 5.052 takes the history of a name that
+is declared inside a generate block (the antecedent of ``|=>``, ``$past``,
+``$rose``, ``$fell``, ``$stable``) from another block that declares the same
+name, so no assertion takes the history of such a name. Port signals indexed
+by the loop variable, module-level vectors and hierarchical references are
+sampled per instance, and are used in their place.
+
 The tests of ``top3.list`` run on a Verilator build of the 3-core harness,
 made with the same options and ``-GCORES=3`` but without the stuck-fault
 force points, which no 3-core test uses, and are counted into the same
