@@ -55,7 +55,7 @@ TOP_PARAMETERS := $(if $(filter 3,$(CORES)),CORES=3)
 SYNTH_DIR      := $(BUILD)/synth$(CORES_SUFFIX)
 PNR_DIR        := $(BUILD)/pnr$(CORES_SUFFIX)
 
-.PHONY: all lint test elab model mutants synth pnr pnr-check eq gls coverage clean check-tools tb run-tests stuckat
+.PHONY: all lint test elab model mutants synth pnr pnr-check pnr-latency eq gls coverage clean check-tools tb run-tests stuckat
 
 all: lint test elab
 
@@ -301,6 +301,24 @@ pnr: synth
 # Reports of a finished layout, read again
 pnr-check:
 	$(PYTHON) syn/check_layout.py --work $(PNR_DIR) --design $(TOP)
+
+# Output and input slack of a finished layout with the core_io latency moved
+# to each figure of PNR_LATENCIES, in ps
+PNR_LATENCIES ?= 387
+PNR_LATENCY_REPORT := $(PNR_DIR)/reports/asap7/$(TOP)/base/6_latency_slack.rpt
+
+pnr-latency:
+	@test -s $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.spef || { echo "pnr-latency: no finished layout in $(PNR_DIR)"; exit 1; }
+	@rm -f $(PNR_LATENCY_REPORT)
+	LATENCIES="$(PNR_LATENCIES)" $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(JOBS) \
+	  WORK_HOME=$(abspath $(PNR_DIR)) \
+	  RUN_SCRIPT=$(abspath syn/latency_slack.tcl) RUN_LOG_NAME_STEM=6_latency_slack run > /dev/null
+	@test -s $(PNR_LATENCY_REPORT) || { echo "pnr-latency: no report"; exit 1; }
+	@! grep -q none $(PNR_LATENCY_REPORT) || { echo "pnr-latency: a check has no path"; exit 1; }
+	@cat $(PNR_LATENCY_REPORT)
 
 # ----------------------------------------------------------------------------
 # Equivalence and gate-level simulation

@@ -125,20 +125,23 @@ Tests of the corrections after release 1.0
 Triple-core build
 
 * ``make synth CORES=3`` with 3 threads gave -52.5 ps on the core clock
-  before buffer repair on the RTL of ``92e8b6a`` and +15.6 ps on that of
-  ``58f6849``, and the layouts closed it (``make pnr CORES=3``). In the
-  earlier 3-core runs the paths that depended most on buffer repair ran
-  from the TCM address inputs through the majority to the banks and to
-  ``o_c2_tcm_ready``, and in the layout of ``9fea8ec`` the hold repair of
-  the clock tree step stopped at its limit of 49,407 buffers.
-* The 3-core layout of ``58f6849`` fails ``make pnr-check CORES=3`` on the
+  before buffer repair on the RTL of ``92e8b6a``, +15.6 ps on that of
+  ``58f6849`` and -66.1 ps on that of ``55396bc``, and the layouts closed
+  it (``make pnr CORES=3``). In the earlier 3-core runs the paths that
+  depended most on buffer repair ran from the TCM address inputs through
+  the majority to the banks and to ``o_c2_tcm_ready``, and in the layout
+  of ``9fea8ec`` the hold repair of the clock tree step stopped at its
+  limit of 49,407 buffers.
+* The 3-core layout of ``55396bc`` fails ``make pnr-check CORES=3`` on the
   ``core_io`` latency alone. Its extracted ``core_clk`` tree at WC spans
-  403.8 ps to 479.1 ps, 16.8 ps above the latency of 387 ps, while every
+  401.6 ps to 477.1 ps, 14.6 ps above the latency of 387 ps, while every
   slack at both corners is above zero (``doc/physical.rst``, section
-  1.4.9). The best figure of the recent layouts is 2.6 ps short, in the
+  1.4.10). The best figure of the recent layouts is 2.6 ps short, in the
   3-core layout of ``a846b93``. A layout with 400 ps moved both trees above
   that figure, so one latency inside both trees was not found in two
-  tries. The slack with the latency at the 3-core tree was not read.
+  tries. Read with the latency at 401.6 ps (``make pnr-latency CORES=3``),
+  the layout keeps every port slack positive, with +26.5 ps of output hold
+  at BC, which goes negative before the middle of the tree.
 * The 3-core TCM runs lock-mode writes at a lag of one cycle, so the write
   queue stages for skews 2 and 3 are never selected. Synthesis drops their
   data and the accept line (``syn/unread_registers3.txt``), but keeps their

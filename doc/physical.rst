@@ -1770,6 +1770,125 @@ and ``top.lock.smoke_s1`` and ``top3.smoke`` pass on the netlists of their
 builds (``make gls-top``). No register was added to
 ``syn/unread_registers.txt``.
 
+1.4.10 Layouts with the retired-core request gates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both builds of the RTL of commit ``55396bc`` were synthesized with 3
+threads, laid out with 3 threads and checked. This RTL drops the split-mode
+requests of a retired core before its system port and its TCM half
+(interface specification section 11.7). The gates depend on the retirement
+hold, which is constant in the 2-core build, so that build's logic is
+unchanged. Later commits change only assertions, the testbench and
+documents. Every target of the 3-core build was run with ``CORES=3``, and
+each layout took about 23 minutes with two running side by side on a loaded
+machine.
+
+The figures of both layouts are given in the following table.
+
+.. list-table:: Layouts of ``55396bc``
+   :header-rows: 1
+   :widths: 30 24 24 22
+
+   * - Figure
+     - 2-core build
+     - 3-core build
+     - Make target
+   * - Synthesis slack before buffer repair, cells
+     - -49.3 ps, 199,495
+     - -66.1 ps, 214,009
+     - ``synth``
+   * - ``core_clk`` setup at WC, hold at BC
+     - +163.2 ps, +45.3 ps
+     - +170.1 ps, +50.9 ps
+     - ``pnr``
+   * - Outputs (``core_io``) setup at WC, hold at BC
+     - +183.0 ps, +34.3 ps
+     - +147.2 ps, +41.1 ps
+     - ``pnr``
+   * - ``ref_clk`` setup at WC, hold at BC
+     - +13,379.5 ps, +76.8 ps
+     - +13,479.1 ps, +76.0 ps
+     - ``pnr``
+   * - Worst crossing slack, unconstrained crossing endpoints
+     - +2,106.9 ps (reference to core at WC), 0
+     - +2,018.1 ps (reference to core at WC), 0
+     - ``pnr``
+   * - Cells after layout, macros
+     - 288,663, 56
+     - 300,514, 56
+     - ``pnr``
+   * - Nets routed, unrouted, router DRC violations
+     - 295,018, 0, 0
+     - 306,921, 0, 0
+     - ``pnr``
+   * - Tree of ``core_clk``, extracted, WC
+     - 380.2 ps to 456.2 ps
+     - 401.6 ps to 477.1 ps
+     - ``pnr``
+   * - Tree of ``core_clk``, extracted, BC
+     - 235.4 ps to 283.5 ps
+     - 239.3 ps to 293.6 ps
+     - ``pnr``
+   * - Layout check
+     - passed
+     - failed, on the ``core_io`` latency alone
+     - ``pnr-check``
+
+The 2-core figures are those of the layout of ``58f6849`` (section 1.4.9).
+Every slack of both builds is above zero at both corners. The 3-core
+layout fails ``pnr-check`` only because its tree of ``core_clk`` at WC
+starts 14.6 ps above the ``core_io`` latency of 387 ps.
+
+``make pnr-latency`` reads the port slack of a finished layout again with
+the source latency of ``core_io`` moved, and the tree left as extracted.
+For the 3-core layout it gave the figures in the following table. Up to
+420 ps every port slack stays positive at both corners. The output hold at
+BC falls by about 1 ps for each ps of latency, and goes negative between
+420 ps and 439.4 ps, the middle of the tree.
+
+.. list-table:: Port slack of the 3-core layout of ``55396bc`` against the ``core_io`` latency
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Latency
+     - Input setup, WC
+     - Output setup, WC
+     - Input hold, BC
+     - Output hold, BC
+   * - 387 ps
+     - +170.1 ps
+     - +147.2 ps
+     - +284.3 ps
+     - +41.1 ps
+   * - 401.6 ps
+     - +155.5 ps
+     - +147.2 ps
+     - +298.9 ps
+     - +26.5 ps
+   * - 420 ps
+     - +137.1 ps
+     - +147.2 ps
+     - +317.3 ps
+     - +8.1 ps
+   * - 439.4 ps
+     - +117.7 ps
+     - +147.2 ps
+     - +336.7 ps
+     - -11.3 ps
+
+The worst output setup path starts at an input port, so the latency cancels
+on it. These readings are of one layout. A layout made with another
+latency gives another tree, because the tree step partly aims at the
+latency.
+
+The synthesized and the routed netlist of each build of ``55396bc`` were
+proved equal to the RTL with registers matched freely (``make eq``, with
+``EQ_NETLIST`` naming the synthesized netlist for its proof). On all four
+netlists the reset run leaves every control output known (``make gls``),
+and ``top.lock.smoke_s1`` and ``top3.smoke`` pass on the netlists of their
+builds (``make gls-top``). No register was added to
+``syn/unread_registers.txt``.
+
 1.5 Not run
 -----------
 
@@ -1819,12 +1938,14 @@ input paths missed setup by up to 51.8 ps (1.4.3). With the region hits
 voted after the decode (``97a5056``, 1.4.5) those paths meet setup.
 
 One ``core_io`` latency serves both builds. In the 3-core layout of
-``58f6849`` the extracted tree of ``core_clk`` at WC starts 16.8 ps above
+``55396bc`` the extracted tree of ``core_clk`` at WC starts 14.6 ps above
 the latency of 387 ps, so ``pnr-check`` fails for that build alone
-(section 1.4.9). The 3-core layout of ``92e8b6a`` held the latency 1.2 ps
-above the lower end of its tree (section 1.4.8), and the 3-core layouts of
-``97a5056`` and ``9f08fd8`` failed on this figure (sections 1.4.5 and
-1.4.7). Raising the latency to 400 ps moved both trees above it.
+(section 1.4.10). Read at 401.6 ps, the lower end of that tree, every port
+slack stays positive, with +26.5 ps of output hold at BC. The 3-core layout
+of ``92e8b6a`` held the latency 1.2 ps above the lower end of its tree
+(section 1.4.8), and the 3-core layouts of ``97a5056``, ``9f08fd8`` and
+``58f6849`` failed on this figure (sections 1.4.5, 1.4.7 and 1.4.9).
+Raising the latency to 400 ps moved both trees above it.
 
 The extracted tree of ``core_clk`` at the slow corner spread over
 143.8 ps in the layout of release 1.0, where the tree step reported skews of

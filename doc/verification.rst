@@ -3022,6 +3022,14 @@ test``, so no 2-core figure was measured for it. Scaled from the 8-core
 processor times, ``make test`` would need about 2,800 s on 2 cores, within
 its share of 3,600 s, and the whole run about 80 minutes.
 
+Commit ``59d007b``, which changes only documents after ``a7d0463``, was
+then run from a clean clone on 2 cores (``taskset -c 6,7``) with an empty
+HOME, while layouts and other builds used the other six cores. Every check
+passed in 74 min 1 s: lint 183 s (270 s), test 2,656 s (5,126 s, 723
+tests), elab 3 s (3 s), mutants 395 s (765 s), coverage 489 s (950 s),
+formal 572 s (1,134 s) and stuck-at 137 s (182 s). Each check stayed within
+its share, and the whole run within the 90 minutes aimed at on two cores.
+
 8.3 Run time of the top tests
 -----------------------------
 

@@ -104,6 +104,7 @@ make model      # protocol models of the commit buffer (outside CI)
 make synth      # full-size synthesis at the slow corner (outside CI), CORES=3 for the 3-core build
 make pnr        # layout of the whole block (outside CI)
 make pnr-check  # reads the layout reports and fails on a missing one (outside CI)
+make pnr-latency # port slack of a layout with the core_io latency moved (outside CI)
 make eq         # equivalence of the netlist with the RTL (outside CI)
 make gls        # netlist from unknown values through reset (outside CI)
 make gls-top    # a top-level lockstep test on the netlist (outside CI)
@@ -181,26 +182,27 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Single stuck-at faults detected in one self-test period, 2-core build | at least 99% | 99.10% of 47,920 with 591 compared bits, met with 46 faults to spare (99.05% of 41,056 at 380 bits before) | `make stuckat` |
 | Single stuck-at faults detected in one self-test period, 3-core build | at least 99% | 99.40% of 66,904 in the comparator trees and majority, the verdict stage and the fence of copy 0, with 591 compared bits per core and the 38-cycle 3-core self-test (99.37% of 43,144 at 380 bits before) | `make stuckat CORES=3` |
 | Formal proofs | every proof decided | every task passes, the coprocessor buffer's order, gating, hold and throughput by a full proof, and the split ports' fail-stop strobe cut, dropped AR, burst lengths and drain bound by induction; the commit buffer's order properties are proved by induction on a 2-descriptor buffer, and its data and release-bound tasks are bounded at depths 13 to 30, short of the longest release path (about 50 cycles), missed | `make formal` |
-| Core clock, RTL of commit `58f6849`, 2-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +163.2 ps (WC), hold +45.3 ps (BC); outputs +183.0 ps setup (WC), +34.3 ps hold (BC); -49.3 ps before buffer repair in synthesis, 199,495 cells | `make synth` (3 threads), `make pnr`, `make pnr-check` |
-| Reference clock and crossings, RTL of commit `58f6849`, 2-core build, after layout | 50 MHz, every crossing bounded | setup +13,379.5 ps, hold +76.8 ps; worst crossing slack +2,106.9 ps, no unconstrained crossing endpoint | `make pnr`, `make pnr-check` |
-| Layout, RTL of commit `58f6849`, 2-core build | every net routed, no router DRC violation | 295,018 nets routed, none unrouted, 0 DRC violations, 288,663 cells and 56 macros; layout check passed | `make pnr`, `make pnr-check` |
-| Equivalence of the netlists with the RTL, RTL of commit `58f6849`, 2-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq` |
-| Gate level, RTL of commit `58f6849`, 2-core build | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top`, `make gls` |
-| Core clock, RTL of commit `58f6849`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +130.8 ps (WC), hold +52.0 ps (BC); outputs +111.1 ps setup (WC), +39.8 ps hold (BC); +15.6 ps before buffer repair in synthesis, 213,491 cells | `make synth CORES=3` (3 threads), `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Reference clock and crossings, RTL of commit `58f6849`, 3-core build, after layout | 50 MHz, every crossing bounded | setup +13,415.0 ps, hold +78.6 ps; worst crossing slack +2,078.6 ps, no unconstrained crossing endpoint | `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Layout, RTL of commit `58f6849`, 3-core build | every net routed, no router DRC violation | 311,417 nets routed, none unrouted, 0 DRC violations, 305,014 cells and 56 macros; layout check failed on the `core_io` latency alone (tree at WC 403.8 ps to 479.1 ps, latency 387 ps), missed | `make pnr CORES=3`, `make pnr-check CORES=3` |
-| Equivalence of the netlists with the RTL, RTL of commit `58f6849`, 3-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq CORES=3` |
-| Gate level, RTL of commit `58f6849`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
+| Core clock, RTL of commit `55396bc`, 2-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +163.2 ps (WC), hold +45.3 ps (BC); outputs +183.0 ps setup (WC), +34.3 ps hold (BC); -49.3 ps before buffer repair in synthesis, 199,495 cells | `make synth` (3 threads), `make pnr`, `make pnr-check` |
+| Reference clock and crossings, RTL of commit `55396bc`, 2-core build, after layout | 50 MHz, every crossing bounded | setup +13,379.5 ps, hold +76.8 ps; worst crossing slack +2,106.9 ps, no unconstrained crossing endpoint | `make pnr`, `make pnr-check` |
+| Layout, RTL of commit `55396bc`, 2-core build | every net routed, no router DRC violation | 295,018 nets routed, none unrouted, 0 DRC violations, 288,663 cells and 56 macros; layout check passed | `make pnr`, `make pnr-check` |
+| Equivalence of the netlists with the RTL, RTL of commit `55396bc`, 2-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq` |
+| Gate level, RTL of commit `55396bc`, 2-core build | one top-level test passes, control outputs known after reset | `top.lock.smoke_s1` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top`, `make gls` |
+| Core clock, RTL of commit `55396bc`, 3-core build, after layout | 425 MHz (2,353 ps), no negative setup or hold slack at WC and BC | setup +170.1 ps (WC), hold +50.9 ps (BC); outputs +147.2 ps setup (WC), +41.1 ps hold (BC); -66.1 ps before buffer repair in synthesis, 214,009 cells | `make synth CORES=3` (3 threads), `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Reference clock and crossings, RTL of commit `55396bc`, 3-core build, after layout | 50 MHz, every crossing bounded | setup +13,479.1 ps, hold +76.0 ps; worst crossing slack +2,018.1 ps, no unconstrained crossing endpoint | `make pnr CORES=3`, `make pnr-check CORES=3` |
+| Layout, RTL of commit `55396bc`, 3-core build | every net routed, no router DRC violation | 306,921 nets routed, none unrouted, 0 DRC violations, 300,514 cells and 56 macros; layout check failed on the `core_io` latency alone (tree at WC 401.6 ps to 477.1 ps, latency 387 ps), missed; read at 401.6 ps, every port slack stays positive (output hold +26.5 ps at BC) | `make pnr CORES=3`, `make pnr-check CORES=3`, `make pnr-latency CORES=3` |
+| Equivalence of the netlists with the RTL, RTL of commit `55396bc`, 3-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq CORES=3` |
+| Gate level, RTL of commit `55396bc`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
 | CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | 23 min 3 s on commit `a7d0463` (empty HOME, 8,753 s of processor time), every check passed, 723 of 723 tests; 12 min 24 s and 4,327 s of processor time on `b677029` on the same kind of machine a day earlier (section 8.2 of `doc/verification.rst`) | `bash .ci/run` |
-| CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 36 min 7 s (2,167 s, 4,164 s of processor time) on commit `b31d976`, not measured for the present commit (clean clone, `taskset -c 0,1`), every check passed, each within its share; 95 min 50 s on `3857e55` on an earlier machine before the ranked coverage selection (section 8.2 of `doc/verification.rst`) | `bash .ci/run` under `taskset -c 0,1` |
+| CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 74 min 1 s (4,441 s) on commit `59d007b` (clean clone, empty HOME, `taskset -c 6,7`, other work on the other six cores), every check passed, each within its share; not measured for the present commit (section 8.2 of `doc/verification.rst`) | `bash .ci/run` under `taskset -c 6,7` |
 
-Both builds of commit `58f6849` were laid out, proved equal to their
+Both builds of commit `55396bc` were laid out, proved equal to their
 synthesized and routed netlists and run at gate level, in the rows that
-name it (`doc/physical.rst` section 1.4.9). Every slack of both builds is
+name it (`doc/physical.rst` section 1.4.10). Every slack of both builds is
 positive at both corners. The 2-core build passes the layout check, and the
 3-core build fails it on the `core_io` latency alone, which lies below its
 extracted clock tree. The later commits change only assertions, the
-testbench and documents. The targets still missed and every known weakness
+testbench and documents. No ECO or metal-change script exists, so none is
+kept. The targets still missed and every known weakness
 are listed in `doc/known_issues.rst`.
 
 The synthesis slack before buffer repair moves with the thread count and
