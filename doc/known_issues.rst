@@ -328,12 +328,12 @@ Register block
   before buffer repair, the worst path running from ``i_psel`` through the
   write enable into the parity of the written field, with 22,864 cells and
   2,817 um2. The block with these trees met the clock in the layouts of
-  ``58f6849`` (``doc/physical.rst``, section 1.4.9).
+  ``55396bc`` (``doc/physical.rst``, section 1.4.10).
 * The parity trees no longer lie on the path from the select and injection
   copies through the fault unit's trees into its column check. They feed
   only the reloads and the hold-off flip-flops, whose pair reaches the
   fault unit's fail-stop registers through two gate levels. These paths
-  met the clock in the layouts of ``58f6849``.
+  met the clock in the layouts of ``55396bc``.
 * Parity covers a whole field, so upsets in two elements of one array
   field, one in each copy, fail both parities and stay on REG until both
   elements are written, although each element alone could have been
@@ -373,7 +373,7 @@ System ports
   which adds a path from the fault unit's detection registers and the
   sequencer's fail-stop request to AWREADY, WREADY and ARREADY of both
   cores in split mode and to the commit buffer's issue terms. It met the
-  clock in the layouts of ``58f6849``, but it is one of the longer control
+  clock in the layouts of ``55396bc``, but it is one of the longer control
   paths.
 * While any non-idempotent region is enabled, every AW and AR of core 0
   takes at least two cycles, because the region decode is registered and a
@@ -437,7 +437,7 @@ TCM
   of the 2,353-ps period against 54 ps before these changes, on the merge
   path from the forward select to the stored check bits, and the block
   grows by 3,792 cells and 134 registers. The whole block met the clock
-  with these paths in the layouts of ``58f6849``.
+  with these paths in the layouts of ``55396bc``.
 * The self-test select in front of the TCM check-bit compare adds one
   multiplexer to the merge-cycle path of every bank, and the undo entry
   decoder now corrects 86 bits in the cycle after the log read.
@@ -527,8 +527,8 @@ Layout and equivalence
   ``block_rst_n_r`` drives every port gate. A layout of ``968e49a``, before
   the block reset was registered, missed output setup by 316.4 ps on
   ``i_rst_n`` to ``o_c1_tcm_err``, because synthesis had moved the port
-  gate to the start of the TCM read decoder. The layouts of ``58f6849``
-  meet every output path (+183.0 ps with two cores and +111.1 ps with
+  gate to the start of the TCM read decoder. The layouts of ``55396bc``
+  meet every output path (+183.0 ps with two cores and +147.2 ps with
   three at WC, ``make pnr``), but that depends on how synthesis
   places the gate. A run that times the reset paths to the ports in
   synthesis met the clock there (+93.5 ps at the outputs), but was not
@@ -537,7 +537,7 @@ Layout and equivalence
   the number of threads and with small RTL edits. The RTL of release 1.0
   gave +8.2 ps with 4 threads and -64.8 ps with 2, an earlier run of the
   corrections after release 1.0 alone gave -105.2 ps, and the RTL of
-  ``58f6849`` gives -49.3 ps with 3 threads (``make synth``). Only the
+  ``55396bc`` gives -49.3 ps with 3 threads (``make synth``). Only the
   layout figures are signed off.
 * Hold is repaired on estimated wires with an 80 ps margin, because the
   extracted paths come out faster. In the layout of ``968e49a`` the
