@@ -142,6 +142,13 @@ Triple-core build
   tries. Read with the latency at 401.6 ps (``make pnr-latency CORES=3``),
   the layout keeps every port slack positive, with +26.5 ps of output hold
   at BC, which goes negative before the middle of the tree.
+* With three cores in split mode an uncorrectable TCM word read by core 0
+  or 1 sets that core's ``o_cN_tcm_err`` but raises no fault source,
+  because source 21 needs the decoders of two cores (interface
+  specification section 11.8) and the comparators are quiet in split mode.
+  The 2-core build raises TCM_RD in the same case. The specification does
+  not say which rule applies to split mode with three cores. Found by
+  reading, not tested.
 * The 3-core TCM runs lock-mode writes at a lag of one cycle, so the write
   queue stages for skews 2 and 3 are never selected. Synthesis drops their
   data and the accept line (``syn/unread_registers3.txt``), but keeps their
