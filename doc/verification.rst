@@ -3030,6 +3030,16 @@ tests), elab 3 s (3 s), mutants 395 s (765 s), coverage 489 s (950 s),
 formal 572 s (1,134 s) and stuck-at 137 s (182 s). Each check stayed within
 its share, and the whole run within the 90 minutes aimed at on two cores.
 
+Commit ``d1ce121``, which adds the retired-core request gates, the tests of
+``top3_retire_split.list`` and ``top_failstop_hold.list`` and the mended
+loop assertions, and takes the 20 split-mode fail-stop tests of port 1 back
+into the coverage run, was run from a clean clone on all eight cores with
+an empty HOME. Every check passed in 23 min 22 s and 8,136 s of processor
+time: lint 92 s (169 s), test 611 s (4,638 s, 750 tests), elab 2 s,
+mutants 95 s (673 s, 52 killed and 2 waived), coverage 204 s (1,111 s,
+100 of 750 tests), formal 293 s (1,358 s) and stuck-at 105 s (185 s). No
+2-core run was made of this commit.
+
 8.3 Run time of the top tests
 -----------------------------
 

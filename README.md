@@ -169,10 +169,10 @@ the specification's target are also listed in `doc/known_issues.rst`.
 
 | Item | Specification's target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests, 2-core build | all pass | 638 of 638 passed (161 unit, 477 top) on commit `b187d60`, with the 85 3-core tests beside them (723 of 723), in a clean-clone CI run on 6 cores | `make test` |
-| Top-level tests, 3-core build | all pass | 85 of 85 passed on commit `b187d60` | `make test` (`dv/tests/cases/top3.list` and the `top3` rows of the other lists) |
+| Unit and top-level tests, 2-core build | all pass | 653 of 653 passed (161 unit, 492 top) on commit `d1ce121`, with the 97 3-core tests beside them (750 of 750), in a clean-clone CI run on 8 cores | `make test` |
+| Top-level tests, 3-core build | all pass | 97 of 97 passed on commit `d1ce121` | `make test` (`dv/tests/cases/top3.list` and the `top3` rows of the other lists) |
 | Planted test bugs (54 one-line mutants, 18 of them in the 3-core logic and 6 in the coprocessor port) | every one killed, at most two waived | 52 killed, 2 waived as proved equivalent (M23, M31), on commit `d475435` | `make mutants`, `make formal`, `dv/mutants/run.py` with the row ids |
-| Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,417 of 1,418), branches 99.6% (1,094 of 1,098), 51 of 51 cover points hit by all 675 tests of both builds on commit `2804185` (`make coverage COV_ALL=1`); the ranked selection of 26 tests that `make coverage` runs was chosen to hit the same points | `make coverage` |
+| Line and branch coverage of the RTL, both builds merged | at least 90% each, every cover point hit | lines 99.9% (1,417 of 1,418), branches 99.6% (1,094 of 1,098), 51 of 51 cover points hit by all 675 tests of both builds on commit `2804185` (`make coverage COV_ALL=1`); the ranked selection of 26 tests that `make coverage` runs was chosen to hit the same points, and with the 74 tests not yet ranked it gave lines 99.9% (1,423 of 1,424), branches 99.6% (1,110 of 1,114) and 51 of 51 cover points in the CI run of `d1ce121` | `make coverage` |
 | Outputs fenced after the first mismatching output | skew + 3 cycles | 3, 4, 5, 6 cycles at skews 0 to 3, every injection outside a self-test window | `make test` (`top.perf.fence_s0` to `_s3`) |
 | Recovery, full undo log (512 entries), 2 KiB checkpoint | 1,500 cycles plus AXI drain | 834 cycles at skew 1, 838 at skew 3, drain 0 | `make test` (`top.perf.recovery_s1`, `_s3`) |
 | Interrupt hold after a recovery, no access to repeat | 1,500 cycles plus drain (the specification's bound) | 102 cycles at skew 1, 81 at skew 3 | `make test` (`top.chan.irq_after_recovery_s1`, `_s3`) |
@@ -192,7 +192,7 @@ the specification's target are also listed in `doc/known_issues.rst`.
 | Layout, RTL of commit `55396bc`, 3-core build | every net routed, no router DRC violation | 306,921 nets routed, none unrouted, 0 DRC violations, 300,514 cells and 56 macros; layout check failed on the `core_io` latency alone (tree at WC 401.6 ps to 477.1 ps, latency 387 ps), missed; read at 401.6 ps, every port slack stays positive (output hold +26.5 ps at BC) | `make pnr CORES=3`, `make pnr-check CORES=3`, `make pnr-latency CORES=3` |
 | Equivalence of the netlists with the RTL, RTL of commit `55396bc`, 3-core build | proved | synthesized and routed netlists proved, registers matched freely | `make eq CORES=3` |
 | Gate level, RTL of commit `55396bc`, 3-core build | one top-level test passes, control outputs known after reset | `top3.smoke` passes on the synthesized and the routed netlist, and on both every control output is known after reset from unknown values | `make gls-top CORES=3`, `make gls CORES=3` |
-| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | 23 min 3 s on commit `a7d0463` (empty HOME, 8,753 s of processor time), every check passed, 723 of 723 tests; 12 min 24 s and 4,327 s of processor time on `b677029` on the same kind of machine a day earlier (section 8.2 of `doc/verification.rst`) | `bash .ci/run` |
+| CI run, clean clone, 8 cores | 30 minutes (the requirements' aim) | 23 min 22 s on commit `d1ce121` (empty HOME, 8,136 s of processor time), every check passed, 750 of 750 tests; 23 min 3 s and 8,753 s of processor time on `a7d0463` a day earlier (section 8.2 of `doc/verification.rst`) | `bash .ci/run` |
 | CI run, 2 cores | within the 7,200 s limit, 90 minutes aimed at | 74 min 1 s (4,441 s) on commit `59d007b` (clean clone, empty HOME, `taskset -c 6,7`, other work on the other six cores), every check passed, each within its share; not measured for the present commit (section 8.2 of `doc/verification.rst`) | `bash .ci/run` under `taskset -c 6,7` |
 
 Both builds of commit `55396bc` were laid out, proved equal to their
